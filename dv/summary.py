@@ -1,0 +1,38 @@
+#!/usr/bin/env python3
+"""Prints the test results and fails on any failure not listed as known."""
+import sys
+
+results_path, known_path = sys.argv[1], sys.argv[2]
+try:
+    lines = [l.split() for l in open(results_path) if l.strip()]
+except FileNotFoundError:
+    print("no test results were written")
+    sys.exit(1)
+
+known = set()
+try:
+    for line in open(known_path):
+        line = line.strip()
+        if line and not line.startswith("#"):
+            known.add(line.split()[0])
+except FileNotFoundError:
+    pass
+
+passed = failed = known_failed = 0
+for verdict, name in sorted(lines, key=lambda v: v[1]):
+    if verdict == "PASS":
+        passed += 1
+    elif name in known:
+        known_failed += 1
+        print(f"known failure: {name}")
+    else:
+        failed += 1
+        print(f"FAILED: {name}")
+    if verdict == "PASS" and name in known:
+        print(f"note: {name} passes but is still listed as a known failure")
+
+if passed + failed + known_failed == 0:
+    print("no test ran")
+    sys.exit(1)
+print(f"{passed} passed, {failed} failed, {known_failed} skipped")
+sys.exit(1 if failed else 0)

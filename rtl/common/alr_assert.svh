@@ -1,0 +1,35 @@
+// Assertion macros used by every module
+`ifndef ALR_ASSERT_SVH
+`define ALR_ASSERT_SVH
+
+`ifndef SYNTHESIS
+`define ALR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
+    else $error("%m: %s", `"name`");
+
+`define ALR_ASSUME(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : assume property (@(posedge clk) disable iff (!rst_n) (prop));
+
+`define ALR_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : cover property (@(posedge clk) disable iff (!rst_n) (prop));
+
+`define ALR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
+  `ALR_ASSERT(name, !$isunknown(sig), clk, rst_n)
+
+// Valid must hold with stable payload until ready
+`define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
+  `ALR_ASSERT(name``_hold, (valid) && !(ready) |=> (valid), clk, rst_n) \
+  `ALR_ASSERT(name``_stable, (valid) && !(ready) |=> $stable(payload), clk, rst_n)
+
+`define ALR_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \
+  `ALR_ASSERT(name, $onehot0(sig), clk, rst_n)
+`else
+`define ALR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
+`define ALR_ASSUME(name, prop, clk = clk_i, rst_n = rst_ni)
+`define ALR_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`define ALR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+`define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
+`define ALR_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni)
+`endif
+
+`endif
