@@ -1,4 +1,3 @@
-// Shipped build of Alrescha-VENC, paths relative to this file
 +incdir+common
 pkg/alr_pkg.sv
 common/alr_rst_sync.sv
@@ -6,15 +5,15 @@ common/alr_fifo.sv
 common/alr_ram_sp.sv
 common/alr_ram_1r1w.sv
 common/alr_ram_macro.sv
-ctl/alr_ctl.sv
-fetch/alr_fetch.sv
-ime/alr_ime.sv
-intra/alr_intra.sv
-rc/alr_rc.sv
-fme/alr_fme.sv
-mrg/alr_mrg.sv
-tq/alr_tq.sv
-md/alr_md.sv
-lf/alr_lf.sv
-cabac/alr_cabac.sv
+-F ctl/alr_ctl.f
+-F fetch/alr_fetch.f
+-F ime/alr_ime.f
+-F intra/alr_intra.f
+-F rc/alr_rc.f
+-F fme/alr_fme.f
+-F mrg/alr_mrg.f
+-F tq/alr_tq.f
+-F md/alr_md.f
+-F lf/alr_lf.f
+-F cabac/alr_cabac.f
 top/alr_venc.sv

@@ -1,7 +1,9 @@
-// Placeholder with the final ports; the body lands with the unit
+// Intra unit: the rough mode search on source samples in S1 and the
+// prediction engine that alr_md drives in S2 on reconstructed neighbours.
 `include "alr_assert.svh"
 
 module alr_intra (
+
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      clear_i,
@@ -26,14 +28,38 @@ module alr_intra (
     output logic                      ipred_beat_valid_o,
     output alr_pkg::pred_beat_t       ipred_beat_o,
     output logic                      ipred_beat_last_o
+
 );
 
-  assign done_o = '0;
-  assign res_valid_o = '0;
-  assign res_o = '0;
-  assign ipred_cmd_ready_o = '0;
-  assign ipred_beat_valid_o = '0;
-  assign ipred_beat_o = '0;
-  assign ipred_beat_last_o = '0;
+  // S1 rough search
+  alr_intra_rough u_rough (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .cfg_i         (cfg_i),
+      .slot_start_i  (slot_start_i),
+      .tokens_i      (tokens_i),
+      .done_o        (done_o),
+      .src_s1_valid_i(src_s1_valid_i),
+      .src_s1_i      (src_s1_i),
+      .info_s1_i     (info_s1_i),
+      .rc_valid_i    (rc_valid_i),
+      .rc_i          (rc_i),
+      .res_valid_o   (res_valid_o),
+      .res_o         (res_o)
+  );
+
+  // S2 prediction engine
+  alr_intra_pred u_pred (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .cmd_valid_i (ipred_cmd_valid_i),
+      .cmd_ready_o (ipred_cmd_ready_o),
+      .cmd_i       (ipred_cmd_i),
+      .beat_valid_o(ipred_beat_valid_o),
+      .beat_o      (ipred_beat_o),
+      .beat_last_o (ipred_beat_last_o)
+  );
 
 endmodule

@@ -1,0 +1,1 @@
+alr_ctl.sv

@@ -1,0 +1,1 @@
+alr_fetch.sv

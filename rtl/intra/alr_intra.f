@@ -1,0 +1,3 @@
+-F alr_intra_rough.f
+-F alr_intra_pred.f
+alr_intra.sv

@@ -1,0 +1,1 @@
+alr_intra_rough.sv

@@ -1,0 +1,1 @@
+alr_md.sv
