@@ -84,7 +84,11 @@ module alr_ram_sp #(
       end
     end
 
-    assign rdata_o = Width'(row_rdata[row_sel_q]);
+    if (Rows > 1) begin : g_row_mux
+      assign rdata_o = Width'(row_rdata[row_sel_q]);
+    end else begin : g_row_direct
+      assign rdata_o = Width'(row_rdata[0]);
+    end
   end
 
   `ALR_ASSERT(ram_addr_range, en_i |-> addr_i < AddrW'(Depth))

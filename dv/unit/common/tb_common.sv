@@ -1,0 +1,158 @@
+// FIFO and RAM wrappers against queue and array models
+`timescale 1ns / 1ps
+
+module tb_common;
+
+  localparam int unsigned FifoWidth = 12;
+  localparam int unsigned FifoDepth = 5;
+  localparam int unsigned RamWidth = 100;
+  localparam int unsigned RamDepth = 600;
+  localparam int unsigned Cycles = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned seed = 1;
+
+  always #1 clk = ~clk;
+
+  // FIFO under random push and pop
+  logic                 clear;
+  logic                 push_valid;
+  logic                 push_ready;
+  logic [FifoWidth-1:0] push_data;
+  logic                 pop_valid;
+  logic                 pop_ready;
+  logic [FifoWidth-1:0] pop_data;
+  logic [2:0]           count;
+  logic [FifoWidth-1:0] fifo_model[$];
+
+  alr_fifo #(
+      .Width(FifoWidth),
+      .Depth(FifoDepth)
+  ) u_fifo (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (clear),
+      .push_valid_i(push_valid),
+      .push_ready_o(push_ready),
+      .push_data_i (push_data),
+      .pop_valid_o (pop_valid),
+      .pop_ready_i (pop_ready),
+      .pop_data_o  (pop_data),
+      .count_o     (count)
+  );
+
+  // Single-port RAM large enough to use macros
+  logic                ram_en;
+  logic                ram_we;
+  logic [9:0]          ram_addr;
+  logic [RamWidth-1:0] ram_wdata;
+  logic [RamWidth-1:0] ram_rdata;
+  logic [RamWidth-1:0] ram_model[RamDepth];
+  logic                ram_written[RamDepth];
+  logic                read_pending;
+  logic [9:0]          read_addr;
+
+  alr_ram_sp #(
+      .Width(RamWidth),
+      .Depth(RamDepth)
+  ) u_ram (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  function automatic logic [RamWidth-1:0] random_word();
+    logic [RamWidth-1:0] word;
+    for (int i = 0; i < RamWidth; i += 32) begin
+      word[i+:32] = $urandom();
+    end
+    return word;
+  endfunction
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    clear = 1'b0;
+    push_valid = 1'b0;
+    push_data = '0;
+    pop_ready = 1'b0;
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = '0;
+    ram_wdata = '0;
+    read_pending = 1'b0;
+    read_addr = '0;
+    for (int i = 0; i < RamDepth; i++) begin
+      ram_written[i] = 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+
+      // Check the previous cycle's RAM read
+      if (read_pending && ram_written[read_addr] && ram_rdata !== ram_model[read_addr]) begin
+        $error("ram read at %0d: got %h, expected %h", read_addr, ram_rdata, ram_model[read_addr]);
+        errors++;
+      end
+
+      // FIFO output against the model
+      if (pop_valid !== (fifo_model.size() != 0)) begin
+        $error("fifo valid %b with %0d entries", pop_valid, fifo_model.size());
+        errors++;
+      end else if (pop_valid && pop_data !== fifo_model[0]) begin
+        $error("fifo data %h, expected %h", pop_data, fifo_model[0]);
+        errors++;
+      end
+      if (count != fifo_model.size()) begin
+        $error("fifo count %0d, expected %0d", count, fifo_model.size());
+        errors++;
+      end
+
+      // New stimulus
+      clear = ($urandom_range(0, 499) == 0);
+      push_valid = ($urandom_range(0, 99) < 60);
+      push_data = FifoWidth'($urandom());
+      pop_ready = ($urandom_range(0, 99) < 50);
+      ram_en = ($urandom_range(0, 99) < 80);
+      ram_we = ($urandom_range(0, 99) < 40);
+      ram_addr = 10'($urandom_range(0, RamDepth - 1));
+      ram_wdata = random_word();
+
+      // Model update at the coming edge
+      @(posedge clk);
+      read_pending = ram_en && !ram_we;
+      read_addr = ram_addr;
+      if (ram_en && ram_we) begin
+        ram_model[ram_addr] = ram_wdata;
+        ram_written[ram_addr] = 1'b1;
+      end
+      if (clear) begin
+        fifo_model.delete();
+      end else begin
+        if (pop_valid && pop_ready) begin
+          void'(fifo_model.pop_front());
+        end
+        if (push_valid && push_ready) begin
+          fifo_model.push_back(push_data);
+        end
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
