@@ -11,4 +11,5 @@ sim_run = $(SIM_BIN) sim -F $(1) --top $(2) --seed $(3) --cache $(4)/sim-cache +
 sim_run_random = $(call sim_run,$(1),$(2),$(3),$(4)) --two-state=random:$(3) --two-state-module $(5)
 
 # Design read whole: no latch, loop, undriven or multiply driven net
-ELAB_CMD = $(SYN_BIN) lint --top alr_venc --rules chip --no-latches -F rtl/alr_venc.f
+ELAB_CMD = $(SYN_BIN) lint --top alr_venc --rules chip --no-latches \
+           $(addprefix --ours ,$(wildcard rtl/macros/*.sv)) -F rtl/alr_venc.f
