@@ -1,0 +1,161 @@
+Architecture
+============
+
+Alrescha-VENC turns one 4:2:0 camera stream into an HEVC elementary stream of
+low-delay P pictures. It codes 8-bit NV12 sources as Main and 10-bit P010
+sources as Main 10, with 32×32 CTUs, one reference picture and one slice
+segment per CTU row. Everything runs on one 400 MHz clock.
+
+The encoder is a CTU pipeline of five stages. All stages move together: alr_ctl
+starts a slot, every stage works on its own CTU, and the next slot starts when
+every stage that holds a CTU has finished. A 1920×1080 picture has 60×34 CTUs,
+so at 60 frames/s a slot may take at most 3,200 cycles. That single figure is
+the throughput target, and each stage has a budget below it.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 50 12
+
+   * - Stage
+     - Units
+     - Work on its CTU
+     - Budget (cycles)
+   * - S0
+     - alr_fetch
+     - Source CTU and the line above it, window strips into both search rings,
+       co-located motion, ROI offsets
+     - 2,400 at a read latency of 150
+   * - S1
+     - alr_ime, alr_intra (rough search), alr_rc
+     - Integer motion search, CU split and PartMode, three intra candidates
+       per PU, QP targets and lambdas
+     - 2,300
+   * - S2
+     - alr_md with alr_mrg, alr_fme, alr_intra (prediction), alr_tq
+     - Merge and skip check, inter and intra refinement, transform and
+       quantization, RD choice, chroma, reconstruction
+     - 2,850
+   * - S3
+     - alr_lf
+     - Deblocking, SAO, reconstruction write-back
+     - 2,000
+   * - S4
+     - alr_cabac
+     - Binarization, arithmetic coding, NAL packing, stream output
+     - 2,850
+
+S2 and S4 are held to 2,850 rather than 3,200 because of the last CTU row of a
+1080-line picture. That row's row-ready pulse arrives only 24 line times after
+the previous row's, while the previous row still has a whole row of slots to
+run, and the latency bound of (CTUs per row + 8) slots of 3,200 cycles only
+holds for slots of about 2,920 cycles or less.
+
+Tokens and banks
+----------------
+
+alr_ctl keeps one token per stage. A token names the CTU (its position, its
+coding index in the frame, and whether it is first or last in its row and
+frame) and carries one bank index for every buffer between stages. A buffer
+that a CTU keeps for k slots has k banks, and its index counts modulo k. For
+example the syntax buffer is written in S2 and read in S4, so it lives for
+three slots and has three banks, with an index that runs 0, 1, 2, 0 rather than
+taking the low bits of a binary counter (which would fold code 3 onto bank 0
+and overwrite a CTU still waiting in S3).
+
+When alr_fetch has no CTU it may start, because the camera has not yet
+delivered the next row, the slot carries an empty token into S0. The CTUs
+already in flight keep moving, so a row always drains without waiting for the
+next one. Frames never overlap: a frame starts only after the previous one has
+left S4 and all of its memory writes have been acknowledged.
+
+Buffers between stages
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 16 30
+
+   * - Buffer
+     - Written
+     - Read
+     - Banks
+     - Owner
+   * - Source CTU and line above
+     - S0
+     - S1, S2, S3
+     - 4
+     - alr_fetch
+   * - Search ring A (luma)
+     - S0
+     - S1
+     - 32 column groups
+     - alr_fetch
+   * - Search ring B (luma and chroma)
+     - S0
+     - S2
+     - 48 column groups
+     - alr_fetch
+   * - CTU facts (window, predictor, co-located motion, ROI)
+     - S0
+     - S1, S2
+     - 3
+     - alr_fetch
+   * - Search result (split, PartMode, vectors, intra candidates, QP targets)
+     - S1
+     - S2
+     - 3
+     - alr_md
+   * - Reconstruction before deblocking, edge data
+     - S2
+     - S3
+     - 2
+     - alr_md
+   * - CU syntax and coefficients
+     - S2
+     - S4
+     - 3
+     - alr_md
+   * - SAO parameters
+     - S3
+     - S4
+     - 2
+     - alr_lf
+   * - Output bytes
+     - S4
+     - stream and ring writers
+     - FIFO
+     - alr_cabac
+
+Each buffer lives in the unit that writes it, except the search result, which
+alr_md keeps because three units of S1 write it. Samples are 10 bits wide in
+every buffer, and Main streams leave the top two bits at zero. Line buffers
+(the row above for intra, merge, deblocking, SAO and context selection) stay
+inside the units that use them and are sized for 1920 luma samples.
+
+Search window
+-------------
+
+Each CTU gets a window of 104×72 luma samples with its chroma, centred on the
+predictor so that the 65×33 integer search points (±32 across, ±16 down) fit
+with 4 samples of interpolation margin on every side. The predictor is the
+median of the 32×32 vectors of the CTUs above-left, above and above-right,
+which have all left S1 by the time S0 needs them. alr_fetch pads on the fly by
+clamping every sample address into the picture, and slides the window across
+the row, reusing the column groups that overlap. Two copies of the window
+exist because alr_ime (S1) and alr_fme (S2) both read at full rate.
+
+Memory
+------
+
+alr_fetch owns the AXI4 master. It reads source rows, window strips,
+co-located motion and ROI bytes, and arbitrates the writes of alr_lf
+(reconstruction), alr_md (motion field) and alr_cabac (stream ring). An error
+response never stops the pipeline: the frame runs to its end with the data as
+returned, a sticky error bit is raised, and the next frame is coded as IDR.
+
+The detailed contracts between units are in the Internal interfaces document,
+and everything visible at the ports and registers is in the Interface
+specification.

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was given, with the requirements, to reviewers who had no part in
+it. They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan and the requirements later added three
+cases (R-1 to R-3). Every case below either changed the plan or the
+specification, or is still open as stated. The last column names the test or
+run that covers it, or says that it is still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR-1
+     - The search result had two banks while it lives from S0 to S2, so fetch
+       wrote the co-located motion of CTU n+2 into the bank that S2 still
+       read for CTU n, and temporal candidates drifted from the decoder's.
+     - high
+     - Three banks, with the co-located motion kept per bank in alr_fetch.
+     - To be written: top-level TMVP test on a moving source, and the bank
+       ownership proof.
+   * - DR-2
+     - Three-bank buffers indexed by the low bits of a binary count fold
+       code 3 onto bank 0, so S2 overwrote the syntax of a CTU resting in S3.
+     - high
+     - Every buffer has one bank per slot it spans, indexed by its own
+       modulo-k counter in the token.
+     - alr_ctl testbench (bank sequence over more than 12 CTUs); bank
+       ownership proof to be written.
+   * - DR-3
+     - For an N×2N CU, AMVP candidate A1 of the second PU lies in the first
+       PU. Lists built before the first PU's refinement used its integer
+       vector while the decoder uses the final one.
+     - high
+     - PUs are finished in order and the second PU's lists are built after
+       the first PU's vector and merge choice are final.
+     - To be written: directed N×2N, 2N×N and AMP test on a sub-sample pan.
+   * - DR-4
+     - A quantization group whose CUs are all skipped codes no delta, so the
+       decoder uses the predicted QP while S1's target went into deblocking.
+     - high
+     - S1 QPs are targets only. alr_md derives QpY in decoding order and
+       uses it for quantization, deblocking, line buffers and syntax.
+     - To be written: AQ test with small quantization groups and many skips.
+   * - DR-5
+     - An ROI offset of −40 at QP 30 in Main gives QP −10, and a neighbour
+       at +0 then needs a delta outside the legal range. ROI bytes read with
+       an error response are arbitrary.
+     - high
+     - The QP sum is clamped to −QpBdOffsetY..51 and to the reachable delta
+       range, and every value read from memory that reaches syntax is
+       clamped.
+     - To be written: ROI test with extreme offsets and an error response on
+       the ROI read.
+   * - DR-6
+     - Stripping only later CUs cannot bound S4: one 32×32 CU of noise at
+       QP 22 needs about 4,800 S4 cycles.
+     - high
+     - Each CU is checked after quantization against an upper bound of its
+       bins plus the residual-free syntax of the remaining CUs and a reserve,
+       and loses its residual if it does not fit.
+     - To be written: noise source at the lowest QP in Main and Main 10,
+       longest slot read from MAX_SLOT.
+   * - DR-7
+     - One pulse per 32 lines gives 33 pulses for 34 rows of a 1080-line
+       picture, and stray pulses after a reset become stale credits.
+     - high
+     - ``src_frame_start_i`` opens a source frame, one pulse per CTU row
+       including the partial last one, credits per source frame, pulses
+       before the first frame start ignored, overrun on a third start.
+     - alr_ctl testbench (partial last row, early next-frame rows, dropped
+       frame, pulses around each reset).
+   * - DR-8
+     - The partial last row's pulse comes 24 line times after the previous
+       row's, which still needs a row of slots, so its latency exceeds the
+       bound at 3,200-cycle slots.
+     - high
+     - S2 and the S4 bin guard are sized for 2,850 cycles.
+     - To be written: latency test on a 1080-line picture with row pacing,
+       read latency 150 and 20% output backpressure.
+   * - DR-9
+     - A 32×32 CU crossing the bottom edge of a 1080-line picture was coded
+       while the decoder infers a split.
+     - high
+     - Every CU crossing the right or bottom edge is split with no flag in
+       every unit, and outside samples are excluded from costs.
+     - Top-level test on a 1080-line picture and a width that is not a
+       multiple of 32 (see the Verification document).
+   * - DR-10
+     - A reset in mid-frame with a write burst half sent and reads
+       outstanding left the memory system waiting, and stale read beats
+       became the next frame's source.
+     - high
+     - The soft reset clears the pipeline while the AXI4 port stage finishes
+       accepted bursts with WSTRB zero and absorbs outstanding responses.
+     - alr_fetch testbench (soft reset in mid-burst); top-level soft-reset
+       test.
+   * - DR-11
+     - The rough intra search needs source row y−1, which no bank holds, and
+       its left column sits in a bank that S2 is reading.
+     - medium
+     - S0 also fetches the source line above, and alr_intra keeps the
+       previous CTU's right column in flops.
+     - Rough intra search testbench on rows 0 and 1 and column 0.
+   * - DR-12
+     - CTU n writes its bottom line into the row-above buffer and overwrites
+       the above-left corner that CTU n+1 still needs.
+     - medium
+     - The owner holds the corner in a register before the write.
+     - To be written: intra and merge test using modes 11 to 25 and
+       candidate B2.
+   * - R-1
+     - The camera runs while software boots. Two source frames collect all
+       their credits, the doorbell binds to the oldest, and fetch then reads
+       rows of a frame that is not yet written, for every later frame too.
+     - high
+     - Source frame starts are numbered and the doorbell names the frame it
+       encodes, as the Interface specification states under row credits.
+     - alr_ctl testbench, late-doorbell case.
+   * - R-2
+     - A refreshed CTU takes a temporal candidate from unrefreshed motion in
+       the reference picture, so an error a decoder holds there re-enters
+       the refreshed area.
+     - high
+     - In refreshed CTUs every merge or AMVP entry whose value depends on
+       co-located motion outside the refreshed area is forbidden (Mode
+       decision document).
+     - Not built yet: intra refresh is later work. Entered in the test plan.
+   * - R-3
+     - CBR has no hard bit limit: a black-and-white 8×8 mosaic at 4 Mbit/s
+       needs about 196,000 bits per frame at QP 51 against a cap of 83,333.
+     - high
+     - A frame-bit allowance from alr_rc that alr_md enforces by forcing
+       residual-free CUs (Rate control document).
+     - Not built yet: CBR is later work. Entered in the test plan.
