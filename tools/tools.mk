@@ -13,3 +13,19 @@ sim_run_random = $(call sim_run,$(1),$(2),$(3),$(4)) --two-state=random:$(3) --t
 # Design read whole: no latch, loop, undriven or multiply driven net
 ELAB_CMD = $(SYN_BIN) lint --top alr_venc --rules chip --no-latches \
            $(addprefix --ours ,$(wildcard rtl/macros/*.sv)) -F rtl/alr_venc.f
+
+# Synthesis at the slow corner (RVT, SS) with the RAM macros as library cells
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_STD_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+               $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+               $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+               $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+               $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACRO_LIBS = $(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(wildcard rtl/macros/*.sv))
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# $(call syn_run,TOP,OUT_DIR): netlist, log and timing summary of one block
+syn_run = $(SYN_BIN) --top $(1) $(addprefix --lib ,$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)) \
+          $(addprefix --dont-use ,$(SYN_DONT_USE)) --sdc syn/alr_venc.sdc --same-polarity \
+          --threads $(JOBS) -F rtl/alr_venc.f -o $(2)/$(1).v > $(2)/$(1).log 2>&1; \
+          grep -E "FLOW-040|ERROR" $(2)/$(1).log
