@@ -1,10 +1,10 @@
-# Alrescha-VENC timing constraints: one 400 MHz clock for the whole block
-set clock_period 2.5
-set io_max 0.5
-set io_min 0.05
+# Alrescha-VENC timing constraints: one 400 MHz clock, times in ps as the ASAP7 libraries use
+set clock_period 2500
+set io_max 500
+set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 0.05 [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks clk]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
