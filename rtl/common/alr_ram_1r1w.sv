@@ -18,17 +18,24 @@ module alr_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
+  localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1;
+
   logic [Width-1:0] mem_q [Depth];
+  logic [IndexW-1:0] write_index;
+  logic [IndexW-1:0] read_index;
+
+  assign write_index = IndexW'(waddr_i);
+  assign read_index = IndexW'(raddr_i);
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+      mem_q[write_index] <= wdata_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
+      rdata_o <= mem_q[read_index];
     end
   end
 

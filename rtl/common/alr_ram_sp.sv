@@ -19,6 +19,7 @@ module alr_ram_sp #(
 );
 
   localparam int unsigned Bits = Width * Depth;
+  localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam bit UseFlops = (Bits <= 4096);
 
   // Macro shape by depth
@@ -35,13 +36,16 @@ module alr_ram_sp #(
 
   if (UseFlops) begin : g_flops
     logic [Width-1:0] mem_q [Depth];
+    logic [IndexW-1:0] index;
+
+    assign index = IndexW'(addr_i);
 
     always_ff @(posedge clk_i) begin
       if (en_i) begin
         if (we_i) begin
-          mem_q[addr_i] <= wdata_i;
+          mem_q[index] <= wdata_i;
         end else begin
-          rdata_o <= mem_q[addr_i];
+          rdata_o <= mem_q[index];
         end
       end
     end
@@ -49,7 +53,6 @@ module alr_ram_sp #(
     logic [Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
     logic [Cols*MacroWidth-1:0] wdata_wide;
     logic [RowSelW-1:0] row_sel;
-    logic [RowSelW-1:0] row_sel_q;
     logic [MacroAddrW-1:0] macro_addr;
 
     assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
@@ -59,14 +62,6 @@ module alr_ram_sp #(
       assign row_sel = '0;
     end
     assign macro_addr = MacroAddrW'(addr_i);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        row_sel_q <= '0;
-      end else if (en_i && !we_i) begin
-        row_sel_q <= row_sel;
-      end
-    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -85,6 +80,16 @@ module alr_ram_sp #(
     end
 
     if (Rows > 1) begin : g_row_mux
+      logic [RowSelW-1:0] row_sel_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          row_sel_q <= '0;
+        end else if (en_i && !we_i) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
       assign rdata_o = Width'(row_rdata[row_sel_q]);
     end else begin : g_row_direct
       assign rdata_o = Width'(row_rdata[0]);

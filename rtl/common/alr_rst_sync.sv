@@ -7,7 +7,10 @@ module alr_rst_sync #(
     output logic rst_no
 );
 
+  // The stages are reset asynchronously and drive the block's reset tree by design
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
