@@ -1,50 +1,589 @@
-// Placeholder with the final ports; the body lands with the unit
+// Loop filter, stage 3. Each CTU is loaded into a work array together with
+// the four luma (two chroma) lines above it from the line buffer and the four
+// luma (two chroma) columns kept from the CTU to its left. All vertical edges
+// are filtered, then all horizontal edges, and the samples whose filtering is
+// final are written to memory in the source format, so writes lag the CTU by
+// four luma columns and four luma lines. SAO is not applied yet: its
+// statistics and its application belong between the horizontal edges and the
+// write-back, and the SAO parameters stay off.
 `include "alr_assert.svh"
 
-module alr_lf (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  alr_pkg::frame_cfg_t       cfg_i,
-    input  logic                      slot_start_i,
-    input  alr_pkg::token_vec_t       tokens_i,
-    output logic                      done_o,
+module alr_lf
+  import alr_pkg::*;
+  import alr_lf_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       clear_i,
+    input  frame_cfg_t cfg_i,
+    input  logic       slot_start_i,
+    input  token_vec_t tokens_i,
+    output logic       done_o,
 
     // Reconstruction and edge data from alr_md
-    output logic                      rec_rd_valid_o,
-    output alr_pkg::rec_rd_t          rec_rd_o,
-    input  alr_pkg::pix_row_t         rec_rd_data_i,
-    input  alr_pkg::dbk_edge_t [alr_pkg::RecBanks-1:0] dbk_edge_i,
+    output logic                     rec_rd_valid_o,
+    output rec_rd_t                  rec_rd_o,
+    input  pix_row_t                 rec_rd_data_i,
+    input  dbk_edge_t [RecBanks-1:0] dbk_edge_i,
 
     // Source of the CTU in S3
-    output logic                      src_rd_valid_o,
-    output alr_pkg::src_rd_t          src_rd_o,
-    input  logic                      src_data_valid_i,
-    input  alr_pkg::pix_row_t         src_data_i,
+    output logic     src_rd_valid_o,
+    output src_rd_t  src_rd_o,
+    input  logic     src_data_valid_i,
+    input  pix_row_t src_data_i,
 
     // SAO parameters for alr_cabac
-    output alr_pkg::sao_param_t [alr_pkg::SaoBanks-1:0] sao_param_o,
+    output sao_param_t [SaoBanks-1:0] sao_param_o,
 
     // Reconstruction writes
-    output logic                      rec_wr_req_valid_o,
-    input  logic                      rec_wr_req_ready_i,
-    output alr_pkg::mem_wr_req_t      rec_wr_req_o,
-    output logic                      rec_wr_beat_valid_o,
-    input  logic                      rec_wr_beat_ready_i,
-    output alr_pkg::mem_wr_beat_t     rec_wr_beat_o,
-    input  logic                      rec_wr_resp_valid_i,
-    input  logic                      rec_wr_resp_err_i
+    output logic         rec_wr_req_valid_o,
+    input  logic         rec_wr_req_ready_i,
+    output mem_wr_req_t  rec_wr_req_o,
+    output logic         rec_wr_beat_valid_o,
+    input  logic         rec_wr_beat_ready_i,
+    output mem_wr_beat_t rec_wr_beat_o,
+    input  logic         rec_wr_resp_valid_i,
+    input  logic         rec_wr_resp_err_i
 );
 
-  assign done_o = '0;
-  assign rec_rd_valid_o = '0;
-  assign rec_rd_o = '0;
-  assign src_rd_valid_o = '0;
-  assign src_rd_o = '0;
+  typedef enum logic [2:0] {
+    LfIdle,
+    LfLoad,
+    LfVert,
+    LfHorz,
+    LfWrite,
+    LfFlush
+  } lf_state_e;
+
+  localparam int unsigned LoadReads = 64;
+  localparam int unsigned EdgeOpsVert = 32;
+  localparam int unsigned EdgeOpsHorz = 36;
+
+  lf_state_e  state_q;
+
+  // CTU in the stage
+  ctu_token_t tok_q;
+  logic       last_row_q;
+  logic       ten_bit_q;
+  dbk_edge_t  edge_data;
+
+  assign edge_data = dbk_edge_i[tok_q.rec_bank];
+
+  // Work array ports
+  pix_t [           3:0][7:0]      lb_luma;
+  pix_t [           1:0][1:0][3:0] lb_chroma;
+  logic                            wb_row_chroma;
+  logic [           5:0]           wb_row_idx;
+  pix_t [  LumaSpan-1:0]           wb_row_luma;
+  pix_t [ChromaSpan-1:0]           wb_row_cb;
+  pix_t [ChromaSpan-1:0]           wb_row_cr;
+
+  // Left CTU facts, kept for the lagging columns
+  logic [           3:0][1:0]      prev_bs_h7_q;
+  logic [           1:0][1:0]      prev_bs_h6_q;
+  qp_t  [           3:0]           prev_qp_q;
+
+  // QpY of the row above per 4-column half of each line-buffer word, with
+  // eight entries so that every index of the word counter is in range
+  qp_t  [           7:0][1:0]      above_qp_q;
+
+  // Sequencing counters
+  logic [           6:0]           load_cnt_q;
+  logic [           2:0]           lb_cnt_q;
+  logic [           5:0]           op_cnt_q;
+  logic [           1:0]           hgrp_q;
+  logic [           3:0]           hseg_q;
+  logic [           3:0]           drain_q;
+  logic                            issue_done_q;
+  logic                            wb_started_q;
+
+  // Reconstruction reads, data two cycles later
+  logic                            rd_pend_q     [2];
+  logic [           6:0]           rd_idx_q      [2];
+  logic                            rd_issue;
+
+  assign rd_issue = (state_q == LfLoad) && (load_cnt_q < 7'(LoadReads));
+  assign rec_rd_valid_o = rd_issue;
+  always_comb begin
+    rec_rd_o.bank = tok_q.rec_bank;
+    if (load_cnt_q < 7'd32) begin
+      rec_rd_o.comp = CompY;
+      rec_rd_o.row  = load_cnt_q[4:0];
+    end else if (load_cnt_q < 7'd48) begin
+      rec_rd_o.comp = CompCb;
+      rec_rd_o.row  = {1'b0, load_cnt_q[3:0]};
+    end else begin
+      rec_rd_o.comp = CompCr;
+      rec_rd_o.row  = {1'b0, load_cnt_q[3:0]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q[0] <= 1'b0;
+      rd_pend_q[1] <= 1'b0;
+      rd_idx_q[0]  <= '0;
+      rd_idx_q[1]  <= '0;
+    end else if (clear_i) begin
+      rd_pend_q[0] <= 1'b0;
+      rd_pend_q[1] <= 1'b0;
+    end else begin
+      rd_pend_q[0] <= rd_issue;
+      rd_idx_q[0]  <= load_cnt_q;
+      rd_pend_q[1] <= rd_pend_q[0];
+      rd_idx_q[1]  <= rd_idx_q[0];
+    end
+  end
+
+  // Line buffer
+  logic                       lb_en;
+  logic                       lb_we;
+  logic       [LineAddrW-1:0] lb_addr;
+  line_word_t                 lb_wdata;
+  line_word_t                 lb_rdata;
+  logic                       lb_rd_pend_q;
+  logic       [          2:0] lb_rd_word_q;
+  logic                       lb_rd_issue;
+  logic                       lb_wr_issue;
+  logic       [LineAddrW-1:0] lb_base;
+
+  assign lb_base = LineAddrW'({tok_q.ctu_x, 2'b00});
+  assign lb_rd_issue = (state_q == LfLoad) && (lb_cnt_q < 3'(WordsPerCtu));
+  assign lb_wr_issue = (state_q == LfWrite) && (lb_cnt_q < (tok_q.row_last ? 3'd5 : 3'd4));
+  assign lb_en = lb_rd_issue || lb_wr_issue;
+  assign lb_we = lb_wr_issue;
+  assign lb_addr = lb_base + LineAddrW'(lb_cnt_q);
+
+  alr_ram_sp #(
+      .Width($bits(line_word_t)),
+      .Depth(LineWords)
+  ) u_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (lb_en),
+      .we_i   (lb_we),
+      .addr_i (lb_addr),
+      .wdata_i(lb_wdata),
+      .rdata_o(lb_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_rd_pend_q <= 1'b0;
+      lb_rd_word_q <= '0;
+    end else begin
+      lb_rd_pend_q <= lb_rd_issue && !clear_i;
+      lb_rd_word_q <= lb_cnt_q;
+    end
+  end
+
+  // Words for the row below: lines 28 to 31 of this CTU, vertically filtered,
+  // and the QpY of the bottom blocks
+  function automatic qp_t qp_at(input logic signed [15:0][6:0] qp_y, input logic [1:0] block_row,
+                                input logic [1:0] block_col);
+    return qp_y[{block_row, block_col}];
+  endfunction
+
+  always_comb begin
+    lb_wdata = '0;
+    lb_wdata.luma = lb_luma;
+    lb_wdata.chroma = lb_chroma;
+    for (int k = 0; k < WordsPerCtu; k++) begin
+      if (lb_cnt_q == 3'(k)) begin
+        lb_wdata.qp_left  = (k == 0) ? prev_qp_q[3] : qp_at(edge_data.qp_y, 2'd3, 2'((k + 3) % 4));
+        lb_wdata.qp_right = qp_at(edge_data.qp_y, 2'd3, 2'(k % 4));
+      end
+    end
+  end
+
+  // Edge operations
+  logic              op_valid;
+  edge_op_t          op;
+  logic        [1:0] luma_bs;
+  qp_t               luma_qp_p;
+  qp_t               luma_qp_q;
+  logic        [1:0] chroma_bs;
+  qp_t               chroma_qp_p;
+  qp_t               chroma_qp_q;
+  luma_blk_t         luma_blk;
+  chroma_blk_t       chroma_blk;
+  logic              luma_out_valid;
+  edge_op_t          luma_out_op;
+  luma_blk_t         luma_out_blk;
+  logic              chroma_out_valid;
+  edge_op_t          chroma_out_op;
+  chroma_blk_t       chroma_out_blk;
+  edge_op_t          chroma_op;
+
+  assign op_valid = ((state_q == LfVert) || (state_q == LfHorz)) && !issue_done_q;
+
+  // Operation order: vertical luma (seg, edge) and chroma (comp, edge, pair) from
+  // the count, horizontal luma (edge, seg + 1) and chroma (comp, edge, pair + 1)
+  // from a group and segment count
+  always_comb begin
+    op = '0;
+    chroma_op = '0;
+    if (state_q == LfHorz) begin
+      op.horizontal = 1'b1;
+      op.edge_idx = hgrp_q;
+      op.seg = hseg_q;
+      chroma_op.horizontal = 1'b1;
+      chroma_op.comp_cr = hgrp_q[1];
+      chroma_op.edge_idx = {1'b0, hgrp_q[0]};
+      chroma_op.seg = hseg_q;
+    end else begin
+      op.edge_idx = op_cnt_q[1:0];
+      op.seg = {1'b0, op_cnt_q[4:2]};
+      chroma_op.comp_cr = op_cnt_q[4];
+      chroma_op.edge_idx = {1'b0, op_cnt_q[3]};
+      chroma_op.seg = {1'b0, op_cnt_q[2:0]};
+    end
+  end
+
+  // Filter on/off and QpY for both sides
+  logic [12:0] ctu_px;
+  logic [12:0] ctu_py;
+
+  assign ctu_px = 13'({tok_q.ctu_x, 5'd0});
+  assign ctu_py = 13'({tok_q.ctu_y, 5'd0});
+
+  // Horizontal operations number their segment from 0, the lagging columns of
+  // the left CTU, so segment t of this CTU is col - 1
+  always_comb begin
+    logic       on;
+    logic [1:0] e;
+    logic [1:0] e_up;
+    logic [2:0] sg;
+    logic [3:0] col;
+    logic [2:0] t;
+    e = op.edge_idx;
+    e_up = e - 1'b1;
+    sg = op.seg[2:0];
+    col = op.seg;
+    t = 3'(col - 1'b1);
+    on = 1'b0;
+    luma_bs = 2'd0;
+    luma_qp_p = '0;
+    luma_qp_q = '0;
+    if (!op.horizontal) begin
+      on = cfg_i.dbk_en && (e != '0 || tok_q.ctu_x != '0) &&
+           (ctu_px + 13'({e, 3'd0}) < 13'(cfg_i.width)) &&
+           (ctu_py + 13'({sg, 2'd0}) < 13'(cfg_i.height));
+      luma_bs = on ? edge_data.bs_v[e][sg] : 2'd0;
+      luma_qp_q = qp_at(edge_data.qp_y, sg[2:1], e);
+      luma_qp_p = (e == '0) ? prev_qp_q[sg[2:1]] : qp_at(edge_data.qp_y, sg[2:1], e_up);
+    end else begin
+      on = cfg_i.dbk_en && (e != '0 || tok_q.ctu_y != '0) &&
+           (col != '0 || tok_q.ctu_x != '0) && (col != 4'd8 || tok_q.row_last) &&
+           (ctu_py + 13'({e, 3'd0}) < 13'(cfg_i.height)) &&
+           (col == '0 || ctu_px + 13'({t, 2'd0}) < 13'(cfg_i.width));
+      if (col == '0) begin
+        luma_bs   = on ? prev_bs_h7_q[e] : 2'd0;
+        luma_qp_q = prev_qp_q[e];
+        luma_qp_p = (e == '0) ? above_qp_q[0][0] : prev_qp_q[e_up];
+      end else begin
+        luma_bs   = on ? edge_data.bs_h[e][t] : 2'd0;
+        luma_qp_q = qp_at(edge_data.qp_y, e, t[2:1]);
+        luma_qp_p = (e == '0) ? above_qp_q[col[3:1]][col[0]] : qp_at(edge_data.qp_y, e_up, t[2:1]);
+      end
+    end
+  end
+
+  // Chroma edges sit on luma edges 0 and 2, and a chroma segment takes the
+  // bS of the even luma segment at twice its position
+  always_comb begin
+    logic       on;
+    logic       e;
+    logic [2:0] pair;
+    logic [3:0] col;
+    logic [2:0] t;
+    e = chroma_op.edge_idx[0];
+    pair = chroma_op.seg[2:0];
+    col = chroma_op.seg;
+    t = 3'(col - 1'b1);
+    on = 1'b0;
+    chroma_bs = 2'd0;
+    chroma_qp_p = '0;
+    chroma_qp_q = '0;
+    if (!chroma_op.horizontal) begin
+      on = cfg_i.dbk_en && (e || tok_q.ctu_x != '0) &&
+           (ctu_px + 13'({e, 4'd0}) < 13'(cfg_i.width)) &&
+           (ctu_py + 13'({pair, 2'd0}) < 13'(cfg_i.height));
+      chroma_bs = on ? edge_data.bs_v[{e, 1'b0}][{pair[2:1], 1'b0}] : 2'd0;
+      chroma_qp_q = qp_at(edge_data.qp_y, pair[2:1], {e, 1'b0});
+      chroma_qp_p = e ? qp_at(edge_data.qp_y, pair[2:1], 2'd1) : prev_qp_q[pair[2:1]];
+    end else begin
+      on = cfg_i.dbk_en && (e || tok_q.ctu_y != '0) &&
+           (col != '0 || tok_q.ctu_x != '0) && (col != 4'd8 || tok_q.row_last) &&
+           (ctu_py + 13'({e, 4'd0}) < 13'(cfg_i.height)) &&
+           (col == '0 || ctu_px + 13'({t, 2'd0}) < 13'(cfg_i.width));
+      if (col == '0) begin
+        chroma_bs   = on ? prev_bs_h6_q[e] : 2'd0;
+        chroma_qp_q = prev_qp_q[{e, 1'b0}];
+        chroma_qp_p = e ? prev_qp_q[1] : above_qp_q[0][0];
+      end else begin
+        chroma_bs   = on ? edge_data.bs_h[{e, 1'b0}][{t[2:1], 1'b0}] : 2'd0;
+        chroma_qp_q = qp_at(edge_data.qp_y, {e, 1'b0}, t[2:1]);
+        chroma_qp_p = e ? qp_at(edge_data.qp_y, 2'd1, t[2:1]) : above_qp_q[col[3:1]][col[0]];
+      end
+    end
+  end
+
+  alr_lf_luma u_luma (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .ten_bit_i  (ten_bit_q),
+      .in_valid_i (op_valid),
+      .in_op_i    (op),
+      .in_blk_i   (luma_blk),
+      .in_bs_i    (luma_bs),
+      .in_qp_p_i  (luma_qp_p),
+      .in_qp_q_i  (luma_qp_q),
+      .out_valid_o(luma_out_valid),
+      .out_op_o   (luma_out_op),
+      .out_blk_o  (luma_out_blk)
+  );
+
+  alr_lf_chroma u_chroma (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .ten_bit_i  (ten_bit_q),
+      .in_valid_i (op_valid),
+      .in_op_i    (chroma_op),
+      .in_blk_i   (chroma_blk),
+      .in_bs_i    (chroma_bs),
+      .in_qp_p_i  (chroma_qp_p),
+      .in_qp_q_i  (chroma_qp_q),
+      .out_valid_o(chroma_out_valid),
+      .out_op_o   (chroma_out_op),
+      .out_blk_o  (chroma_out_blk)
+  );
+
+  // Work array
+  logic load_start;
+
+  assign load_start = (state_q == LfLoad) && (load_cnt_q == '0);
+
+  alr_lf_work u_work (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_start_i    (load_start),
+      .rec_valid_i     (rd_pend_q[1]),
+      .rec_idx_i       (rd_idx_q[1]),
+      .rec_data_i      (rec_rd_data_i),
+      .line_valid_i    (lb_rd_pend_q),
+      .line_word_idx_i (lb_rd_word_q),
+      .line_word_i     (lb_rdata),
+      .luma_op_i       (op),
+      .luma_blk_o      (luma_blk),
+      .chroma_op_i     (chroma_op),
+      .chroma_blk_o    (chroma_blk),
+      .luma_valid_i    (luma_out_valid),
+      .luma_out_op_i   (luma_out_op),
+      .luma_out_blk_i  (luma_out_blk),
+      .chroma_valid_i  (chroma_out_valid),
+      .chroma_out_op_i (chroma_out_op),
+      .chroma_out_blk_i(chroma_out_blk),
+      .row_chroma_i    (wb_row_chroma),
+      .row_idx_i       (wb_row_idx),
+      .row_luma_o      (wb_row_luma),
+      .row_cb_o        (wb_row_cb),
+      .row_cr_o        (wb_row_cr),
+      .line_sel_i      (lb_cnt_q),
+      .line_luma_o     (lb_luma),
+      .line_chroma_o   (lb_chroma)
+  );
+
+  // Write-back
+  logic       wb_start;
+  logic       wb_busy;
+  logic [7:0] wb_outstanding;
+
+  assign wb_start = (state_q == LfWrite) && !wb_started_q;
+
+  alr_lf_wb u_wb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (wb_start),
+      .ctu_x_i      (tok_q.ctu_x),
+      .ctu_y_i      (tok_q.ctu_y),
+      .frame_first_i(tok_q.frame_first),
+      .row_first_i  (tok_q.row_first),
+      .row_last_i   (tok_q.row_last),
+      .last_row_i   (last_row_q),
+      .width_i      (cfg_i.width),
+      .height_i     (cfg_i.height),
+      .p010_i       (cfg_i.fmt == FmtP010),
+      .y_base_i     (cfg_i.rec_y_base),
+      .c_base_i     (cfg_i.rec_c_base),
+      .stride_i     (cfg_i.rec_stride),
+      .busy_o       (wb_busy),
+      .row_chroma_o (wb_row_chroma),
+      .row_idx_o    (wb_row_idx),
+      .row_luma_i   (wb_row_luma),
+      .row_cb_i     (wb_row_cb),
+      .row_cr_i     (wb_row_cr),
+      .req_valid_o  (rec_wr_req_valid_o),
+      .req_ready_i  (rec_wr_req_ready_i),
+      .req_o        (rec_wr_req_o),
+      .beat_valid_o (rec_wr_beat_valid_o),
+      .beat_ready_i (rec_wr_beat_ready_i),
+      .beat_o       (rec_wr_beat_o),
+      .resp_valid_i (rec_wr_resp_valid_i),
+      .outstanding_o(wb_outstanding)
+  );
+
+  // Sequencer
+  logic start_ctu;
+  logic done_q;
+
+  assign start_ctu = slot_start_i && tokens_i[3].valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LfIdle;
+      tok_q <= '0;
+      last_row_q <= 1'b0;
+      ten_bit_q <= 1'b0;
+      load_cnt_q <= '0;
+      lb_cnt_q <= '0;
+      op_cnt_q <= '0;
+      hgrp_q <= '0;
+      hseg_q <= '0;
+      drain_q <= '0;
+      issue_done_q <= 1'b0;
+      wb_started_q <= 1'b0;
+      done_q <= 1'b0;
+      prev_bs_h7_q <= '0;
+      prev_bs_h6_q <= '0;
+      prev_qp_q <= '0;
+      above_qp_q <= '0;
+      hgrp_q <= '0;
+      hseg_q <= '0;
+    end else if (clear_i) begin
+      state_q <= LfIdle;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (state_q)
+        LfIdle: begin
+          if (start_ctu) begin
+            tok_q <= tokens_i[3];
+            last_row_q <= (tokens_i[3].ctu_y == cfg_i.ctu_rows - 1'b1);
+            ten_bit_q <= (cfg_i.bit_depth == 4'd10);
+            load_cnt_q <= '0;
+            lb_cnt_q <= '0;
+            state_q <= LfLoad;
+          end
+        end
+
+        // Reconstruction rows and line-buffer words
+        LfLoad: begin
+          if (load_cnt_q != 7'(LoadReads + 2)) begin
+            load_cnt_q <= load_cnt_q + 1'b1;
+          end
+          if (lb_cnt_q != 3'(WordsPerCtu)) begin
+            lb_cnt_q <= lb_cnt_q + 1'b1;
+          end
+          if (lb_rd_pend_q) begin
+            above_qp_q[lb_rd_word_q] <= {lb_rdata.qp_right, lb_rdata.qp_left};
+          end
+          if (load_cnt_q == 7'(LoadReads + 2)) begin
+            op_cnt_q <= '0;
+            issue_done_q <= 1'b0;
+            drain_q <= '0;
+            state_q <= LfVert;
+          end
+        end
+
+        // Vertical then horizontal edges, each phase drained before the next
+        LfVert, LfHorz: begin
+          if (!issue_done_q) begin
+            if (op_cnt_q == ((state_q == LfVert) ? 6'(EdgeOpsVert - 1) : 6'(EdgeOpsHorz - 1))) begin
+              issue_done_q <= 1'b1;
+            end
+            op_cnt_q <= op_cnt_q + 1'b1;
+            if (state_q == LfHorz) begin
+              if (hseg_q == 4'd8) begin
+                hseg_q <= '0;
+                hgrp_q <= hgrp_q + 1'b1;
+              end else begin
+                hseg_q <= hseg_q + 1'b1;
+              end
+            end
+          end else begin
+            drain_q <= drain_q + 1'b1;
+            if (drain_q == 4'd7) begin
+              op_cnt_q <= '0;
+              hgrp_q <= '0;
+              hseg_q <= '0;
+              issue_done_q <= 1'b0;
+              drain_q <= '0;
+              lb_cnt_q <= '0;
+              wb_started_q <= 1'b0;
+              state_q <= (state_q == LfVert) ? LfHorz : LfWrite;
+            end
+          end
+        end
+
+        // SAO statistics and application will sit between the horizontal edges
+        // and this write-back
+        LfWrite: begin
+          wb_started_q <= 1'b1;
+          if (lb_wr_issue) begin
+            lb_cnt_q <= lb_cnt_q + 1'b1;
+          end
+          if (wb_started_q && !wb_busy && !lb_wr_issue) begin
+            for (int e = 0; e < 4; e++) begin
+              prev_bs_h7_q[e] <= edge_data.bs_h[e][7];
+              prev_qp_q[e] <= qp_at(edge_data.qp_y, 2'(e), 2'd3);
+            end
+            prev_bs_h6_q[0] <= edge_data.bs_h[0][6];
+            prev_bs_h6_q[1] <= edge_data.bs_h[2][6];
+            if (tok_q.frame_last) begin
+              state_q <= LfFlush;
+            end else begin
+              done_q  <= 1'b1;
+              state_q <= LfIdle;
+            end
+          end
+        end
+
+        // Last CTU of the picture: every write response must be back
+        LfFlush: begin
+          if (wb_outstanding == '0) begin
+            done_q  <= 1'b1;
+            state_q <= LfIdle;
+          end
+        end
+
+        default: state_q <= LfIdle;
+      endcase
+    end
+  end
+
+  assign done_o = done_q;
+
+  // SAO stays off and the source port is not used yet
   assign sao_param_o = '0;
-  assign rec_wr_req_valid_o = '0;
-  assign rec_wr_req_o = '0;
-  assign rec_wr_beat_valid_o = '0;
-  assign rec_wr_beat_o = '0;
+  assign src_rd_valid_o = 1'b0;
+  assign src_rd_o = '0;
+
+  // Error responses are counted by alr_fetch, and only part of the configuration,
+  // the tokens and the operation tags is needed here
+  logic unused_inputs;
+  assign unused_inputs = ^{src_data_valid_i, src_data_i, rec_wr_resp_err_i, cfg_i, tokens_i,
+                           tok_q, luma_out_op, edge_data};
+
+  `ALR_ASSERT(lf_start_when_idle, start_ctu |-> state_q == LfIdle)
+  `ALR_ASSERT(lf_outputs_in_phase, luma_out_valid |-> state_q inside {LfVert, LfHorz})
+  `ALR_ASSERT(lf_phase_order,
+              chroma_out_valid |-> luma_out_valid || state_q inside {LfVert, LfHorz})
+  `ALR_ASSERT_KNOWN(lf_valid_known, {
+                    done_o, rec_rd_valid_o, rec_wr_req_valid_o, rec_wr_beat_valid_o})
+  `ALR_COVER(lf_flush_wait, state_q == LfFlush && wb_outstanding != '0)
 
 endmodule

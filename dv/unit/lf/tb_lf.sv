@@ -1,0 +1,773 @@
+// Unit testbench of alr_lf against a picture-level deblocking model
+`timescale 1ns / 1ps
+`include "alr_assert.svh"
+
+module tb_lf;
+  import alr_pkg::*;
+
+  localparam int unsigned BudgetCycles = 2000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1.25 clk_i = ~clk_i;
+
+  int unsigned cyc = 0;
+  always @(posedge clk_i) cyc <= cyc + 1;
+
+  // DUT ports
+  logic                        clear = 1'b0;
+  frame_cfg_t                  cfg = '0;
+  logic                        slot_start = 1'b0;
+  token_vec_t                  tokens = '0;
+  logic                        done;
+  logic                        rec_rd_valid;
+  rec_rd_t                     rec_rd;
+  pix_row_t                    rec_rd_data;
+  dbk_edge_t    [RecBanks-1:0] dbk_edge = '0;
+  logic                        src_rd_valid;
+  src_rd_t                     src_rd;
+  sao_param_t   [SaoBanks-1:0] sao_param;
+  logic                        req_valid;
+  logic                        req_ready = 1'b0;
+  mem_wr_req_t                 req;
+  logic                        beat_valid;
+  logic                        beat_ready = 1'b0;
+  mem_wr_beat_t                beat;
+  logic                        resp_valid = 1'b0;
+
+  alr_lf u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .cfg_i              (cfg),
+      .slot_start_i       (slot_start),
+      .tokens_i           (tokens),
+      .done_o             (done),
+      .rec_rd_valid_o     (rec_rd_valid),
+      .rec_rd_o           (rec_rd),
+      .rec_rd_data_i      (rec_rd_data),
+      .dbk_edge_i         (dbk_edge),
+      .src_rd_valid_o     (src_rd_valid),
+      .src_rd_o           (src_rd),
+      .src_data_valid_i   (1'b0),
+      .src_data_i         ('0),
+      .sao_param_o        (sao_param),
+      .rec_wr_req_valid_o (req_valid),
+      .rec_wr_req_ready_i (req_ready),
+      .rec_wr_req_o       (req),
+      .rec_wr_beat_valid_o(beat_valid),
+      .rec_wr_beat_ready_i(beat_ready),
+      .rec_wr_beat_o      (beat),
+      .rec_wr_resp_valid_i(resp_valid),
+      .rec_wr_resp_err_i  (1'b0)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors < 40) $display("ERROR [%0d] %s", cyc, msg);
+  endfunction
+
+  // Picture under test
+  int width;
+  int height;
+  int bit_depth;
+  bit p010;
+  bit dbk_on;
+  int ctu_cols;
+  int ctu_rows;
+  longint y_base;
+  longint c_base;
+  int stride;
+
+  int rec_y[][];
+  int rec_cb[][];
+  int rec_cr[][];
+  int ref_y[][];
+  int ref_cb[][];
+  int ref_cr[][];
+  int bs_ver[][];
+  int bs_hor[][];
+  int qp_map[][];
+
+  // Content: flat or textured 8x8 blocks with steps between them, so that
+  // strong, weak and unfiltered edges all occur
+  task automatic make_picture(input int qp_lo, input int qp_hi);
+    int max_value;
+    int blocks_x;
+    int blocks_y;
+    int base_y[][];
+    int base_c[][];
+    max_value = (1 << bit_depth) - 1;
+    blocks_x = ctu_cols * 4;
+    blocks_y = ctu_rows * 4;
+    rec_y = new[ctu_rows * 32];
+    foreach (rec_y[y]) rec_y[y] = new[ctu_cols * 32];
+    rec_cb = new[ctu_rows * 16];
+    rec_cr = new[ctu_rows * 16];
+    foreach (rec_cb[y]) begin
+      rec_cb[y] = new[ctu_cols * 16];
+      rec_cr[y] = new[ctu_cols * 16];
+    end
+    base_y = new[blocks_y];
+    base_c = new[blocks_y];
+    foreach (base_y[i]) begin
+      base_y[i] = new[blocks_x];
+      base_c[i] = new[blocks_x];
+      foreach (base_y[i][j]) begin
+        base_y[i][j] = $urandom_range(max_value / 8, max_value - max_value / 8);
+        base_c[i][j] = $urandom_range(max_value / 4, max_value - max_value / 4);
+      end
+    end
+    foreach (rec_y[y, x]) begin
+      int by;
+      int bx;
+      int noise;
+      by = y / 8;
+      bx = x / 8;
+      noise = ((bx + by) % 3 == 0) ? $urandom_range(0, 2) : ((bx + by) % 3 == 1) ?
+          $urandom_range(0, max_value / 40) : $urandom_range(0, 1);
+      rec_y[y][x] = base_y[by][bx] + noise + ((x % 8) * ((by % 2) ? 1 : 0));
+      if (rec_y[y][x] > max_value) rec_y[y][x] = max_value;
+      if (y >= height || x >= width) rec_y[y][x] = $urandom_range(0, max_value);
+    end
+    foreach (rec_cb[y, x]) begin
+      rec_cb[y][x] = base_c[y/4][x/4] + $urandom_range(0, 3);
+      rec_cr[y][x] = max_value - base_c[y/4][x/4] - $urandom_range(0, 3);
+      if (rec_cb[y][x] > max_value) rec_cb[y][x] = max_value;
+      if (rec_cr[y][x] < 0) rec_cr[y][x] = 0;
+      if (2 * y >= height || 2 * x >= width) begin
+        rec_cb[y][x] = $urandom_range(0, max_value);
+        rec_cr[y][x] = $urandom_range(0, max_value);
+      end
+    end
+
+    // bS per 4-sample segment of each 8x8 grid edge, zero on the picture edge
+    bs_ver = new[blocks_x];
+    bs_hor = new[blocks_y];
+    foreach (bs_ver[i]) begin
+      bs_ver[i] = new[blocks_y * 2];
+      foreach (bs_ver[i][j]) bs_ver[i][j] = (i == 0) ? 0 : $urandom_range(0, 2);
+    end
+    foreach (bs_hor[i]) begin
+      bs_hor[i] = new[blocks_x * 2];
+      foreach (bs_hor[i][j]) bs_hor[i][j] = (i == 0) ? 0 : $urandom_range(0, 2);
+    end
+    qp_map = new[blocks_y];
+    foreach (qp_map[i]) begin
+      qp_map[i] = new[blocks_x];
+      foreach (qp_map[i][j]) qp_map[i][j] = $urandom_range(0, qp_hi - qp_lo) + qp_lo;
+    end
+  endtask
+
+  // Deblocking model, written from the HEVC deblocking process: every
+  // vertical edge of the picture, then every horizontal edge
+  int strong_or_weak_stat[3];
+  int chroma_filtered;
+
+  function automatic int iabs(input int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  function automatic int clip3(input int lo, input int hi, input int v);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  function automatic int beta_table(input int q);
+    int t[52] = '{
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        6,
+        7,
+        8,
+        9,
+        10,
+        11,
+        12,
+        13,
+        14,
+        15,
+        16,
+        17,
+        18,
+        20,
+        22,
+        24,
+        26,
+        28,
+        30,
+        32,
+        34,
+        36,
+        38,
+        40,
+        42,
+        44,
+        46,
+        48,
+        50,
+        52,
+        54,
+        56,
+        58,
+        60,
+        62,
+        64
+    };
+    return t[q];
+  endfunction
+
+  function automatic int tc_table(input int q);
+    int t[54] = '{
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        1,
+        1,
+        1,
+        1,
+        1,
+        1,
+        1,
+        1,
+        1,
+        2,
+        2,
+        2,
+        2,
+        3,
+        3,
+        3,
+        3,
+        4,
+        4,
+        4,
+        5,
+        5,
+        6,
+        6,
+        7,
+        8,
+        9,
+        10,
+        11,
+        13,
+        14,
+        16,
+        18,
+        20,
+        22,
+        24
+    };
+    return t[q];
+  endfunction
+
+  function automatic int qpc_table(input int qpi);
+    int t[14] = '{29, 30, 31, 32, 33, 33, 34, 34, 35, 35, 36, 36, 37, 37};
+    if (qpi < 30) return qpi;
+    if (qpi > 43) return qpi - 6;
+    return t[qpi-30];
+  endfunction
+
+  function automatic int floor_shift(input int v, input int n);
+    return v >>> n;
+  endfunction
+
+  // One luma edge segment; s[line][i] with i = 0..7 for p3..q3
+  function automatic void luma_segment(ref int s[4][8], input int bs, input int qp_p,
+                                       input int qp_q);
+    int qpl;
+    int beta;
+    int tc;
+    int dp0, dp3, dq0, dq3, dpq0, dpq3, dp, dq, d;
+    int de;
+    bit dep;
+    bit deq;
+    int max_value;
+    max_value = (1 << bit_depth) - 1;
+    qpl = floor_shift(qp_q + qp_p + 1, 1);
+    beta = beta_table(clip3(0, 51, qpl)) * (1 << (bit_depth - 8));
+    tc = tc_table(clip3(0, 53, qpl + 2 * (bs - 1))) * (1 << (bit_depth - 8));
+    dp0 = iabs(s[0][1] - 2 * s[0][2] + s[0][3]);
+    dp3 = iabs(s[3][1] - 2 * s[3][2] + s[3][3]);
+    dq0 = iabs(s[0][6] - 2 * s[0][5] + s[0][4]);
+    dq3 = iabs(s[3][6] - 2 * s[3][5] + s[3][4]);
+    dpq0 = dp0 + dq0;
+    dpq3 = dp3 + dq3;
+    dp = dp0 + dp3;
+    dq = dq0 + dq3;
+    d = dpq0 + dpq3;
+    if (d >= beta) return;
+    de = 1;
+    if (strong_line(s[0], 2 * dpq0, beta, tc) && strong_line(s[3], 2 * dpq3, beta, tc)) de = 2;
+    dep = dp < ((beta + (beta >> 1)) >> 3);
+    deq = dq < ((beta + (beta >> 1)) >> 3);
+    strong_or_weak_stat[de]++;
+    for (int k = 0; k < 4; k++) begin
+      int p3, p2, p1, p0, q0, q1, q2, q3;
+      p3 = s[k][0];
+      p2 = s[k][1];
+      p1 = s[k][2];
+      p0 = s[k][3];
+      q0 = s[k][4];
+      q1 = s[k][5];
+      q2 = s[k][6];
+      q3 = s[k][7];
+      if (de == 2) begin
+        s[k][3] = clip3(p0 - 2 * tc, p0 + 2 * tc, (p2 + 2 * p1 + 2 * p0 + 2 * q0 + q1 + 4) >> 3);
+        s[k][2] = clip3(p1 - 2 * tc, p1 + 2 * tc, (p2 + p1 + p0 + q0 + 2) >> 2);
+        s[k][1] = clip3(p2 - 2 * tc, p2 + 2 * tc, (2 * p3 + 3 * p2 + p1 + p0 + q0 + 4) >> 3);
+        s[k][4] = clip3(q0 - 2 * tc, q0 + 2 * tc, (p1 + 2 * p0 + 2 * q0 + 2 * q1 + q2 + 4) >> 3);
+        s[k][5] = clip3(q1 - 2 * tc, q1 + 2 * tc, (p0 + q0 + q1 + q2 + 2) >> 2);
+        s[k][6] = clip3(q2 - 2 * tc, q2 + 2 * tc, (p0 + q0 + q1 + 3 * q2 + 2 * q3 + 4) >> 3);
+      end else begin
+        int delta;
+        delta = floor_shift(9 * (q0 - p0) - 3 * (q1 - p1) + 8, 4);
+        if (iabs(delta) < tc * 10) begin
+          delta   = clip3(-tc, tc, delta);
+          s[k][3] = clip3(0, max_value, p0 + delta);
+          s[k][4] = clip3(0, max_value, q0 - delta);
+          if (dep) begin
+            int delta_p;
+            delta_p = clip3(-(tc >> 1), tc >> 1, floor_shift(((p2 + p0 + 1) >> 1) - p1 + delta, 1));
+            s[k][2] = clip3(0, max_value, p1 + delta_p);
+          end
+          if (deq) begin
+            int delta_q;
+            delta_q = clip3(-(tc >> 1), tc >> 1, floor_shift(((q2 + q0 + 1) >> 1) - q1 - delta, 1));
+            s[k][5] = clip3(0, max_value, q1 + delta_q);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit strong_line(input int l[8], input int dpq, input int beta, input int tc);
+    return (dpq < (beta >> 2)) && (iabs(l[0] - l[3]) + iabs(l[4] - l[7]) < (beta >> 3)) &&
+        (iabs(l[3] - l[4]) < ((5 * tc + 1) >> 1));
+  endfunction
+
+  function automatic void chroma_line(input int p1, input int p0, input int q0, input int q1,
+                                      input int qp_p, input int qp_q, output int new_p0,
+                                      output int new_q0);
+    int tc;
+    int delta;
+    int max_value;
+    max_value = (1 << bit_depth) - 1;
+    tc = tc_table(clip3(0, 53, qpc_table(floor_shift(qp_q + qp_p + 1, 1)) + 2)) *
+        (1 << (bit_depth - 8));
+    delta = clip3(-tc, tc, floor_shift(((q0 - p0) << 2) + p1 - q1 + 4, 3));
+    new_p0 = clip3(0, max_value, p0 + delta);
+    new_q0 = clip3(0, max_value, q0 - delta);
+  endfunction
+
+  task automatic deblock_model();
+    int s[4][8];
+    ref_y = new[height];
+    foreach (ref_y[y]) begin
+      ref_y[y] = new[width];
+      foreach (ref_y[y][x]) ref_y[y][x] = rec_y[y][x];
+    end
+    ref_cb = new[height / 2];
+    ref_cr = new[height / 2];
+    foreach (ref_cb[y]) begin
+      ref_cb[y] = new[width / 2];
+      ref_cr[y] = new[width / 2];
+      foreach (ref_cb[y][x]) begin
+        ref_cb[y][x] = rec_cb[y][x];
+        ref_cr[y][x] = rec_cr[y][x];
+      end
+    end
+    if (!dbk_on) return;
+
+    // Luma vertical edges
+    for (int x = 8; x < width; x += 8) begin
+      for (int y = 0; y < height; y += 4) begin
+        int bs;
+        bs = bs_ver[x/8][y/4];
+        if (bs == 0) continue;
+        for (int k = 0; k < 4; k++) for (int i = 0; i < 8; i++) s[k][i] = ref_y[y+k][x-4+i];
+        luma_segment(s, bs, qp_map[y/8][(x-1)/8], qp_map[y/8][x/8]);
+        for (int k = 0; k < 4; k++) for (int i = 0; i < 8; i++) ref_y[y+k][x-4+i] = s[k][i];
+      end
+    end
+    // Chroma vertical edges on the 8-sample chroma grid
+    for (int xc = 8; xc < width / 2; xc += 8) begin
+      for (int yc = 0; yc < height / 2; yc++) begin
+        int bs;
+        int qp_p;
+        int qp_q;
+        bs = bs_ver[(2*xc)/8][(2*(yc-yc%4))/4];
+        if (bs != 2) continue;
+        qp_p = qp_map[(2*yc)/8][(2*xc-2)/8];
+        qp_q = qp_map[(2*yc)/8][(2*xc)/8];
+        chroma_filtered++;
+        chroma_line(ref_cb[yc][xc-2], ref_cb[yc][xc-1], ref_cb[yc][xc], ref_cb[yc][xc+1], qp_p,
+                    qp_q, ref_cb[yc][xc-1], ref_cb[yc][xc]);
+        chroma_line(ref_cr[yc][xc-2], ref_cr[yc][xc-1], ref_cr[yc][xc], ref_cr[yc][xc+1], qp_p,
+                    qp_q, ref_cr[yc][xc-1], ref_cr[yc][xc]);
+      end
+    end
+    // Luma horizontal edges
+    for (int y = 8; y < height; y += 8) begin
+      for (int x = 0; x < width; x += 4) begin
+        int bs;
+        bs = bs_hor[y/8][x/4];
+        if (bs == 0) continue;
+        for (int k = 0; k < 4; k++) for (int i = 0; i < 8; i++) s[k][i] = ref_y[y-4+i][x+k];
+        luma_segment(s, bs, qp_map[(y-1)/8][x/8], qp_map[y/8][x/8]);
+        for (int k = 0; k < 4; k++) for (int i = 0; i < 8; i++) ref_y[y-4+i][x+k] = s[k][i];
+      end
+    end
+    // Chroma horizontal edges
+    for (int yc = 8; yc < height / 2; yc += 8) begin
+      for (int xc = 0; xc < width / 2; xc++) begin
+        int bs;
+        int qp_p;
+        int qp_q;
+        bs = bs_hor[(2*yc)/8][(2*(xc-xc%4))/4];
+        if (bs != 2) continue;
+        qp_p = qp_map[(2*yc-2)/8][(2*xc)/8];
+        qp_q = qp_map[(2*yc)/8][(2*xc)/8];
+        chroma_filtered++;
+        chroma_line(ref_cb[yc-2][xc], ref_cb[yc-1][xc], ref_cb[yc][xc], ref_cb[yc+1][xc], qp_p,
+                    qp_q, ref_cb[yc-1][xc], ref_cb[yc][xc]);
+        chroma_line(ref_cr[yc-2][xc], ref_cr[yc-1][xc], ref_cr[yc][xc], ref_cr[yc+1][xc], qp_p,
+                    qp_q, ref_cr[yc-1][xc], ref_cr[yc][xc]);
+      end
+    end
+  endtask
+
+  // Stage 2 stand-in: reconstruction banks and edge data
+  int      bank_y       [2] [32][32];
+  int      bank_cb      [2] [16][16];
+  int      bank_cr      [2] [16][16];
+  rec_rd_t rd_pipe      [2];
+  logic    rd_pipe_valid[2];
+
+  always @(posedge clk_i) begin
+    rd_pipe_valid[1] <= rd_pipe_valid[0];
+    rd_pipe[1] <= rd_pipe[0];
+    rd_pipe_valid[0] <= rec_rd_valid;
+    rd_pipe[0] <= rec_rd;
+  end
+
+  always_comb begin
+    rec_rd_data = 'x;
+    if (rd_pipe_valid[1]) begin
+      for (int i = 0; i < 32; i++) begin
+        unique case (rd_pipe[1].comp)
+          CompY: rec_rd_data[i] = PixW'(bank_y[rd_pipe[1].bank][rd_pipe[1].row][i]);
+          CompCb:
+          rec_rd_data[i] = (i < 16) ? PixW'(bank_cb[rd_pipe[1].bank][rd_pipe[1].row][i]) : 'x;
+          default:
+          rec_rd_data[i] = (i < 16) ? PixW'(bank_cr[rd_pipe[1].bank][rd_pipe[1].row][i]) : 'x;
+        endcase
+      end
+    end
+  end
+
+  task automatic fill_bank(input int bank, input int cx, input int cy);
+    dbk_edge_t edge_data;
+    for (int y = 0; y < 32; y++)
+      for (int x = 0; x < 32; x++) bank_y[bank][y][x] = rec_y[32*cy+y][32*cx+x];
+    for (int y = 0; y < 16; y++) begin
+      for (int x = 0; x < 16; x++) begin
+        bank_cb[bank][y][x] = rec_cb[16*cy+y][16*cx+x];
+        bank_cr[bank][y][x] = rec_cr[16*cy+y][16*cx+x];
+      end
+    end
+    edge_data = '0;
+    for (int e = 0; e < 4; e++) begin
+      for (int g = 0; g < 8; g++) begin
+        int px;
+        int py;
+        px = 32 * cx + 8 * e;
+        py = 32 * cy + 4 * g;
+        edge_data.bs_v[e][g] = (px < width && py < height) ? 2'(bs_ver[px/8][py/4]) : 2'd0;
+        px = 32 * cx + 4 * g;
+        py = 32 * cy + 8 * e;
+        edge_data.bs_h[e][g] = (px < width && py < height) ? 2'(bs_hor[py/8][px/4]) : 2'd0;
+      end
+    end
+    for (int b = 0; b < 16; b++) begin
+      edge_data.qp_y[b] = 7'(qp_map[4*cy+b/4][4*cx+b%4]);
+    end
+    dbk_edge[bank] = edge_data;
+  endtask
+
+  // Memory: sparse bytes, each written once, with random ready and response delay
+  byte unsigned mem               [longint];
+  int           writes            [longint];
+  int unsigned  resp_due          [$];
+  int unsigned  pending_beats = 0;
+  longint       beat_addr;
+  int           backpressure = 30;
+
+  always @(negedge clk_i) begin
+    req_ready  = ($urandom_range(0, 99) >= backpressure);
+    beat_ready = ($urandom_range(0, 99) >= backpressure);
+    resp_valid = 1'b0;
+    if (resp_due.size() != 0 && cyc >= resp_due[0]) begin
+      resp_valid = 1'b1;
+      void'(resp_due.pop_front());
+    end
+  end
+
+  int unsigned beats_left_in_burst = 0;
+  int unsigned requests = 0;
+  int unsigned page_end_bursts = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (req_valid && req_ready) begin
+        if (beats_left_in_burst != 0) fail("new request before the beats of the last one");
+        beat_addr = longint'(req.addr);
+        beats_left_in_burst = req.len + 1;
+        requests++;
+        if ((req.addr & 40'hFFF) + (req.len + 1) * 16 == 4096) page_end_bursts++;
+        if (req.addr[3:0] != 0) fail("unaligned write request");
+        if ((req.addr & 40'hFFF) + (req.len + 1) * 16 > 4096) fail("burst crosses 4 KB");
+        resp_due.push_back(cyc + $urandom_range(5, 120));
+      end
+      if (beat_valid && beat_ready) begin
+        if (beats_left_in_burst == 0) fail("beat without a request");
+        for (int j = 0; j < 16; j++) begin
+          if (beat.strb[j]) begin
+            mem[beat_addr+j] = beat.data[8*j+:8];
+            writes[beat_addr+j]++;
+          end
+        end
+        if (beat.last != (beats_left_in_burst == 1)) fail("last flag on the wrong beat");
+        beat_addr += 16;
+        if (beats_left_in_burst != 0) beats_left_in_burst--;
+      end
+    end
+  end
+
+  // Compare memory with the model and check that nothing else was written
+  task automatic check_memory(input string name);
+    int bps;
+    int mism;
+    int expected_bytes;
+    mism = 0;
+    bps = p010 ? 2 : 1;
+    expected_bytes = 0;
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        longint a;
+        int got;
+        a   = y_base + y * stride + x * bps;
+        got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
+        if (!writes.exists(a) || got != ref_y[y][x]) begin
+          mism++;
+          if (mism < 10)
+            fail($sformatf(
+                 "%s luma (%0d,%0d): got %0d, expected %0d, writes %0d",
+                 name,
+                 x,
+                 y,
+                 got,
+                 ref_y[y][x],
+                 writes.exists(
+                     a
+                 ) ? writes[a] : 0
+                 ));
+        end
+        expected_bytes += bps;
+      end
+    end
+    for (int y = 0; y < height / 2; y++) begin
+      for (int x = 0; x < width / 2; x++) begin
+        for (int c = 0; c < 2; c++) begin
+          longint a;
+          int got;
+          int exp;
+          a   = c_base + y * stride + (2 * x + c) * bps;
+          got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
+          exp = c ? ref_cr[y][x] : ref_cb[y][x];
+          if (!writes.exists(a) || got != exp) begin
+            mism++;
+            if (mism < 10)
+              fail($sformatf(
+                   "%s chroma %0d (%0d,%0d): got %0d, expected %0d", name, c, x, y, got, exp));
+          end
+          expected_bytes += bps;
+        end
+      end
+    end
+    foreach (writes[a]) begin
+      if (writes[a] != 1) fail($sformatf("%s: byte 0x%0h written %0d times", name, a, writes[a]));
+    end
+    if (writes.num() != expected_bytes) begin
+      fail($sformatf("%s: %0d bytes written, %0d in the picture", name, writes.num(), expected_bytes
+           ));
+    end
+    $display("%s: %0d mismatches, %0d bytes checked", name, mism, expected_bytes);
+  endtask
+
+  // Stage 3 driver: one CTU per slot in raster order, with random bubbles
+  int unsigned max_ctu_cycles = 0;
+
+  task automatic run_picture(input string name, input int w, input int h, input bit is_p010,
+                             input bit dbk, input int qp_lo, input int qp_hi,
+                             input int abort_after = -1);
+    int idx;
+    width = w;
+    height = h;
+    p010 = is_p010;
+    bit_depth = is_p010 ? 10 : 8;
+    dbk_on = dbk;
+    ctu_cols = (w + 31) / 32;
+    ctu_rows = (h + 31) / 32;
+    stride = ((ctu_cols * 32 * (is_p010 ? 2 : 1)) + 48) & ~15;
+    y_base = 40'h1_2000_0000 + $urandom_range(0, 255) * 4096 + 16 * $urandom_range(0, 255);
+    c_base = y_base + stride * h + 4096;
+    make_picture(qp_lo, qp_hi);
+    deblock_model();
+    mem.delete();
+    writes.delete();
+
+    cfg = '0;
+    cfg.width = PicDimW'(w);
+    cfg.height = PicDimW'(h);
+    cfg.ctu_cols = CtuColW'(ctu_cols);
+    cfg.ctu_rows = CtuRowW'(ctu_rows);
+    cfg.fmt = is_p010 ? FmtP010 : FmtNv12;
+    cfg.bit_depth = is_p010 ? 4'd10 : 4'd8;
+    cfg.dbk_en = dbk;
+    cfg.rec_y_base = AxiAddrW'(y_base);
+    cfg.rec_c_base = AxiAddrW'(c_base);
+    cfg.rec_stride = 16'(stride);
+
+    idx = 0;
+    for (int cy = 0; cy < ctu_rows; cy++) begin
+      for (int cx = 0; cx < ctu_cols; cx++) begin
+        ctu_token_t  t;
+        int unsigned begin_cyc;
+        while ($urandom_range(
+            0, 3
+        ) == 0) begin
+          @(negedge clk_i);
+          slot_start = 1'b1;
+          tokens = '0;
+          @(negedge clk_i);
+          slot_start = 1'b0;
+          repeat ($urandom_range(1, 5)) @(negedge clk_i);
+        end
+        fill_bank(idx % 2, cx, cy);
+        t = '0;
+        t.valid = 1'b1;
+        t.ctu_x = CtuColW'(cx);
+        t.ctu_y = CtuRowW'(cy);
+        t.ctu_idx = CtuIdxW'(idx);
+        t.row_first = (cx == 0);
+        t.row_last = (cx == ctu_cols - 1);
+        t.frame_first = (idx == 0);
+        t.frame_last = (cx == ctu_cols - 1 && cy == ctu_rows - 1);
+        t.rec_bank = idx[0];
+        @(negedge clk_i);
+        slot_start = 1'b1;
+        tokens = '0;
+        tokens[3] = t;
+        begin_cyc = cyc;
+        @(negedge clk_i);
+        slot_start = 1'b0;
+        if (idx == abort_after) begin
+          repeat ($urandom_range(20, 300)) @(negedge clk_i);
+          clear = 1'b1;
+          resp_due.delete();
+          beats_left_in_burst = 0;
+          @(negedge clk_i);
+          clear = 1'b0;
+          $display("%s: cleared in CTU %0d", name, idx);
+          return;
+        end
+        while (!done) begin
+          @(negedge clk_i);
+          if (cyc - begin_cyc > 20000) begin
+            fail($sformatf("%s: CTU %0d never reported done", name, idx));
+            return;
+          end
+        end
+        if (cyc - begin_cyc > max_ctu_cycles) max_ctu_cycles = cyc - begin_cyc;
+        idx++;
+      end
+    end
+    if (resp_due.size() != 0) fail($sformatf("%s: done before every write response", name));
+    repeat (10) @(negedge clk_i);
+    check_memory(name);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    repeat (4) @(negedge clk_i);
+
+    run_picture("nv12_96x64", 96, 64, 0, 1, 24, 45);
+    run_picture("p010_88x72", 88, 72, 1, 1, -12, 51);
+    run_picture("nv12_72x40_off", 72, 40, 0, 0, 20, 40);
+    backpressure = 60;
+    run_picture("nv12_136x104", 136, 104, 0, 1, 30, 51);
+    run_picture("p010_abort", 96, 96, 1, 1, 20, 51, 4);
+    backpressure = 10;
+    run_picture("p010_128x80", 128, 80, 1, 1, 28, 51);
+    backpressure = 30;
+    run_picture("nv12_1920x72", 1920, 72, 0, 1, 22, 51);
+    run_picture("p010_96x1080", 96, 1080, 1, 1, 22, 51);
+
+    $display(
+        "lf: longest CTU %0d cycles (budget %0d), strong %0d weak %0d segments, chroma %0d lines",
+        max_ctu_cycles, BudgetCycles, strong_or_weak_stat[2], strong_or_weak_stat[1],
+        chroma_filtered);
+    $display("lf: %0d write requests, %0d of them end at a 4 KB boundary", requests,
+             page_end_bursts);
+    if (max_ctu_cycles > BudgetCycles) fail("CTU budget exceeded");
+    if (page_end_bursts == 0) fail("no burst ended at a 4 KB boundary");
+    if (strong_or_weak_stat[2] == 0 || strong_or_weak_stat[1] == 0) fail("filters not exercised");
+    if (sao_param != '0) fail("SAO parameters are not off");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10_000_000);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule
