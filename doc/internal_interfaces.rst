@@ -141,7 +141,8 @@ one, never crossing 4 KB) and then exactly ``len``+1 beats with ``last`` on
 the final one. Requests and beats each use valid and ready, and a client may
 offer its next request before its beats are done. alr_fetch returns one
 ``resp_valid`` pulse per request, in request order, with ``resp_err`` set for
-an error response.
+an error response. After ``clear_i`` a client receives no ``resp_valid`` for a
+request that alr_fetch accepted before it.
 
 Status
 ------

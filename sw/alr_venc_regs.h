@@ -6,7 +6,7 @@
 
 #define ALR_REG_ID              0x000u /* RO 0x414C5256 */
 #define ALR_REG_VERSION         0x004u /* RO */
-#define ALR_REG_CTRL            0x008u /* RW, live */
+#define ALR_REG_CTRL            0x008u /* RW, live; ROW_SYNC sampled at frame start */
 #define ALR_REG_CMD             0x00Cu /* WO pulses, reads 0 */
 #define ALR_REG_STATUS          0x010u /* RO */
 #define ALR_REG_IRQ_STATUS      0x014u /* W1C */
@@ -53,8 +53,8 @@
 #define ALR_REG_ROI_STRIDE      0x0F8u
 #define ALR_REG_RING_LO         0x100u
 #define ALR_REG_RING_HI         0x104u
-#define ALR_REG_RING_SIZE       0x108u
-#define ALR_REG_RING_RDPTR      0x10Cu /* RW, live */
+#define ALR_REG_RING_SIZE       0x108u /* bytes, multiple of 16 */
+#define ALR_REG_RING_RDPTR      0x10Cu /* RW, live, byte offset below RING_SIZE */
 #define ALR_REG_RING_WRPTR      0x110u /* RO */
 
 /* CTRL */
@@ -72,6 +72,8 @@
 #define ALR_STATUS_SRC_OPEN_SHIFT 2
 #define ALR_STATUS_SRC_OPEN_MASK  (3u << 2)
 #define ALR_STATUS_CLEARING     (1u << 4)
+#define ALR_STATUS_SRC_SEQ(v)   (((uint32_t)(v) >> 8) & 0xFFu)
+#define ALR_STATUS_BOUND_SEQ(v) (((uint32_t)(v) >> 16) & 0xFFu)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define ALR_IRQ_FRAME_DONE      (1u << 0)
@@ -83,6 +85,16 @@
 #define ALR_ERR_AXI_WRITE       (1u << 1)
 #define ALR_ERR_SRC_OVERRUN     (1u << 2)
 #define ALR_ERR_DOORBELL        (1u << 3)
+
+/* POC */
+#define ALR_POC_VALUE(v)        ((uint32_t)(v) & 0xFFFFu)
+#define ALR_POC_IDR             (1u << 16)
+#define ALR_POC_REC_SEL         (1u << 17)
+
+/* ROW_STATUS */
+#define ALR_ROW_DONE_COUNT(v)   ((uint32_t)(v) & 0x3Fu)
+#define ALR_ROW_NEXT(v)         (((uint32_t)(v) >> 8) & 0x3Fu)
+#define ALR_ROW_READY(v)        (((uint32_t)(v) >> 16) & 0x3Fu)
 
 /* PIC_SIZE: luma width and height, multiples of 8 up to 1920x1088 */
 #define ALR_PIC_WIDTH(w)        ((uint32_t)(w) & 0x7FFu)
