@@ -39,7 +39,7 @@ module alr_ram_1r1w #(
     end
   end
 
-  `ALR_ASSERT(ram_waddr_range, we_i |-> waddr_i < AddrW'(Depth))
-  `ALR_ASSERT(ram_raddr_range, re_i |-> raddr_i < AddrW'(Depth))
+  `ALR_ASSERT(ram_waddr_range, we_i |-> 32'(waddr_i) < Depth)
+  `ALR_ASSERT(ram_raddr_range, re_i |-> 32'(raddr_i) < Depth)
 
 endmodule

@@ -96,6 +96,6 @@ module alr_ram_sp #(
     end
   end
 
-  `ALR_ASSERT(ram_addr_range, en_i |-> addr_i < AddrW'(Depth))
+  `ALR_ASSERT(ram_addr_range, en_i |-> 32'(addr_i) < Depth)
 
 endmodule
