@@ -1,0 +1,7 @@
++incdir+../../../rtl/common
+../../../rtl/pkg/alr_pkg.sv
+../../../rtl/common/alr_fifo.sv
+../../../rtl/common/alr_ram_1r1w.sv
+-F ../../../rtl/fme/alr_fme.f
+fme_model.c
+tb_fme.sv

@@ -1,0 +1,274 @@
+// Command decoder and ring B request issuer of alr_fme. A command is checked
+// against the window, then walked as ring B segments, four rows at a time and
+// for wide luma blocks two sixteen-column strips per row group. A command
+// outside the window becomes a single empty slot that only carries its
+// result. Requests go out only while the return queue has room for them.
+`include "alr_assert.svh"
+
+module alr_fme_issue
+  import alr_pkg::*;
+  import alr_fme_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       clear_i,
+    input ctu_info_t  info_i,
+    input ctu_token_t token_i,
+    input logic       src_ready_i,
+
+    input  logic     cmd_valid_i,
+    output logic     cmd_ready_o,
+    input  fme_cmd_t cmd_i,
+
+    // Room in the return queue, and a result sent
+    input logic credit_i,
+    input logic stat_sent_i,
+
+    output logic            ringb_rd_valid_o,
+    output ringb_rd_t       ringb_rd_o,
+    output logic            slot_valid_o,
+    output seg_tag_t        slot_tag_o,
+    output logic      [1:0] inflight_o
+);
+
+  localparam int unsigned CoordW = 14;
+
+  typedef struct packed {
+    kind_e                kind;
+    logic                 chroma;
+    logic [WinCoordW-1:0] origin_x;
+    logic [WinCoordW-1:0] origin_y;
+    logic [3:0]           fetch_groups;
+    logic                 strips_two;
+    logic [5:0]           width;
+    logic [5:0]           height;
+    logic [2:0]           frac_x;
+    logic [2:0]           frac_y;
+    logic [3:0]           bit_depth;
+    logic [4:0]           blk_x;
+    logic [4:0]           blk_y;
+    logic                 tile8;
+    mv_t                  mv;
+  } decoded_t;
+
+  // Window check and geometry
+  typedef struct packed {
+    logic signed [12:0] win_x;
+    logic signed [12:0] win_y;
+    logic signed [12:0] refresh_limit_x;
+    logic               refresh_limited;
+    logic [CtuColW-1:0] ctu_x;
+    logic [CtuRowW-1:0] ctu_y;
+  } place_t;
+
+  function automatic decoded_t decode(input fme_cmd_t cmd, input place_t place);
+    decoded_t d;
+    logic signed [CoordW-1:0] pic_x, pic_y, win_x, win_y, rel_x, rel_y, right, limit;
+    logic signed [CoordW-1:0] width, height;
+    logic in_window;
+    d.chroma    = (cmd.op == FmeOpPredChroma);
+    d.bit_depth = cmd.bit_depth;
+    d.blk_x     = cmd.x;
+    d.blk_y     = cmd.y;
+    d.tile8     = (cmd.w[2:0] == '0) && (cmd.h[2:0] == '0);
+    d.mv        = cmd.mv;
+    width       = d.chroma ? CoordW'(cmd.w >> 1) : CoordW'(cmd.w);
+    height      = d.chroma ? CoordW'(cmd.h >> 1) : CoordW'(cmd.h);
+    limit       = CoordW'(place.refresh_limit_x);
+    if (d.chroma) begin
+      pic_x = (CoordW'(place.ctu_x) <<< 4) + CoordW'(cmd.x >> 1) + CoordW'(cmd.mv.x >>> 3);
+      pic_y = (CoordW'(place.ctu_y) <<< 4) + CoordW'(cmd.y >> 1) + CoordW'(cmd.mv.y >>> 3);
+      win_x = CoordW'(place.win_x) >>> 1;
+      win_y = CoordW'(place.win_y) >>> 1;
+      rel_x = pic_x - win_x;
+      rel_y = pic_y - win_y;
+      right = ((pic_x + width + CoordW'(1)) <<< 1) + CoordW'(1);
+      in_window = (rel_x >= 1) && (rel_x + width + 2 <= 52) && (rel_y >= 1)
+          && (rel_y + height + 2 <= 36);
+      d.frac_x = cmd.mv.x[2:0];
+      d.frac_y = cmd.mv.y[2:0];
+      d.origin_x = WinCoordW'(rel_x - 1);
+      d.origin_y = WinCoordW'(rel_y - 1);
+      d.fetch_groups = 4'((height + CoordW'(3)) >>> 2) + 4'd1;
+    end else begin
+      pic_x = (CoordW'(place.ctu_x) <<< 5) + CoordW'(cmd.x) + CoordW'(cmd.mv.x >>> 2);
+      pic_y = (CoordW'(place.ctu_y) <<< 5) + CoordW'(cmd.y) + CoordW'(cmd.mv.y >>> 2);
+      rel_x = pic_x - CoordW'(place.win_x);
+      rel_y = pic_y - CoordW'(place.win_y);
+      right = pic_x + width + CoordW'(3);
+      in_window = (rel_x >= 3) && (rel_x + width + 4 <= 104) && (rel_y >= 3)
+          && (rel_y + height + 4 <= 72);
+      d.frac_x = {1'b0, cmd.mv.x[1:0]};
+      d.frac_y = {1'b0, cmd.mv.y[1:0]};
+      d.origin_x = WinCoordW'(rel_x - 3);
+      d.origin_y = WinCoordW'(rel_y - 3);
+      d.fetch_groups = 4'((height + CoordW'(3)) >>> 2) + 4'd2;
+    end
+    if (place.refresh_limited && right >= limit) begin
+      in_window = 1'b0;
+    end
+    d.width      = width[5:0];
+    d.height     = height[5:0];
+    d.strips_two = !d.chroma && (width > 16);
+    if (!in_window || cmd.op == FmeOpRefine) begin
+      d.kind = KindNull;
+    end else if (cmd.op == FmeOpSatdLuma) begin
+      d.kind = KindSatd;
+    end else begin
+      d.kind = KindPred;
+    end
+    return d;
+  endfunction
+
+  place_t place;
+  logic   unused_place;
+
+  assign place.win_x = info_i.win_x;
+  assign place.win_y = info_i.win_y;
+  assign place.refresh_limit_x = info_i.refresh_limit_x;
+  assign place.refresh_limited = info_i.refresh_limited;
+  assign place.ctu_x = token_i.ctu_x;
+  assign place.ctu_y = token_i.ctu_y;
+  assign unused_place = ^{info_i.pmv, info_i.col, info_i.roi_offset, info_i.in_refresh_band,
+                          token_i.valid, token_i.ctu_idx, token_i.row_first, token_i.row_last,
+                          token_i.frame_first, token_i.frame_last, token_i.src_bank,
+                          token_i.sres_bank, token_i.rec_bank, token_i.syn_bank,
+                          token_i.sao_bank};
+
+  decoded_t dec_q;
+  logic busy_q;
+  logic [SeqW-1:0] seq_q;
+  logic [2:0] open_q;
+  logic phase_q;
+  logic [3:0] group_q;
+  logic strip_q;
+  logic slot;
+  logic last_strip;
+  logic last_group;
+  logic last_phase;
+  logic last_slot;
+  logic start_ok;
+
+  assign last_strip = !dec_q.strips_two || strip_q || (dec_q.kind == KindNull);
+  assign last_group = (dec_q.kind == KindNull) || (group_q == dec_q.fetch_groups - 4'd1);
+  assign last_phase = !dec_q.chroma || (dec_q.kind == KindNull) || phase_q;
+  assign last_slot = last_strip && last_group && last_phase;
+  assign start_ok = (dec_q.kind != KindSatd) || src_ready_i;
+  assign slot = busy_q && credit_i && start_ok;
+  assign cmd_ready_o = (!busy_q || (slot && last_slot)) && (open_q < 3'(RobDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      seq_q   <= '0;
+      open_q  <= '0;
+      phase_q <= 1'b0;
+      group_q <= '0;
+      strip_q <= 1'b0;
+    end else if (clear_i) begin
+      busy_q  <= 1'b0;
+      seq_q   <= '0;
+      open_q  <= '0;
+      phase_q <= 1'b0;
+      group_q <= '0;
+      strip_q <= 1'b0;
+    end else begin
+      open_q <= open_q + 3'(cmd_valid_i && cmd_ready_o) - 3'(stat_sent_i);
+      if (cmd_valid_i && cmd_ready_o) begin
+        busy_q  <= 1'b1;
+        phase_q <= 1'b0;
+        group_q <= '0;
+        strip_q <= 1'b0;
+      end else if (slot) begin
+        if (last_slot) begin
+          busy_q <= 1'b0;
+        end else if (!last_strip) begin
+          strip_q <= 1'b1;
+        end else if (!last_group) begin
+          strip_q <= 1'b0;
+          group_q <= group_q + 1'b1;
+        end else begin
+          strip_q <= 1'b0;
+          group_q <= '0;
+          phase_q <= 1'b1;
+        end
+      end
+      if (slot && last_slot) begin
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      dec_q <= decode(cmd_i, place);
+    end
+  end
+
+  // Ring request and the tag that waits for its data
+  seg_tag_t tag;
+
+  always_comb begin
+    logic [4:0] strip_width;
+    strip_width = strip_q ? 5'(dec_q.width - 6'd16) : ((dec_q.width > 6'd16) ? 5'd16 : 5'(dec_q.width));
+    tag.seq = seq_q;
+    tag.kind = dec_q.kind;
+    tag.chroma = dec_q.chroma;
+    tag.second = phase_q;
+    tag.strip = strip_q;
+    tag.strips_two = dec_q.strips_two;
+    tag.group = group_q;
+    tag.lag_two = !dec_q.chroma;
+    tag.strip_width = strip_width;
+    tag.width = dec_q.width;
+    tag.height = dec_q.height;
+    tag.frac_x = dec_q.frac_x;
+    tag.frac_y = dec_q.frac_y;
+    tag.bit_depth = dec_q.bit_depth;
+    tag.blk_x = dec_q.blk_x;
+    tag.blk_y = dec_q.blk_y;
+    tag.tile8 = dec_q.tile8;
+    tag.last_of_block = last_strip && last_group;
+    tag.last_of_cmd = last_slot;
+    tag.mv = dec_q.mv;
+  end
+
+  assign ringb_rd_valid_o = slot && (dec_q.kind != KindNull);
+  assign ringb_rd_o.comp = !dec_q.chroma ? CompY : (phase_q ? CompCr : CompCb);
+  assign ringb_rd_o.x = dec_q.origin_x + (strip_q ? WinCoordW'(16) : '0);
+  assign ringb_rd_o.y = dec_q.origin_y + WinCoordW'({group_q, 2'b00});
+
+  logic [1:0] pipe_valid_q;
+  seg_tag_t [1:0] pipe_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else if (clear_i) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[0], slot};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_tag_q <= {pipe_tag_q[0], tag};
+  end
+
+  assign slot_valid_o = pipe_valid_q[1];
+  assign inflight_o   = 2'(pipe_valid_q[0]) + 2'(pipe_valid_q[1]);
+  assign slot_tag_o   = pipe_tag_q[1];
+
+  // A soft reset may withdraw a pending command
+  logic active;
+  assign active = rst_ni && !clear_i;
+
+  `ALR_ASSERT_HANDSHAKE(fme_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, active)
+  `ALR_ASSERT(
+      fme_cmd_size_legal,
+      cmd_valid_i |-> cmd_i.w inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && cmd_i.h inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && (32'(cmd_i.x) + 32'(cmd_i.w) <= 32) && (32'(cmd_i.y) + 32'(cmd_i.h) <= 32))
+  `ALR_ASSERT(fme_open_bounded, open_q <= 3'(RobDepth))
+  `ALR_ASSERT(fme_ring_in_window, ringb_rd_valid_o |-> ringb_rd_o.y < WinCoordW'(WinHeight))
+  `ALR_ASSERT_KNOWN(fme_ring_valid_known, ringb_rd_valid_o)
+
+endmodule
