@@ -1,0 +1,5 @@
++incdir+../../../rtl/common
+../../../rtl/pkg/alr_pkg.sv
+-F ../../../rtl/intra/alr_intra_pred.f
+ipred_model.c
+tb_intra_pred.sv
