@@ -1,0 +1,347 @@
+// One search ring. Slots of one column group are spread over 8 slot banks and
+// 4 row banks of single-port RAM, so a read touches at most 7 slot banks, and
+// each slot bank has a short write queue that drains whenever the reader
+// leaves that bank alone. Windows are kept as runs of slots between the release
+// pointer and the write pointer, and the reader addresses the oldest one.
+`include "alr_assert.svh"
+
+module alr_fetch_ring
+  import alr_pkg::*;
+  import alr_fetch_pkg::*;
+#(
+    parameter int unsigned Slots = RingASlots,
+    parameter bit          RingB = 1'b0,
+    parameter int unsigned OutW  = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Window allocation and release
+    input  logic             alloc_valid_i,
+    input  logic [SlotW-1:0] alloc_base_i,
+    input  logic [      2:0] alloc_phase_i,
+    input  logic [SlotW-1:0] alloc_count_i,
+    output logic [SlotW-1:0] wr_ptr_o,
+    output logic [SlotW-1:0] free_o,
+    output logic             newest_valid_o,
+    output logic [SlotW-1:0] newest_base_o,
+    input  logic             release_i,
+
+    // Fill
+    input  logic     wr_valid_i,
+    output logic     wr_ready_o,
+    input  ring_wr_t wr_i,
+    output logic     idle_o,
+
+    // Reader
+    input  logic                 rd_valid_i,
+    input  logic [WinCoordW-1:0] rd_x_i,
+    input  logic [WinCoordW-1:0] rd_y_i,
+    input  logic                 rd_chroma_i,
+    input  logic                 rd_cr_i,
+    output logic                 data_valid_o,
+    output logic [     OutW-1:0] data_o
+);
+
+  localparam int unsigned RowsPerSlot = RingB ? (WinHeight + ChromaWinHeight) : WinHeight;
+  localparam int unsigned RowsPerBank = RowsPerSlot / RowBanks;
+  localparam int unsigned BankDepth = (Slots / SlotBanks) * RowsPerBank;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned ReadSlots = RingB ? 7 : 5;
+  localparam int unsigned ReadRows = RingB ? RingBRows : 1;
+  localparam int unsigned DescW = $clog2(MaxWindows);
+
+  typedef logic [GroupSamples-1:0][PixW-1:0] word_t;
+
+  function automatic logic [SlotW-1:0] wrap(input logic [SlotW:0] value);
+    return (value >= (SlotW + 1)'(Slots)) ? SlotW'(value - (SlotW + 1)'(Slots)) : SlotW'(value);
+  endfunction
+
+  function automatic logic [BankAddrW-1:0] bank_addr(input logic [SlotW-1:0] slot,
+                                                     input logic [RingRowW-1:0] row);
+    return BankAddrW'(32'(slot >> 3) * RowsPerBank + 32'(row >> 2));
+  endfunction
+
+  // Window descriptors, oldest at the head
+  win_desc_t [MaxWindows-1:0] desc_q;
+  logic      [     DescW-1:0] head_q;
+  logic      [       DescW:0] count_q;
+  logic      [     SlotW-1:0] wr_ptr_q;
+  logic      [     SlotW-1:0] used_q;
+  logic      [     SlotW-1:0] fill_start_q;
+  logic      [     SlotW-1:0] fill_count_q;
+  win_desc_t                  head_desc;
+  logic      [     SlotW-1:0] next_base;
+  logic      [     SlotW-1:0] freed;
+  logic                       do_release;
+
+  assign head_desc  = desc_q[head_q];
+  assign do_release = release_i && (count_q != '0);
+
+  always_comb begin
+    if (count_q > (DescW + 1)'(1)) begin
+      next_base = desc_q[DescW'(head_q+1'b1)].base;
+    end else if (alloc_valid_i) begin
+      next_base = alloc_base_i;
+    end else begin
+      next_base = wr_ptr_q;
+    end
+    freed = wrap((SlotW + 1)'(next_base) + (SlotW + 1)'(Slots) - (SlotW + 1)'(head_desc.base));
+    if (count_q == (DescW + 1)'(1) && !alloc_valid_i) begin
+      freed = used_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q       <= '0;
+      head_q       <= '0;
+      count_q      <= '0;
+      wr_ptr_q     <= '0;
+      used_q       <= '0;
+      fill_start_q <= '0;
+      fill_count_q <= '0;
+    end else if (clear_i) begin
+      head_q       <= '0;
+      count_q      <= '0;
+      wr_ptr_q     <= '0;
+      used_q       <= '0;
+      fill_start_q <= '0;
+      fill_count_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        desc_q[DescW'(head_q+count_q[DescW-1:0])] <= '{base: alloc_base_i, phase: alloc_phase_i};
+        wr_ptr_q <= wrap((SlotW + 1)'(wr_ptr_q) + (SlotW + 1)'(alloc_count_i));
+        fill_start_q <= wr_ptr_q;
+        fill_count_q <= alloc_count_i;
+      end
+      if (do_release) begin
+        head_q <= DescW'(head_q + 1'b1);
+      end
+      count_q <= count_q + (DescW + 1)'(alloc_valid_i) - (DescW + 1)'(do_release);
+      used_q  <= used_q + (alloc_valid_i ? alloc_count_i : '0) - (do_release ? freed : '0);
+    end
+  end
+
+  assign wr_ptr_o = wr_ptr_q;
+  assign free_o = SlotW'(Slots) - used_q;
+  assign newest_valid_o = (count_q != '0);
+  assign newest_base_o = desc_q[DescW'(head_q+count_q[DescW-1:0]-1'b1)].base;
+
+  // One write queue per slot bank, so a write waits only for its own bank
+  logic     [SlotBanks-1:0]      q_valid;
+  logic     [SlotBanks-1:0]      q_ready;
+  logic     [SlotBanks-1:0]      q_pop;
+  ring_wr_t [SlotBanks-1:0]      q_head;
+  logic     [SlotBanks-1:0][2:0] q_count;
+
+  for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_queue
+    alr_fifo #(
+        .Width($bits(ring_wr_t)),
+        .Depth(4)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .push_valid_i(wr_valid_i && (wr_i.slot[2:0] == 3'(sb))),
+        .push_ready_o(q_ready[sb]),
+        .push_data_i (wr_i),
+        .pop_valid_o (q_valid[sb]),
+        .pop_ready_i (q_pop[sb]),
+        .pop_data_o  (q_head[sb]),
+        .count_o     (q_count[sb])
+    );
+  end
+
+  assign wr_ready_o = q_ready[wr_i.slot[2:0]];
+  assign idle_o = (q_valid == '0);
+
+  logic unused_count;
+  assign unused_count = ^q_count;
+
+  // Read request into bank addresses
+  logic [          7:0]                              col;
+  logic [          4:0]                              first_off;
+  logic [          2:0]                              sub;
+  logic [    SlotW-1:0]                              first_slot;
+  logic [ RingRowW-1:0]                              first_row;
+  logic [          2:0]                              limit;
+  logic [SlotBanks-1:0][RowBanks-1:0]                rd_act;
+  logic [SlotBanks-1:0][RowBanks-1:0][BankAddrW-1:0] rd_addr;
+
+  always_comb begin
+    if (RingB && rd_chroma_i) begin
+      col       = 8'(head_desc.phase[2:1]) + 8'(rd_x_i);
+      first_off = 5'(col >> 2);
+      sub       = {1'b0, col[1:0]};
+      first_row = RingRowW'(ChromaRowBase) + RingRowW'(rd_y_i);
+      limit     = 3'd7;
+    end else begin
+      col       = 8'(head_desc.phase) + 8'(rd_x_i);
+      first_off = 5'(col >> 3);
+      sub       = col[2:0];
+      first_row = RingRowW'(rd_y_i);
+      limit     = RingB ? 3'd4 : 3'd5;
+    end
+    first_slot = wrap((SlotW + 1)'(head_desc.base) + (SlotW + 1)'(first_off));
+
+    for (int sb = 0; sb < SlotBanks; sb++) begin
+      logic [      2:0] k;
+      logic [SlotW-1:0] slot;
+      k = 3'(sb) - first_slot[2:0];
+      slot = wrap((SlotW + 1)'(first_slot) + (SlotW + 1)'(k));
+      for (int rb = 0; rb < RowBanks; rb++) begin
+        logic [         1:0] j;
+        logic [RingRowW-1:0] row;
+        j = 2'(rb) - first_row[1:0];
+        row = first_row + RingRowW'(j);
+        rd_act[sb][rb] = rd_valid_i && ({1'b0, k} < {1'b0, limit}) && (RingB || (j == 2'd0));
+        rd_addr[sb][rb] = bank_addr(slot, row);
+      end
+    end
+  end
+
+  // Each queue head goes to its RAM when the reader leaves that bank alone
+  always_comb begin
+    for (int sb = 0; sb < SlotBanks; sb++) begin
+      q_pop[sb] = q_valid[sb] && !rd_act[sb][q_head[sb].row[1:0]];
+    end
+  end
+
+  // Banks
+  word_t [SlotBanks-1:0][RowBanks-1:0] bank_rdata;
+
+  for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_slot_bank
+    logic [BankAddrW-1:0] wr_addr;
+    assign wr_addr = bank_addr(q_head[sb].slot, q_head[sb].row);
+    for (genvar rb = 0; rb < RowBanks; rb++) begin : g_row_bank
+      logic write_here;
+      assign write_here = q_pop[sb] && (q_head[sb].row[1:0] == 2'(rb));
+      alr_ram_sp #(
+          .Width(WordW),
+          .Depth(BankDepth)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .en_i   (rd_act[sb][rb] || write_here),
+          .we_i   (write_here),
+          .addr_i (write_here ? wr_addr : rd_addr[sb][rb]),
+          .wdata_i(q_head[sb].data),
+          .rdata_o(bank_rdata[sb][rb])
+      );
+    end
+
+    // Writes land only in the slots of the newest allocation
+    logic [SlotW-1:0] fill_offset;
+    assign fill_offset = wrap(
+        (SlotW + 1)'(q_head[sb].slot) + (SlotW + 1)'(Slots) - (SlotW + 1)'(fill_start_q)
+    );
+    `ALR_ASSERT(write_in_fill_run, q_pop[sb] |-> (fill_offset < fill_count_q))
+  end
+
+  // Gather the words of the request in slot and row order
+  logic       rd_valid_q;
+  logic [2:0] first_sb_q;
+  logic [1:0] first_rb_q;
+  logic [2:0] sub_q;
+  logic       chroma_q;
+  logic       cr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      first_sb_q <= '0;
+      first_rb_q <= '0;
+      sub_q      <= '0;
+      chroma_q   <= 1'b0;
+      cr_q       <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_valid_i && !clear_i;
+      if (rd_valid_i) begin
+        first_sb_q <= first_slot[2:0];
+        first_rb_q <= first_row[1:0];
+        sub_q      <= sub;
+        chroma_q   <= RingB && rd_chroma_i;
+        cr_q       <= rd_cr_i;
+      end
+    end
+  end
+
+  word_t [ReadSlots-1:0][ReadRows-1:0] words;
+
+  always_comb begin
+    for (int k = 0; k < ReadSlots; k++) begin
+      for (int j = 0; j < ReadRows; j++) begin
+        words[k][j] = bank_rdata[3'(first_sb_q+3'(k))][2'(first_rb_q+2'(j))];
+      end
+    end
+  end
+
+  logic [OutW-1:0] seg;
+
+  if (RingB) begin : g_ring_b
+    ringb_seg_t seg_b;
+    always_comb begin
+      for (int j = 0; j < RingBRows; j++) begin
+        logic [4*GroupSamples-1:0][PixW-1:0] luma;
+        logic [           7*4-1:0][PixW-1:0] chroma;
+        for (int k = 0; k < 4; k++) begin
+          for (int i = 0; i < GroupSamples; i++) begin
+            luma[k*GroupSamples+i] = words[k][j][i];
+          end
+        end
+        for (int k = 0; k < 7; k++) begin
+          for (int i = 0; i < 4; i++) begin
+            chroma[k*4+i] = words[k][j][2*i+int'(cr_q)];
+          end
+        end
+        for (int i = 0; i < RingBSegWidth; i++) begin
+          seg_b[j][i] = chroma_q ? chroma[int'(sub_q[1:0])+i] : luma[int'(sub_q)+i];
+        end
+      end
+    end
+    assign seg = seg_b;
+  end else begin : g_ring_a
+    ringa_seg_t seg_a;
+    always_comb begin
+      logic [5*GroupSamples-1:0][PixW-1:0] luma;
+      for (int k = 0; k < 5; k++) begin
+        for (int i = 0; i < GroupSamples; i++) begin
+          luma[k*GroupSamples+i] = words[k][0][i];
+        end
+      end
+      for (int i = 0; i < ImeSegWidth; i++) begin
+        seg_a[i] = luma[int'(sub_q)+i];
+      end
+    end
+    assign seg = seg_a;
+
+    // Ring A holds luma only
+    logic unused_chroma;
+    assign unused_chroma = ^{chroma_q, cr_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_o <= 1'b0;
+      data_o       <= '0;
+    end else begin
+      data_valid_o <= rd_valid_q && !clear_i;
+      if (rd_valid_q) begin
+        data_o <= seg;
+      end
+    end
+  end
+
+  `ALR_ASSERT(write_row_range, wr_valid_i |-> (wr_i.row < RingRowW'(RowsPerSlot)))
+  `ALR_ASSERT(write_slot_range, wr_valid_i |-> (wr_i.slot < SlotW'(Slots)))
+  `ALR_ASSERT(alloc_fits, alloc_valid_i |-> (alloc_count_i <= free_o))
+  `ALR_ASSERT(alloc_has_room, alloc_valid_i |-> (count_q < (DescW + 1)'(MaxWindows)))
+  `ALR_ASSERT(read_needs_window, rd_valid_i |-> (count_q != '0))
+  `ALR_ASSERT(release_needs_window, release_i |-> (count_q != '0))
+  `ALR_ASSERT(never_full, used_q < SlotW'(Slots))
+  `ALR_COVER(cover_write_blocked, (q_valid & ~q_pop) != '0)
+  `ALR_COVER(cover_release_with_alloc, alloc_valid_i && do_release)
+
+endmodule
