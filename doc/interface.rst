@@ -158,8 +158,8 @@ Offset   Name                  Access  Reset        Kind
 =======  ====================  ======  ===========  ========================================
 
 The ``*_HI`` registers hold address bits 39:32 in their bits 7:0. Base
-addresses of the picture planes, the motion field and the ring must be 16-byte
-aligned, and so must the strides.
+addresses of the picture planes, the motion field, the ROI map and the ring
+must be 16-byte aligned, and so must the strides.
 
 Control and command
 ~~~~~~~~~~~~~~~~~~~

@@ -60,8 +60,10 @@ Search rings
 Ring A serves alr_ime and ring B serves alr_fme. A reader addresses its oldest
 unreleased window with window-relative coordinates (0 to 103 across, 0 to 71
 down for luma; 0 to 51 and 0 to 35 for chroma). Window sample (0,0) is picture
-sample (``win_x``, ``win_y``) of the CTU's ``ctu_info_t``, and every sample is
-padded by clamping its picture coordinates into the picture. A ring A request
+sample (``win_x``, ``win_y``) of the CTU's ``ctu_info_t`` and chroma window
+sample (0,0) is chroma sample (``win_x`` >> 1, ``win_y`` >> 1), with
+arithmetic shifts. Every sample is padded by clamping its picture coordinates
+into the picture. A ring A request
 returns the 33 samples x to x+32 of row y; a ring B request returns the four
 rows y to y+3 of the 24 samples x to x+23. Coordinates past the window return
 undefined data. Data comes back exactly two cycles after the request, and a
