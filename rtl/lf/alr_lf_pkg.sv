@@ -17,7 +17,6 @@ package alr_lf_pkg;
   localparam int unsigned WordsPerCtu = 5;
 
   typedef logic [PixW-1:0] pix_t;
-  typedef logic signed [6:0] qp_t;
 
   typedef struct packed {
     qp_t                  qp_right;

@@ -171,6 +171,9 @@ package alr_pkg;
     SaoEdge = 2'd2
   } sao_type_e;
 
+  // Luma QP, signed so that elements of packed arrays keep their sign
+  typedef logic signed [6:0] qp_t;
+
   // Motion vector in quarter luma samples
   typedef struct packed {
     logic signed [15:0] y;
@@ -338,7 +341,7 @@ package alr_pkg;
   // Quantizer targets and lambdas set by alr_rc in S1
   typedef struct packed {
     logic signed [6:0]                ctu_qp;
-    logic signed [NumQg-1:0][6:0]    qg_qp;
+    qp_t [NumQg-1:0]                  qg_qp;
     logic [15:0]                      ime_lambda;
     logic [23:0]                      md_lambda;
   } rc_res_t;
@@ -458,7 +461,7 @@ package alr_pkg;
   typedef struct packed {
     logic [3:0][7:0][1:0]          bs_v;
     logic [3:0][7:0][1:0]          bs_h;
-    logic signed [15:0][6:0]      qp_y;
+    qp_t [15:0]                    qp_y;
   } dbk_edge_t;
 
   // SAO parameters of one CTU written by alr_lf and read by alr_cabac
