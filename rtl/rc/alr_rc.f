@@ -1,1 +1,2 @@
+alr_rc_tables_pkg.sv
 alr_rc.sv
