@@ -1,25 +1,321 @@
-// Placeholder with the final ports; the body lands with the unit
+// Rough intra mode search of the S1 CTU on source samples. The CTU, the
+// source line above it and the right column of the previous CTU are held in
+// flops, and four engines (one per PU size) search their PUs in parallel once
+// the last luma row has arrived. The CU split and N×N choice follow from the
+// engines' best SADs when rate control has supplied its lambda.
 `include "alr_assert.svh"
 
-module alr_intra_rough (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  alr_pkg::frame_cfg_t       cfg_i,
-    input  logic                      slot_start_i,
-    input  alr_pkg::token_vec_t       tokens_i,
-    output logic                      done_o,
-    input  logic                      src_s1_valid_i,
-    input  alr_pkg::src_row_t         src_s1_i,
-    input  alr_pkg::ctu_info_t        info_s1_i,
-    input  logic                      rc_valid_i,
-    input  alr_pkg::rc_res_t          rc_i,
-    output logic                      res_valid_o,
-    output alr_pkg::intra_res_t       res_o
+module alr_intra_rough
+  import alr_pkg::*;
+  import alr_intra_rough_pkg::*;
+(
+    // The search reads only a few fields of each record, so unused bits are
+    // waived for the port list
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                clear_i,
+    input  alr_pkg::frame_cfg_t cfg_i,
+    input  logic                slot_start_i,
+    input  alr_pkg::token_vec_t tokens_i,
+    output logic                done_o,
+    input  logic                src_s1_valid_i,
+    input  alr_pkg::src_row_t   src_s1_i,
+    input  alr_pkg::ctu_info_t  info_s1_i,
+    input  logic                rc_valid_i,
+    input  alr_pkg::rc_res_t    rc_i,
+    output logic                res_valid_o,
+    output alr_pkg::intra_res_t res_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  assign done_o = '0;
-  assign res_valid_o = '0;
-  assign res_o = '0;
+  typedef enum logic [2:0] {
+    StIdle,
+    StLoad,
+    StSearch,
+    StDecide,
+    StDone
+  } state_e;
+
+  state_e state_q, state_d;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctu_token_t token;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign token = tokens_i[1];
+
+  // Source CTU, the line above and the previous CTU's right column
+  logic [CtuSize-1:0][CtuSize-1:0][PixW-1:0] src_q;
+  logic [SrcAboveLen-1:0][PixW-1:0] above_q;
+  logic [CtuSize-1:0][PixW-1:0] left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slot_start_i && token.valid) begin
+      for (int r = 0; r < CtuSize; r++) begin
+        left_q[r] <= src_q[r][CtuSize-1];
+      end
+    end
+    if (src_s1_valid_i && src_s1_i.kind == SrcRowY) begin
+      src_q[src_s1_i.row] <= src_s1_i.pix[CtuSize-1:0];
+    end
+    if (src_s1_valid_i && src_s1_i.kind == SrcRowAbove) begin
+      above_q <= src_s1_i.pix;
+    end
+  end
+
+  // CTU geometry
+  logic left_avail_q, top_avail_q;
+  logic [6:0] width_left_q;
+  logic [5:0] height_left_q;
+  logic [PixW-1:0] default_q;
+  logic [CtuColW-1:0] last_x_q;
+  logic [CtuRowW-1:0] last_y_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slot_start_i && token.valid) begin
+      logic signed [PicDimW+1:0] left_x, left_y;
+      left_x = $signed({2'b0, cfg_i.width}) - $signed((PicDimW + 2)'({token.ctu_x, 5'd0}));
+      left_y = $signed({2'b0, cfg_i.height}) - $signed((PicDimW + 2)'({token.ctu_y, 5'd0}));
+      width_left_q <= (left_x >= 64) ? 7'd64 : (left_x <= 0) ? 7'd0 : 7'(left_x);
+      height_left_q <= (left_y >= 32) ? 6'd32 : (left_y <= 0) ? 6'd0 : 6'(left_y);
+      left_avail_q <= (token.ctu_x != '0);
+      top_avail_q <= (token.ctu_y != '0);
+      default_q <= (cfg_i.bit_depth == 4'd10) ? PixW'(512) : PixW'(128);
+      last_x_q <= token.ctu_x;
+      last_y_q <= token.ctu_y;
+    end
+  end
+
+  // Lambda
+  logic [15:0] lambda_q;
+  logic rc_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rc_valid_i) begin
+      lambda_q <= rc_i.ime_lambda;
+    end
+  end
+
+  // Engines
+  logic start_engines;
+  logic start_engines_q;
+  logic [3:0] engine_done;
+  logic [3:0] done_seen_q;
+  cand_t [0:0][2:0] cand32;
+  cand_t [3:0][2:0] cand16;
+  cand_t [15:0][2:0] cand8;
+  cand_t [63:0][2:0] cand4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [0:0] inside32;
+  logic [3:0] inside16;
+  logic [15:0] inside8;
+  logic [63:0] inside4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_engines = src_s1_valid_i && src_s1_i.kind == SrcRowY &&
+                         src_s1_i.row == 5'(CtuSize - 1) && state_q == StLoad;
+
+  alr_intra_rough_engine #(
+      .Log2Size(5)
+  ) u_engine32 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_engines_q),
+      .src_i        (src_q),
+      .above_i      (above_q),
+      .left_i       (left_q),
+      .left_avail_i (left_avail_q),
+      .top_avail_i  (top_avail_q),
+      .width_left_i (width_left_q),
+      .height_left_i(height_left_q),
+      .default_i    (default_q),
+      .done_o       (engine_done[3]),
+      .cand_o       (cand32),
+      .inside_o     (inside32)
+  );
+
+  alr_intra_rough_engine #(
+      .Log2Size(4)
+  ) u_engine16 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_engines_q),
+      .src_i        (src_q),
+      .above_i      (above_q),
+      .left_i       (left_q),
+      .left_avail_i (left_avail_q),
+      .top_avail_i  (top_avail_q),
+      .width_left_i (width_left_q),
+      .height_left_i(height_left_q),
+      .default_i    (default_q),
+      .done_o       (engine_done[2]),
+      .cand_o       (cand16),
+      .inside_o     (inside16)
+  );
+
+  alr_intra_rough_engine #(
+      .Log2Size(3)
+  ) u_engine8 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_engines_q),
+      .src_i        (src_q),
+      .above_i      (above_q),
+      .left_i       (left_q),
+      .left_avail_i (left_avail_q),
+      .top_avail_i  (top_avail_q),
+      .width_left_i (width_left_q),
+      .height_left_i(height_left_q),
+      .default_i    (default_q),
+      .done_o       (engine_done[1]),
+      .cand_o       (cand8),
+      .inside_o     (inside8)
+  );
+
+  alr_intra_rough_engine #(
+      .Log2Size(2)
+  ) u_engine4 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_engines_q),
+      .src_i        (src_q),
+      .above_i      (above_q),
+      .left_i       (left_q),
+      .left_avail_i (left_avail_q),
+      .top_avail_i  (top_avail_q),
+      .width_left_i (width_left_q),
+      .height_left_i(height_left_q),
+      .default_i    (default_q),
+      .done_o       (engine_done[0]),
+      .cand_o       (cand4),
+      .inside_o     (inside4)
+  );
+
+  // Split and NxN
+  logic decide_start;
+  logic decide_valid;
+  logic split32;
+  logic [3:0] split16;
+  logic [15:0] nxn;
+  logic [63:0][SadW-1:0] sad4;
+  logic [15:0][SadW-1:0] sad8;
+  logic [3:0][SadW-1:0] sad16;
+
+  always_comb begin
+    for (int p = 0; p < 64; p++) sad4[p] = cand4[p][0].cost;
+    for (int p = 0; p < 16; p++) sad8[p] = cand8[p][0].cost;
+    for (int p = 0; p < 4; p++) sad16[p] = cand16[p][0].cost;
+  end
+
+  assign decide_start = (state_q == StSearch) && (done_seen_q == '1) && rc_seen_q;
+
+  alr_intra_rough_decide u_decide (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .start_i  (decide_start),
+      .lambda_i (lambda_q),
+      .cols8_i  (3'(width_left_q >= 7'd32 ? 7'd4 : width_left_q >> 3)),
+      .rows8_i  (3'(height_left_q >> 3)),
+      .sad4_i   (sad4),
+      .sad8_i   (sad8),
+      .sad16_i  (sad16),
+      .sad32_i  (cand32[0][0].cost),
+      .valid_o  (decide_valid),
+      .split32_o(split32),
+      .split16_o(split16),
+      .nxn_o    (nxn)
+  );
+
+  // Control
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle:   if (slot_start_i && token.valid) state_d = StLoad;
+      StLoad:   if (start_engines) state_d = StSearch;
+      StSearch: if (decide_start) state_d = StDecide;
+      StDecide: if (decide_valid) state_d = StDone;
+      StDone:   state_d = StIdle;
+      default:  state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      start_engines_q <= 1'b0;
+      done_seen_q <= '0;
+      rc_seen_q <= 1'b0;
+    end else if (clear_i) begin
+      state_q <= StIdle;
+      start_engines_q <= 1'b0;
+      done_seen_q <= '0;
+      rc_seen_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      start_engines_q <= start_engines;
+      if (slot_start_i) begin
+        done_seen_q <= '0;
+        rc_seen_q   <= 1'b0;
+      end else begin
+        done_seen_q <= done_seen_q | engine_done;
+        rc_seen_q   <= rc_seen_q | rc_valid_i;
+      end
+    end
+  end
+
+  // Record, PUs in z-order
+  intra_res_t res_q;
+  logic valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (decide_valid) begin
+      res_q.split32 <= split32;
+      res_q.split16 <= split16;
+      res_q.nxn <= nxn;
+      for (int c = 0; c < 3; c++) begin
+        res_q.cand32[c] <= cand32[0][c].mode;
+        for (int z = 0; z < 4; z++) begin
+          res_q.cand16[z][c] <= cand16[z][c].mode;
+        end
+        for (int z = 0; z < 16; z++) begin
+          logic [3:0] zi;
+          zi = 4'(z);
+          res_q.cand8[z][c] <= cand8[{zi[3], zi[1], zi[2], zi[0]}][c].mode;
+        end
+        for (int z = 0; z < 64; z++) begin
+          logic [5:0] zi;
+          zi = 6'(z);
+          res_q.cand4[z][c] <= cand4[{zi[5], zi[3], zi[1], zi[4], zi[2], zi[0]}][c].mode;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= !clear_i && decide_valid;
+    end
+  end
+
+  assign res_o = res_q;
+  assign res_valid_o = valid_q;
+  assign done_o = valid_q;
+
+  `ALR_ASSERT(
+      rough_left_is_previous,
+      slot_start_i && token.valid && token.ctu_x != '0 |-> last_x_q == token.ctu_x - CtuColW'(1) && last_y_q == token.ctu_y)
+  `ALR_ASSERT(rough_no_slot_while_busy, slot_start_i && token.valid |-> state_q == StIdle)
+  `ALR_ASSERT_KNOWN(rough_state_known, state_q)
+  `ALR_ASSERT_KNOWN(rough_done_known, done_o)
+  `ALR_COVER(rough_left_edge, state_q == StSearch && !left_avail_q)
+  `ALR_COVER(rough_top_edge, state_q == StSearch && !top_avail_q)
 
 endmodule

@@ -1,0 +1,176 @@
+// CU split and N×N choice of the rough intra search, bottom-up from the best
+// SAD of every PU and fixed bit estimates, one registered step at a time
+`include "alr_assert.svh"
+
+module alr_intra_rough_decide
+  import alr_pkg::*;
+  import alr_intra_rough_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clear_i,
+    input  logic                      start_i,
+    input  logic [    15:0]           lambda_i,
+    input  logic [     2:0]           cols8_i,
+    input  logic [     2:0]           rows8_i,
+    input  logic [    63:0][SadW-1:0] sad4_i,
+    input  logic [    15:0][SadW-1:0] sad8_i,
+    input  logic [     3:0][SadW-1:0] sad16_i,
+    input  logic [SadW-1:0]           sad32_i,
+    output logic                      valid_o,
+    output logic                      split32_o,
+    output logic [     3:0]           split16_o,
+    output logic [    15:0]           nxn_o
+);
+
+  localparam int unsigned JW = 24;
+  localparam int unsigned LastStep = 9;
+
+  function automatic logic [JW-1:0] bit_cost(input logic [15:0] lambda, input logic [3:0] bits);
+    logic [JW-1:0] product;
+    product = JW'(lambda) * JW'(bits);
+    return product >> 4;
+  endfunction
+
+  // Geometry in 8-sample units, CUs in raster order
+  logic [15:0] outside8;
+  logic [3:0] outside16, crossing16;
+  logic crossing32;
+
+  always_comb begin
+    for (int p = 0; p < 16; p++) begin
+      outside8[p] = (3'(p % 4) >= cols8_i) || (3'(p / 4) >= rows8_i);
+    end
+    for (int q = 0; q < 4; q++) begin
+      outside16[q] = (3'(2 * (q % 2)) >= cols8_i) || (3'(2 * (q / 2)) >= rows8_i);
+      crossing16[q] = !outside16[q] && ((3'(2 * (q % 2) + 2) > cols8_i) ||
+                                        (3'(2 * (q / 2) + 2) > rows8_i));
+    end
+    crossing32 = (cols8_i < 3'd4) || (rows8_i < 3'd4);
+  end
+
+  logic [3:0] step_q;
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (clear_i) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (start_i) begin
+      busy_q <= 1'b1;
+      step_q <= '0;
+    end else if (busy_q) begin
+      busy_q <= (step_q != 4'(LastStep));
+      step_q <= step_q + 4'd1;
+    end
+  end
+
+  assign valid_o = busy_q && (step_q == 4'(LastStep));
+
+  // Bit costs of 1, 4 and 13 bits, ahead of the sums
+  logic [JW-1:0] bits1_q, bits4_q, bits13_q;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == 4'd0) begin
+      bits1_q  <= bit_cost(lambda_i, 4'd1);
+      bits4_q  <= bit_cost(lambda_i, 4'd4);
+      bits13_q <= bit_cost(lambda_i, 4'd13);
+    end
+  end
+
+  // 8x8 CUs: 2Nx2N against NxN
+  logic [15:0][JW-1:0] whole8_q, quarter8_q, cost8_q;
+  logic [15:0] nxn_q;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == 4'd1) begin
+      for (int p = 0; p < 16; p++) begin
+        int x4, y4;
+        x4 = 2 * (p % 4);
+        y4 = 2 * (p / 4);
+        whole8_q[p] <= JW'(sad8_i[p]) + bits4_q;
+        quarter8_q[p] <= JW'(sad4_i[8*y4+x4]) + JW'(sad4_i[8*y4+x4+1]) +
+                         JW'(sad4_i[8*y4+x4+8]) + JW'(sad4_i[8*y4+x4+9]) +
+                         bits13_q;
+      end
+    end
+    if (busy_q && step_q == 4'd2) begin
+      for (int p = 0; p < 16; p++) begin
+        nxn_q[p] <= !outside8[p] && (quarter8_q[p] < whole8_q[p]);
+        cost8_q[p] <= outside8[p] ? '0 : (quarter8_q[p] < whole8_q[p]) ? quarter8_q[p] :
+                      whole8_q[p];
+      end
+    end
+  end
+
+  // 16x16 CUs
+  logic [3:0][1:0][JW-1:0] pair16_q;
+  logic [3:0][JW-1:0] split16_cost_q, whole16_q, cost16_q;
+  logic [3:0] split16_q;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == 4'd3) begin
+      for (int q = 0; q < 4; q++) begin
+        int base;
+        base = 8 * (q / 2) + 2 * (q % 2);
+        pair16_q[q][0] <= cost8_q[base] + cost8_q[base+1];
+        pair16_q[q][1] <= cost8_q[base+4] + cost8_q[base+5];
+      end
+    end
+    if (busy_q && step_q == 4'd4) begin
+      for (int q = 0; q < 4; q++) begin
+        split16_cost_q[q] <= pair16_q[q][0] + pair16_q[q][1] + (crossing16[q] ? '0 : bits1_q);
+        whole16_q[q] <= JW'(sad16_i[q]) + bits4_q;
+      end
+    end
+    if (busy_q && step_q == 4'd5) begin
+      for (int q = 0; q < 4; q++) begin
+        if (outside16[q]) begin
+          split16_q[q] <= 1'b0;
+          cost16_q[q]  <= '0;
+        end else if (crossing16[q] || split16_cost_q[q] < whole16_q[q]) begin
+          split16_q[q] <= 1'b1;
+          cost16_q[q]  <= split16_cost_q[q];
+        end else begin
+          split16_q[q] <= 1'b0;
+          cost16_q[q]  <= whole16_q[q];
+        end
+      end
+    end
+  end
+
+  // 32x32 CU
+  logic [1:0][JW-1:0] pair32_q;
+  logic [JW-1:0] split32_cost_q;
+  logic split32_q;
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == 4'd6) begin
+      pair32_q[0] <= cost16_q[0] + cost16_q[1];
+      pair32_q[1] <= cost16_q[2] + cost16_q[3];
+    end
+    if (busy_q && step_q == 4'd7) begin
+      split32_cost_q <= pair32_q[0] + pair32_q[1] + (crossing32 ? '0 : bits1_q);
+    end
+    if (busy_q && step_q == 4'd8) begin
+      split32_q <= crossing32 || (split32_cost_q < JW'(sad32_i) + bits4_q);
+    end
+  end
+
+  // Raster to z-order
+  always_comb begin
+    split32_o = split32_q;
+    split16_o = split16_q;
+    for (int z = 0; z < 16; z++) begin
+      logic [3:0] zi;
+      zi = 4'(z);
+      nxn_o[z] = nxn_q[{zi[3], zi[1], zi[2], zi[0]}];
+    end
+  end
+
+  `ALR_ASSERT(rough_decide_no_restart, start_i |-> !busy_q)
+
+endmodule
