@@ -1,1 +1,2 @@
+alr_mrg_pkg.sv
 alr_mrg.sv

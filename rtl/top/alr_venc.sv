@@ -472,11 +472,32 @@ module alr_venc
   );
 
   // S2: merge and AMVP lists
+  logic                   mrg_req_valid;
+  alr_mrg_pkg::mrg_req_t  mrg_req;
+  logic                   mrg_res_valid;
+  alr_mrg_pkg::mrg_res_t  mrg_res;
+  logic                   mrg_skip_start;
+  alr_mrg_pkg::skip_cfg_t mrg_skip_cfg;
+  logic                   mrg_skip_stat_valid;
+  fme_stat_t              mrg_skip_stat;
+  logic                   mrg_skip_done;
+  alr_mrg_pkg::skip_res_t mrg_skip_res;
+
   alr_mrg u_mrg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .clear_i(clear),
-      .cfg_i  (cfg)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .clear_i          (clear),
+      .cfg_i            (cfg),
+      .req_valid_i      (mrg_req_valid),
+      .req_i            (mrg_req),
+      .res_valid_o      (mrg_res_valid),
+      .res_o            (mrg_res),
+      .skip_start_i     (mrg_skip_start),
+      .skip_cfg_i       (mrg_skip_cfg),
+      .skip_stat_valid_i(mrg_skip_stat_valid),
+      .skip_stat_i      (mrg_skip_stat),
+      .skip_done_o      (mrg_skip_done),
+      .skip_res_o       (mrg_skip_res)
   );
 
   // S2: transform and quantization
@@ -584,7 +605,17 @@ module alr_venc
       .mv_wr_beat_ready_i (md_wr_beat_ready),
       .mv_wr_beat_o       (md_wr_beat),
       .mv_wr_resp_valid_i (md_wr_resp_valid),
-      .mv_wr_resp_err_i   (md_wr_resp_err)
+      .mv_wr_resp_err_i   (md_wr_resp_err),
+      .mrg_req_valid_o    (mrg_req_valid),
+      .mrg_req_o          (mrg_req),
+      .mrg_res_valid_i    (mrg_res_valid),
+      .mrg_res_i          (mrg_res),
+      .mrg_skip_start_o   (mrg_skip_start),
+      .mrg_skip_cfg_o     (mrg_skip_cfg),
+      .mrg_skip_stat_valid_o(mrg_skip_stat_valid),
+      .mrg_skip_stat_o    (mrg_skip_stat),
+      .mrg_skip_done_i    (mrg_skip_done),
+      .mrg_skip_res_i     (mrg_skip_res)
   );
 
   // S3: deblocking, SAO and reconstruction write-back

@@ -1,0 +1,339 @@
+// Working store of the CTU in S2: its source, copied in when the slot starts,
+// and its reconstruction, which holds each block's prediction until the
+// inverse residual is added in place. Prediction and reconstruction arrive
+// as engine beats and are scattered into rows; TU residual beats, SATD tiles
+// and intra neighbours are gathered back out of the same arrays.
+`include "alr_assert.svh"
+
+module alr_md_store
+  import alr_pkg::*;
+  import alr_md_pkg::*;
+  import alr_fme_pkg::blk8_t;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Source load at the start of the slot
+    input  logic           load_start_i,
+    input  logic     [1:0] src_bank_i,
+    output logic           src_rd_valid_o,
+    output src_rd_t        src_rd_o,
+    input  logic           src_data_valid_i,
+    input  pix_row_t       src_data_i,
+    output logic           load_done_o,
+    output logic     [5:0] luma_rows_o,
+
+    // CTU facts for neighbour availability
+    input logic [PicDimW-1:0]                     pic_x_i,
+    input logic [PicDimW-1:0]                     pic_y_i,
+    input logic [PicDimW-1:0]                     width_i,
+    input logic [PicDimW-1:0]                     height_i,
+    input logic                                   left_avail_i,
+    input logic                                   above_avail_i,
+    input logic [        3:0]                     bit_depth_i,
+    input logic [       64:0][PixW-1:0]           above_y_i,
+    input logic [        1:0][    32:0][PixW-1:0] above_c_i,
+
+    // Beat writes: prediction, or residual added to the stored prediction
+    input logic             wr_valid_i,
+    input logic             wr_add_i,
+    input blk_place_t       wr_place_i,
+    input logic       [4:0] wr_beat_i,
+    input coef_beat_t       wr_data_i,
+
+    // TU beat gather
+    input  blk_place_t       tu_place_i,
+    input  logic       [4:0] tu_beat_i,
+    output pred_beat_t       tu_src_o,
+    output pred_beat_t       tu_pred_o,
+
+    // SATD tile gather, luma
+    input  logic  [4:0] sd_x_i,
+    input  logic  [4:0] sd_y_i,
+    input  logic        sd_4x4_i,
+    output blk8_t       sd_src_o,
+    output blk8_t       sd_pred_o,
+
+    // Intra neighbours of a TU, registered
+    input  comp_e                             nb_comp_i,
+    input  logic  [            4:0]           nb_x_i,
+    input  logic  [            4:0]           nb_y_i,
+    input  logic  [            2:0]           nb_log2_i,
+    output logic  [IntraNbrLen-1:0]           nb_avail_o,
+    output logic  [IntraNbrLen-1:0][PixW-1:0] nb_pix_o,
+
+    // Row read of the reconstruction
+    input  logic     [5:0] row_idx_i,
+    output pix_row_t       row_o
+);
+
+  typedef logic [StoreRows-1:0][CtuSize-1:0][PixW-1:0] store_t;
+
+  store_t src_q;
+  store_t rec_q;
+  logic [63:0][PixW-1:0] left_q;
+
+  function automatic logic [5:0] row_base(input comp_e comp);
+    unique case (comp)
+      CompCb:  return 6'd32;
+      CompCr:  return 6'd48;
+      default: return 6'd0;
+    endcase
+  endfunction
+
+  // Source load, one row a cycle
+  logic       loading_q;
+  logic [6:0] req_count_q;
+  logic [6:0] ret_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loading_q   <= 1'b0;
+      req_count_q <= '0;
+      ret_count_q <= '0;
+    end else if (clear_i) begin
+      loading_q   <= 1'b0;
+      req_count_q <= '0;
+      ret_count_q <= '0;
+    end else if (load_start_i) begin
+      loading_q   <= 1'b1;
+      req_count_q <= '0;
+      ret_count_q <= '0;
+    end else begin
+      if (src_rd_valid_o) begin
+        req_count_q <= req_count_q + 7'd1;
+      end
+      if (src_data_valid_i && loading_q) begin
+        ret_count_q <= ret_count_q + 7'd1;
+        if (ret_count_q == 7'(StoreRows - 1)) begin
+          loading_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign src_rd_valid_o = loading_q && (req_count_q < 7'(StoreRows));
+  assign src_rd_o.bank = src_bank_i;
+  assign src_rd_o.comp = (req_count_q < 7'd32) ? CompY : (req_count_q < 7'd48) ? CompCb : CompCr;
+  assign src_rd_o.row = req_count_q[4:0] & ((req_count_q < 7'd32) ? 5'h1f : 5'h0f);
+  assign load_done_o = !loading_q;
+  assign luma_rows_o = (!loading_q || ret_count_q >= 7'd32) ? 6'd32 : 6'(ret_count_q);
+
+  always_ff @(posedge clk_i) begin
+    if (src_data_valid_i && loading_q) begin
+      src_q[ret_count_q[5:0]] <= src_data_i;
+    end
+  end
+
+  // Left column of the previous CTU, taken before the new CTU writes
+  always_ff @(posedge clk_i) begin
+    if (load_start_i) begin
+      for (int r = 0; r < StoreRows; r++) begin
+        left_q[r] <= (r < LumaRows) ? rec_q[r][CtuSize-1] : rec_q[r][ChromaRows-1];
+      end
+    end
+  end
+
+  // Beat scatter
+  logic [4:0] wr_rows_per_beat;
+  logic [5:0] wr_row0;
+  logic [PixW:0] max_value;
+
+  assign wr_rows_per_beat = 5'(6'd32 >> wr_place_i.log2_w);
+  assign wr_row0 = 6'(wr_place_i.y) + 6'(wr_beat_i * wr_rows_per_beat);
+  assign max_value = (PixW + 1)'((1 << bit_depth_i) - 1);
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      for (int i = 0; i < CtuSize; i++) begin
+        logic [5:0] row;
+        logic [4:0] col;
+        logic signed [CoefW:0] sum;
+        logic [PixW-1:0] value;
+        row = wr_row0 + 6'(i >> wr_place_i.log2_w);
+        col = wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1));
+        if (row < 6'(wr_place_i.y) + wr_place_i.h) begin
+          if (wr_add_i) begin
+            sum = $signed({1'b0, 6'd0, rec_q[row_base(wr_place_i.comp)+row][col]}) +
+                $signed({wr_data_i[i][CoefW-1], wr_data_i[i]});
+            if (sum < 0) begin
+              value = '0;
+            end else if (sum > $signed({6'd0, max_value})) begin
+              value = max_value[PixW-1:0];
+            end else begin
+              value = sum[PixW-1:0];
+            end
+          end else begin
+            value = wr_data_i[i][PixW-1:0];
+          end
+          rec_q[row_base(wr_place_i.comp)+row][col] <= value;
+        end
+      end
+    end
+  end
+
+  // TU beat gather: rows first, then lanes
+  logic [2:0] tu_log2;
+  logic [5:0] tu_row0;
+  logic [3:0][CtuSize-1:0][PixW-1:0] tu_src_rows;
+  logic [3:0][CtuSize-1:0][PixW-1:0] tu_rec_rows;
+
+  assign tu_log2 = tu_place_i.log2_w;
+  assign tu_row0 = row_base(
+      tu_place_i.comp
+  ) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_log2));
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      tu_src_rows[k] = src_q[6'(tu_row0+6'(k))];
+      tu_rec_rows[k] = rec_q[6'(tu_row0+6'(k))];
+    end
+    tu_src_o  = '0;
+    tu_pred_o = '0;
+    for (int i = 0; i < CtuSize; i++) begin
+      logic [1:0] k;
+      logic [4:0] col;
+      k   = 2'(i >> tu_log2);
+      col = tu_place_i.x + 5'(i & ((1 << tu_log2) - 1));
+      if (!(tu_log2 == 3'd2 && i >= 16)) begin
+        tu_src_o[i]  = tu_src_rows[k][col];
+        tu_pred_o[i] = tu_rec_rows[k][col];
+      end
+    end
+  end
+
+  // SATD tile gather
+  always_comb begin
+    sd_src_o  = '0;
+    sd_pred_o = '0;
+    for (int r = 0; r < 8; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        if (!sd_4x4_i || (r < 4 && c < 4)) begin
+          sd_src_o[r*8+c]  = src_q[5'(sd_y_i+5'(r))][5'(sd_x_i+5'(c))];
+          sd_pred_o[r*8+c] = rec_q[5'(sd_y_i+5'(r))][5'(sd_x_i+5'(c))];
+        end
+      end
+    end
+  end
+
+  // Intra neighbours with z-scan availability
+  function automatic logic coded(input logic signed [7:0] lx, input logic signed [7:0] ly,
+                                 input logic [5:0] cur_z);
+    logic in_pic;
+    logic [PicDimW:0] px;
+    logic [PicDimW:0] py;
+    px = (PicDimW + 1)'($signed({1'b0, pic_x_i}) + lx);
+    py = (PicDimW + 1)'($signed({1'b0, pic_y_i}) + ly);
+    in_pic = (lx >= -8'sd1) && (ly >= -8'sd1) && !px[PicDimW] && !py[PicDimW] &&
+        (px[PicDimW-1:0] < width_i) && (py[PicDimW-1:0] < height_i);
+    if (!in_pic || ly >= 8'sd32) begin
+      return 1'b0;
+    end else if (ly < 0) begin
+      return above_avail_i && (lx >= 0 || left_avail_i);
+    end else if (lx < 0) begin
+      return left_avail_i;
+    end else if (lx >= 8'sd32) begin
+      return 1'b0;
+    end
+    return zaddr(lx[4:2], ly[4:2]) < cur_z;
+  endfunction
+
+  logic [IntraNbrLen-1:0]           nb_avail_d;
+  logic [IntraNbrLen-1:0][PixW-1:0] nb_pix_d;
+
+  always_comb begin
+    logic                         chroma;
+    logic [        5:0]           width_c;
+    logic [        6:0]           span;
+    logic [        5:0]           base;
+    logic [        5:0]           cur_z;
+    logic [CtuSize-1:0][PixW-1:0] above_row;
+    logic [CtuSize-1:0][PixW-1:0] left_col;
+    logic [   PixW-1:0]           corner;
+    logic [       64:0][PixW-1:0] line;
+
+    chroma = (nb_comp_i != CompY);
+    width_c = chroma ? 6'd16 : 6'd32;
+    span = 7'd2 << nb_log2_i;
+    base = row_base(nb_comp_i);
+    cur_z = chroma ? zaddr(nb_x_i[3:1], nb_y_i[3:1]) : zaddr(nb_x_i[4:2], nb_y_i[4:2]);
+    line = above_y_i;
+    if (chroma) begin
+      line = '0;
+      line[32:0] = above_c_i[nb_comp_i==CompCr];
+    end
+
+    above_row = rec_q[base+6'(nb_y_i)-6'd1];
+    for (int r = 0; r < CtuSize; r++) begin
+      left_col[r] = rec_q[base+6'(r)][5'(nb_x_i-5'd1)];
+    end
+    if (nb_y_i == '0) begin
+      corner = line[nb_x_i];
+    end else if (nb_x_i == '0) begin
+      corner = left_q[base+6'(nb_y_i)-6'd1];
+    end else begin
+      corner = above_row[5'(nb_x_i-5'd1)];
+    end
+
+    nb_avail_d = '0;
+    nb_pix_d = '0;
+    nb_pix_d[64] = corner;
+    nb_avail_d[64] = coded(
+      chroma ? 8'($signed(
+          {2'b0, nb_x_i, 1'b0}
+      ) - 2) : 8'($signed(
+          {3'b0, nb_x_i}
+      ) - 1),
+      chroma ? 8'($signed(
+          {2'b0, nb_y_i, 1'b0}
+      ) - 2) : 8'($signed(
+          {3'b0, nb_y_i}
+      ) - 1),
+      cur_z
+    );
+    for (int i = 0; i < 64; i++) begin
+      logic signed [7:0] lx;
+      logic signed [7:0] ly;
+      lx = '0;
+      ly = '0;
+      if (7'(i) < span) begin
+        // Top row p[i][-1]
+        if (nb_y_i == '0) begin
+          nb_pix_d[65+i] = (7'(nb_x_i) + 7'(i) < 7'd64) ? line[7'(nb_x_i)+7'(i)+7'd1] : '0;
+        end else if (7'(nb_x_i) + 7'(i) < 7'(width_c)) begin
+          nb_pix_d[65+i] = above_row[5'(7'(nb_x_i)+7'(i))];
+        end
+        lx = chroma ? 8'(2 * (32'(nb_x_i) + 32'(i))) : 8'(32'(nb_x_i) + 32'(i));
+        ly = chroma ? 8'(2 * 32'(nb_y_i) - 2) : 8'(32'(nb_y_i) - 1);
+        nb_avail_d[65+i] = coded(lx, ly, cur_z);
+
+        // Left column p[-1][i]
+        if (nb_x_i == '0) begin
+          nb_pix_d[63-i] = (7'(nb_y_i) + 7'(i) < 7'(width_c)) ? left_q[base+6'(nb_y_i)+6'(i)] : '0;
+        end else if (7'(nb_y_i) + 7'(i) < 7'(width_c)) begin
+          nb_pix_d[63-i] = left_col[5'(7'(nb_y_i)+7'(i))];
+        end
+        lx = chroma ? 8'(2 * 32'(nb_x_i) - 2) : 8'(32'(nb_x_i) - 1);
+        ly = chroma ? 8'(2 * (32'(nb_y_i) + 32'(i))) : 8'(32'(nb_y_i) + 32'(i));
+        nb_avail_d[63-i] = coded(lx, ly, cur_z);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    nb_avail_o <= nb_avail_d;
+    nb_pix_o   <= nb_pix_d;
+  end
+
+  assign row_o = rec_q[row_idx_i];
+
+  logic unused_tu_height;
+  assign unused_tu_height = ^tu_place_i.h;
+
+  `ALR_ASSERT(store_load_no_overrun, src_data_valid_i |-> loading_q)
+  `ALR_ASSERT(store_wr_chroma_range,
+              wr_valid_i && wr_place_i.comp != CompY |-> (6'(wr_place_i.x) < 6'd16))
+  `ALR_ASSERT_KNOWN(store_wr_valid_known, wr_valid_i)
+
+endmodule
