@@ -1,0 +1,461 @@
+Entropy coding and output
+=========================
+
+alr_cabac is the S4 stage. For the CTU in S4 it reads the CU records and the
+coefficient sub-blocks that alr_md left in the syntax bank and the SAO
+parameters that alr_lf left in the SAO bank, turns them into bins, codes the
+bins and packs the bytes into NAL units. The bytes leave on the AXI4-Stream
+port, into the stream ring in memory, or both.
+
+The unit is a chain of decoupled blocks:
+
+======================  =====================================================
+Block                   Work
+======================  =====================================================
+``alr_cabac``           Slot control, FIFOs, ``done_o``, CTU bits, row done
+``alr_cabac_bin``       CU syntax, SAO syntax and neighbour contexts
+``alr_cabac_tu``        Transform tree of one CU (cbf flags, QP delta)
+``alr_cabac_resid``     Residual coding of one transform block
+``alr_cabac_arith``     Context store and arithmetic coder
+``alr_cabac_hdr``       Parameter sets and slice segment headers
+``alr_cabac_nal``       Byte runs, emulation prevention and 8-byte packing
+``alr_cabac_axis``      AXI4-Stream writer
+``alr_cabac_ring``      Stream ring writer
+======================  =====================================================
+
+Between the binarizer and the coder sits a 32-entry bin FIFO, so the
+binarizer can run ahead while the coder works through a long run of bins.
+
+NAL units and their order
+-------------------------
+
+Every NAL unit starts with the 4-byte start code ``00 00 00 01`` followed by
+the 2-byte NAL unit header (``forbidden_zero_bit`` 0, ``nal_unit_type``,
+``nuh_layer_id`` 0, ``nuh_temporal_id_plus1`` 1). There is no access unit
+delimiter, no SEI and no ``cabac_zero_words``.
+
+=========  =====  ============  ================================================
+NAL        Type   Header bytes  When
+=========  =====  ============  ================================================
+VPS        32     ``40 01``     Before row 0 of every IDR picture
+SPS        33     ``42 01``     After the VPS
+PPS        34     ``44 01``     After the SPS
+IDR slice  19     ``26 01``     One per CTU row of an IDR picture
+P slice    1      ``02 01``     One per CTU row of a P picture
+=========  =====  ============  ================================================
+
+A picture is therefore VPS, SPS, PPS (IDR only), then one slice segment NAL
+unit per CTU row, top to bottom. Emulation prevention is applied to every byte
+after the NAL unit header: when two zero bytes have been written and the next
+payload byte is ``00``, ``01``, ``02`` or ``03``, a ``03`` byte is inserted
+first. The count of zero bytes restarts at each NAL unit and after each
+inserted ``03``.
+
+Header bit layouts
+------------------
+
+All headers are written most significant bit first. ``u(n)`` is an n-bit
+unsigned value, ``ue`` and ``se`` are the Exp-Golomb codes of HEVC. Each
+parameter set ends with ``rbsp_trailing_bits`` (a one bit, then zero bits up
+to the byte boundary). Configuration fields come from the active
+configuration ``cfg`` of the picture.
+
+``profile_tier_level`` is the same in the VPS and SPS:
+
+====================================================  ========  =================================
+Field                                                 Code      Value
+====================================================  ========  =================================
+``general_profile_space``                             u(2)      0
+``general_tier_flag``                                 u(1)      0
+``general_profile_idc``                               u(5)      1 for NV12, 2 for P010
+``general_profile_compatibility_flag[0..31]``         u(32)     ``0x60000000`` for Main (flags 1
+                                                                and 2), ``0x20000000`` for Main 10
+``general_progressive_source_flag``                   u(1)      1
+``general_interlaced_source_flag``                    u(1)      0
+``general_non_packed_constraint_flag``                u(1)      0
+``general_frame_only_constraint_flag``                u(1)      1
+reserved zero bits                                    u(44)     0
+``general_level_idc``                                 u(8)      123
+====================================================  ========  =================================
+
+VPS:
+
+====================================================  ========  ==========================
+Field                                                 Code      Value
+====================================================  ========  ==========================
+``vps_video_parameter_set_id``                        u(4)      0
+``vps_base_layer_internal_flag``,                     u(2)      3
+``vps_base_layer_available_flag``
+``vps_max_layers_minus1``                             u(6)      0
+``vps_max_sub_layers_minus1``                         u(3)      0
+``vps_temporal_id_nesting_flag``                      u(1)      1
+``vps_reserved_0xffff_16bits``                        u(16)     ``0xFFFF``
+``profile_tier_level``                                          as above
+``vps_sub_layer_ordering_info_present_flag``          u(1)      1
+``vps_max_dec_pic_buffering_minus1[0]``               ue        1
+``vps_max_num_reorder_pics[0]``                       ue        0
+``vps_max_latency_increase_plus1[0]``                 ue        0
+``vps_max_layer_id``                                  u(6)      0
+``vps_num_layer_sets_minus1``                         ue        0
+``vps_timing_info_present_flag``                      u(1)      0
+``vps_extension_flag``                                u(1)      0
+====================================================  ========  ==========================
+
+SPS:
+
+====================================================  ========  ======================================
+Field                                                 Code      Value
+====================================================  ========  ======================================
+``sps_video_parameter_set_id``                        u(4)      0
+``sps_max_sub_layers_minus1``                         u(3)      0
+``sps_temporal_id_nesting_flag``                      u(1)      1
+``profile_tier_level``                                          as above
+``sps_seq_parameter_set_id``                          ue        0
+``chroma_format_idc``                                 ue        1
+``pic_width_in_luma_samples``                         ue        ``cfg.width``
+``pic_height_in_luma_samples``                        ue        ``cfg.height``
+``conformance_window_flag``                           u(1)      1 when ``conf_right`` or
+                                                                ``conf_bottom`` is not zero
+``conf_win_left_offset``                              ue        0 (only when the flag is 1)
+``conf_win_right_offset``                             ue        ``cfg.conf_right / 2`` (flag 1)
+``conf_win_top_offset``                               ue        0 (flag 1)
+``conf_win_bottom_offset``                            ue        ``cfg.conf_bottom / 2`` (flag 1)
+``bit_depth_luma_minus8``                             ue        0 for NV12, 2 for P010
+``bit_depth_chroma_minus8``                           ue        0 for NV12, 2 for P010
+``log2_max_pic_order_cnt_lsb_minus4``                 ue        12
+``sps_sub_layer_ordering_info_present_flag``          u(1)      1
+``sps_max_dec_pic_buffering_minus1[0]``               ue        1
+``sps_max_num_reorder_pics[0]``                       ue        0
+``sps_max_latency_increase_plus1[0]``                 ue        0
+``log2_min_luma_coding_block_size_minus3``            ue        0
+``log2_diff_max_min_luma_coding_block_size``          ue        2
+``log2_min_luma_transform_block_size_minus2``         ue        0
+``log2_diff_max_min_luma_transform_block_size``       ue        3
+``max_transform_hierarchy_depth_inter``               ue        0
+``max_transform_hierarchy_depth_intra``               ue        0
+``scaling_list_enabled_flag``                         u(1)      0
+``amp_enabled_flag``                                  u(1)      ``cfg.amp_en``
+``sample_adaptive_offset_enabled_flag``               u(1)      ``cfg.sao_en``
+``pcm_enabled_flag``                                  u(1)      0
+``num_short_term_ref_pic_sets``                       ue        1
+``num_negative_pics``                                 ue        1
+``num_positive_pics``                                 ue        0
+``delta_poc_s0_minus1[0]``                            ue        0
+``used_by_curr_pic_s0_flag[0]``                       u(1)      1
+``long_term_ref_pics_present_flag``                   u(1)      0
+``sps_temporal_mvp_enabled_flag``                     u(1)      ``cfg.tmvp_en``
+``strong_intra_smoothing_enabled_flag``               u(1)      1
+``vui_parameters_present_flag``                       u(1)      0
+``sps_extension_present_flag``                        u(1)      0
+====================================================  ========  ======================================
+
+PPS:
+
+====================================================  ========  ==========================
+Field                                                 Code      Value
+====================================================  ========  ==========================
+``pps_pic_parameter_set_id``                          ue        0
+``pps_seq_parameter_set_id``                          ue        0
+``dependent_slice_segments_enabled_flag``             u(1)      1
+``output_flag_present_flag``                          u(1)      0
+``num_extra_slice_header_bits``                       u(3)      0
+``sign_data_hiding_enabled_flag``                     u(1)      0
+``cabac_init_present_flag``                           u(1)      0
+``num_ref_idx_l0_default_active_minus1``              ue        0
+``num_ref_idx_l1_default_active_minus1``              ue        0
+``init_qp_minus26``                                   se        0
+``constrained_intra_pred_flag``                       u(1)      0
+``transform_skip_enabled_flag``                       u(1)      0
+``cu_qp_delta_enabled_flag``                          u(1)      1
+``diff_cu_qp_delta_depth``                            ue        ``cfg.qg_depth``
+``pps_cb_qp_offset``                                  se        0
+``pps_cr_qp_offset``                                  se        0
+``pps_slice_chroma_qp_offsets_present_flag``          u(1)      0
+``weighted_pred_flag``                                u(1)      0
+``weighted_bipred_flag``                              u(1)      0
+``transquant_bypass_enabled_flag``                    u(1)      0
+``tiles_enabled_flag``                                u(1)      0
+``entropy_coding_sync_enabled_flag``                  u(1)      0
+``pps_loop_filter_across_slices_enabled_flag``        u(1)      1
+``deblocking_filter_control_present_flag``            u(1)      1
+``deblocking_filter_override_enabled_flag``           u(1)      0
+``pps_deblocking_filter_disabled_flag``               u(1)      ``!cfg.dbk_en``
+``pps_beta_offset_div2``                              se        0 (only when ``dbk_en``)
+``pps_tc_offset_div2``                                se        0 (only when ``dbk_en``)
+``pps_scaling_list_data_present_flag``                u(1)      0
+``lists_modification_present_flag``                   u(1)      0
+``log2_parallel_merge_level_minus2``                  ue        0
+``slice_segment_header_extension_present_flag``       u(1)      0
+``pps_extension_present_flag``                        u(1)      0
+====================================================  ========  ==========================
+
+Slice segment header of CTU row r. Fields marked "independent" are written
+only for row 0, and fields marked "P" only in P pictures:
+
+====================================================  ========  =============================================
+Field                                                 Code      Value
+====================================================  ========  =============================================
+``first_slice_segment_in_pic_flag``                   u(1)      1 for row 0, else 0
+``no_output_of_prior_pics_flag``                      u(1)      0 (IDR pictures only)
+``slice_pic_parameter_set_id``                        ue        0
+``dependent_slice_segment_flag``                      u(1)      1 (rows above 0 only)
+``slice_segment_address``                             u(v)      r × ``cfg.ctu_cols`` (rows above 0 only),
+                                                                Ceil(Log2(``ctu_cols`` × ``ctu_rows``)) bits
+``slice_type``                                        ue        2 (I) or 1 (P), independent
+``slice_pic_order_cnt_lsb``                           u(16)     ``cfg.poc``, independent, P
+``short_term_ref_pic_set_sps_flag``                   u(1)      1, independent, P
+``slice_temporal_mvp_enabled_flag``                   u(1)      1, independent, P, only when ``tmvp_en``
+``slice_sao_luma_flag``                               u(1)      1, independent, only when ``sao_en``
+``slice_sao_chroma_flag``                             u(1)      1, independent, only when ``sao_en``
+``num_ref_idx_active_override_flag``                  u(1)      0, independent, P
+``five_minus_max_num_merge_cand``                     ue        0, independent, P
+``slice_qp_delta``                                    se        ``cfg.init_qp`` − 26, independent
+``slice_loop_filter_across_slices_enabled_flag``      u(1)      1, independent, only when ``sao_en`` or
+                                                                ``dbk_en``
+``alignment_bit_equal_to_one``                        u(1)      1
+alignment zero bits                                             up to the byte boundary
+====================================================  ========  =============================================
+
+For example, row 2 of a 1920×1080 P picture (60×34 CTUs, 11 address bits)
+has the header bits ``0 1 1 00001111000 1`` followed by one zero bit, which
+are the bytes ``61 E2`` after the NAL unit header ``02 01``.
+
+The slice data follows the header and ends with the arithmetic coder flush
+after ``end_of_slice_segment_flag`` equal to 1, whose last written bit is the
+``rbsp_stop_one_bit``, and zero bits to the byte boundary.
+
+Slice data
+----------
+
+Initialization and carried contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the start of row 0 every context is initialized as HEVC specifies, with
+SliceQpY = ``cfg.init_qp`` and initType 0 in I pictures and 1 in P pictures.
+The rows after it are dependent slice segments of the same slice, so their
+first CTU starts with the contexts left by the last CTU of the row above, after
+its ``end_of_slice_segment_flag``. The arithmetic coder itself restarts at
+every row (ivLow 0, ivRange 510, no outstanding bits).
+
+Neighbour availability follows from one slice per picture: the left neighbour
+is available when it lies inside the picture, and the above neighbour is
+available in every row except the top one. alr_cabac keeps its own copy of the
+split depth and skip flag of every 8×8 block of the bottom line of the row
+above (240 entries for 1920 samples) and of the right column of the previous
+CTU.
+
+Coding tree
+~~~~~~~~~~~
+
+alr_cabac walks the CU records of the CTU in z-order. The split flags are not
+taken from ``ctu_syn_t``. They follow from the CU sizes and the picture size:
+before the first CU inside a 32×32 or 16×16 node, ``split_cu_flag`` of that
+node is coded when the node lies wholly inside the picture, with the value 1
+when the CU is smaller than the node. A node that crosses the right or bottom
+picture edge is split with no flag coded, and nothing is coded for a CU whose
+top-left sample lies outside the picture (alr_md writes no record for it).
+
+Per CTU the order is: SAO syntax (when ``cfg.sao_en``), the CUs, then
+``end_of_slice_segment_flag`` (1 for the last CTU of the row).
+
+Sources of the syntax element values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every value comes from the records without change. Nothing is decided here
+except the binarization and the context selection, which follow HEVC.
+
+=================================================  ==========================================================
+Syntax element                                     Source
+=================================================  ==========================================================
+SAO merge flags, types, offsets, band position,    ``sao_param_i[sao_bank]``. Component 0 is luma, 1 is Cb,
+EO class                                           2 is Cr. Cr takes its type and EO class from Cb and its
+                                                   offsets and band position from component 2. Offsets are
+                                                   signed, and ``sao_offset_abs`` is their magnitude.
+``split_cu_flag``                                  CU sizes (above)
+``cu_skip_flag``                                   ``pred`` = ``PredSkip``, P pictures only
+``pred_mode_flag``                                 ``pred`` = ``PredIntra``, P pictures only
+``part_mode``                                      ``part`` (intra: only at 8×8, 2N×2N or N×N)
+``prev_intra_luma_pred_flag``, ``mpm_idx``,        ``prev_intra_flag[j]``, ``mpm_idx[j]``, ``rem_mode[j]``,
+``rem_intra_luma_pred_mode``                       j = 0 for 2N×2N, 0 to 3 for N×N
+``intra_chroma_pred_mode``                         ``chroma_pred_mode`` (syntax value 0 to 4)
+``merge_flag``, ``merge_idx``                      ``merge_flag[p]``, ``merge_idx[p]`` of PU p (skip: PU 0)
+``mvd_coding``                                     ``mvd[p]``
+``mvp_l0_flag``                                    ``mvp_flag[p]``
+``rqt_root_cbf``                                   ``rqt_root_cbf``
+``cbf_cb``, ``cbf_cr`` at transform depth 0        ``cbf_cb``, ``cbf_cr``
+``cbf_cb``, ``cbf_cr`` at transform depth 1        ``cbf_cb``/``cbf_cr`` and any non-zero level in that
+                                                   block (16×16 and 32×32 inter CUs other than 2N×2N)
+``cbf_luma``                                       ``cbf_luma[b]``, b the TU index in z-order
+``cu_qp_delta_abs``, ``cu_qp_delta_sign_flag``     ``qp_delta`` in the first TU of the CU with a coded
+                                                   luma or chroma block, when ``qp_delta_coded``
+residual coding                                    the coefficient levels read with ``coef_rd``
+=================================================  ==========================================================
+
+The scan of a 4×4 or 8×8 luma block and of a 4×4 chroma block of an intra CU
+follows the intra mode (``luma_mode[b]`` for luma, ``chroma_mode`` for chroma):
+modes 6 to 14 use the vertical scan, 22 to 30 the horizontal scan, and every
+other block the diagonal scan. Sign hiding and transform skip are off. The
+modes in the record must therefore be the ones a decoder derives from the coded
+MPM syntax, and ``qp_delta_coded`` must be set exactly on the CU in which
+HEVC's IsCuQpDeltaCoded is still 0 at the first transform unit with a coded
+block, because alr_cabac follows both fields as they are.
+
+Coefficients are read per 4×4 sub-block. ``coef_rd.sb_x`` and ``sb_y`` are
+the sub-block coordinates inside the CTU (luma, 0 to 7) or inside the CTU's
+chroma block (0 to 3), and element i of ``coef_sb_t`` is the level at
+x = i mod 4, y = i / 4 inside the sub-block.
+
+Binarization
+~~~~~~~~~~~~
+
+The binarizations and ``ctxInc`` rules are those of HEVC, and the context
+initialization values are those of its tables for initType 0 (I) and 1 (P).
+The grouping of bypass bins does not change the stream, only the cycle count.
+A coder cycle takes one regular bin, one terminate bin, or one to four bypass
+bins. Bypass bins are sent in groups of four from the strings below, and a
+string's last group may be shorter:
+
+========================================  ==============================================
+String                                    Contents
+========================================  ==============================================
+SAO type                                  the bypass bin of ``sao_type_idx``
+SAO offset (one per offset)               ``sao_offset_abs`` in truncated unary
+SAO band tail                             the signs of the non-zero offsets, then
+                                          ``sao_band_position``
+SAO EO class                              ``sao_eo_class`` (luma and Cb)
+Merge index                               the bypass bins of ``merge_idx``
+Intra mode (one per PU)                   ``mpm_idx`` or ``rem_intra_luma_pred_mode``
+Chroma mode                               the two bypass bins of ``intra_chroma_pred_mode``
+MVD (one per component)                   ``abs_mvd_minus2`` (EG1) and ``mvd_sign_flag``
+QP delta                                  the EG0 suffix of ``cu_qp_delta_abs`` and
+                                          ``cu_qp_delta_sign_flag``
+Last position                             the x suffix, then the y suffix
+Signs (one per sub-block)                 ``coeff_sign_flag`` of every level
+Remaining level (one per level)           ``coeff_abs_level_remaining``
+========================================  ==============================================
+
+``coeff_abs_level_remaining`` with Rice parameter k is written as the prefix
+``min(4, v >> k)`` in unary (ones, then a zero when it is below 4), then k bits
+of v when the prefix is below 4, or else the EGk+1 code of v − (4 << k).
+
+Arithmetic coder
+----------------
+
+The coder codes one regular bin, one terminate bin or a group of one to four
+bypass bins per cycle. Range and low follow the HEVC encoding process. The
+outgoing bits are collected into bytes, and a byte equal to ``FF`` is held back
+together with every ``FF`` after it, because a later carry turns that run into
+``00`` bytes and increments the byte before it. The run is counted, so its
+length is bounded only by the 20-bit counter (one mebibyte), more than a slice
+segment can hold.
+
+CTU bits
+--------
+
+``ctu_bits_o.bits`` of a CTU is a count that the model can form at bin level:
+
+* the number of renormalization shifts of ivRange made while the CTU was coded
+  (one per bypass bin, seven for a terminate bin equal to 1), including its
+  ``end_of_slice_segment_flag``,
+* plus, for the first CTU of a row, eight times the bytes of every NAL unit
+  started before its slice data (parameter sets with their start codes, and
+  the slice segment's start code, NAL unit header and header up to the byte
+  boundary),
+* plus, for the last CTU of a row, two bits for the flush and the zero bits
+  that pad the slice data to the byte boundary.
+
+The sum over a picture is therefore eight times the stream bytes of that
+picture, less the emulation prevention bytes.
+
+Stream outputs
+--------------
+
+Output FIFO
+~~~~~~~~~~~
+
+Packed bytes enter an 8-entry FIFO of 8-byte words. A word holds 1 to 8
+bytes, and it is short only at the end of a NAL unit, because every NAL unit
+starts a new word. The word carries ``tlast`` at the end of a NAL unit,
+``tuser`` when it is the first word of a picture, and a row-end mark on the
+last word of a slice segment. A word leaves the FIFO when every enabled writer
+has taken all of it. With neither writer enabled the words are dropped as soon
+as they are packed.
+
+AXI4-Stream writer
+~~~~~~~~~~~~~~~~~~
+
+Enabled by ``cfg.stream_en``. Each word becomes one beat: byte k of the stream
+on ``tdata[8k+7:8k]``, ``tkeep`` set from bit 0 for the bytes present,
+``tlast`` on the last beat of every NAL unit and ``tuser`` on the first beat
+of every picture. The beat is held until ``tready``. After a soft reset that
+cut a NAL unit, one beat with the single byte ``00``, ``tkeep`` 1 and
+``tlast`` closes it.
+
+Ring writer
+~~~~~~~~~~~
+
+Enabled by ``cfg.ring_en``. The writer keeps an issue pointer and the write
+pointer (both byte offsets below ``cfg.ring_size``). It gathers bytes into one
+16-byte line at a time and writes the line with a single-beat request
+(``len`` 0) at RING base + the line offset, with the strobes of the bytes it
+holds. A line is written when it is full or at the end of a NAL unit, so a
+line can be written twice with different strobes.
+
+Bytes are placed only while, with them, (issue pointer − ``RING_RDPTR``) mod
+``RING_SIZE`` stays at or below ``RING_SIZE`` − 16. The check uses registers,
+so the writer places bytes at most every other cycle and sees a new
+``RING_RDPTR`` value two cycles after it is written. The write pointer
+(``ring_wrptr_o``) advances by the bytes of a line when its write response
+returns, in request order. At most eight lines are outstanding. An error
+response advances the pointer like any other, because alr_fetch reports the
+error and the picture is not expected to decode. ``RING_BASE`` must be 16-byte
+aligned and ``RING_SIZE`` at least 32.
+
+Row done
+~~~~~~~~
+
+``row_done_o`` pulses when the last word of a slice segment has left on the
+stream (beat accepted) and its line's write response has returned from the
+ring, for the writers that are enabled. With no writer enabled it pulses when
+the word is dropped.
+
+Reset and soft reset
+--------------------
+
+``clear_i`` empties every buffer and FIFO, returns both ring pointers to 0 and
+drops the CTU in progress. A beat already offered on the stream stays until it
+is accepted, and if the NAL unit it belongs to was not finished, the closing
+beat above follows it.
+
+Cycle costs
+-----------
+
+The coder takes one cycle per command, so a CTU costs at least its regular
+and terminate bins plus its bypass groups. The binarizer feeds a 32-entry
+FIFO and adds cycles of its own, which the FIFO hides only while it holds
+commands:
+
+* per CU, one cycle for its record and about four more around its transform
+  tree,
+* per coded transform block, one cycle per 4×4 sub-block of the block for the
+  scan of non-zero sub-blocks, plus eight to reach its last position, and
+  about three for the block's state changes,
+* per coded sub-block, up to four cycles between its phases (significance,
+  greater-1, signs, remaining levels),
+* per inter CU of 16×16 or 32×32 with split transform units and a coded
+  chroma block, one scan of each child chroma block (its sub-blocks plus
+  four).
+
+On the unit testbench, with random syntax in which about one level in seven
+is non-zero, the longest CTU took 2,458 cycles from slot start to ``done_o``
+in the simulator and 2,032 under Verilator, whose random draws differ, and
+outside row 0 a CTU took at most 405 (simulator) and 593 (Verilator) cycles
+more than its coder commands with both outputs at full rate
+(``make test-unit-cabac``, seed 1). The S4 budget of 2,850
+cycles is held by the bin guard of alr_md, whose bound counts the regular bins
+and a quarter of the bypass bins, so the costs above must be added to it.
+
+Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
+gives 28,647 cells, 5,726 of them registers, and meets the 2,500 ps clock with
+39 ps of slack by the synthesis estimate. The slowest path runs from the issue
+pointer of the ring writer into its free-space register.

@@ -1,0 +1,1080 @@
+// Unit testbench of alr_cabac: coder against the C model, NAL packer on
+// zero-heavy payloads, and whole-unit streams with random syntax
+`timescale 1ns / 1ps
+`include "alr_assert.svh"
+
+module tb_cabac;
+  import alr_pkg::*;
+  import alr_cabac_pkg::*;
+
+  import "DPI-C" function void model_frame(input int c[14]);
+  import "DPI-C" function void model_reset();
+  import "DPI-C" function int model_ctu(
+    input int info[3],
+    input int sao[23],
+    inout int cus[768],
+    input int coef[1536]
+  );
+  import "DPI-C" function int model_stream_len();
+  import "DPI-C" function int model_stream_byte(input int i);
+  import "DPI-C" function int model_nal_count();
+  import "DPI-C" function int model_nal_end(input int i);
+  import "DPI-C" function void model_arith_start(
+    input int p,
+    input int qp
+  );
+  import "DPI-C" function void model_arith_regular(
+    input int index,
+    input int bin
+  );
+  import "DPI-C" function void model_arith_bypass(
+    input int value,
+    input int count
+  );
+  import "DPI-C" function void model_arith_terminate(input int bin);
+  import "DPI-C" function int model_arith_pick(input int carry);
+  import "DPI-C" function int model_arith_outstanding();
+  import "DPI-C" function int model_arith_finish();
+
+  localparam int unsigned RingSize = 512;
+  localparam logic [AxiAddrW-1:0] RingBase = 40'h10_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = !clk;
+
+  int errors = 0;
+  int seed = 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+    if (errors > 60) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Coder alone: random bins, long outstanding runs and carries
+  // ------------------------------------------------------------------
+  logic               ar_clear = 1'b0;
+  logic               ar_cmd_valid = 1'b0;
+  logic               ar_cmd_ready;
+  bin_cmd_t           ar_cmd = '0;
+  logic               ar_evt_valid;
+  logic               ar_evt_ready;
+  coder_evt_t         ar_evt;
+  logic               ar_ctu_done;
+  logic        [23:0] ar_ctu_bits;
+  logic               ar_idle;
+  logic               ar_p_slice = 1'b1;
+  logic signed [ 6:0] ar_qp = 7'sd30;
+
+  alr_cabac_arith u_arith (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clear_i       (ar_clear),
+      .init_p_slice_i(ar_p_slice),
+      .slice_qp_i    (ar_qp),
+      .cmd_valid_i   (ar_cmd_valid),
+      .cmd_ready_o   (ar_cmd_ready),
+      .cmd_i         (ar_cmd),
+      .evt_valid_o   (ar_evt_valid),
+      .evt_ready_i   (ar_evt_ready),
+      .evt_o         (ar_evt),
+      .ctu_done_o    (ar_ctu_done),
+      .ctu_bits_o    (ar_ctu_bits),
+      .idle_o        (ar_idle)
+  );
+
+  byte unsigned ar_bytes        [$];
+  int           ar_max_run = 0;
+  logic         ar_stall = 1'b0;
+
+  assign ar_evt_ready = !ar_stall;
+
+  always_ff @(posedge clk) begin
+    ar_stall <= ($urandom % 4) == 0;
+    if (ar_evt_valid && ar_evt_ready) begin
+      if (ar_evt.has_byte) ar_bytes.push_back(ar_evt.byte_value);
+      for (int i = 0; i < int'(ar_evt.run_len); i++) ar_bytes.push_back(ar_evt.run_value);
+      if (int'(ar_evt.run_len) > ar_max_run) ar_max_run = int'(ar_evt.run_len);
+    end
+  end
+
+  // Valid stays up between commands, so a new command follows at once
+  task automatic ar_send(input bin_cmd_t c);
+    ar_cmd <= c;
+    ar_cmd_valid <= 1'b1;
+    @(posedge clk);
+    while (!ar_cmd_ready) @(posedge clk);
+  endtask
+
+  task automatic arith_segment(input int length, input int run_mode);
+    bin_cmd_t c;
+    int expected_len;
+    int kind;
+    ar_bytes.delete();
+    model_arith_start(int'(ar_p_slice), int'(ar_qp));
+    c = '0;
+    c.kind = CmdStart;
+    c.init_ctx = 1'b1;
+    ar_send(c);
+    for (int i = 0; i < length; i++) begin
+      c = '0;
+      kind = $urandom % 10;
+      if (run_mode != 0 && i > length / 4 && i < length - 50) begin
+        // Bypass bins chosen to keep bits outstanding, with a carry now and then
+        c.kind = CmdBypass;
+        c.count = 3'd1;
+        c.bypass_value = 4'(model_arith_pick(($urandom % 200) == 0));
+        model_arith_bypass(int'(c.bypass_value), 1);
+      end else if (kind < 6) begin
+        c.kind = CmdRegular;
+        c.ctx  = CtxW'(CtxSig + ($urandom % 6));
+        c.bin  = ($urandom % 8) != 0;
+        model_arith_regular(int'(c.ctx) - CtxSig, int'(c.bin));
+      end else if (kind < 9) begin
+        c.kind = CmdBypass;
+        c.count = 3'(1 + $urandom % 4);
+        c.bypass_value = 4'($urandom % (1 << c.count));
+        model_arith_bypass(int'(c.bypass_value), int'(c.count));
+      end else begin
+        c.kind = CmdTerm;
+        c.bin  = 1'b0;
+        model_arith_terminate(0);
+      end
+      ar_send(c);
+    end
+    c = '0;
+    c.kind = CmdTerm;
+    c.bin = 1'b1;
+    c.ctu_end = 1'b1;
+    c.row_end = 1'b1;
+    model_arith_terminate(1);
+    ar_send(c);
+    ar_cmd_valid <= 1'b0;
+    expected_len = model_arith_finish();
+    repeat (20) @(posedge clk);
+    while (!ar_idle) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (ar_bytes.size() != expected_len) begin
+      fail($sformatf("coder segment: %0d bytes, model %0d", ar_bytes.size(), expected_len));
+    end else begin
+      for (int i = 0; i < expected_len; i++) begin
+        if (ar_bytes[i] != byte'(model_stream_byte(i))) begin
+          fail($sformatf(
+               "coder segment: byte %0d is %02x, model %02x", i, ar_bytes[i], model_stream_byte(i)
+               ));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // NAL packer alone: payloads full of zero bytes
+  // ------------------------------------------------------------------
+  logic       np_hdr_valid = 1'b0;
+  logic       np_hdr_ready;
+  nal_byte_t  np_hdr = '0;
+  logic       np_evt_valid = 1'b0;
+  logic       np_evt_ready;
+  coder_evt_t np_evt = '0;
+  logic       np_word_valid;
+  logic       np_word_ready;
+  out_word_t  np_word;
+  logic       np_idle;
+
+  alr_cabac_nal u_nal (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (1'b0),
+      .hdr_valid_i (np_hdr_valid),
+      .hdr_ready_o (np_hdr_ready),
+      .hdr_i       (np_hdr),
+      .evt_valid_i (np_evt_valid),
+      .evt_ready_o (np_evt_ready),
+      .evt_i       (np_evt),
+      .word_valid_o(np_word_valid),
+      .word_ready_i(np_word_ready),
+      .word_o      (np_word),
+      .idle_o      (np_idle)
+  );
+
+  byte unsigned np_out[$];
+  int np_nal_ends[$];
+  logic np_stall = 1'b0;
+
+  assign np_word_ready = !np_stall;
+
+  always_ff @(posedge clk) begin
+    np_stall <= ($urandom % 3) == 0;
+    if (np_word_valid && np_word_ready) begin
+      for (int i = 0; i < int'(np_word.count); i++) np_out.push_back(np_word.data[8*i+:8]);
+      if (np_word.nal_last) np_nal_ends.push_back(np_out.size());
+      if (!np_word.nal_last && np_word.count != 4'd8) fail("NAL word short before the NAL end");
+    end
+  end
+
+  task automatic nal_unit(input int header_len, input int data_events,
+                          ref byte unsigned payload[$]);
+    nal_byte_t b;
+    coder_evt_t e;
+    byte unsigned v;
+    // Start code and NAL header pass without emulation prevention
+    for (int i = 0; i < 6; i++) begin
+      b = '0;
+      b.value = (i == 3) ? 8'h01 : (i == 4) ? 8'h02 : (i == 5) ? 8'h01 : 8'h00;
+      b.no_ep = 1'b1;
+      np_hdr <= b;
+      np_hdr_valid <= 1'b1;
+      @(posedge clk);
+      while (!np_hdr_ready) @(posedge clk);
+    end
+    for (int i = 0; i < header_len; i++) begin
+      b = '0;
+      v = (($urandom % 4) != 0) ? 8'h00 : 8'($urandom % 5);
+      b.value = v;
+      b.to_cabac = (i == header_len - 1);
+      payload.push_back(v);
+      np_hdr <= b;
+      np_hdr_valid <= 1'b1;
+      @(posedge clk);
+      while (!np_hdr_ready) @(posedge clk);
+    end
+    np_hdr_valid <= 1'b0;
+    for (int i = 0; i < data_events; i++) begin
+      e = '0;
+      e.has_byte = ($urandom % 3) != 0;
+      e.byte_value = 8'($urandom % 4);
+      e.run_len = RunW'(($urandom % 3 == 0) ? $urandom % 40 : 0);
+      e.run_value = (($urandom % 2) == 0) ? 8'h00 : 8'hFF;
+      e.last = (i == data_events - 1);
+      if (e.last) begin
+        e.has_byte = 1'b1;
+        e.byte_value = 8'h80;
+        e.run_len = '0;
+      end
+      if (!e.has_byte && e.run_len == '0) e.run_len = RunW'(1);
+      if (e.has_byte) payload.push_back(e.byte_value);
+      for (int k = 0; k < int'(e.run_len); k++) payload.push_back(e.run_value);
+      np_evt <= e;
+      np_evt_valid <= 1'b1;
+      @(posedge clk);
+      while (!np_evt_ready) @(posedge clk);
+    end
+    np_evt_valid <= 1'b0;
+  endtask
+
+  task automatic nal_test(input int unit_count);
+    byte unsigned payloads[$];
+    byte unsigned unescaped[$];
+    int pos;
+    int zeros;
+    int start;
+    np_out.delete();
+    np_nal_ends.delete();
+    for (int u = 0; u < unit_count; u++) begin
+      nal_unit(1 + $urandom % 20, 1 + $urandom % 60, payloads);
+    end
+    repeat (50) @(posedge clk);
+    while (!np_idle) @(posedge clk);
+    repeat (10) @(posedge clk);
+    // Every NAL unit: start code, header, then a payload free of start-code prefixes
+    pos   = 0;
+    start = 0;
+    foreach (np_nal_ends[n]) begin
+      if (np_out[pos] != 0 || np_out[pos+1] != 0 || np_out[pos+2] != 0 || np_out[pos+3] != 1) begin
+        fail($sformatf("NAL %0d does not start with a start code", n));
+      end
+      zeros = 0;
+      for (int i = pos + 6; i < np_nal_ends[n]; i++) begin
+        if (zeros >= 2 && np_out[i] <= 8'h03) begin
+          if (np_out[i] != 8'h03)
+            fail($sformatf("start-code prefix node_inside NAL %0d at %0d", n, i));
+          zeros = 0;
+          continue;
+        end
+        unescaped.push_back(np_out[i]);
+        zeros = (np_out[i] == 0) ? zeros + 1 : 0;
+      end
+      pos = np_nal_ends[n];
+    end
+    if (np_nal_ends.size() != unit_count)
+      fail($sformatf("NAL test: %0d NAL ends for %0d NAL units", np_nal_ends.size(), unit_count));
+    if (unescaped.size() != payloads.size()) begin
+      fail($sformatf("NAL test: %0d payload bytes back, %0d sent", unescaped.size(), payloads.size()
+           ));
+    end else begin
+      foreach (payloads[i]) begin
+        if (payloads[i] != unescaped[i]) begin
+          fail($sformatf("NAL test: payload byte %0d differs", i));
+          break;
+        end
+      end
+    end
+    $display("NAL test: %0d NAL units, %0d payload bytes, %0d bytes out", unit_count,
+             payloads.size(), np_out.size());
+  endtask
+
+  // ------------------------------------------------------------------
+  // Whole unit
+  // ------------------------------------------------------------------
+  logic                         clear = 1'b0;
+  frame_cfg_t                   cfg = '0;
+  logic                         slot_start = 1'b0;
+  token_vec_t                   tokens = '0;
+  logic                         done;
+  logic                         syn_rd_valid;
+  logic         [          1:0] syn_rd_bank;
+  logic         [          3:0] syn_rd_idx;
+  cu_syn_t                      syn_rd_cu;
+  ctu_syn_t     [ SynBanks-1:0] ctu_syn;
+  logic                         coef_rd_valid;
+  coef_rd_t                     coef_rd;
+  coef_sb_t                     coef_rd_data;
+  sao_param_t   [ SaoBanks-1:0] sao_param;
+  logic         [AxisDataW-1:0] tdata;
+  logic         [AxisKeepW-1:0] tkeep;
+  logic                         tlast;
+  logic                         tuser;
+  logic                         tvalid;
+  logic                         tready = 1'b1;
+  logic                         req_valid;
+  logic                         req_ready = 1'b0;
+  mem_wr_req_t                  req;
+  logic                         beat_valid;
+  logic                         beat_ready = 1'b0;
+  mem_wr_beat_t                 beat;
+  logic                         resp_valid = 1'b0;
+  logic         [         31:0] rdptr = '0;
+  logic         [         31:0] wrptr;
+  logic                         bits_valid;
+  ctu_bits_t                    bits;
+  logic                         row_done;
+  logic                         out_idle;
+
+  alr_cabac u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .clear_i             (clear),
+      .cfg_i               (cfg),
+      .slot_start_i        (slot_start),
+      .tokens_i            (tokens),
+      .done_o              (done),
+      .syn_rd_valid_o      (syn_rd_valid),
+      .syn_rd_bank_o       (syn_rd_bank),
+      .syn_rd_idx_o        (syn_rd_idx),
+      .syn_rd_cu_i         (syn_rd_cu),
+      .ctu_syn_i           (ctu_syn),
+      .coef_rd_valid_o     (coef_rd_valid),
+      .coef_rd_o           (coef_rd),
+      .coef_rd_data_i      (coef_rd_data),
+      .sao_param_i         (sao_param),
+      .m_axis_tdata_o      (tdata),
+      .m_axis_tkeep_o      (tkeep),
+      .m_axis_tlast_o      (tlast),
+      .m_axis_tuser_o      (tuser),
+      .m_axis_tvalid_o     (tvalid),
+      .m_axis_tready_i     (tready),
+      .ring_wr_req_valid_o (req_valid),
+      .ring_wr_req_ready_i (req_ready),
+      .ring_wr_req_o       (req),
+      .ring_wr_beat_valid_o(beat_valid),
+      .ring_wr_beat_ready_i(beat_ready),
+      .ring_wr_beat_o      (beat),
+      .ring_wr_resp_valid_i(resp_valid),
+      .ring_wr_resp_err_i  (1'b0),
+      .ring_rdptr_i        (rdptr),
+      .ring_wrptr_o        (wrptr),
+      .ctu_bits_valid_o    (bits_valid),
+      .ctu_bits_o          (bits),
+      .row_done_o          (row_done),
+      .out_idle_o          (out_idle)
+  );
+
+  // Behavioural syntax buffer of alr_md: records one cycle, levels two cycles
+  cu_syn_t  cu_mem          [SynBanks][MaxCusPerCtu];
+  int       coef_mem        [SynBanks][        1536];
+  logic     coef_pipe_valid;
+  coef_rd_t coef_pipe;
+
+  always_ff @(posedge clk) begin
+    if (syn_rd_valid) syn_rd_cu <= cu_mem[syn_rd_bank][syn_rd_idx];
+    coef_pipe_valid <= coef_rd_valid;
+    coef_pipe <= coef_rd;
+    coef_rd_data <= 'x;
+    if (coef_pipe_valid) begin
+      for (int i = 0; i < 16; i++) begin
+        int x;
+        int y;
+        x = 4 * int'(coef_pipe.sb_x) + i % 4;
+        y = 4 * int'(coef_pipe.sb_y) + i / 4;
+        if (coef_pipe.comp == CompY) coef_rd_data[i] <= 16'(coef_mem[coef_pipe.bank][y*32+x]);
+        else
+          coef_rd_data[i] <= 16'(coef_mem[coef_pipe.bank][1024 + (int'(coef_pipe.comp) - 1) *
+                                                           256 + y * 16 + x]);
+      end
+    end
+  end
+
+  // Coder commands, to compare a CTU's cycles with its coder work
+  int coder_cmds = 0;
+
+  always_ff @(posedge clk) begin
+    if (u_dut.coder_cmd_valid && u_dut.coder_cmd_ready) coder_cmds++;
+  end
+
+  // Stream sink with backpressure
+  byte unsigned axis_bytes[$];
+  int axis_nal_ends[$];
+  int axis_au_starts[$];
+  int tready_percent = 80;
+  int rows_done = 0;
+  int close_beats = 0;
+
+  always_ff @(posedge clk) begin
+    tready <= ($urandom % 100) < tready_percent;
+    if (row_done) rows_done++;
+    if (tvalid && tready) begin
+      if (tuser) axis_au_starts.push_back(axis_bytes.size());
+      for (int i = 0; i < 8; i++) begin
+        if (tkeep[i]) axis_bytes.push_back(tdata[8*i+:8]);
+      end
+      if (tlast) axis_nal_ends.push_back(axis_bytes.size());
+      if (tlast && tkeep == 8'h01 && tdata[7:0] == 8'h00) close_beats++;
+    end
+  end
+
+  // Ring memory, write client and a software reader that keeps every byte
+  byte unsigned ring_mem[RingSize];
+  byte unsigned ring_seen[$];
+  mem_wr_req_t req_queue[$];
+  mem_wr_beat_t beat_queue[$];
+  int resp_delay[$];
+  int ring_read = 0;
+  logic ring_sw_reset = 1'b0;
+  int ring_reader_percent = 30;
+
+  always_ff @(posedge clk) begin
+    req_ready  <= ($urandom % 4) != 0;
+    beat_ready <= ($urandom % 4) != 0;
+    resp_valid <= 1'b0;
+    if (req_valid && req_ready) begin
+      req_queue.push_back(req);
+      if (req.addr < RingBase || req.addr >= RingBase + RingSize || req.len != 0) begin
+        fail("ring request outside the ring or longer than a beat");
+      end
+    end
+    if (beat_valid && beat_ready) beat_queue.push_back(beat);
+    if (req_queue.size() != 0 && beat_queue.size() != 0) begin
+      mem_wr_req_t  r;
+      mem_wr_beat_t w;
+      r = req_queue.pop_front();
+      w = beat_queue.pop_front();
+      for (int i = 0; i < 16; i++) begin
+        if (w.strb[i]) ring_mem[(int'(r.addr-RingBase)+i)%RingSize] = w.data[8*i+:8];
+      end
+      resp_delay.push_back(3 + $urandom % 20);
+    end
+    foreach (resp_delay[i]) resp_delay[i]--;
+    if (resp_delay.size() != 0 && resp_delay[0] <= 0) begin
+      resp_valid <= 1'b1;
+      void'(resp_delay.pop_front());
+    end
+    if (ring_sw_reset) begin
+      rdptr <= '0;
+    end else if (($urandom % 100) < ring_reader_percent && rdptr != wrptr && cfg.ring_en) begin
+      ring_seen.push_back(ring_mem[rdptr]);
+      ring_read++;
+      rdptr <= (rdptr + 1) % RingSize;
+    end
+  end
+
+  // Random syntax for one CTU
+  int info_a[3];
+  int sao_a[23];
+  int cus_a[768];
+  int coef_a[1536];
+
+  function automatic int rnd(input int n);
+    return int'($urandom % n);
+  endfunction
+
+  function automatic int level();
+    int r;
+    int v;
+    r = rnd(100);
+    if (r < 45) v = 0;
+    else if (r < 75) v = 1;
+    else if (r < 88) v = 2 + rnd(2);
+    else if (r < 97) v = 4 + rnd(30);
+    else if (r < 99) v = 34 + rnd(3000);
+    else v = 3000 + rnd(29768);
+    return rnd(2) ? -v : v;
+  endfunction
+
+  task automatic fill_block(input int comp, input int x0, input int y0, input int size);
+    int any;
+    any = 0;
+    for (int y = 0; y < size; y++) begin
+      for (int x = 0; x < size; x++) begin
+        int v;
+        v = (rnd(4) == 0) ? level() : 0;
+        if (comp == 0) coef_a[(y0+y)*32+x0+x] = v;
+        else coef_a[1024+(comp-1)*256+(y0+y)*16+x0+x] = v;
+        any |= (v != 0);
+      end
+    end
+    if (!any) begin
+      int v;
+      v = level();
+      if (v == 0) v = 1;
+      if (comp == 0) coef_a[(y0+rnd(size))*32+x0+rnd(size)] = v;
+      else coef_a[1024+(comp-1)*256+(y0+rnd(size))*16+x0+rnd(size)] = v;
+    end
+  endtask
+
+  function automatic logic signed [15:0] mvd_value();
+    int r;
+    int v;
+    r = rnd(10);
+    if (r < 2) v = 0;
+    else if (r < 4) v = 1;
+    else if (r < 8) v = rnd(64);
+    else v = rnd(16384);
+    return 16'(rnd(2) ? -v : v);
+  endfunction
+
+  int qg_done;
+  cu_syn_t cu_gen[MaxCusPerCtu];
+  int num_cu;
+
+  task automatic gen_cu(input int n, input int x8, input int y8, input int log2, input int ctu_x,
+                        input int ctu_y);
+    cu_syn_t c;
+    int npu;
+    int split_tu;
+    int size;
+    int has_cbf;
+    int qg_log2;
+    int qp_range;
+    c = '0;
+    size = 1 << log2;
+    c.x8 = 2'(x8);
+    c.y8 = 2'(y8);
+    c.log2_size = 3'(log2);
+    if (cfg.slice_type == SliceI) c.pred = PredIntra;
+    else c.pred = pred_e'((rnd(10) < 3) ? PredSkip : (rnd(10) < 6) ? PredInter : PredIntra);
+    if (c.pred == PredSkip) begin
+      c.merge_flag[0] = 1'b1;
+      c.merge_idx[0]  = 3'(rnd(5));
+    end else if (c.pred == PredIntra) begin
+      c.part = (log2 == 3 && rnd(2)) ? PartNxN : Part2Nx2N;
+      npu = (c.part == PartNxN) ? 4 : 1;
+      for (int j = 0; j < npu; j++) begin
+        c.prev_intra_flag[j] = 1'(rnd(2));
+        if (c.prev_intra_flag[j]) c.mpm_idx[j] = 2'(rnd(3));
+        else c.rem_mode[j] = 5'(rnd(32));
+      end
+      c.chroma_pred_mode = 3'(rnd(5));
+    end else begin
+      if (log2 == 3) c.part = part_mode_e'(rnd(3));
+      else if (cfg.amp_en) c.part = part_mode_e'(rnd(7) < 3 ? rnd(3) : 4 + rnd(4));
+      else c.part = part_mode_e'(rnd(3));
+      npu = (c.part == Part2Nx2N) ? 1 : 2;
+      for (int j = 0; j < npu; j++) begin
+        c.merge_flag[j] = 1'(rnd(2));
+        if (c.merge_flag[j]) c.merge_idx[j] = 3'(rnd(5));
+        else begin
+          c.mvd[j].x = mvd_value();
+          c.mvd[j].y = mvd_value();
+          c.mvp_flag[j] = 1'(rnd(2));
+        end
+      end
+      c.rqt_root_cbf = (c.part == Part2Nx2N && c.merge_flag[0]) ? 1'b1 : 1'(rnd(3) != 0);
+    end
+    split_tu = (c.pred == PredIntra) ? (c.part == PartNxN) : (c.part != Part2Nx2N);
+
+    // Residual
+    has_cbf  = 0;
+    if (c.pred == PredIntra || (c.pred == PredInter && c.rqt_root_cbf)) begin
+      c.cbf_cb = 1'(rnd(3) == 0);
+      c.cbf_cr = 1'(rnd(3) == 0);
+      if (!split_tu) begin
+        c.cbf_luma[0] = 1'(rnd(2));
+        if (c.pred == PredInter && !c.cbf_cb && !c.cbf_cr) c.cbf_luma[0] = 1'b1;
+      end else begin
+        for (int b = 0; b < 4; b++) c.cbf_luma[b] = 1'(rnd(2));
+      end
+      for (int b = 0; b < 4; b++) begin
+        if (c.cbf_luma[b]) begin
+          if (split_tu)
+            fill_block(0, x8 * 8 + (b % 2) * size / 2, y8 * 8 + (b / 2) * size / 2, size / 2);
+          else fill_block(0, x8 * 8, y8 * 8, size);
+        end
+      end
+      if (c.cbf_cb) fill_block(1, x8 * 4, y8 * 4, size / 2);
+      if (c.cbf_cr) fill_block(2, x8 * 4, y8 * 4, size / 2);
+      has_cbf = (c.cbf_luma != '0) || c.cbf_cb || c.cbf_cr;
+    end
+
+    // Quantization group and the CU that carries its delta
+    qg_log2 = 5 - int'(cfg.qg_depth);
+    if (log2 >= qg_log2 || ((x8 * 8) % (1 << qg_log2) == 0 && (y8 * 8) % (1 << qg_log2) == 0)) begin
+      qg_done = 0;
+    end
+    qp_range = (cfg.fmt == FmtP010) ? 32 : 26;
+    if (has_cbf && !qg_done) begin
+      c.qp_delta_coded = 1'b1;
+      c.qp_delta = 7'((rnd(4) == 0) ? rnd(2 * qp_range) - qp_range : rnd(5) - 2);
+      qg_done = 1;
+    end
+
+    cus_a[n*48+0]  = x8;
+    cus_a[n*48+1]  = y8;
+    cus_a[n*48+2]  = log2;
+    cus_a[n*48+3]  = int'(c.pred);
+    cus_a[n*48+4]  = int'(c.part);
+    cus_a[n*48+5]  = int'(c.merge_flag[0]);
+    cus_a[n*48+6]  = int'(c.merge_flag[1]);
+    cus_a[n*48+7]  = int'(c.merge_idx[0]);
+    cus_a[n*48+8]  = int'(c.merge_idx[1]);
+    cus_a[n*48+9]  = int'(c.mvp_flag[0]);
+    cus_a[n*48+10] = int'(c.mvp_flag[1]);
+    cus_a[n*48+11] = int'(c.mvd[0].x);
+    cus_a[n*48+12] = int'(c.mvd[0].y);
+    cus_a[n*48+13] = int'(c.mvd[1].x);
+    cus_a[n*48+14] = int'(c.mvd[1].y);
+    for (int j = 0; j < 4; j++) begin
+      cus_a[n*48+15+j] = int'(c.prev_intra_flag[j]);
+      cus_a[n*48+19+j] = int'(c.mpm_idx[j]);
+      cus_a[n*48+23+j] = int'(c.rem_mode[j]);
+      cus_a[n*48+27+j] = int'(c.luma_mode[j]);
+      cus_a[n*48+34+j] = int'(c.cbf_luma[j]);
+    end
+    cus_a[n*48+31] = int'(c.chroma_pred_mode);
+    cus_a[n*48+32] = int'(c.chroma_mode);
+    cus_a[n*48+33] = int'(c.rqt_root_cbf);
+    cus_a[n*48+38] = int'(c.cbf_cb);
+    cus_a[n*48+39] = int'(c.cbf_cr);
+    cus_a[n*48+40] = int'(c.qp_delta_coded);
+    cus_a[n*48+41] = int'(c.qp_delta);
+    cu_gen[n] = c;
+  endtask
+
+  task automatic gen_node(input int x8, input int y8, input int log2, input int ctu_x,
+                          input int ctu_y);
+    int x0;
+    int y0;
+    int size;
+    int node_inside;
+    x0   = ctu_x * 32 + x8 * 8;
+    y0   = ctu_y * 32 + y8 * 8;
+    size = 1 << log2;
+    if (x0 >= int'(cfg.width) || y0 >= int'(cfg.height)) return;
+    node_inside = (x0 + size <= int'(cfg.width)) && (y0 + size <= int'(cfg.height));
+    if (log2 == 3 || (node_inside && rnd(3) == 0)) begin
+      gen_cu(num_cu, x8, y8, log2, ctu_x, ctu_y);
+      num_cu++;
+    end else begin
+      int h;
+      h = 1 << (log2 - 4);
+      gen_node(x8, y8, log2 - 1, ctu_x, ctu_y);
+      gen_node(x8 + h, y8, log2 - 1, ctu_x, ctu_y);
+      gen_node(x8, y8 + h, log2 - 1, ctu_x, ctu_y);
+      gen_node(x8 + h, y8 + h, log2 - 1, ctu_x, ctu_y);
+    end
+  endtask
+
+  task automatic gen_sao(input int ctu_x, input int ctu_y, output sao_param_t s);
+    int cmax;
+    s = '0;
+    foreach (sao_a[i]) sao_a[i] = 0;
+    if (!cfg.sao_en) return;
+    cmax = (cfg.fmt == FmtP010) ? 31 : 7;
+    s.merge_left = (ctu_x > 0) && rnd(4) == 0;
+    s.merge_up = (ctu_y > 0) && rnd(4) == 0;
+    for (int c = 0; c < 3; c++) begin
+      sao_type_e t;
+      t = (c == 2) ? s.comp[1].type_idx : sao_type_e'(rnd(3));
+      s.comp[c].type_idx = t;
+      s.comp[c].band_pos = 5'(rnd(32));
+      s.comp[c].eo_class = 2'(rnd(4));
+      for (int i = 0; i < 4; i++) begin
+        int v;
+        v = rnd(cmax + 1);
+        if (t == SaoBand) v = rnd(2) ? -v : v;
+        if (t == SaoEdge && i >= 2) v = -v;
+        if (t == SaoOff) v = 0;
+        s.comp[c].offset[i] = 6'(v);
+      end
+    end
+    sao_a[0] = int'(s.merge_left);
+    sao_a[1] = int'(s.merge_up);
+    for (int c = 0; c < 3; c++) begin
+      sao_a[2+c*7+0] = int'(s.comp[c].type_idx);
+      sao_a[2+c*7+1] = int'(s.comp[c].band_pos);
+      sao_a[2+c*7+2] = int'(s.comp[c].eo_class);
+      for (int i = 0; i < 4; i++) sao_a[2+c*7+3+i] = int'($signed(s.comp[c].offset[i]));
+    end
+  endtask
+
+  // One picture through the unit, slot by slot
+  int ctu_count = 0;
+  int au_expected[$];
+  int rows_expected = 0;
+  int max_cycles = 0;
+  int max_excess = 0;
+  bit measure_excess = 0;
+  int cmds_at_start = 0;
+
+  task automatic run_picture(input int idr, input int poc, input int stop_at = -1,
+                             input int hard = 0);
+    int cfg_a[14];
+    int cols;
+    int rows;
+    int expected_bits;
+    int cycles;
+    ctu_token_t t;
+    sao_param_t s;
+    cfg.idr = 1'(idr);
+    cfg.slice_type = idr ? SliceI : SliceP;
+    cfg.poc = PocW'(poc);
+    cols = int'(cfg.ctu_cols);
+    rows = int'(cfg.ctu_rows);
+    cfg_a = '{
+        int'(cfg.width),
+        int'(cfg.height),
+        int'(cfg.fmt == FmtP010),
+        idr,
+        !idr,
+        poc,
+        int'(cfg.init_qp),
+        int'(cfg.sao_en),
+        int'(cfg.dbk_en),
+        int'(cfg.amp_en),
+        int'(cfg.tmvp_en),
+        int'(cfg.qg_depth),
+        int'(cfg.conf_right),
+        int'(cfg.conf_bottom)
+    };
+    model_frame(cfg_a);
+    au_expected.push_back(model_stream_len());
+    for (int y = 0; y < rows; y++) begin
+      for (int x = 0; x < cols; x++) begin
+        int bank;
+        bank = ctu_count % 3;
+        foreach (coef_a[i]) coef_a[i] = 0;
+        foreach (cus_a[i]) cus_a[i] = 0;
+        num_cu = 0;
+        gen_node(0, 0, 5, x, y);
+        gen_sao(x, y, s);
+        info_a = '{x, y, num_cu};
+        expected_bits = model_ctu(info_a, sao_a, cus_a, coef_a);
+
+        // The model derives the intra modes as a decoder does, and the scans follow them
+        for (int i = 0; i < num_cu; i++) begin
+          for (int j = 0; j < 4; j++) begin
+            if (cu_gen[i].pred == PredIntra && (j == 0 || cu_gen[i].part == PartNxN)) begin
+              cu_gen[i].luma_mode[j] = 6'(cus_a[i*48+27+j]);
+            end
+          end
+          if (cu_gen[i].pred == PredIntra) cu_gen[i].chroma_mode = 6'(cus_a[i*48+32]);
+          cu_mem[bank][i] = cu_gen[i];
+        end
+        coef_mem[bank] = coef_a;
+        ctu_syn[bank].num_cu = 5'(num_cu);
+        sao_param[ctu_count%2] = s;
+        t = '0;
+        t.valid = 1'b1;
+        t.ctu_x = CtuColW'(x);
+        t.ctu_y = CtuRowW'(y);
+        t.ctu_idx = CtuIdxW'(y * cols + x);
+        t.row_first = (x == 0);
+        t.row_last = (x == cols - 1);
+        t.frame_first = (x == 0 && y == 0);
+        t.frame_last = (x == cols - 1 && y == rows - 1);
+        t.syn_bank = 2'(bank);
+        t.sao_bank = 1'(ctu_count % 2);
+        repeat (rnd(4)) @(posedge clk);
+        tokens[4]  <= t;
+        slot_start <= 1'b1;
+        @(posedge clk);
+        slot_start <= 1'b0;
+
+        // Reset in the middle of this CTU, and leave the picture there
+        if (ctu_count == stop_at) begin
+          repeat (1 + rnd(400)) @(posedge clk);
+          apply_reset(hard);
+          return;
+        end
+        cycles = 1;
+        cmds_at_start = coder_cmds;
+        while (!done) begin
+          @(posedge clk);
+          cycles++;
+          if (cycles > 200000) begin
+            fail("CTU did not finish");
+            $display("TEST FAILED");
+            $finish;
+          end
+        end
+        if (cycles > max_cycles) max_cycles = cycles;
+        if (measure_excess && y > 0 && cycles - (coder_cmds - cmds_at_start) > max_excess) begin
+          max_excess = cycles - (coder_cmds - cmds_at_start);
+        end
+        if (!bits_valid || int'(bits.bits) != expected_bits || bits.ctu_idx != t.ctu_idx) begin
+          fail($sformatf("CTU %0d,%0d: bits %0d, model %0d", x, y, bits.bits, expected_bits));
+        end
+        ctu_count++;
+      end
+      rows_expected++;
+    end
+  endtask
+
+  // Soft reset (clear) or hard reset, with the memory side cleared as alr_fetch does
+  task automatic apply_reset(input int hard);
+    if (hard) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+    end else begin
+      clear <= 1'b1;
+    end
+    ring_sw_reset <= 1'b1;
+    resp_delay.delete();
+    req_queue.delete();
+    beat_queue.delete();
+    @(posedge clk);
+    clear <= 1'b0;
+    rst_n <= 1'b1;
+    ring_sw_reset <= 1'b0;
+  endtask
+
+  task automatic set_picture(input int width, input int height, input int main10, input int sao_en,
+                             input int amp_en, input int qg_depth);
+    cfg = '0;
+    cfg.width = PicDimW'(width);
+    cfg.height = PicDimW'(height);
+    cfg.ctu_cols = CtuColW'((width + 31) / 32);
+    cfg.ctu_rows = CtuRowW'((height + 31) / 32);
+    cfg.conf_right = 8'((main10 != 0) ? 6 : 0);
+    cfg.conf_bottom = 8'((main10 != 0) ? 2 : 0);
+    cfg.fmt = main10 ? FmtP010 : FmtNv12;
+    cfg.bit_depth = main10 ? 4'd10 : 4'd8;
+    cfg.init_qp = 7'(20 + rnd(20));
+    cfg.sao_en = 1'(sao_en);
+    cfg.dbk_en = 1'(rnd(2));
+    cfg.amp_en = 1'(amp_en);
+    cfg.tmvp_en = 1'(rnd(2));
+    cfg.qg_depth = 2'(qg_depth);
+    cfg.stream_en = 1'b1;
+    cfg.ring_en = 1'b1;
+    cfg.ring_base = RingBase;
+    cfg.ring_size = RingSize;
+  endtask
+
+  task automatic check_stream(input int byte_base, input int nal_base, input int au_base);
+    int len;
+    len = model_stream_len();
+    if (axis_bytes.size() - byte_base != len) begin
+      fail($sformatf("stream: %0d bytes, model %0d", axis_bytes.size() - byte_base, len));
+    end
+    for (int i = 0; i < len && byte_base + i < axis_bytes.size(); i++) begin
+      if (axis_bytes[byte_base+i] != byte'(model_stream_byte(i))) begin
+        fail($sformatf(
+             "stream byte %0d is %02x, model %02x", i, axis_bytes[byte_base+i], model_stream_byte(i)
+             ));
+        break;
+      end
+    end
+    if (axis_nal_ends.size() - nal_base != model_nal_count()) begin
+      fail($sformatf(
+           "stream: %0d tlast, model %0d NAL units",
+           axis_nal_ends.size() - nal_base,
+           model_nal_count()
+           ));
+    end else begin
+      for (int i = 0; i < model_nal_count(); i++) begin
+        if (axis_nal_ends[nal_base+i] - byte_base != model_nal_end(i)) begin
+          fail($sformatf("tlast %0d misplaced", i));
+        end
+      end
+    end
+    if (ring_seen.size() != len) begin
+      fail($sformatf("ring reader saw %0d bytes of %0d", ring_seen.size(), len));
+    end
+    for (int i = 0; i < len && i < ring_seen.size(); i++) begin
+      if (ring_seen[i] != byte'(model_stream_byte(i))) begin
+        fail($sformatf("ring byte %0d is %02x, model %02x", i, ring_seen[i], model_stream_byte(i)));
+        break;
+      end
+    end
+    if (axis_au_starts.size() - au_base != au_expected.size()) begin
+      fail($sformatf(
+           "%0d tuser beats for %0d pictures", axis_au_starts.size() - au_base, au_expected.size()
+           ));
+    end else begin
+      foreach (au_expected[i]) begin
+        if (axis_au_starts[au_base+i] - byte_base != au_expected[i]) begin
+          fail($sformatf("tuser of picture %0d misplaced", i));
+        end
+      end
+    end
+  endtask
+
+  // Waits until the unit and both outputs are empty
+  task automatic drain();
+    int guard;
+    guard = 0;
+    ring_reader_percent = 100;
+    while ((!out_idle || tvalid || rdptr != wrptr) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 100000) fail("outputs did not drain");
+    repeat (50) @(posedge clk);
+  endtask
+
+  // A reset in mid-traffic, then at once a new IDR picture that must match the model
+  task automatic reset_test(input int hard);
+    int byte_base;
+    int nal_base;
+    int au_index;
+    set_picture(88, 72, 0, 1, 1, 2);
+    model_reset();
+    au_expected.delete();
+    run_picture(1, 0, ctu_count + 1 + rnd(7), hard);
+
+    // The new picture starts in the first cycles after the reset
+    au_index = axis_au_starts.size();
+    ring_seen.delete();
+    model_reset();
+    au_expected.delete();
+    ring_reader_percent = 30;
+    set_picture(64, 40, 1, 1, 1, 1);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    drain();
+    if (axis_au_starts.size() <= au_index) begin
+      fail("no picture start after the reset");
+      return;
+    end
+    byte_base = axis_au_starts[au_index];
+    nal_base  = 0;
+    while (nal_base < axis_nal_ends.size() && axis_nal_ends[nal_base] <= byte_base) nal_base++;
+    if (!hard && byte_base != 0 && (nal_base == 0 || axis_nal_ends[nal_base-1] != byte_base)) begin
+      fail("soft reset left a NAL unit open on the stream");
+    end
+    check_stream(byte_base, nal_base, au_index);
+    $display("%s reset test: %0d bytes after the reset, %0d closing beats so far",
+             hard ? "hard" : "soft", model_stream_len(), close_beats);
+  endtask
+
+  // Decodes the stream with ffmpeg; a missing ffmpeg or directory fails the test
+  task automatic decode_check();
+    int fd;
+    int status;
+    string dir;
+    string name;
+    if (!$value$plusargs("stream_dir=%s", dir)) dir = "build";
+    void'($system({"mkdir -p ", dir}));
+    name = {dir, "/cabac_unit_stream.hevc"};
+    fd   = $fopen(name, "wb");
+    if (fd == 0) begin
+      fail({"cannot write ", name});
+      return;
+    end
+    foreach (axis_bytes[i]) $fwrite(fd, "%c", axis_bytes[i]);
+    $fclose(fd);
+    status = $system(
+        {
+          "ffmpeg -hide_banner -loglevel error -xerror -err_detect explode -i ",
+          name,
+          " -f null - > ",
+          dir,
+          "/cabac_unit_ffmpeg.log 2>&1"
+        }
+    );
+    if (status != 0) fail({"ffmpeg could not decode ", name});
+    else $display("ffmpeg decoded the stream without error");
+  endtask
+
+  // Watchdog
+  initial begin
+    #(2.5 * 4000000);
+    $display("ERROR: watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Coder against the model
+    for (int s = 0; s < 24; s++) begin
+      ar_p_slice <= 1'(s % 2);
+      ar_qp <= 7'(10 + (s * 7) % 42);
+      @(posedge clk);
+      arith_segment(200 + rnd(2000), s % 3 == 2);
+      $display("coder segment %0d done at %0t", s, $time);
+    end
+    $display("coder test: longest FF run %0d bytes", ar_max_run);
+    if (ar_max_run < 4) fail("coder test made no long run of outstanding bytes");
+
+    // NAL packer
+    nal_test(40);
+
+    // Whole unit: 8-bit with SAO and AMP, then Main 10 with cropping
+    model_reset();
+    set_picture(88, 72, 0, 1, 1, 2);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    tready_percent = 50;
+    ring_reader_percent = 8;
+    run_picture(0, 2);
+    set_picture(64, 40, 1, 0, 0, 1);
+    tready_percent = 80;
+    ring_reader_percent = 30;
+    run_picture(1, 0);
+    run_picture(0, 1);
+    set_picture(40, 64, 1, 1, 1, 0);
+    run_picture(1, 0);
+    run_picture(0, 1);
+
+    // Outputs at full rate, to see the binarizer's own cycles outside row 0,
+    // whose first CTU also initializes the contexts
+    set_picture(64, 128, 0, 1, 1, 2);
+    tready_percent = 100;
+    ring_reader_percent = 100;
+    run_picture(1, 0);
+    measure_excess = 1;
+    run_picture(0, 1);
+    measure_excess = 0;
+    tready_percent = 80;
+    drain();
+    check_stream(0, 0, 0);
+    if (rows_done != rows_expected)
+      fail($sformatf("%0d row_done pulses for %0d rows", rows_done, rows_expected));
+    $display("unit test: %0d CTUs, %0d bytes, longest CTU %0d cycles", ctu_count,
+             model_stream_len(), max_cycles);
+    $display("unit test: at most %0d cycles of a CTU outside row 0 beyond its coder commands",
+             max_excess);
+    decode_check();
+
+    // Resets in mid-traffic
+    reset_test(0);
+    reset_test(1);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
