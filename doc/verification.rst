@@ -1,0 +1,457 @@
+Verification
+============
+
+The encoder is checked end to end by one SystemVerilog testbench around
+``alr_venc`` and one C reference model written from the specification. A
+top-level test is a small text file that names the picture size, format,
+coding options, source content and the behaviour of the memory and stream
+models. The runner makes the source, runs the model and the RTL on it, and
+compares the two streams byte for byte and the decision traces line by line.
+ffmpeg then decodes the RTL stream, and its output must equal the
+reconstructed frames that the encoder wrote to memory, bit for bit.
+
+Testbench
+---------
+
+The testbench (``dv/tb``, top module ``tb_top``) plays software, memory,
+camera and stream receiver around the block. It runs under Verilator, which
+also measures coverage, and under the event simulator of the tool include.
+Every component checks the protocol it sees and reports through one error
+counter, and the run ends with ``TEST PASSED`` only when that counter is zero
+and no assertion fired.
+
+=======================  ====================================================
+Module                   Role
+=======================  ====================================================
+``alr_tb_axil_master``   Register driver: ``write``, ``read`` and
+                         ``wait_irq`` tasks, shared by the main sequence and
+                         the ring reader
+``alr_tb_axi_mem``       Sparse byte-addressed AXI4 slave memory with random
+                         read latency, random ready and response delays,
+                         write data accepted before or after its address, and
+                         ``SLVERR`` on chosen ranges
+``alr_tb_source``        Camera: writes each source frame into memory, one
+                         CTU row at a time, with ``src_frame_start_i`` before
+                         and one ``src_row_ready_i`` per row
+``alr_tb_axis_sink``     Stream receiver with random ``tready``, collecting
+                         the bytes and the NAL units
+``alr_tb_trace``         Decision trace, read where alr_cabac reads the
+                         syntax records
+``tb_top``               Picture sequence, reconstruction dump, ring reader,
+                         watchdog and the status file
+=======================  ====================================================
+
+Right after each block reset the main sequence reads the identification,
+control, status, ``PIC_SIZE``, ``QP``, ``CODING`` and ring pointer registers
+and compares their reset values, then programs the static registers, and then runs one picture at a
+time. For each picture the camera opens a source frame in the buffer that is
+not being encoded, software writes the source bases and rings the doorbell
+(with ``FORCE_IDR`` where the test asks), and waits for ``FRAME_DONE``. Error
+interrupts on the way are cleared and their ``ERR_STATUS`` kept. After each
+picture the testbench reads the reconstruction from the REC buffer, appends
+the trace, and checks the picture's registers and slice segments.
+
+The testbench checks these rules by itself:
+
+* Memory requests: bursts are ``INCR`` of 16-byte beats, at most 16 beats,
+  inside one 4 KB page, one read ID and one write ID, at most 16 reads
+  outstanding, ``WLAST`` on exactly the last beat, valid and payload held
+  until ready, and no request during reset.
+* Memory writes: no byte is written outside the picture of a reconstruction
+  buffer, outside the motion field or outside the ring.
+* Row credits: with ``ROW_SYNC`` set, no read request reaches a source line
+  whose row-ready pulse has not yet been given.
+* Stream: ``tkeep`` contiguous from byte 0 and short only with ``tlast``,
+  ``tuser`` exactly on the first beat of each access unit, payload held until
+  ready, every NAL unit opening with ``00 00 00 01`` and free of start code
+  emulation, no NAL unit ending in a zero byte, and nothing offered during
+  reset.
+* Picture sequence: IDR or P as the specification's rules give them (first
+  picture after a reset, ``FORCE_IDR``, an error response in the previous
+  picture, ``IDR_PERIOD``), the ``POC`` register with its ``IDR`` and
+  ``REC_SEL`` bits, ``FRAME_COUNT``, ``ROW_STATUS.ROWS_DONE``, and one slice
+  segment per CTU row on the stream before ``FRAME_DONE`` is handled.
+* Reconstruction: every byte of the picture in the REC buffer was written by
+  the picture itself (the buffer is forgotten before the doorbell).
+* Motion field: every 8-byte entry of the picture is written whole, bits 7:1
+  of byte 4 and bytes 5 to 7 are zero, and no entry of an IDR picture is
+  marked inter.
+* Errors: every picture that received an error response has the matching
+  ``ERR_STATUS`` bit.
+* Ring: the write pointer stays below ``RING_SIZE``, and the ring bytes equal
+  the stream bytes when both outputs are on.
+* Slots: ``MAX_SLOT`` is at least the longest slot seen at the slot pulses.
+* Row latency, with row pacing: from a row's ready pulse to the ``tlast`` of
+  its slice segment, at most (CTU columns + 8) × 3,200 cycles.
+* Time: a cycle watchdog (``max_cycles``) fails the run and names what it was
+  waiting for, with the slot count, the last CTU in the entropy stage, the
+  memory bursts and the stream bytes so far.
+
+Running a test
+--------------
+
+A test is run with::
+
+    bash dv/run_top.sh NAME OUTDIR
+
+where ``NAME`` is a file ``dv/tests/NAME.test``. ``make test`` runs every
+test of the suite through the same script, with ``OUTDIR`` under
+``build/top/``. The runner needs ffmpeg and NumPy (``apt-get install
+ffmpeg``). It prints one verdict line per check and exits non-zero when any
+check fails. A check that cannot run (no model binary, no stream, a crash, a
+time-out) is reported as ``FAILED`` with its reason, never as skipped.
+
+The runner does the following:
+
+#. It makes ``OUTDIR/source.yuv`` with ``dv/tests/cases/make_source.py``.
+#. It builds the model (``make model``) and runs ``build/model/alr_model
+   OUTDIR/model.test OUTDIR/source.yuv OUTDIR/model``, which writes
+   ``model.hevc``, ``model.trace`` and ``model.yuv``.
+#. It builds the testbench under Verilator, once for all tests of a build
+   folder and again only when a source has changed, and runs it. With ``sim =
+   simulator`` or ``both`` it also runs the testbench in the event simulator,
+   whose command comes from the tool include. The testbench writes
+   ``rtl.hevc``, ``rtl.trace``, ``rtl.yuv``, ``rtl.status`` and ``rtl.log``.
+#. It runs ``dv/tests/cases/check.py``, which prints the checks below.
+
+Two environment variables adjust a run. ``TB_VERILATOR_FLAGS`` adds Verilator
+options (``--coverage``, for example) and builds into a folder of its own,
+and ``TOP_WALL_LIMIT`` sets the wall-clock limit of each simulation in
+seconds, which backs up the testbench's cycle watchdog. By default the limit
+is one second per 1,000 cycles of ``max_cycles``, and never below an hour.
+
+========================  ===================================================
+Check                     Passes when
+========================  ===================================================
+``model_decode``          ffmpeg decodes ``model.hevc`` without error and its
+                          output equals ``model.yuv`` (the model alone)
+``tb``                    the testbench exited with 0, printed
+                          ``TEST PASSED`` and logged no error or failed
+                          assertion
+``stream``                ``rtl.hevc`` equals ``model.hevc``
+``trace``                 ``rtl.trace`` equals ``model.trace``
+``rtl_decode``            ffmpeg decodes ``rtl.hevc`` without error and its
+                          output equals ``rtl.yuv``, both cropped by the
+                          conformance window
+``max_slot``              the ``MAX_SLOT`` register read at the end is at
+                          most 3,200 cycles
+``latency``               every row met the latency bound (only with
+                          ``row_sync = 1`` and ``row_pacing`` above 0)
+``error_reported``        ``ERR_STATUS`` was set in every frame of
+                          ``error_ranges`` (only with ``error_ranges``)
+``simulator_*``           the event simulator's run passed and its outputs
+                          equal Verilator's (only with ``sim = both``)
+========================  ===================================================
+
+Under Verilator every flop and memory that the design does not reset starts
+from a random value drawn from the test's seed, so nothing may depend on an
+initial value. Both simulators log a failed assertion and go on, so a run
+that fails early still writes its stream, trace and reconstruction, and the
+later checks show what follows. The ``tb`` check then fails and quotes the
+first error line.
+
+A mismatch names its place: the first differing byte of the stream with the
+frame and NAL unit type around it, the first differing trace line with both
+versions, or the first differing byte of the reconstruction with its frame,
+plane and position.
+
+The suite and the long runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ``dv/tests/*.test`` whose name does not start with ``long_`` belongs to
+the suite that ``make test`` and CI run. Each holds a few small pictures, so
+the suite is meant to take about six minutes of Verilator time on 8 cores.
+That time has not yet been measured on a quiet machine. Tests named
+``long_*`` (the full-size latency run and longer sequences) are left out of
+CI and run with ``make test-long``.
+
+File formats
+------------
+
+``source.yuv`` holds the input frames one after another, each in the
+encoder's memory format with the stride equal to the row size. An NV12 frame
+is the luma plane of ``width × height`` bytes followed by the interleaved Cb,
+Cr plane of ``width × height / 2`` bytes. A P010 frame has the same layout
+with 16-bit little-endian samples holding the 10-bit value in bits 15 to 6.
+``width`` and ``height`` are the coded size of the ``PIC_SIZE`` register, so
+the conformance window is not yet applied.
+
+``model.yuv`` and ``rtl.yuv`` hold the reconstructed frames in the same
+format and size, in coding order. The testbench reads each frame from the REC
+buffer in memory after its frame-done interrupt.
+
+``model.hevc`` and ``rtl.hevc`` are the elementary streams in Annex B byte
+format, exactly as they leave the block.
+
+``model.trace`` and ``rtl.trace`` hold the decision trace of every CTU in
+coding order, all frames in one file, one record a line:
+
+* ``ctu IDX x X y Y split S32 S16 ncu N``, where ``X`` and ``Y`` are in CTU
+  units and ``S16`` is four digits, one per 16×16 node in z-order.
+* One line per CU in z-order, with the fields of ``alr_pkg::cu_syn_t`` in
+  decimal (signed fields signed, fields that do not apply 0)::
+
+    cu X8 Y8 LOG2 pred P part M merge F0 F1 I0 I1 mvp P0 P1
+    mvd X0 Y0 X1 Y1 mv X0 Y0 X1 Y1 intra_flag F0 F1 F2 F3
+    mpm M0 M1 M2 M3 rem R0 R1 R2 R3 luma L0 L1 L2 L3
+    chroma_syntax C chroma_mode CM root_cbf R cbf_luma B0 B1 B2 B3
+    cbf_cb CB cbf_cr CR qpd_coded Q qpd D qp Y
+
+  (one line in the file). Index 0 of a pair or quadruple comes first.
+* ``sao ML MU`` followed by three groups ``T BP EO O0 O1 O2 O3`` for Y, Cb
+  and Cr, from ``alr_pkg::sao_param_t``.
+
+The RTL side of the trace is taken where alr_cabac reads the records, so it
+shows what is coded. The CTU record and the SAO parameters are sampled at the
+first record read of the slot, and each CU at the first read of its index. A
+CU that alr_cabac never reads in its slot is written as ``cu missing``, which
+makes the trace check fail at that line. The RTL prints the raw field values,
+so a field that does not apply must be written as 0 by alr_md.
+
+``rtl.status`` holds ``key = value`` lines written by the testbench at the
+end of the run: frames done, cycles, ``MAX_SLOT``, the longest slot seen at
+the slot pulses, the worst row latency, the stream and ring byte counts, the
+``ERR_STATUS`` value of each frame that raised the error interrupt, and the
+testbench error count.
+
+Test files
+----------
+
+A test file has one ``key = value`` per line, and ``#`` starts a comment.
+Lists are separated by commas. Keys that are left out take their default,
+and an unknown key stops the runner.
+
+Encoder keys
+~~~~~~~~~~~~
+
+The model reads these keys as well as the testbench.
+
+=================  =========  ===============================================
+Key                Default    Meaning
+=================  =========  ===============================================
+``width``          64         Coded width in luma samples (``PIC_SIZE``), a
+                              multiple of 8
+``height``         64         Coded height (``PIC_SIZE``), a multiple of 8
+``conf_right``     0          Luma samples cropped at the right (``CONF_WIN``)
+``conf_bottom``    0          Luma samples cropped at the bottom
+                              (``CONF_WIN``)
+``format``         nv12       ``nv12`` (Main) or ``p010`` (Main 10)
+``frames``         2          Frames encoded, counted in coding order
+``qp``             32         Frame QP (``QP.INIT``)
+``min_qp``         0          ``QP.MIN``
+``max_qp``         51         ``QP.MAX``
+``qg_depth``       0          ``RC_MODE.QG_DEPTH``
+``rc_mode``        fixed      ``fixed``, ``cbr`` or ``vbr``
+``rc_frame_bits``  0          ``RC_FRAME_BITS``
+``rc_ctu_bits``    0          ``RC_CTU_BITS``
+``rc_peak_bits``   0          ``RC_PEAK_BITS``
+``aq``             0          ``RC_MODE.AQ_EN``
+``roi``            0          ``RC_MODE.ROI_EN`` (the ROI map is all zero)
+``sao``            1          ``CODING.SAO_EN``
+``dbk``            1          ``CODING.DBK_EN``
+``amp``            1          ``CODING.AMP_EN``
+``tmvp``           1          ``CODING.TMVP_EN``
+``idr_period``     0          ``GOP.IDR_PERIOD``
+``refresh_width``  0          ``GOP.REFRESH_WIDTH`` in CTU columns
+``force_idr``      (none)     Frames whose doorbell also sets
+                              ``CMD.FORCE_IDR``
+``source``         testsrc2   How the input is made, see Sources
+``seed``           1          Seed of the source generator and the testbench
+=================  =========  ===============================================
+
+The runner passes the model a copy of the test file (``OUTDIR/model.test``)
+in which ``force_idr`` also lists every frame that the hardware must make IDR
+by itself: the frame encoded after a soft or hard reset and the frame after a
+frame with an error response. The testbench writes ``CMD.FORCE_IDR`` only for
+the frames of the original list, so those rules are checked in the RTL.
+
+Testbench keys
+~~~~~~~~~~~~~~
+
+The model ignores these keys.
+
+=====================  ==========  ============================================
+Key                    Default     Meaning
+=====================  ==========  ============================================
+``read_latency_max``   20          Largest read latency in cycles, from the
+                                   read address handshake to the first beat
+                                   (each burst draws from 1 to this value)
+``resp_delay_max``     4           Largest random delay on the address and
+                                   write data ready signals, between read beats
+                                   and before a write response
+``error_ranges``       (none)      Address ranges answered with ``SLVERR``,
+                                   each ``REGION+OFFSET:LENGTH:KIND@FRAME``
+``axis_backpressure``  0           Percent of cycles with ``tready`` low
+``row_sync``           1           ``CTRL.ROW_SYNC``
+``row_pacing``         0           Cycles between row-ready pulses, 0 for all
+                                   rows at once
+``stream``             1           ``CODING.STREAM_EN``
+``ring``               0           ``CODING.RING_EN``
+``ring_size``          65536       ``RING_SIZE`` in bytes, a multiple of 16
+``ring_poll``          1000        Cycles between two reads of ``RING_WRPTR``
+``soft_reset``         (none)      ``FRAME:CYCLES``, a soft reset that many
+                                   cycles after the frame's doorbell
+``hard_reset``         (none)      ``FRAME:CYCLES``, the same with ``rst_ni``,
+                                   which also resets the memory model
+``sim``                verilator   ``verilator``, ``simulator`` or ``both``
+``max_cycles``         2000000     Watchdog for the whole run
+=====================  ==========  ============================================
+
+In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
+below, ``OFFSET`` and ``LENGTH`` are bytes (decimal or ``0x`` hex), ``KIND``
+is ``r``, ``w`` or ``rw`` and ``FRAME`` is the frame during whose encoding
+the errors are given. A read with an error returns random data. A write with
+an error leaves memory unchanged. For example, ``src1_y+0x0:0x400:r@1``
+answers reads of the first 1,024 bytes of the second luma source buffer with
+``SLVERR`` while frame 1 is encoded.
+
+A frame with an error response is left out of the stream, trace and
+reconstruction comparisons, because the encoder works on the data it was
+given. The rest of the stream must still match the model and decode without
+error, and the next frame must be IDR.
+
+With ``row_pacing`` above 0 the camera waits that many cycles before each row
+pulse (scaled by its line count for a partial last row), so a 60 frame/s
+1080-line camera is ``row_pacing = 197500``. With ``row_sync = 0`` the whole
+frame is written before the doorbell. The camera writes its rows straight
+into the memory model, so its traffic does not compete with the block's.
+
+A frame cut by a reset is re-encoded from the same source frame, and its
+partial stream, NAL units and trace lines are dropped before the comparison.
+A test with a reset uses the stream port only, because both resets return the
+ring pointers to 0.
+
+Sources
+~~~~~~~
+
+``source`` names a generator of ``dv/tests/cases/make_source.py`` and its
+parameters as ``name:key=value:key=value``:
+
+================  ===========================================================
+Generator         Content
+================  ===========================================================
+``testsrc2``      ffmpeg's lavfi test pattern, moving
+``mandelbrot``    ffmpeg's lavfi Mandelbrot zoom
+``smptehdbars``   ffmpeg's lavfi colour bars, static
+``pan``           A textured still picture moved by ``dx`` and ``dy``
+                  quarter samples per frame (``pan:dx=8:dy=-3``)
+``noise``         Uniform random samples, new every frame
+``mosaic``        Black and white squares of ``size`` samples from frame
+                  ``cut`` on, ``testsrc2`` before it
+================  ===========================================================
+
+The pan picture is made at four times the size and box-filtered down, so
+every quarter-sample shift is a true sub-sample motion (the true vector of
+frame n against frame n − 1 is (``dx``, ``dy``) in quarter samples). Sources
+are made at test time and never committed.
+
+Memory map
+----------
+
+The testbench places every buffer above 4 GB, so the upper address
+registers are exercised. Buffer n starts at ``0x10_0000_0000 + n ×
+0x100_0000`` in this order: src0_y, src0_c, src1_y, src1_c, rec0_y, rec0_c,
+rec1_y, rec1_c, mv0, mv1, roi, ring. The source and reconstruction strides
+are the row size rounded up to 64 bytes plus 64, so a stride error moves
+every row. The motion-field stride is the row of 8-byte entries rounded up to
+16 bytes, and the ROI stride the CTU columns rounded up to 16. Source frames
+alternate between src0 and src1.
+
+The memory model answers reads of bytes that were never written with a fixed
+pattern of the address and counts them in the log per buffer, with the first
+address, without failing. Reads of the stride padding of a picture whose
+width is not a multiple of 16 bytes are counted there too.
+
+Test plan
+---------
+
+The requirements name three invariants and five corner cases. The table
+gives the test that covers each and what is still to be written.
+
+=====================================  ========================  ============
+Invariant or corner case               Test                      State
+=====================================  ========================  ============
+CTUs flow in order through every       every test (trace order,  written
+stage                                  one segment per row)
+Vectors inside the picture padding     every P picture, through  written,
+and the refresh limit                  the stream and trace      refresh
+                                       against the model         limit not
+Decoder output equals the encoder's    every test                written
+reconstruction                         (``rtl_decode``)
+1080-line picture, last CTU row half   ``tall_64x1080``,         written
+outside the conformance window         ``tall_32x1088_p010``
+Vectors pointing past the picture      ``edge_72x40``,           written, not
+edges                                  ``pan_96x64``             counted
+Intra refresh while motion comes from  refresh test on a pan     not written
+the unrefreshed area                   toward the band
+CABAC carries through long             noise and flat sources    not written
+outstanding-bit runs                   at the lowest QP
+Reset in mid frame, encoding resuming  ``soft_reset``,           written
+on the next IDR                        ``soft_reset_stream``,
+                                       ``hard_reset``
+=====================================  ========================  ============
+
+The pans of ``edge_72x40`` and ``pan_96x64`` bring new content in from the
+picture edges, so their best vectors point past the edge, but no test counts
+such vectors yet. The refresh limit waits for intra refresh, which is later
+work.
+
+The suite holds these tests:
+
+============================  ================================================
+Test                          What it covers
+============================  ================================================
+``main_nv12_64x64``           IDR and three P pictures, Main, fixed QP, also run
+                              in the event simulator
+``main10_p010_64x64``         The same in Main 10 from P010
+``pan_96x64``                 Quarter-sample pan over three CTU columns, slower
+                              memory
+``edge_72x40``                Width and height not multiples of 32, conformance
+                              window cropping both
+``tall_64x1080``              1080 lines, a 24-line last CTU row
+``tall_32x1088_p010``         1088 lines cropped to 1080, one CTU column, P010
+``soft_reset``                Soft reset 3,000 cycles into frame 1 with reads
+                              outstanding, then an IDR from the next source
+                              frame
+``soft_reset_stream``         Soft reset 30,000 cycles into frame 1 of a
+                              64×256 picture with 30% backpressure, meant to
+                              cut a slice segment on the stream
+``hard_reset``                Block reset with the memory model in frame 2,
+                              reset values, reprogramming and an IDR
+``read_error``                ``SLVERR`` on luma source reads of frame 1, the
+                              stream stays decodable and frame 2 is IDR
+``ring_wrap``                 Stream port and a 2 KB ring together, ring wraps
+                              and fills, 20% backpressure
+``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
+                              latency bound
+``long_latency_1080p``        Full-size latency run at camera pacing (outside
+                              CI)
+``long_pan_p010_256x128``     Eight Main 10 pictures of a pan (outside CI)
+============================  ================================================
+
+These tests are still to be written, each when its feature exists:
+
+* The motion target: pans with whole- and quarter-sample shifts, where at
+  least 95% of inter PUs must carry the true vector, read from the trace.
+* Rate control: CBR after the first frame with no frame over 1.25 times its
+  budget and no virtual buffer overflow, including a scene cut to a black
+  and white 8×8 mosaic at 4 Mbit/s (``source = mosaic:size=8:cut=N``), whose
+  first frame after the cut exceeds the 1.25 times cap unless rate control
+  reacts within the frame.
+* ROI with extreme offsets in Main and Main 10, and an error response on the
+  ROI read.
+* AQ with 16×16 and 8×8 quantization groups on content with many skips.
+* Intra refresh while motion comes from the unrefreshed area.
+* Temporal candidates from unrefreshed co-located motion inside the refreshed
+  area: the co-located block of a refreshed CTU points into the unrefreshed
+  part of the reference, so the candidate must not be used.
+* Stale row credits after software rings late: the camera finishes frame N
+  and starts frame N+1 before the doorbell of N, so the picture must bind
+  the newest frame and drop the older credits.
+* Source frames that overlap the encoding (a camera running ahead by one
+  frame) and a dropped frame with ``SRC_OVERRUN``. Today the camera starts a
+  frame only after the previous picture has drained.
+* CABAC carries through long outstanding-bit runs, on noise and flat sources
+  at the lowest QP.
+* A reset while a register access is in flight, and a soft reset with the
+  ring enabled.

@@ -1,0 +1,171 @@
+#!/usr/bin/env bash
+# Runs one top-level test: source, model, RTL testbench and the checks
+set -u
+
+if [ $# -ne 2 ]; then
+  echo "usage: $0 NAME OUTDIR" >&2
+  exit 2
+fi
+name=$1
+root=$(cd "$(dirname "$0")/.." && pwd)
+test_file=$root/dv/tests/$name.test
+cases=$root/dv/tests/cases
+mkdir -p "$2"
+outdir=$(cd "$2" && pwd)
+jobs=${JOBS:-$(nproc)}
+
+if [ ! -f "$test_file" ]; then
+  echo "no test $test_file" >&2
+  exit 2
+fi
+if ! command -v ffmpeg > /dev/null; then
+  echo "source: FAILED (ffmpeg is not installed; apt-get install ffmpeg)"
+  exit 1
+fi
+key() { python3 "$cases/testfile.py" get "$test_file" "$1"; }
+sim=$(key sim) || exit 1
+seed=$(key seed)
+# Wall-clock guard behind the testbench's own cycle watchdog, allowing 1,000 cycles a second
+max_cycles=$(key max_cycles)
+wall_limit=$((max_cycles / 1000 > 3600 ? max_cycles / 1000 : 3600))
+wall_limit=${TOP_WALL_LIMIT:-$wall_limit}
+
+# Source
+echo "== source"
+if ! python3 "$cases/make_source.py" "$test_file" "$outdir/source.yuv"; then
+  echo "source: FAILED (the source could not be made)"
+  exit 1
+fi
+
+# Model
+echo "== model"
+model_state="not built"
+rm -f "$outdir"/model.* "$outdir"/rtl.* "$outdir"/*decoded.yuv
+mkdir -p "$root/build"
+if (cd "$root" && flock "$root/build/.model.lock" make -s model) > "$outdir/model-build.log" 2>&1 &&
+  [ -x "$root/build/model/alr_model" ]; then
+  python3 "$cases/testfile.py" model-config "$test_file" > "$outdir/model.test"
+  if timeout "$wall_limit" "$root/build/model/alr_model" "$outdir/model.test" \
+    "$outdir/source.yuv" "$outdir/model" > "$outdir/model.log" 2>&1; then
+    model_state="ran"
+  else
+    model_state="exited with an error (model.log)"
+  fi
+else
+  model_state="not built (model-build.log)"
+fi
+echo "model $model_state"
+
+plusargs=$(python3 "$cases/testfile.py" plusargs "$test_file" source.yuv rtl) || exit 1
+
+# The exit code goes beside the log, because a simulator may print a pass and still fail
+finish_run() {
+  echo "$1" > "$2/rtl.exit"
+  [ "$1" -eq 124 ] && echo "%Error: wall-clock limit of $wall_limit s reached" >> "$2/rtl.log"
+  return 0
+}
+
+# The Verilator build is shared by every test of the build folder
+run_verilator() {
+  local build_dir stale
+  # Extra Verilator options (coverage, for example) get a build folder of their own
+  build_dir=$(dirname "$outdir")/tb-verilator
+  [ -n "${TB_VERILATOR_FLAGS:-}" ] && build_dir=$build_dir-$(echo "$TB_VERILATOR_FLAGS" | md5sum | cut -c1-8)
+  mkdir -p "$build_dir"
+  echo "== verilator build"
+  # Rebuild only when a source is newer than the binary, one test at a time
+  exec 9> "$build_dir.lock"
+  flock 9
+  stale=yes
+  if [ -x "$build_dir/Vtb_top" ] && [ -z "$(find "$root/rtl" "$root/dv/tb" -type f \
+    -newer "$build_dir/Vtb_top" | head -1)" ]; then
+    stale=no
+  fi
+  if [ $stale = yes ] && ! verilator --binary --timing --assert -j "$jobs" \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${TB_VERILATOR_FLAGS:-} \
+    -F "$root/dv/tb/tb.f" --top-module tb_top -Mdir "$build_dir" \
+    > "$outdir/tb-build.log" 2>&1; then
+    flock -u 9
+    echo "%Error: the testbench did not build (tb-build.log)" > "$outdir/rtl.log"
+    echo 1 > "$outdir/rtl.exit"
+    return 1
+  fi
+  [ $stale = yes ] && touch "$build_dir/Vtb_top"
+  flock -u 9
+  echo "== verilator run"
+  # Failed assertions are logged and the run goes on, as in the event simulator,
+  # so the outputs show what follows the first failure; the tb check still fails.
+  # shellcheck disable=SC2086
+  (cd "$outdir" && timeout "$wall_limit" "$build_dir/Vtb_top" $plusargs \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000000 \
+    > rtl.log 2>&1)
+  finish_run $? "$outdir"
+}
+
+# The event simulator's command comes from the tool include
+run_simulator() {
+  local dir=$1 command
+  mkdir -p "$dir"
+  rm -f "$dir"/rtl.*
+  command=$(make -s --no-print-directory -C "$root" -f - sim-command \
+    FILELIST="$root/dv/tb/tb.f" SEED="$seed" DIR="$dir" <<'EOF'
+include tools/tools.mk
+sim-command:
+	@echo '$(call sim_run,$(FILELIST),tb_top,$(SEED),$(DIR))'
+EOF
+  ) || {
+    echo "%Error: no simulator command in the tool include" > "$dir/rtl.log"
+    echo 1 > "$dir/rtl.exit"
+    return 1
+  }
+  echo "== simulator run"
+  # shellcheck disable=SC2086
+  (cd "$dir" && ln -sf "$outdir/source.yuv" source.yuv &&
+    timeout "$wall_limit" $command $plusargs > rtl.log 2>&1)
+  finish_run $? "$dir"
+}
+
+status=0
+case "$sim" in
+  verilator)
+    run_verilator
+    ;;
+  simulator)
+    run_simulator "$outdir"
+    ;;
+  both)
+    run_verilator
+    run_simulator "$outdir/simulator"
+    ;;
+  *)
+    echo "sim: FAILED (unknown value '$sim')"
+    exit 1
+    ;;
+esac
+
+echo "== checks"
+python3 "$cases/check.py" "$outdir" "$test_file" "$model_state" || status=1
+
+# With both simulators, the second must give the same outputs and its own pass
+if [ "$sim" = both ]; then
+  other=$outdir/simulator
+  if grep -q "TEST PASSED" "$other/rtl.log" 2>/dev/null &&
+    ! grep -q -E 'ERROR|FATAL|%Error|Assertion failed' "$other/rtl.log" &&
+    [ "$(cat "$other/rtl.exit" 2>/dev/null)" = 0 ]; then
+    echo "simulator_tb: PASS (TEST PASSED)"
+  else
+    echo "simulator_tb: FAILED ($(grep -m1 -E 'ERROR|FATAL|Error' "$other/rtl.log" 2>/dev/null ||
+      echo 'no verdict in rtl.log'))"
+    status=1
+  fi
+  for file in rtl.hevc rtl.trace rtl.yuv; do
+    if cmp -s "$outdir/$file" "$other/$file"; then
+      echo "simulator_$file: PASS (equal to the Verilator run)"
+    else
+      echo "simulator_$file: FAILED (differs from the Verilator run)"
+      status=1
+    fi
+  done
+fi
+
+exit $status

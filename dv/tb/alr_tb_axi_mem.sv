@@ -1,0 +1,313 @@
+// Sparse AXI4 slave memory with random timing and injected error responses
+`include "alr_assert.svh"
+
+module alr_tb_axi_mem
+  import alr_pkg::*;
+  import alr_tb_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [  AxiIdW-1:0] awid_i,
+    input  logic [AxiAddrW-1:0] awaddr_i,
+    input  logic [ AxiLenW-1:0] awlen_i,
+    input  logic [         2:0] awsize_i,
+    input  logic [         1:0] awburst_i,
+    input  logic                awvalid_i,
+    output logic                awready_o,
+    input  logic [AxiDataW-1:0] wdata_i,
+    input  logic [AxiStrbW-1:0] wstrb_i,
+    input  logic                wlast_i,
+    input  logic                wvalid_i,
+    output logic                wready_o,
+    output logic [  AxiIdW-1:0] bid_o,
+    output logic [         1:0] bresp_o,
+    output logic                bvalid_o,
+    input  logic                bready_i,
+    input  logic [  AxiIdW-1:0] arid_i,
+    input  logic [AxiAddrW-1:0] araddr_i,
+    input  logic [ AxiLenW-1:0] arlen_i,
+    input  logic [         2:0] arsize_i,
+    input  logic [         1:0] arburst_i,
+    input  logic                arvalid_i,
+    output logic                arready_o,
+    output logic [  AxiIdW-1:0] rid_o,
+    output logic [AxiDataW-1:0] rdata_o,
+    output logic [         1:0] rresp_o,
+    output logic                rlast_o,
+    output logic                rvalid_o,
+    input  logic                rready_i
+);
+
+  localparam int unsigned BeatBytes = AxiDataW / 8;
+  localparam int unsigned BeatLog2 = $clog2(BeatBytes);
+  localparam int unsigned WriteQueueDepth = 64;
+  localparam int unsigned MaxReported = 10;
+
+  typedef struct {
+    logic [AxiIdW-1:0] id;
+    longint unsigned   line;
+    int                beats;
+    longint            due;
+  } burst_t;
+
+  typedef struct {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } wbeat_t;
+
+  typedef struct {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+    longint            due;
+  } bresp_t;
+
+  burst_t reads[$];
+  burst_t writes[$];
+  wbeat_t wbeats[$];
+  bresp_t bresps[$];
+
+  int reads_outstanding;
+  int read_beat;
+  int read_gap;
+  int write_beat;
+  bit write_failed;
+  int ar_delay;
+  int aw_delay;
+  int w_delay;
+  int outside_reported;
+  int source_reported;
+  int max_reads_seen;
+  longint read_bursts = 0;
+  longint write_bursts = 0;
+  logic [AxiIdW-1:0] first_arid;
+  logic [AxiIdW-1:0] first_awid;
+  bit have_arid;
+  bit have_awid;
+
+  function automatic int random_delay();
+    return (cfg.resp_delay_max == 0) ? 0 : int'($urandom_range(cfg.resp_delay_max, 0));
+  endfunction
+
+  // Burst rules shared by both address channels
+  function automatic void check_burst(string channel, logic [AxiAddrW-1:0] addr,
+                                      logic [AxiLenW-1:0] len, logic [2:0] size, logic [1:0] burst);
+    longint unsigned first = longint'(addr) & ~longint'(BeatBytes - 1);
+    if (len >= AxiMaxBurst)
+      tb_error($sformatf("%s burst of %0d beats at 0x%010h", channel, len + 1, addr));
+    if (size != 3'(BeatLog2)) tb_error($sformatf("%s size %0d at 0x%010h", channel, size, addr));
+    if (burst != AxiBurstIncr)
+      tb_error($sformatf("%s burst type %0d at 0x%010h", channel, burst, addr));
+    if ((first & 12'hFFF) + (longint'(len) + 1) * BeatBytes > 4096)
+      tb_error($sformatf("%s burst at 0x%010h of %0d beats crosses 4 KB", channel, addr, len + 1));
+  endfunction
+
+  // With row sync, a source line may be read only after the pulse of its row
+  function automatic void check_source_read(logic [AxiAddrW-1:0] addr, logic [AxiLenW-1:0] len);
+    longint unsigned last = longint'(addr) + longint'(len) * BeatBytes;
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      for (int plane = 0; plane < 2; plane++) begin
+        region_e region = region_e'(int'(buffer ? RegionSrc1Y : RegionSrc0Y) + plane);
+        longint unsigned base = region_base(region);
+        longint line;
+        if (last < base || last >= base + (longint'(1) << RegionLog2)) continue;
+        line = longint'((last - base) / cfg.stride) * (plane ? 2 : 1);
+        if (line >= src_lines_ready[buffer] && source_reported < MaxReported) begin
+          tb_error($sformatf(
+                   "read at 0x%010h reaches source line %0d of %s, only %0d lines are ready",
+                   addr,
+                   line,
+                   region.name(),
+                   src_lines_ready[buffer]
+                   ));
+          source_reported++;
+        end
+      end
+    end
+  endfunction
+
+  // Requests, data and responses
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads.delete();
+      writes.delete();
+      wbeats.delete();
+      bresps.delete();
+      reads_outstanding = 0;
+      read_beat = 0;
+      read_gap = 0;
+      write_beat = 0;
+      write_failed = 0;
+      ar_delay = 0;
+      aw_delay = 0;
+      w_delay = 0;
+      arready_o <= 1'b0;
+      awready_o <= 1'b0;
+      wready_o  <= 1'b0;
+      rvalid_o  <= 1'b0;
+      rlast_o   <= 1'b0;
+      rdata_o   <= '0;
+      rresp_o   <= AxiRespOkay;
+      rid_o     <= '0;
+      bvalid_o  <= 1'b0;
+      bresp_o   <= AxiRespOkay;
+      bid_o     <= '0;
+    end else begin
+      // Read address
+      if (arvalid_i && arready_o) begin
+        burst_t request;
+        check_burst("read", araddr_i, arlen_i, arsize_i, arburst_i);
+        if (cfg.row_sync) check_source_read(araddr_i, arlen_i);
+        if (reads_outstanding >= AxiMaxReads)
+          tb_error($sformatf(
+                   "read at 0x%010h is number %0d outstanding", araddr_i, reads_outstanding + 1));
+        if (have_arid && arid_i != first_arid)
+          tb_error($sformatf("read ID %0d after %0d", arid_i, first_arid));
+        first_arid = arid_i;
+        have_arid = 1;
+        request.id = arid_i;
+        request.line = longint'(araddr_i) >> BeatLog2;
+        request.beats = int'(arlen_i) + 1;
+        request.due = cycle + longint'($urandom_range(cfg.read_latency_max, 1));
+        reads.push_back(request);
+        read_bursts++;
+        reads_outstanding++;
+        if (reads_outstanding > max_reads_seen) max_reads_seen = reads_outstanding;
+        ar_delay = random_delay();
+      end else if (ar_delay > 0) begin
+        ar_delay--;
+      end
+      arready_o <= (ar_delay == 0);
+
+      // Read data, in order, with random gaps between beats
+      if (rvalid_o && rready_i) begin
+        read_beat++;
+        if (read_beat == reads[0].beats) begin
+          void'(reads.pop_front());
+          reads_outstanding--;
+          read_beat = 0;
+        end
+        read_gap = ($urandom_range(99, 0) < 25) ? random_delay() : 0;
+      end else if (read_gap > 0 && !rvalid_o) begin
+        read_gap--;
+      end
+      if (!(rvalid_o && !rready_i)) begin
+        if (reads.size() != 0 && reads[0].due <= cycle && read_gap == 0) begin
+          automatic longint unsigned line = reads[0].line + longint'(read_beat);
+          automatic bit error = memory.is_error(line, 1'b0);
+          rvalid_o <= 1'b1;
+          rid_o    <= reads[0].id;
+          rlast_o  <= (read_beat == reads[0].beats - 1);
+          rresp_o  <= error ? AxiRespSlvErr : AxiRespOkay;
+          rdata_o  <= error ? {$urandom, $urandom, $urandom, $urandom} : memory.read_line(line);
+        end else begin
+          rvalid_o <= 1'b0;
+          rlast_o  <= 1'b0;
+        end
+      end
+
+      // Write address
+      if (awvalid_i && awready_o) begin
+        burst_t request;
+        check_burst("write", awaddr_i, awlen_i, awsize_i, awburst_i);
+        if (have_awid && awid_i != first_awid)
+          tb_error($sformatf("write ID %0d after %0d", awid_i, first_awid));
+        first_awid = awid_i;
+        have_awid = 1;
+        request.id = awid_i;
+        request.line = longint'(awaddr_i) >> BeatLog2;
+        request.beats = int'(awlen_i) + 1;
+        request.due = 0;
+        writes.push_back(request);
+        write_bursts++;
+        aw_delay = random_delay();
+      end else if (aw_delay > 0) begin
+        aw_delay--;
+      end
+      awready_o <= (aw_delay == 0);
+
+      // Write data, taken before or after its address
+      if (wvalid_i && wready_o) begin
+        wbeats.push_back('{data: wdata_i, strb: wstrb_i, last: wlast_i});
+        w_delay = random_delay();
+      end else if (w_delay > 0) begin
+        w_delay--;
+      end
+      wready_o <= (w_delay == 0) && (wbeats.size() < WriteQueueDepth - 1);
+
+      // Commit beats whose address is known
+      while (writes.size() != 0 && wbeats.size() != 0) begin
+        automatic wbeat_t beat = wbeats.pop_front();
+        automatic longint unsigned line = writes[0].line + longint'(write_beat);
+        automatic bit error = memory.is_error(line, 1'b1);
+        automatic bit last = (write_beat == writes[0].beats - 1);
+        bit [15:0] outside;
+        if (beat.last != last)
+          tb_error($sformatf(
+                   "wlast %0d on beat %0d of %0d at 0x%010h",
+                   beat.last,
+                   write_beat + 1,
+                   writes[0].beats,
+                   writes[0].line << BeatLog2
+                   ));
+        outside = memory.outside_windows(line, beat.strb);
+        if (outside != 0 && outside_reported < MaxReported) begin
+          tb_error($sformatf(
+                   "write outside the picture, ring or motion field at 0x%010h strb %04h",
+                   line << BeatLog2,
+                   outside
+                   ));
+          outside_reported++;
+        end
+        if (error) write_failed = 1;
+        else memory.write_line(line, beat.data, beat.strb);
+        write_beat++;
+
+        // One response per burst, SLVERR when any of its beats hit an error range
+        if (last) begin
+          bresps.push_back('{id: writes[0].id, resp: write_failed ? AxiRespSlvErr : AxiRespOkay,
+                           due: cycle + 1 + longint'(random_delay())});
+          void'(writes.pop_front());
+          write_beat   = 0;
+          write_failed = 0;
+        end
+      end
+
+      // Write responses, in order
+      if (bvalid_o && bready_i) void'(bresps.pop_front());
+      if (!(bvalid_o && !bready_i)) begin
+        if (bresps.size() != 0 && bresps[0].due <= cycle) begin
+          bvalid_o <= 1'b1;
+          bid_o    <= bresps[0].id;
+          bresp_o  <= bresps[0].resp;
+        end else begin
+          bvalid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No transfer is offered while the block is in reset
+  // Checked from the third clock edge on. With random initial values an internal reset net can
+  // start low, so its flops see no falling edge and only take their reset at the first clock edge.
+  always @(posedge clk_i) begin
+    if (!rst_ni && cycle > 2 && (arvalid_i || awvalid_i || wvalid_i))
+      tb_error("memory request offered during reset");
+  end
+
+  // Master-side rules
+  `ALR_ASSERT_KNOWN(axi_arvalid_known, arvalid_i)
+  `ALR_ASSERT_KNOWN(axi_awvalid_known, awvalid_i)
+  `ALR_ASSERT_KNOWN(axi_wvalid_known, wvalid_i)
+  `ALR_ASSERT_KNOWN(axi_rready_known, rready_i)
+  `ALR_ASSERT_KNOWN(axi_bready_known, bready_i)
+  `ALR_ASSERT_HANDSHAKE(axi_ar, arvalid_i, arready_o, {arid_i, araddr_i, arlen_i, arsize_i,
+                                                       arburst_i})
+  `ALR_ASSERT_HANDSHAKE(axi_aw, awvalid_i, awready_o, {awid_i, awaddr_i, awlen_i, awsize_i,
+                                                       awburst_i})
+  `ALR_ASSERT_HANDSHAKE(axi_w, wvalid_i, wready_o, {wdata_i, wstrb_i, wlast_i})
+  `ALR_ASSERT_KNOWN(axi_ar_payload_known, arvalid_i ? {araddr_i, arlen_i} : '0)
+  `ALR_ASSERT_KNOWN(axi_aw_payload_known, awvalid_i ? {awaddr_i, awlen_i} : '0)
+  `ALR_ASSERT_KNOWN(axi_w_payload_known, wvalid_i ? {wstrb_i, wlast_i} : '0)
+
+endmodule

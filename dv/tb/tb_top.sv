@@ -1,0 +1,964 @@
+// Top-level testbench of alr_venc
+`include "alr_assert.svh"
+
+module tb_top;
+  import alr_pkg::*;
+  import alr_tb_pkg::*;
+
+  localparam int unsigned CtuLines = 32;
+  localparam int unsigned MaxErrorRanges = 8;
+  localparam int unsigned DrainLimit = 200000;
+
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b1;
+
+  // Register port
+  logic [AxilAddrW-1:0] axil_awaddr;
+  logic [          2:0] axil_awprot;
+  logic                 axil_awvalid;
+  logic                 axil_awready;
+  logic [AxilDataW-1:0] axil_wdata;
+  logic [          3:0] axil_wstrb;
+  logic                 axil_wvalid;
+  logic                 axil_wready;
+  logic [          1:0] axil_bresp;
+  logic                 axil_bvalid;
+  logic                 axil_bready;
+  logic [AxilAddrW-1:0] axil_araddr;
+  logic [          2:0] axil_arprot;
+  logic                 axil_arvalid;
+  logic                 axil_arready;
+  logic [AxilDataW-1:0] axil_rdata;
+  logic [          1:0] axil_rresp;
+  logic                 axil_rvalid;
+  logic                 axil_rready;
+
+  // Memory port
+  logic [   AxiIdW-1:0] axi_awid;
+  logic [ AxiAddrW-1:0] axi_awaddr;
+  logic [  AxiLenW-1:0] axi_awlen;
+  logic [          2:0] axi_awsize;
+  logic [          1:0] axi_awburst;
+  logic [          3:0] axi_awcache;
+  logic [          2:0] axi_awprot;
+  logic                 axi_awvalid;
+  logic                 axi_awready;
+  logic [ AxiDataW-1:0] axi_wdata;
+  logic [ AxiStrbW-1:0] axi_wstrb;
+  logic                 axi_wlast;
+  logic                 axi_wvalid;
+  logic                 axi_wready;
+  logic [   AxiIdW-1:0] axi_bid;
+  logic [          1:0] axi_bresp;
+  logic                 axi_bvalid;
+  logic                 axi_bready;
+  logic [   AxiIdW-1:0] axi_arid;
+  logic [ AxiAddrW-1:0] axi_araddr;
+  logic [  AxiLenW-1:0] axi_arlen;
+  logic [          2:0] axi_arsize;
+  logic [          1:0] axi_arburst;
+  logic [          3:0] axi_arcache;
+  logic [          2:0] axi_arprot;
+  logic                 axi_arvalid;
+  logic                 axi_arready;
+  logic [   AxiIdW-1:0] axi_rid;
+  logic [ AxiDataW-1:0] axi_rdata;
+  logic [          1:0] axi_rresp;
+  logic                 axi_rlast;
+  logic                 axi_rvalid;
+  logic                 axi_rready;
+
+  // Stream, pacing and interrupt
+  logic [AxisDataW-1:0] axis_tdata;
+  logic [AxisKeepW-1:0] axis_tkeep;
+  logic                 axis_tlast;
+  logic                 axis_tuser;
+  logic                 axis_tvalid;
+  logic                 axis_tready;
+  logic                 src_frame_start;
+  logic                 src_row_ready;
+  logic                 irq;
+  logic                 trace_flush = 1'b0;
+
+  // Two time units a cycle; results are counted in cycles
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle++;
+
+  alr_venc u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .s_axil_awaddr_i  (axil_awaddr),
+      .s_axil_awprot_i  (axil_awprot),
+      .s_axil_awvalid_i (axil_awvalid),
+      .s_axil_awready_o (axil_awready),
+      .s_axil_wdata_i   (axil_wdata),
+      .s_axil_wstrb_i   (axil_wstrb),
+      .s_axil_wvalid_i  (axil_wvalid),
+      .s_axil_wready_o  (axil_wready),
+      .s_axil_bresp_o   (axil_bresp),
+      .s_axil_bvalid_o  (axil_bvalid),
+      .s_axil_bready_i  (axil_bready),
+      .s_axil_araddr_i  (axil_araddr),
+      .s_axil_arprot_i  (axil_arprot),
+      .s_axil_arvalid_i (axil_arvalid),
+      .s_axil_arready_o (axil_arready),
+      .s_axil_rdata_o   (axil_rdata),
+      .s_axil_rresp_o   (axil_rresp),
+      .s_axil_rvalid_o  (axil_rvalid),
+      .s_axil_rready_i  (axil_rready),
+      .m_axi_awid_o     (axi_awid),
+      .m_axi_awaddr_o   (axi_awaddr),
+      .m_axi_awlen_o    (axi_awlen),
+      .m_axi_awsize_o   (axi_awsize),
+      .m_axi_awburst_o  (axi_awburst),
+      .m_axi_awcache_o  (axi_awcache),
+      .m_axi_awprot_o   (axi_awprot),
+      .m_axi_awvalid_o  (axi_awvalid),
+      .m_axi_awready_i  (axi_awready),
+      .m_axi_wdata_o    (axi_wdata),
+      .m_axi_wstrb_o    (axi_wstrb),
+      .m_axi_wlast_o    (axi_wlast),
+      .m_axi_wvalid_o   (axi_wvalid),
+      .m_axi_wready_i   (axi_wready),
+      .m_axi_bid_i      (axi_bid),
+      .m_axi_bresp_i    (axi_bresp),
+      .m_axi_bvalid_i   (axi_bvalid),
+      .m_axi_bready_o   (axi_bready),
+      .m_axi_arid_o     (axi_arid),
+      .m_axi_araddr_o   (axi_araddr),
+      .m_axi_arlen_o    (axi_arlen),
+      .m_axi_arsize_o   (axi_arsize),
+      .m_axi_arburst_o  (axi_arburst),
+      .m_axi_arcache_o  (axi_arcache),
+      .m_axi_arprot_o   (axi_arprot),
+      .m_axi_arvalid_o  (axi_arvalid),
+      .m_axi_arready_i  (axi_arready),
+      .m_axi_rid_i      (axi_rid),
+      .m_axi_rdata_i    (axi_rdata),
+      .m_axi_rresp_i    (axi_rresp),
+      .m_axi_rlast_i    (axi_rlast),
+      .m_axi_rvalid_i   (axi_rvalid),
+      .m_axi_rready_o   (axi_rready),
+      .m_axis_tdata_o   (axis_tdata),
+      .m_axis_tkeep_o   (axis_tkeep),
+      .m_axis_tlast_o   (axis_tlast),
+      .m_axis_tuser_o   (axis_tuser),
+      .m_axis_tvalid_o  (axis_tvalid),
+      .m_axis_tready_i  (axis_tready),
+      .src_frame_start_i(src_frame_start),
+      .src_row_ready_i  (src_row_ready),
+      .irq_o            (irq)
+  );
+
+  alr_tb_axil_master u_axil (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awaddr_o (axil_awaddr),
+      .awprot_o (axil_awprot),
+      .awvalid_o(axil_awvalid),
+      .awready_i(axil_awready),
+      .wdata_o  (axil_wdata),
+      .wstrb_o  (axil_wstrb),
+      .wvalid_o (axil_wvalid),
+      .wready_i (axil_wready),
+      .bresp_i  (axil_bresp),
+      .bvalid_i (axil_bvalid),
+      .bready_o (axil_bready),
+      .araddr_o (axil_araddr),
+      .arprot_o (axil_arprot),
+      .arvalid_o(axil_arvalid),
+      .arready_i(axil_arready),
+      .rdata_i  (axil_rdata),
+      .rresp_i  (axil_rresp),
+      .rvalid_i (axil_rvalid),
+      .rready_o (axil_rready),
+      .irq_i    (irq)
+  );
+
+  alr_tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (axi_awid),
+      .awaddr_i (axi_awaddr),
+      .awlen_i  (axi_awlen),
+      .awsize_i (axi_awsize),
+      .awburst_i(axi_awburst),
+      .awvalid_i(axi_awvalid),
+      .awready_o(axi_awready),
+      .wdata_i  (axi_wdata),
+      .wstrb_i  (axi_wstrb),
+      .wlast_i  (axi_wlast),
+      .wvalid_i (axi_wvalid),
+      .wready_o (axi_wready),
+      .bid_o    (axi_bid),
+      .bresp_o  (axi_bresp),
+      .bvalid_o (axi_bvalid),
+      .bready_i (axi_bready),
+      .arid_i   (axi_arid),
+      .araddr_i (axi_araddr),
+      .arlen_i  (axi_arlen),
+      .arsize_i (axi_arsize),
+      .arburst_i(axi_arburst),
+      .arvalid_i(axi_arvalid),
+      .arready_o(axi_arready),
+      .rid_o    (axi_rid),
+      .rdata_o  (axi_rdata),
+      .rresp_o  (axi_rresp),
+      .rlast_o  (axi_rlast),
+      .rvalid_o (axi_rvalid),
+      .rready_i (axi_rready)
+  );
+
+  alr_tb_axis_sink u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tdata_i (axis_tdata),
+      .tkeep_i (axis_tkeep),
+      .tlast_i (axis_tlast),
+      .tuser_i (axis_tuser),
+      .tvalid_i(axis_tvalid),
+      .tready_o(axis_tready)
+  );
+
+  alr_tb_source u_source (
+      .clk_i            (clk),
+      .src_frame_start_o(src_frame_start),
+      .src_row_ready_o  (src_row_ready)
+  );
+
+  // The probe reads the syntax buffer through the top's internal nets
+  alr_tb_trace u_trace (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .slot_start_i  (u_dut.slot_start),
+      .token_i       (u_dut.tokens[4]),
+      .syn_rd_valid_i(u_dut.syn_rd_valid),
+      .syn_rd_idx_i  (u_dut.syn_rd_idx),
+      .syn_rd_cu_i   (u_dut.syn_rd_cu),
+      .ctu_syn_i     (u_dut.ctu_syn[u_dut.tokens[4].syn_bank]),
+      .sao_param_i   (u_dut.sao_param[u_dut.tokens[4].sao_bank]),
+      .flush_i       (trace_flush)
+  );
+
+  // Slot monitor: count and longest slot seen from the pulses
+  longint slot_count = 0;
+  longint last_slot_cycle = -1;
+  longint tb_max_slot = 0;
+  ctu_token_t last_s4_token;
+
+  // A slot of length L (start cycle counted as 0) is followed by the next pulse L + 1 cycles
+  // later. When the new slot holds no CTU past S0, the pipeline may have sat empty waiting for
+  // a row credit, so that gap is not taken as a slot length.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_slot_cycle = -1;
+      tb_max_slot = 0;
+    end else if (u_dut.slot_start) begin
+      if (last_slot_cycle >= 0 && (u_dut.tokens[1].valid | u_dut.tokens[2].valid |
+                                   u_dut.tokens[3].valid | u_dut.tokens[4].valid) &&
+          cycle - last_slot_cycle - 1 > tb_max_slot)
+        tb_max_slot = cycle - last_slot_cycle - 1;
+      last_slot_cycle = cycle;
+      slot_count++;
+      if (u_dut.tokens[4].valid) last_s4_token = u_dut.tokens[4];
+    end
+  end
+
+  // Run state, reported by the watchdog
+  string               waiting_for = "reset";
+  int                  frames_done = 0;
+  int                  frames_since_reset = 0;
+  int                  camera_frames = 0;
+  bit                  rec_select = 0;
+  bit                  after_reset = 1;
+  bit                  expect_idr = 1;
+  int                  expect_poc = 0;
+  int                  previous_poc = -1;
+  bit                  source_busy = 0;
+  int                  rec_fd;
+  int                  trace_fd;
+  longint              worst_latency = -1;
+  int                  worst_latency_row = -1;
+  int                  latency_failures = 0;
+  longint              latency_bound;
+  bit                  reset_done = 0;
+  bit                  hard_reset = 0;
+  int                  reset_frame = -1;
+  int                  reset_cycles = 0;
+  byte unsigned        ring_bytes             [$];
+  logic         [31:0] ring_rdptr = '0;
+  int                  frame_errors           [int];
+
+  // Register access
+  task automatic reg_write(logic [AxilAddrW-1:0] addr, logic [31:0] value);
+    u_axil.write(addr, value);
+  endtask
+
+  task automatic reg_read(logic [AxilAddrW-1:0] addr, output logic [31:0] value);
+    u_axil.read(addr, value);
+  endtask
+
+  task automatic reg_write_addr(logic [AxilAddrW-1:0] low, longint unsigned addr);
+    reg_write(low, addr[31:0]);
+    reg_write(low + 4, addr[63:32]);
+  endtask
+
+  // Reset values of the register map; the first read is presented right after reset
+  task automatic check_reset_values();
+    logic [AxilAddrW-1:0] offsets[] = '{
+        RegId,
+        RegVersion,
+        RegCtrl,
+        RegCmd,
+        RegStatus,
+        RegIrqStatus,
+        RegIrqEnable,
+        RegErrStatus,
+        RegFrameCount,
+        RegMaxSlot,
+        RegPoc,
+        RegPicSize,
+        RegQp,
+        RegCoding,
+        RegRingRdPtr,
+        RegRingWrPtr
+    };
+    logic [31:0] expected[] = '{
+        IdValue,
+        VersionValue,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0438_0780,
+        32'h0033_0020,
+        32'h0,
+        32'h0,
+        32'h0
+    };
+    logic [31:0] value;
+    foreach (offsets[i]) begin
+      reg_read(offsets[i], value);
+      if (value !== expected[i])
+        tb_error($sformatf(
+                 "register 0x%03h reads 0x%08h after reset, expected 0x%08h",
+                 offsets[i],
+                 value,
+                 expected[i]
+                 ));
+    end
+  endtask
+
+  // Static configuration, written after every reset
+  task automatic program_registers();
+    int roi_stride = ((cfg.ctu_cols + 15) / 16) * 16;
+
+    check_reset_values();
+
+    reg_write(RegIrqEnable, 32'h5);
+    reg_write(RegPicSize, 32'(cfg.width) | (32'(cfg.height) << 16));
+    reg_write(RegConfWin, 32'(cfg.conf_right) | (32'(cfg.conf_bottom) << 16));
+    reg_write(RegFormat, 32'(cfg.p010));
+    reg_write(RegQp,
+              (32'(cfg.qp) & 32'h7F) | ((32'(cfg.min_qp) & 32'h7F) << 8) |
+              ((32'(cfg.max_qp) & 32'h7F) << 16));
+    reg_write(
+        RegRcMode,
+        32'(cfg.rc_mode) | (32'(cfg.aq) << 4) | (32'(cfg.roi) << 5) | (32'(cfg.qg_depth) << 8));
+    reg_write(RegRcFrameBits, 32'(cfg.rc_frame_bits));
+    reg_write(RegRcCtuBits, 32'(cfg.rc_ctu_bits));
+    reg_write(RegRcPeakBits, 32'(cfg.rc_peak_bits));
+    reg_write(RegGop, (32'(cfg.idr_period) & 32'hFFFF) | (32'(cfg.refresh_width) << 16));
+    reg_write(RegCoding,
+              32'(cfg.sao) | (32'(cfg.dbk) << 1) | (32'(cfg.amp) << 2) |
+              (32'(cfg.tmvp) << 3) | (32'(cfg.stream) << 4) | (32'(cfg.ring) << 5));
+    reg_write(RegSrcStride, 32'(cfg.stride));
+    reg_write_addr(RegRec0YLo, region_base(RegionRec0Y));
+    reg_write_addr(RegRec0CLo, region_base(RegionRec0C));
+    reg_write_addr(RegRec1YLo, region_base(RegionRec1Y));
+    reg_write_addr(RegRec1CLo, region_base(RegionRec1C));
+    reg_write(RegRecStride, 32'(cfg.stride));
+    reg_write_addr(RegMv0Lo, region_base(RegionMv0));
+    reg_write_addr(RegMv1Lo, region_base(RegionMv1));
+    reg_write(RegMvStride, 32'(cfg.mv_stride));
+    reg_write_addr(RegRoiLo, region_base(RegionRoi));
+    reg_write(RegRoiStride, 32'(roi_stride));
+    reg_write_addr(RegRingLo, region_base(RegionRing));
+    reg_write(RegRingSize, 32'(cfg.ring_size));
+    ring_rdptr = '0;
+    reg_write(RegRingRdPtr, ring_rdptr);
+    reg_write(RegCtrl, 32'h1 | (32'(cfg.row_sync) << 1));
+  endtask
+
+  function automatic void setup_memory();
+    int roi_stride = ((cfg.ctu_cols + 15) / 16) * 16;
+    string text;
+    memory = new;
+    for (int i = 0; i < 2; i++) begin
+      region_e luma = i ? RegionRec1Y : RegionRec0Y;
+      region_e chroma = i ? RegionRec1C : RegionRec0C;
+      memory.add_window(region_base(luma), cfg.stride, cfg.row_bytes, cfg.height);
+      memory.add_window(region_base(chroma), cfg.stride, cfg.row_bytes, cfg.height / 2);
+      memory.add_window(region_base(i ? RegionMv1 : RegionMv0), cfg.mv_stride,
+                        ((cfg.width + 15) / 16) * 8, (cfg.height + 15) / 16);
+    end
+    if (cfg.ring) memory.add_window(region_base(RegionRing), cfg.ring_size, cfg.ring_size, 1);
+
+    // The ROI map is all zero
+    for (int y = 0; y < cfg.ctu_rows; y++)
+    for (int x = 0; x < roi_stride; x++)
+    memory.write_byte(region_base(RegionRoi) + y * roi_stride + x, 8'h00);
+
+    // Error ranges from the runner: START:LENGTH:KIND:FRAME, hex, hex, 1 read 2 write 3 both
+    for (int i = 0; i < MaxErrorRanges; i++) begin
+      longint unsigned start;
+      longint unsigned length;
+      int kind;
+      int frame;
+      if (!$value$plusargs($sformatf("error_range%0d=%%s", i), text)) continue;
+      if ($sscanf(text, "%h:%h:%d:%d", start, length, kind, frame) != 4) begin
+        tb_error($sformatf("error range %0d '%s' not understood", i, text));
+        continue;
+      end
+      memory.add_error(start, length, kind[0], kind[1], frame);
+      tb_note($sformatf("error range 0x%010h + 0x%0h kind %0d frame %0d", start, length, kind, frame
+              ));
+    end
+  endfunction
+
+  // Both edges of rst_ni fall between clock edges, so the reset checks never race the flops
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Wait for a frame-done interrupt, clearing error interrupts on the way
+  task automatic wait_frame_done(output bit done);
+    logic [31:0] status;
+    logic [31:0] errors;
+    bit seen;
+    done = 0;
+    forever begin
+      seen = 0;
+      while (!seen && !reset_done) u_axil.wait_irq(1000, seen);
+      if (reset_done) return;
+      reg_read(RegIrqStatus, status);
+      if (status == 0) begin
+        tb_error("irq_o is high with IRQ_STATUS zero");
+        repeat (100) @(posedge clk);
+        continue;
+      end
+      reg_write(RegIrqStatus, status);
+      if (status[2]) begin
+        reg_read(RegErrStatus, errors);
+        reg_write(RegErrStatus, errors);
+        frame_errors[frames_done] = int'(errors) |
+            (frame_errors.exists(frames_done) ? frame_errors[frames_done] : 0);
+        tb_note($sformatf("frame %0d error status 0x%0h", frames_done, errors));
+      end
+      if (status[0]) begin
+        done = 1;
+        return;
+      end
+    end
+  endtask
+
+  // Slice segments of the frame just finished, checked for count, type and latency
+  function automatic void check_frame_stream(int first_nal, int camera_frame);
+    int row = 0;
+    for (int i = first_nal; i < nals.size(); i++) begin
+      if (nals[i].cut) continue;
+      if (nals[i].nal_type != 1 && nals[i].nal_type != 19) continue;
+      if (row == 0) begin
+        if (nals[i].nal_type != (expect_idr ? 19 : 1))
+          tb_error($sformatf(
+                   "frame %0d has NAL type %0d, expected %0d",
+                   frames_done,
+                   nals[i].nal_type,
+                   expect_idr ? 19 : 1
+                   ));
+        if (!nals[i].first_slice)
+          tb_error($sformatf("frame %0d starts with a dependent slice segment", frames_done));
+      end
+      if (cfg.row_sync && cfg.row_pacing > 0 && row < cfg.ctu_rows) begin
+        longint latency = row_pulse_cycle.exists(
+            camera_frame * 64 + row
+        ) ? nals[i].end_cycle - row_pulse_cycle[camera_frame*64+row] : -1;
+        if (latency < 0)
+          tb_error($sformatf(
+                   "frame %0d row %0d left the block before its row-ready pulse", frames_done, row
+                   ));
+        if (latency > worst_latency) begin
+          worst_latency = latency;
+          worst_latency_row = row;
+        end
+        if (latency > latency_bound) begin
+          latency_failures++;
+          tb_error($sformatf(
+                   "frame %0d row %0d latency %0d cycles over %0d",
+                   frames_done,
+                   row,
+                   latency,
+                   latency_bound
+                   ));
+        end
+      end
+      row++;
+    end
+    if (cfg.stream && row != cfg.ctu_rows)
+      tb_error($sformatf(
+               "frame %0d has %0d slice segments on the stream, expected %0d",
+               frames_done,
+               row,
+               cfg.ctu_rows
+               ));
+  endfunction
+
+  function automatic int count_slices(int first_nal);
+    int count = 0;
+    for (int i = first_nal; i < nals.size(); i++)
+    if (!nals[i].cut && (nals[i].nal_type == 1 || nals[i].nal_type == 19)) count++;
+    return count;
+  endfunction
+
+  // The frame-done interrupt should follow the last byte, so a late slice segment is an error
+  task automatic wait_frame_stream(int first_nal);
+    int waited = 0;
+    if (!cfg.stream) return;
+    while ((count_slices(
+        first_nal
+    ) < cfg.ctu_rows || u_sink.busy()) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited != 0 && count_slices(first_nal) >= cfg.ctu_rows)
+      tb_error($sformatf(
+               "frame %0d: last slice segment left %0d cycles after frame done", frames_done, waited
+               ));
+  endtask
+
+  // Reconstruction read from memory in the source format
+  function automatic void dump_reconstruction();
+    region_e luma = rec_select ? RegionRec1Y : RegionRec0Y;
+    region_e chroma = rec_select ? RegionRec1C : RegionRec0C;
+    longint  missing = 0;
+    for (int plane = 0; plane < 2; plane++) begin
+      longint unsigned base = region_base(plane ? chroma : luma);
+      int rows = plane ? cfg.height / 2 : cfg.height;
+      for (int y = 0; y < rows; y++) begin
+        for (int x = 0; x < cfg.row_bytes; x++) begin
+          longint unsigned addr = base + longint'(y) * cfg.stride + x;
+          if (!memory.is_written(addr)) missing++;
+          $fwrite(rec_fd, "%c", memory.read_byte(addr));
+        end
+      end
+    end
+    if (missing != 0)
+      tb_error($sformatf(
+               "frame %0d: %0d reconstruction bytes were never written", frames_done, missing));
+  endfunction
+
+  // Motion field of the picture: every entry written, reserved bits zero, nothing inter in IDR
+  function automatic void check_motion_field();
+    longint unsigned base = region_base(rec_select ? RegionMv1 : RegionMv0);
+    int missing = 0;
+    int reserved = 0;
+    int inter = 0;
+    for (int y = 0; y < (cfg.height + 15) / 16; y++) begin
+      for (int x = 0; x < (cfg.width + 15) / 16; x++) begin
+        longint unsigned entry = base + longint'(y) * cfg.mv_stride + longint'(x) * 8;
+        byte unsigned flags = memory.read_byte(entry + 4);
+        bit complete = 1;
+        bit spare = (flags & 8'hFE) != 0;
+        for (int i = 0; i < 8; i++) complete &= memory.is_written(entry + i);
+        for (int i = 5; i < 8; i++) spare |= memory.read_byte(entry + i) != 0;
+        if (!complete) begin
+          missing++;
+          continue;
+        end
+        if (spare) reserved++;
+        if (flags[0]) inter++;
+      end
+    end
+    if (missing != 0)
+      tb_error($sformatf(
+               "frame %0d: %0d motion-field entries were not written whole", frames_done, missing));
+    if (reserved != 0)
+      tb_error($sformatf(
+               "frame %0d: %0d motion-field entries have reserved bits set", frames_done, reserved
+               ));
+    if (expect_idr && inter != 0)
+      tb_error($sformatf(
+               "frame %0d is IDR but %0d motion-field entries are marked inter", frames_done, inter
+               ));
+  endfunction
+
+  function automatic void clear_reconstruction(bit select);
+    memory.invalidate(region_base(select ? RegionMv1 : RegionMv0),
+                      longint'(cfg.mv_stride) * ((cfg.height + 15) / 16));
+    memory.invalidate(region_base(select ? RegionRec1Y : RegionRec0Y),
+                      longint'(cfg.stride) * cfg.height);
+    memory.invalidate(region_base(select ? RegionRec1C : RegionRec0C),
+                      longint'(cfg.stride) * cfg.height / 2);
+  endfunction
+
+  task automatic flush_trace();
+    @(posedge clk);
+    trace_flush <= 1'b1;
+    @(posedge clk);
+    trace_flush <= 1'b0;
+    @(posedge clk);
+    foreach (trace_lines[i]) $fdisplay(trace_fd, "%s", trace_lines[i]);
+    trace_lines.delete();
+  endtask
+
+  // Stream ring reader, moving the software read pointer
+  task automatic drain_ring();
+    logic [31:0] wrptr;
+    int unsigned count;
+    reg_read(RegRingWrPtr, wrptr);
+    if (wrptr >= 32'(cfg.ring_size)) begin
+      tb_error($sformatf("RING_WRPTR %0d is not below RING_SIZE %0d", wrptr, cfg.ring_size));
+      return;
+    end
+    count = (int'(wrptr) + cfg.ring_size - int'(ring_rdptr)) % cfg.ring_size;
+    for (int unsigned i = 0; i < count; i++)
+      ring_bytes.push_back(memory.read_byte(
+                           region_base(RegionRing) + ((ring_rdptr + i) % cfg.ring_size)));
+    if (count != 0) begin
+      ring_rdptr = wrptr;
+      reg_write(RegRingRdPtr, ring_rdptr);
+    end
+  endtask
+
+  initial begin
+    if (cfg == null) begin
+      cfg = new;
+      cfg.load();
+    end
+    if (cfg.ring) begin
+      @(posedge rst_n);
+      forever begin
+        repeat (cfg.ring_poll) @(posedge clk);
+        if (rst_n) drain_ring();
+      end
+    end
+  end
+
+  // A soft or hard reset in the middle of the chosen frame
+  task automatic mid_frame_reset(input int first_nal);
+    repeat (reset_cycles) @(posedge clk);
+    if (frames_done != reset_frame) begin
+      tb_error($sformatf(
+               "frame %0d finished before the reset %0d cycles after its doorbell",
+               reset_frame,
+               reset_cycles
+               ));
+      return;
+    end
+    tb_note($sformatf(
+            "%s reset in frame %0d, stream at byte %0d",
+            hard_reset ? "hard" : "soft",
+            reset_frame,
+            stream_bytes.size()
+            ));
+    reset_done = 1;
+    if (hard_reset) begin
+      void'(u_sink.mark_cut());
+      apply_reset(20);
+    end else begin
+      reg_write(RegCmd, 32'h4);
+      void'(u_sink.mark_cut());
+    end
+    u_trace.discard();
+  endtask
+
+  // Remove what the frame cut by a reset left on the stream and in the trace
+  task automatic drop_cut_frame(int stream_mark, int nal_mark);
+    logic [31:0] status;
+    int waited = 0;
+    while (u_sink.busy() && waited < DrainLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_sink.busy()) tb_error("the NAL unit cut by the reset did not end with tlast");
+    waiting_for = "the pipeline to clear after the reset";
+    do begin
+      repeat (10) @(posedge clk);
+      reg_read(RegStatus, status);
+      waited += 10;
+    end while ((status[0] || status[4]) && waited < DrainLimit);
+    if (status[0] || status[4])
+      tb_error($sformatf("STATUS 0x%0h: still busy after the reset", status));
+    reg_read(RegIrqStatus, status);
+    if (status[0])
+      tb_error(
+          "FRAME_DONE is set after the reset, so the picture drained before the reset took effect");
+    reg_write(RegIrqStatus, status);
+    tb_note($sformatf(
+            "dropping %0d stream bytes of the cut frame", stream_bytes.size() - stream_mark));
+    while (stream_bytes.size() > stream_mark) void'(stream_bytes.pop_back());
+    while (nals.size() > nal_mark) void'(nals.pop_back());
+    trace_lines.delete();
+  endtask
+
+  // Frame loop
+  initial begin
+    static int frame = 0;
+    string text;
+    if (cfg == null) begin
+      cfg = new;
+      cfg.load();
+    end
+    // A falling edge at time 0, so every asynchronously reset flop is reset before the first
+    // clock edge even when it starts from a random value
+    rst_n = 1'b0;
+    void'($urandom(cfg.seed));
+    latency_bound = longint'(cfg.ctu_cols + 8) * SlotCycles;
+    if ($value$plusargs("soft_reset=%s", text) || $value$plusargs("hard_reset=%s", text)) begin
+      hard_reset = $test$plusargs("hard_reset=");
+      if ($sscanf(text, "%d:%d", reset_frame, reset_cycles) != 2)
+        tb_error($sformatf("reset setting '%s' not understood", text));
+    end
+    setup_memory();
+    rec_fd   = $fopen({cfg.out_prefix, ".yuv"}, "wb");
+    trace_fd = $fopen({cfg.out_prefix, ".trace"}, "w");
+    if (rec_fd == 0 || trace_fd == 0) tb_error("cannot open the output files");
+    tb_note($sformatf(
+            "%0dx%0d %s, %0d frames, QP %0d",
+            cfg.width,
+            cfg.height,
+            cfg.p010 ? "P010" : "NV12",
+            cfg.frames,
+            cfg.qp
+            ));
+
+    apply_reset(20);
+    waiting_for = "register access after reset";
+    program_registers();
+
+    while (frame < cfg.frames) begin
+      automatic int stream_mark = stream_bytes.size();
+      automatic int nal_mark = nals.size();
+      automatic int camera = camera_frames;
+      automatic bit done;
+      automatic logic [31:0] value;
+
+      // Camera frame into the buffer that is not being encoded
+      waiting_for = $sformatf("the source of frame %0d", frame);
+      while (source_busy) @(posedge clk);
+      source_busy = 1;
+      camera_frames++;
+      fork
+        begin
+          u_source.run_frame(frame, camera % 2, camera);
+          source_busy = 0;
+        end
+      join_none
+      if (cfg.row_sync) begin
+        @(negedge src_frame_start);
+      end else begin
+        while (source_busy) @(posedge clk);
+      end
+
+      // Doorbell
+      clear_reconstruction(rec_select);
+      memory.current_frame = frame;
+      reg_write_addr(RegSrcYLo, region_base((camera % 2) ? RegionSrc1Y : RegionSrc0Y));
+      reg_write_addr(RegSrcCLo, region_base((camera % 2) ? RegionSrc1C : RegionSrc0C));
+      reg_write(RegCmd, 32'h1 | (cfg.force_idr.exists(frame) ? 32'h2 : 32'h0));
+      expect_idr = after_reset || cfg.force_idr.exists(frame) ||
+          memory.err_hits_read.exists(frame - 1) || memory.err_hits_write.exists(frame - 1) ||
+          (cfg.idr_period != 0 && ((previous_poc + 1) & 16'hFFFF) == cfg.idr_period);
+      expect_poc = expect_idr ? 0 : (previous_poc + 1) & 16'hFFFF;
+      waiting_for = $sformatf("frame-done interrupt of frame %0d", frame);
+      if (frame == reset_frame && !reset_done)
+        fork
+          mid_frame_reset(nal_mark);
+        join_none
+
+      wait_frame_done(done);
+      if (reset_done && frame == reset_frame) begin
+        if (hard_reset) begin
+          frames_since_reset = 0;
+          program_registers();
+        end
+        drop_cut_frame(stream_mark, nal_mark);
+        while (source_busy) @(posedge clk);
+        rec_select  = 0;
+        after_reset = 1;
+        ring_rdptr  = '0;
+        ring_bytes.delete();
+        reset_frame = -1;
+        reset_done  = 0;
+        continue;
+      end
+      if (!done) break;
+
+      flush_trace();
+      wait_frame_stream(nal_mark);
+      check_frame_stream(nal_mark, camera);
+      dump_reconstruction();
+      check_motion_field();
+      reg_read(RegFrameCount, value);
+      text = $sformatf("frame %0d done at cycle %0d: FRAME_COUNT %0d", frame, cycle, value);
+      if (value != frames_since_reset + 1)
+        tb_error($sformatf("FRAME_COUNT %0d after %0d pictures", value, frames_since_reset + 1));
+      reg_read(RegPoc, value);
+      text = {text, $sformatf(" POC 0x%0h", value)};
+      if (value[15:0] != 16'(expect_poc) || value[16] != expect_idr || value[17] != rec_select)
+        tb_error($sformatf(
+                 "POC register 0x%0h, expected POC %0d IDR %0d REC_SEL %0d",
+                 value,
+                 expect_poc,
+                 expect_idr,
+                 rec_select
+                 ));
+      reg_read(RegRowStatus, value);
+      if (value[5:0] != 6'(cfg.ctu_rows))
+        tb_error($sformatf(
+                 "ROW_STATUS.ROWS_DONE %0d after the frame, expected %0d", value[5:0], cfg.ctu_rows
+                 ));
+      reg_read(RegLastFrameBits, value);
+      text = {
+        text, $sformatf(" bits %0d stream bytes %0d", value, stream_bytes.size() - stream_mark)
+      };
+      tb_note(text);
+      rec_select   = !rec_select;
+      previous_poc = expect_poc;
+      after_reset  = 0;
+      frames_since_reset++;
+      frames_done++;
+      frame++;
+    end
+
+    finish_run(frames_done == cfg.frames ? "" : waiting_for);
+  end
+
+  // Watchdog: a hang fails the run
+  always @(posedge clk) begin
+    if (cycle > cfg.max_cycles) finish_run(waiting_for);
+  end
+
+  task automatic finish_run(string stuck);
+    int fd;
+    logic [31:0] max_slot = '1;
+    string stream_name = {cfg.out_prefix, ".hevc"};
+    if (stuck != "") begin
+      tb_error($sformatf("TIMEOUT after %0d cycles waiting for %s", cycle, stuck));
+      tb_note($sformatf(
+              "%0d of %0d frames done, %0d slots, last CTU in S4 %0d, %0d stream bytes",
+              frames_done,
+              cfg.frames,
+              slot_count,
+              last_s4_token.ctu_idx,
+              stream_bytes.size()
+              ));
+      tb_note(
+          $sformatf(
+          "%0d read and %0d write bursts taken by the memory", u_mem.read_bursts, u_mem.write_bursts
+          ));
+    end else begin
+      reg_read(RegMaxSlot, max_slot);
+      tb_note($sformatf(
+              "MAX_SLOT %0d cycles, limit %0d, longest slot seen here %0d",
+              max_slot,
+              SlotCycles,
+              tb_max_slot
+              ));
+      if (tb_max_slot > max_slot)
+        tb_error($sformatf(
+                 "MAX_SLOT %0d is below the slot of %0d cycles seen at the slot pulses",
+                 max_slot,
+                 tb_max_slot
+                 ));
+      if (cfg.ring) drain_ring();
+      foreach (memory.err_hits_read[f])
+      if (!frame_errors.exists(f) || frame_errors[f][0] == 0)
+        tb_error($sformatf(
+                 "frame %0d got %0d read error responses but ERR_STATUS.AXI_READ stayed clear",
+                 f,
+                 memory.err_hits_read[f]
+                 ));
+      foreach (memory.err_hits_write[f])
+      if (!frame_errors.exists(f) || frame_errors[f][1] == 0)
+        tb_error($sformatf(
+                 "frame %0d got %0d write error responses but ERR_STATUS.AXI_WRITE stayed clear",
+                 f,
+                 memory.err_hits_write[f]
+                 ));
+    end
+
+    // Stream from the AXI4-Stream port, or from the ring when that is the only output
+    fd = $fopen(stream_name, "wb");
+    if (cfg.stream) begin
+      foreach (stream_bytes[i]) $fwrite(fd, "%c", stream_bytes[i]);
+      if (cfg.ring && stuck == "") begin
+        if (ring_bytes.size() != stream_bytes.size())
+          tb_error($sformatf(
+                   "ring holds %0d bytes, the stream %0d", ring_bytes.size(), stream_bytes.size()));
+        foreach (ring_bytes[i]) begin
+          if (i < stream_bytes.size() && ring_bytes[i] != stream_bytes[i]) begin
+            tb_error($sformatf("ring differs from the stream at byte %0d", i));
+            break;
+          end
+        end
+      end
+    end else begin
+      foreach (ring_bytes[i]) $fwrite(fd, "%c", ring_bytes[i]);
+    end
+    $fclose(fd);
+    if (stream_bytes.size() == 0 && ring_bytes.size() == 0) tb_error("no stream bytes");
+    if (memory.unwritten_reads != 0)
+      tb_note($sformatf("%0d read beats touched bytes never written", memory.unwritten_reads));
+    foreach (memory.unwritten_by_region[region]) begin
+      region_e named = region_e'(region);
+      string   name = (region >= 0 && region < NumRegions) ? named.name() : "unmapped";
+      tb_note($sformatf(
+              "  %0d in %s, the first at 0x%010h",
+              memory.unwritten_by_region[region],
+              name,
+              memory.first_unwritten[region]
+              ));
+    end
+    tb_note($sformatf("most reads outstanding %0d", u_mem.max_reads_seen));
+
+    fd = $fopen({cfg.out_prefix, ".status"}, "w");
+    $fdisplay(fd, "frames_done = %0d", frames_done);
+    $fdisplay(fd, "frames = %0d", cfg.frames);
+    $fdisplay(fd, "cycles = %0d", cycle);
+    $fdisplay(fd, "timeout = %0d", stuck != "");
+    $fdisplay(fd, "max_slot = %0d", (stuck == "") ? int'(max_slot) : -1);
+    $fdisplay(fd, "tb_max_slot = %0d", tb_max_slot);
+    $fdisplay(fd, "slots = %0d", slot_count);
+    $fdisplay(fd, "max_row_latency = %0d", worst_latency);
+    $fdisplay(fd, "max_row_latency_row = %0d", worst_latency_row);
+    $fdisplay(fd, "latency_bound = %0d", latency_bound);
+    $fdisplay(fd, "latency_failures = %0d", latency_failures);
+    $fdisplay(fd, "stream_bytes = %0d", stream_bytes.size());
+    $fdisplay(fd, "ring_bytes = %0d", ring_bytes.size());
+    foreach (frame_errors[i]) $fdisplay(fd, "error_frame = %0d 0x%0h", i, frame_errors[i]);
+    $fdisplay(fd, "tb_errors = %0d", error_count);
+    $fclose(fd);
+    $fclose(rec_fd);
+    $fclose(trace_fd);
+
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED with %0d errors", error_count);
+      $fatal(1, "testbench found errors");
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+"""Checks of a top-level run: model and RTL streams, traces, decoding and status."""
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+import testfile  # noqa: E402
+
+SLOT_LIMIT = 3200
+
+
+def read_bytes(path):
+    with open(path, "rb") as handle:
+        return handle.read()
+
+
+def split_nals(data):
+    """(start, end, type, first_slice) of every NAL unit, start code included."""
+    starts = []
+    i = 0
+    while True:
+        i = data.find(b"\x00\x00\x01", i)
+        if i < 0:
+            break
+        starts.append(i - 1 if i > 0 and data[i - 1] == 0 else i)
+        i += 3
+    nals = []
+    for index, start in enumerate(starts):
+        end = starts[index + 1] if index + 1 < len(starts) else len(data)
+        head = data.find(b"\x00\x00\x01", start) + 3
+        nal_type = (data[head] >> 1) & 0x3F if head < end else -1
+        first = bool(data[head + 2] & 0x80) if head + 2 < end else False
+        nals.append((start, end, nal_type, first))
+    return nals
+
+
+def access_units(data):
+    """Frame number of every NAL unit: VPS or a first slice after no VPS starts a frame."""
+    frames = []
+    frame = -1
+    previous = None
+    for start, end, nal_type, first in split_nals(data):
+        if nal_type == 32 or (nal_type in (1, 19) and first and previous not in (32, 33, 34)):
+            frame += 1
+        frames.append((max(frame, 0), start, end, nal_type))
+        previous = nal_type
+    return frames
+
+
+def without_frames(data, skip):
+    return b"".join(data[s:e] for f, s, e, _ in access_units(data) if f not in skip)
+
+
+def trace_frames(lines, skip):
+    kept = []
+    frame = -1
+    for line in lines:
+        if line.startswith("ctu 0 "):
+            frame += 1
+        if frame not in skip:
+            kept.append(line)
+    return kept
+
+
+class Checks:
+    def __init__(self):
+        self.failed = 0
+
+    def verdict(self, name, ok, detail):
+        print(f"{name}: {'PASS' if ok else 'FAILED'} ({detail})")
+        if not ok:
+            self.failed += 1
+
+
+def frame_geometry(keys):
+    width, height = int(keys["width"]), int(keys["height"])
+    sample = 2 if keys["format"] == "p010" else 1
+    return width, height, sample
+
+
+def decode(stream_path, out_path, keys):
+    """ffmpeg's decode; returns (ok, message)."""
+    pix_fmt = "p010le" if keys["format"] == "p010" else "nv12"
+    result = subprocess.run(
+        ["ffmpeg", "-y", "-v", "error", "-i", stream_path, "-f", "rawvideo",
+         "-pix_fmt", pix_fmt, out_path],
+        stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True)
+    errors = result.stderr.strip()
+    if result.returncode != 0 or errors:
+        first = errors.splitlines()[0] if errors else f"exit code {result.returncode}"
+        return False, f"ffmpeg: {first}"
+    return True, ""
+
+
+def compare_decoded(decoded_path, rec_path, keys, skip):
+    """Decoded frames against the reconstruction, both cropped by the conformance window."""
+    width, height, sample = frame_geometry(keys)
+    crop_w = width - int(keys["conf_right"])
+    crop_h = height - int(keys["conf_bottom"])
+    rec = np.frombuffer(read_bytes(rec_path), np.uint8)
+    dec = np.frombuffer(read_bytes(decoded_path), np.uint8)
+    rec_frame = width * height * 3 // 2 * sample
+    dec_frame = crop_w * crop_h * 3 // 2 * sample
+    rec_count, dec_count = len(rec) // rec_frame, len(dec) // dec_frame
+    if rec_count != dec_count or len(rec) % rec_frame or len(dec) % dec_frame:
+        return False, f"{dec_count} decoded frames, {rec_count} reconstructed"
+    for frame in range(rec_count):
+        if frame in skip:
+            continue
+        r = rec[frame * rec_frame:(frame + 1) * rec_frame]
+        d = dec[frame * dec_frame:(frame + 1) * dec_frame]
+        planes = (
+            ("luma", r[:width * height * sample].reshape(height, width * sample),
+             d[:crop_w * crop_h * sample].reshape(crop_h, crop_w * sample), crop_h),
+            ("chroma", r[width * height * sample:].reshape(height // 2, width * sample),
+             d[crop_w * crop_h * sample:].reshape(crop_h // 2, crop_w * sample), crop_h // 2),
+        )
+        for plane, rec_plane, dec_plane, rows in planes:
+            diff = np.argwhere(rec_plane[:rows, :crop_w * sample] != dec_plane)
+            if len(diff):
+                y, x = diff[0]
+                return False, (f"frame {frame} {plane} differs at byte x {x} y {y}: "
+                               f"decoder {dec_plane[y, x]}, memory {rec_plane[y, x]}, "
+                               f"{len(diff)} bytes in all")
+    return True, f"{rec_count} frames equal"
+
+
+def first_difference(a, b):
+    for i, (x, y) in enumerate(zip(a, b)):
+        if x != y:
+            return i
+    return min(len(a), len(b))
+
+
+def compare_streams(rtl, model):
+    if rtl == model:
+        return True, f"{len(rtl)} bytes equal"
+    at = first_difference(rtl, model)
+    where = ""
+    for frame, start, end, nal_type in access_units(rtl):
+        if start <= at < end:
+            where = f", frame {frame} NAL type {nal_type} byte {at - start}"
+            break
+    return False, f"mismatch at byte {at}{where}; RTL {len(rtl)} bytes, model {len(model)}"
+
+
+def compare_traces(rtl, model):
+    if rtl == model:
+        return True, f"{len(rtl)} lines equal"
+    at = first_difference(rtl, model)
+    seen = rtl[at] if at < len(rtl) else "(end)"
+    expected = model[at] if at < len(model) else "(end)"
+    return False, f"mismatch at line {at + 1}: RTL '{seen}', model '{expected}'"
+
+
+def read_status(path):
+    status = {}
+    errors = []
+    if os.path.exists(path):
+        for line in open(path):
+            if "=" in line:
+                key, value = (part.strip() for part in line.split("=", 1))
+                if key == "error_frame":
+                    errors.append(int(value.split()[0]))
+                else:
+                    status[key] = value
+    return status, errors
+
+
+def main():
+    outdir, test_path, model_state = sys.argv[1], sys.argv[2], sys.argv[3]
+    keys = testfile.load(test_path)
+    skip = set(testfile.error_frames(keys))
+    checks = Checks()
+    path = lambda name: os.path.join(outdir, name)
+
+    # The model alone
+    model_files = [path(n) for n in ("model.hevc", "model.trace", "model.yuv")]
+    model_ok = model_state == "ran" and all(os.path.exists(p) for p in model_files)
+    if model_ok:
+        ok, message = decode(path("model.hevc"), path("model_decoded.yuv"), keys)
+        if ok:
+            ok, message = compare_decoded(path("model_decoded.yuv"), path("model.yuv"), keys,
+                                          set())
+        checks.verdict("model_decode", ok, message)
+    else:
+        checks.verdict("model_decode", False, f"model {model_state}")
+
+    # Testbench verdict
+    log = read_bytes(path("rtl.log")).decode(errors="replace") if os.path.exists(
+        path("rtl.log")) else ""
+    errors = [line for line in log.splitlines() if "ERROR" in line or "%Error" in line
+              or "Assertion failed" in line or "FATAL" in line]
+    exit_code = open(path("rtl.exit")).read().strip() if os.path.exists(
+        path("rtl.exit")) else "missing"
+    passed = "TEST PASSED" in log and not errors and exit_code == "0"
+    if passed:
+        detail = "TEST PASSED"
+    elif errors:
+        detail = errors[0].strip()
+    else:
+        detail = f"no verdict in rtl.log, exit code {exit_code}"
+    checks.verdict("tb", passed, detail)
+
+    rtl_stream = read_bytes(path("rtl.hevc")) if os.path.exists(path("rtl.hevc")) else b""
+    rtl_trace = open(path("rtl.trace")).read().splitlines() if os.path.exists(
+        path("rtl.trace")) else []
+
+    # RTL against the model
+    if model_ok:
+        model_stream = read_bytes(path("model.hevc"))
+        model_trace = open(path("model.trace")).read().splitlines()
+        ok, message = compare_streams(without_frames(rtl_stream, skip),
+                                      without_frames(model_stream, skip))
+        checks.verdict("stream", ok, message)
+        ok, message = compare_traces(trace_frames(rtl_trace, skip),
+                                     trace_frames(model_trace, skip))
+        checks.verdict("trace", ok, message)
+    else:
+        checks.verdict("stream", False, f"no model stream, model {model_state}")
+        checks.verdict("trace", False, f"no model trace, model {model_state}")
+
+    # RTL stream against its own reconstruction
+    if not rtl_stream:
+        checks.verdict("rtl_decode", False, "no RTL stream")
+    else:
+        ok, message = decode(path("rtl.hevc"), path("rtl_decoded.yuv"), keys)
+        if ok:
+            ok, message = compare_decoded(path("rtl_decoded.yuv"), path("rtl.yuv"), keys, skip)
+        checks.verdict("rtl_decode", ok, message)
+
+    # Status registers and measured targets
+    status, error_frames = read_status(path("rtl.status"))
+    max_slot = int(status.get("max_slot", "-1"))
+    checks.verdict("max_slot", 0 < max_slot <= SLOT_LIMIT,
+                   f"MAX_SLOT {max_slot}, limit {SLOT_LIMIT}" if max_slot >= 0
+                   else "MAX_SLOT not read")
+    if int(keys["row_sync"]) and int(keys["row_pacing"]) > 0:
+        worst = int(status.get("max_row_latency", "-1"))
+        bound = int(status.get("latency_bound", "0"))
+        checks.verdict("latency", 0 <= worst <= bound and status.get("latency_failures") == "0",
+                       f"worst row {worst} cycles, bound {bound}" if worst >= 0
+                       else "no row latency measured")
+    if skip:
+        missing = sorted(skip - set(error_frames))
+        checks.verdict("error_reported", not missing,
+                       f"ERR_STATUS set in frames {sorted(error_frames)}, expected {sorted(skip)}")
+
+    print(f"{checks.failed} checks failed")
+    sys.exit(1 if checks.failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Makes the source frames of a top-level test in NV12 or P010 layout."""
+import subprocess
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+import testfile  # noqa: E402
+
+
+def lavfi(name, width, height, frames, p010):
+    pix_fmt = "p010le" if p010 else "nv12"
+    result = subprocess.run(
+        ["ffmpeg", "-v", "error", "-f", "lavfi",
+         "-i", f"{name}=size={width}x{height}:rate=30",
+         "-frames:v", str(frames), "-pix_fmt", pix_fmt, "-f", "rawvideo", "-"],
+        stdout=subprocess.PIPE, check=True)
+    return result.stdout
+
+
+def pack(luma, cb, cr, p010):
+    """Planes as floats in 0..1 to one frame in memory layout."""
+    peak = 1023 if p010 else 255
+    planes = [np.clip(np.rint(plane * peak), 0, peak) for plane in (luma, cb, cr)]
+    chroma = np.empty((cb.shape[0], cb.shape[1] * 2))
+    chroma[:, 0::2] = planes[1]
+    chroma[:, 1::2] = planes[2]
+    if p010:
+        return (np.concatenate([planes[0].ravel(), chroma.ravel()]).astype("<u2") << 6).tobytes()
+    return np.concatenate([planes[0].ravel(), chroma.ravel()]).astype(np.uint8).tobytes()
+
+
+def smooth_texture(rng, height, width, scale):
+    """Random texture with detail at every scale down to `scale` samples."""
+    texture = np.zeros((height, width))
+    size = scale
+    while size < max(height, width):
+        coarse = rng.random((height // size + 2, width // size + 2))
+        up = np.kron(coarse, np.ones((size, size)))[:height, :width]
+        texture += up * size
+        size *= 2
+    texture -= texture.min()
+    return texture / max(texture.max(), 1e-9)
+
+
+def pan(params, width, height, frames, p010, rng):
+    """A still picture moved by dx, dy quarter samples a frame, made 4x larger and box-filtered."""
+    dx, dy = int(params.get("dx", 4)), int(params.get("dy", 0))
+    margin = 4 * (abs(dx) + abs(dy)) * frames // 4 + 64
+    big_h, big_w = 4 * height + 2 * margin, 4 * width + 2 * margin
+    planes = [smooth_texture(rng, big_h, big_w, 4) for _ in range(3)]
+    out = bytearray()
+    for frame in range(frames):
+        top, left = margin + dy * frame, margin + dx * frame
+        crops = [plane[top:top + 4 * height, left:left + 4 * width] for plane in planes]
+        luma = crops[0].reshape(height, 4, width, 4).mean(axis=(1, 3))
+        cb = crops[1].reshape(height // 2, 8, width // 2, 8).mean(axis=(1, 3))
+        cr = crops[2].reshape(height // 2, 8, width // 2, 8).mean(axis=(1, 3))
+        out += pack(luma, 0.25 + 0.5 * cb, 0.25 + 0.5 * cr, p010)
+    return bytes(out)
+
+
+def noise(width, height, frames, p010, rng):
+    out = bytearray()
+    for _ in range(frames):
+        out += pack(rng.random((height, width)), rng.random((height // 2, width // 2)),
+                    rng.random((height // 2, width // 2)), p010)
+    return bytes(out)
+
+
+def mosaic(params, width, height, frames, p010):
+    """Black and white squares, from frame `cut` on; testsrc2 before it."""
+    size, cut = int(params.get("size", 8)), int(params.get("cut", 0))
+    ys, xs = np.indices((height, width))
+    luma = ((ys // size + xs // size) % 2).astype(float)
+    grey = np.full((height // 2, width // 2), 0.5)
+    out = bytearray()
+    if cut > 0:
+        out += lavfi("testsrc2", width, height, cut, p010)
+    for _ in range(max(frames - cut, 0)):
+        out += pack(luma, grey, grey, p010)
+    return bytes(out)
+
+
+def main():
+    keys = testfile.load(sys.argv[1])
+    width, height = int(keys["width"]), int(keys["height"])
+    frames, p010 = int(keys["frames"]), keys["format"] == "p010"
+    name, *rest = keys["source"].split(":")
+    params = dict(item.split("=", 1) for item in rest)
+    rng = np.random.default_rng(int(keys["seed"]))
+    if name in ("testsrc2", "mandelbrot", "smptehdbars"):
+        data = lavfi(name, width, height, frames, p010)
+    elif name == "pan":
+        data = pan(params, width, height, frames, p010, rng)
+    elif name == "noise":
+        data = noise(width, height, frames, p010, rng)
+    elif name == "mosaic":
+        data = mosaic(params, width, height, frames, p010)
+    else:
+        raise SystemExit(f"unknown source '{name}'")
+    expected = width * height * 3 // 2 * (2 if p010 else 1) * frames
+    if len(data) != expected:
+        raise SystemExit(f"source has {len(data)} bytes, expected {expected}")
+    with open(sys.argv[2], "wb") as handle:
+        handle.write(data)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Reads a top-level test file and turns it into testbench and model settings."""
+import sys
+
+DEFAULTS = {
+    "width": "64", "height": "64", "conf_right": "0", "conf_bottom": "0",
+    "format": "nv12", "frames": "2", "qp": "32", "min_qp": "0", "max_qp": "51",
+    "qg_depth": "0", "rc_mode": "fixed", "rc_frame_bits": "0", "rc_ctu_bits": "0",
+    "rc_peak_bits": "0", "aq": "0", "roi": "0", "sao": "1", "dbk": "1", "amp": "1",
+    "tmvp": "1", "idr_period": "0", "refresh_width": "0", "force_idr": "",
+    "source": "testsrc2", "seed": "1",
+    "read_latency_max": "20", "resp_delay_max": "4", "error_ranges": "",
+    "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
+    "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
+    "hard_reset": "", "sim": "verilator", "max_cycles": "2000000",
+}
+
+ENCODER_KEYS = [
+    "width", "height", "conf_right", "conf_bottom", "format", "frames", "qp", "min_qp",
+    "max_qp", "qg_depth", "rc_mode", "rc_frame_bits", "rc_ctu_bits", "rc_peak_bits", "aq",
+    "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "force_idr", "source",
+    "seed",
+]
+
+# Memory map of the testbench: one 16 MB region per buffer above 4 GB
+REGIONS = ["src0_y", "src0_c", "src1_y", "src1_c", "rec0_y", "rec0_c", "rec1_y", "rec1_c",
+           "mv0", "mv1", "roi", "ring"]
+MAP_BASE = 0x10_0000_0000
+RC_MODES = {"fixed": 0, "cbr": 1, "vbr": 2}
+ERROR_KINDS = {"r": 1, "w": 2, "rw": 3}
+
+
+def load(path):
+    keys = dict(DEFAULTS)
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            if "=" not in line:
+                raise ValueError(f"{path}:{number}: not a key = value line")
+            key, value = (part.strip() for part in line.split("=", 1))
+            if key not in DEFAULTS:
+                raise ValueError(f"{path}:{number}: unknown key '{key}'")
+            keys[key] = value
+    return keys
+
+
+def frame_list(text):
+    return [int(item) for item in text.replace(" ", "").split(",") if item]
+
+
+def error_ranges(keys):
+    """Yields (start, length, kind, frame) for every entry of error_ranges."""
+    for entry in (item.strip() for item in keys["error_ranges"].split(",")):
+        if not entry:
+            continue
+        where, frame = entry.split("@")
+        region_offset, length, kind = where.split(":")
+        region, offset = region_offset.split("+")
+        base = MAP_BASE + (REGIONS.index(region.strip()) << 24)
+        yield base + int(offset, 0), int(length, 0), ERROR_KINDS[kind.strip()], int(frame)
+
+
+def reset_frame(keys):
+    for name in ("soft_reset", "hard_reset"):
+        if keys[name]:
+            return int(keys[name].split(":")[0])
+    return None
+
+
+def error_frames(keys):
+    return sorted({frame for _, _, _, frame in error_ranges(keys)})
+
+
+def model_idr_frames(keys):
+    """IDR frames the model must produce: forced ones, after a reset, after an error."""
+    frames = set(frame_list(keys["force_idr"]))
+    if reset_frame(keys) is not None:
+        frames.add(reset_frame(keys))
+    frames.update(frame + 1 for frame in error_frames(keys))
+    return sorted(frame for frame in frames if frame < int(keys["frames"]))
+
+
+def plusargs(keys, source, out):
+    args = [f"+source={source}", f"+out={out}"]
+    for key in ("width", "height", "conf_right", "conf_bottom", "frames", "qp", "min_qp",
+                "max_qp", "qg_depth", "rc_frame_bits", "rc_ctu_bits", "rc_peak_bits", "aq",
+                "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "seed",
+                "read_latency_max", "resp_delay_max", "axis_backpressure", "row_sync",
+                "row_pacing", "stream", "ring", "ring_size", "ring_poll", "max_cycles"):
+        args.append(f"+{key}={int(keys[key], 0)}")
+    args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
+    args.append(f"+rc_mode={RC_MODES[keys['rc_mode']]}")
+    if keys["force_idr"]:
+        args.append("+force_idr=" + ",".join(str(f) for f in frame_list(keys["force_idr"])))
+    for name in ("soft_reset", "hard_reset"):
+        if keys[name]:
+            args.append(f"+{name}={keys[name]}")
+    for index, (start, length, kind, frame) in enumerate(error_ranges(keys)):
+        args.append(f"+error_range{index}={start:x}:{length:x}:{kind}:{frame}")
+    return args
+
+
+def model_config(keys):
+    lines = []
+    for key in ENCODER_KEYS:
+        value = keys[key]
+        if key == "force_idr":
+            value = ",".join(str(f) for f in model_idr_frames(keys))
+        lines.append(f"{key} = {value}")
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    command, path = sys.argv[1], sys.argv[2]
+    keys = load(path)
+    if command == "plusargs":
+        print(" ".join(plusargs(keys, sys.argv[3], sys.argv[4])))
+    elif command == "model-config":
+        sys.stdout.write(model_config(keys))
+    elif command == "get":
+        print(keys[sys.argv[3]])
+    else:
+        raise SystemExit(f"unknown command {command}")
+
+
+if __name__ == "__main__":
+    main()
