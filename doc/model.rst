@@ -1,0 +1,123 @@
+Reference model
+===============
+
+The reference model is a C program that encodes the same pictures as the
+hardware, from the same encoder keys, and writes what the hardware must
+produce: the elementary stream, the decision trace and the reconstructed
+frames. It was written from HEVC as published and from the pages of this
+specification, without the RTL. Where the two disagree, the specification
+decides, and the model or the RTL is fixed.
+
+The model is transaction level. It walks the pictures in coding order and the
+CTUs in raster order, and for each CTU it runs the work of the pipeline stages
+in turn: rate control, window placement, integer search and rough intra
+search (S1), mode decision with the bin guard and reconstruction (S2), SAO
+parameters (S3) and entropy coding (S4). Deblocking and SAO are applied to the
+whole picture once its last CTU is coded, which gives the same samples as the
+hardware's CTU-by-CTU filter. There is no notion of cycles, memory latency or
+backpressure, because no decision depends on them.
+
+Running it
+----------
+
+``make model`` builds ``build/model/alr_model`` with gcc. It is run as::
+
+    build/model/alr_model CONFIG SOURCE.yuv OUT
+
+``CONFIG`` is a test file (see the Verification page for its keys and for the
+formats of the files). The model reads the encoder keys, accepts the
+testbench keys without using them and stops with an error on any other key.
+``SOURCE.yuv`` holds the frames in the encoder's memory format at the coded
+size. The model writes ``OUT.hevc``, ``OUT.trace`` and ``OUT.yuv``, and exits
+with status 2 on a bad key, a short source or an internal consistency error.
+
+``-r SEED`` before the arguments replaces every encoder decision by a random
+legal one: splits, PartModes including AMP, skip, merge indices, vectors far
+outside the picture, all 35 luma modes, all five chroma syntax values, SAO
+types, offsets and merges, and QP targets that change per CU. Such a stream is
+never compared with the RTL. It checks the parts that HEVC fixes (syntax,
+CABAC, prediction, transforms, QP derivation and the loop filters) against
+ffmpeg, whatever the decision rules do.
+
+Self-check
+----------
+
+``make model-check`` encodes a set of sources made with ffmpeg's lavfi
+generators and decodes every stream with ffmpeg. A case passes when ffmpeg
+reports no error and its output equals the model's reconstruction, both
+cropped by the conformance window. The script prints one ``PASS`` or ``FAIL``
+line per case and exits non-zero on any failure. The top-level runner can call
+the comparison itself::
+
+    python3 dv/model/decode_check.py CONFIG OUT.hevc OUT.yuv
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Content
+   * - ``i64_nv12`` and the cases starting with ``p``
+     - Decision rules of the specification, I and P pictures, NV12 and P010,
+       a width that is not a multiple of 32, a 1080-line picture with a
+       cropped partial CTU row
+   * - ``rand*``
+     - Random decisions (``-r``), with QP groups of 8 and 16, AMP on and off,
+       SAO, deblocking and TMVP each turned off once, forced IDR, an IDR
+       period, QP 0 and QP 51, Main 10 down to QP −12, and a 1920×1088
+       Main 10 picture
+   * - ``noise_qp0``, ``noise_p010``
+     - Uniform noise at the lowest QP, where the bin guard drops residuals
+   * - ``mandel_p010``, ``testsrc_idr``
+     - Longer runs with QP groups of 8, AMP off, an IDR period and no TMVP
+
+Every case passed when ``make model-check`` was last run on this model.
+
+What the model covers
+---------------------
+
+The parts fixed by HEVC follow the standard as published: the bit writer,
+NAL packing with emulation prevention, VPS, SPS, PPS and slice segment
+headers as the Entropy coding page lists them, the CABAC engine with every
+context the encoder uses, dependent slice segments that carry their contexts
+from the row above, the forward and inverse transforms, quantization,
+intra prediction with strong smoothing, luma and chroma interpolation, merge
+and AMVP lists with the temporal candidate, QpY prediction across CTUs and
+rows, deblocking and SAO.
+
+The decision rules are those of the Rate control (fixed QP), Search window,
+Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
+Interpolation and SATD, Transform and quantization, and Loop filter pages.
+
+What it leaves out
+------------------
+
+* SAO is coded with every type off and no merge, as the Loop filter page
+  states for the current hardware. The SAO application itself is in place
+  and checked by the random cases.
+* CBR, capped VBR and adaptive quantization are not built in the hardware,
+  and the model runs every ``rc_mode`` as fixed QP. ``aq`` has no effect, and
+  ``roi`` uses an all-zero map.
+* The refresh band and the refresh limit are not applied, as the Search
+  window page states, so ``refresh_width`` has no effect.
+* The per-CTU bit count of the Entropy coding page, the motion field in
+  memory and the stream ring are not modelled, because no output of the model
+  depends on them.
+* Frames with an AXI error response are encoded from the clean source. The
+  runner leaves such frames out of the comparisons, and the frame after them
+  is made IDR through ``force_idr``.
+
+Assumptions to confirm
+----------------------
+
+These points are not settled by the pages above. The model takes the
+simplest reading, and each changes the trace or the stream if the hardware
+reads it another way.
+
+#. ``split`` in the trace holds the split as coded. A 16×16 digit is 0 when
+   the 32×32 node is not split or the 16×16 node lies outside the picture.
+#. The ``sao`` line is written for every CTU, all zero when SAO is off.
+#. In step 4 of the mode decision, a PU vector is matched against all five
+   merge entries, including zero fill and entries outside the window, and the
+   AMVP predictor is chosen with the vector-difference bits of the Mode
+   decision page, not those of the Integer search page.
+#. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.

@@ -1,0 +1,582 @@
+/* Stage S2 of one CTU: mode decision, bin guard and reconstruction */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "alr_model.h"
+
+#define CU_CYCLES 80
+#define BIN_RESERVE 400
+#define BIN_BUDGET 2850
+
+typedef struct {
+  long long dist;
+  int num_nz, cbf, pzb;
+  long abs_sum;
+} tq_stat_t;
+
+/* Candidate of the final pass */
+enum { CHOICE_SKIP, CHOICE_MERGE, CHOICE_INTER, CHOICE_INTRA };
+
+static int azb_threshold(int q) { return (int)floor(2.0 * pow(2.0, (q - 4) / 6.0) + 0.5); }
+
+static int src_at(enc_t *e, int comp, int x, int y) {
+  return e->src.plane[comp][y * e->src.stride[comp] + x];
+}
+
+/* Forward path with the statistics of the transform engine */
+static void tq_forward(enc_t *e, const int *resid, int log2, int dst, int qp, int intra,
+                       int16_t *levels, tq_stat_t *st) {
+  int n = 1 << log2, bd = e->bit_depth;
+  int coef[32 * 32], deq[32 * 32];
+  int t = 15 - bd - log2;
+  fwd_transform(resid, coef, log2, dst, bd);
+  quantize(coef, levels, log2, qp, bd, intra);
+  dequantize(levels, deq, log2, qp, bd);
+  memset(st, 0, sizeof(*st));
+  unsigned long long sse = 0;
+  for (int i = 0; i < n * n; i++) {
+    int a = abs(levels[i]);
+    st->num_nz += a != 0;
+    st->abs_sum += a;
+    long long d = (long long)coef[i] - deq[i];
+    sse += (unsigned long long)(d * d);
+    if (a > 1) st->pzb = -1;
+  }
+  if (st->abs_sum > (1 << 20) - 1) st->abs_sum = (1 << 20) - 1;
+  st->cbf = st->num_nz != 0;
+  st->pzb = st->pzb == 0 && st->num_nz <= 2;
+  sse >>= 2 * t;
+  st->dist = sse > (1ULL << 40) - 1 ? (long long)((1ULL << 40) - 1) : (long long)sse;
+}
+
+static long satd_tile(const int *d, int size) {
+  int m[64], t[64];
+  long sum = 0;
+  for (int i = 0; i < size * size; i++) m[i] = d[i];
+  /* rows */
+  for (int y = 0; y < size; y++)
+    for (int step = 1; step < size; step <<= 1)
+      for (int x = 0; x < size; x += 2 * step)
+        for (int k = 0; k < step; k++) {
+          int a = m[y * size + x + k], b = m[y * size + x + k + step];
+          m[y * size + x + k] = a + b;
+          m[y * size + x + k + step] = a - b;
+        }
+  memcpy(t, m, sizeof(int) * size * size);
+  /* columns */
+  for (int x = 0; x < size; x++)
+    for (int step = 1; step < size; step <<= 1)
+      for (int y = 0; y < size; y += 2 * step)
+        for (int k = 0; k < step; k++) {
+          int a = t[(y + k) * size + x], b = t[(y + k + step) * size + x];
+          t[(y + k) * size + x] = a + b;
+          t[(y + k + step) * size + x] = a - b;
+        }
+  for (int i = 0; i < size * size; i++) sum += labs((long)t[i]);
+  return size == 8 ? (sum + 2) >> 2 : (sum + 1) >> 1;
+}
+
+/* SATD of source minus prediction over a w x h luma block at picture (x, y) */
+static long satd_block(enc_t *e, int x, int y, int w, int h, const int *pred) {
+  int tile = (w % 8 == 0 && h % 8 == 0) ? 8 : 4;
+  int d[64];
+  long sum = 0;
+  for (int ty = 0; ty < h; ty += tile)
+    for (int tx = 0; tx < w; tx += tile) {
+      for (int j = 0; j < tile; j++)
+        for (int i = 0; i < tile; i++)
+          d[j * tile + i] = src_at(e, 0, x + tx + i, y + ty + j) - pred[(ty + j) * w + tx + i];
+      sum += satd_tile(d, tile);
+    }
+  return sum;
+}
+
+static int luma_in_window(enc_t *e, int x, int y, int w, int h, mv_t mv) {
+  const ctu_info_t *info = &e->info;
+  int rx = x + (mv.x >> 2) - info->win_x;
+  int ry = y + (mv.y >> 2) - info->win_y;
+  if (rx < 3 || rx + w + 4 > 104 || ry < 3 || ry + h + 4 > 72) return 0;
+  if (info->refresh_limited && x + (mv.x >> 2) + w + 3 >= info->refresh_limit_x) return 0;
+  return 1;
+}
+
+/* Bit estimates of the mode decision */
+static int eg1_bits(int v) {
+  int a = v / 2 + 1, l = 0;
+  while (a > 1) {
+    a >>= 1;
+    l++;
+  }
+  return 2 * l + 2;
+}
+
+static int mvd_component_bits(int d) {
+  int a = abs(d);
+  if (a == 0) return 1;
+  if (a == 1) return 3;
+  return 3 + eg1_bits(a - 2);
+}
+
+static int index_bits(int m) { return m + 1 < 4 ? m + 1 : 4; }
+
+static int tu_rate(const tq_stat_t *s) { return s->cbf ? 1 + 4 + 2 * s->num_nz + (int)s->abs_sum : 1; }
+
+static int mode_bits(enc_t *e, int x, int y, int mode) {
+  int cand[3];
+  intra_mpm(e, x, y, cand);
+  if (mode == cand[0]) return 2;
+  if (mode == cand[1] || mode == cand[2]) return 3;
+  return 6;
+}
+
+static long bitcost(enc_t *e, int bits) { return ((long)e->rc.ime_lambda * bits) >> 4; }
+
+/* Bin guard of the S4 slot */
+static int tu_cycles(int log2, const tq_stat_t *s) {
+  int nsb = 1 << (2 * log2 - 4);
+  if (nsb < 1) nsb = 1;
+  int n = s->num_nz;
+  int g = nsb < n ? nsb : n;
+  long a = s->abs_sum;
+  int lg = 0;
+  while ((a >> lg) > 0) lg++;
+  long regular = 2 * (2 * log2 - 1) + nsb + 16 * g + n + g + 2;
+  long capped = a < (long)n * lg ? a : (long)n * lg;
+  long bypass = 2 * (log2 - 2) + 15L * n + 2 * capped;
+  return (int)(regular + (bypass + 3) / 4);
+}
+
+static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
+  int cycles = tu_cycles(log2, s);
+  if (e->bin_used + cycles + CU_CYCLES * cus_after + BIN_RESERVE <= BIN_BUDGET) {
+    e->bin_used += cycles;
+    return 1;
+  }
+  return 0;
+}
+
+/* Quantizes one block of the final pass, applies the guard and reconstructs it */
+static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int intra, int dst,
+                       const int *pred, int16_t *levels, int level_stride, int cus_after) {
+  int n = 1 << log2, bd = e->bit_depth;
+  int resid[32 * 32] = {0}, coef[32 * 32];
+  int16_t q[32 * 32];
+  tq_stat_t st;
+  for (int j = 0; j < n; j++)
+    for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, comp, x + i, y + j) - pred[j * n + i];
+  tq_forward(e, resid, log2, dst, qp, intra, q, &st);
+  int keep = st.cbf && guard_keeps(e, log2, &st, cus_after);
+  if (keep) {
+    dequantize(q, coef, log2, qp, bd);
+    inv_transform(coef, resid, log2, dst, bd);
+  }
+  uint16_t *r = e->rec.plane[comp];
+  int stride = e->rec.stride[comp];
+  for (int j = 0; j < n; j++)
+    for (int i = 0; i < n; i++) {
+      levels[j * level_stride + i] = keep ? q[j * n + i] : 0;
+      r[(y + j) * stride + x + i] =
+          (uint16_t)clip3(0, (1 << bd) - 1, pred[j * n + i] + (keep ? resid[j * n + i] : 0));
+    }
+  return keep;
+}
+
+static void copy_pred(enc_t *e, int comp, int x, int y, int w, int h, const int *pred) {
+  uint16_t *r = e->rec.plane[comp];
+  int stride = e->rec.stride[comp];
+  for (int j = 0; j < h; j++)
+    for (int i = 0; i < w; i++) r[(y + j) * stride + x + i] = (uint16_t)pred[j * w + i];
+}
+
+static void sub_block(const int *buf, int stride, int x, int y, int n, int *out) {
+  for (int j = 0; j < n; j++)
+    for (int i = 0; i < n; i++) out[j * n + i] = buf[(y + j) * stride + x + i];
+}
+
+static void mark_intra_pu(enc_t *e, int x, int y, int n, int mode) {
+  for (int j = y; j < y + n; j += 4)
+    for (int i = x; i < x + n; i += 4) {
+      blk_t *b = blk_at(e, i, j);
+      b->recon = 1;
+      b->pred = PRED_INTRA;
+      b->intra_mode = (uint8_t)mode;
+    }
+}
+
+/* Best of three intra candidates by SATD and mode bits */
+static int refine_intra(enc_t *e, int x, int y, int log2, const int *cand) {
+  int n = 1 << log2, pred[32 * 32];
+  long best = -1;
+  int best_mode = cand[0];
+  for (int k = 0; k < 3; k++) {
+    intra_predict(e, 0, x, y, log2, cand[k], pred);
+    long cost = satd_block(e, x, y, n, n, pred) + bitcost(e, mode_bits(e, x, y, cand[k]));
+    if (best < 0 || cost < best) {
+      best = cost;
+      best_mode = cand[k];
+    }
+  }
+  return best_mode;
+}
+
+static void set_intra_syntax(enc_t *e, cu_t *cu, int p, int x, int y) {
+  int cand[3], mode = cu->luma_mode[p];
+  intra_mpm(e, x, y, cand);
+  for (int i = 0; i < 3; i++)
+    if (cand[i] == mode) {
+      cu->prev_intra_flag[p] = 1;
+      cu->mpm_idx[p] = i;
+      return;
+    }
+  int rem = mode;
+  for (int i = 0; i < 3; i++) rem -= cand[i] < mode;
+  cu->rem_mode[p] = rem;
+}
+
+/* Luma and chroma prediction of the inter PUs of a CU */
+static void predict_inter(enc_t *e, const cu_t *cu, int x0, int y0, int *pred_y, int *pred_cb, int *pred_cr) {
+  int n = 1 << cu->log2_size, pred[32 * 32];
+  for (int p = 0; p < num_parts(cu->part); p++) {
+    int px, py, pw, ph;
+    part_geometry(cu->part, n, p, &px, &py, &pw, &ph);
+    inter_predict(e, 0, x0 + px, y0 + py, pw, ph, cu->mv[p], pred);
+    for (int j = 0; j < ph; j++)
+      for (int i = 0; i < pw; i++) pred_y[(py + j) * n + px + i] = pred[j * pw + i];
+    if (!pred_cb) continue;
+    for (int c = 1; c < 3; c++) {
+      int *dst = c == 1 ? pred_cb : pred_cr;
+      inter_predict(e, c, x0 / 2 + px / 2, y0 / 2 + py / 2, pw / 2, ph / 2, cu->mv[p], pred);
+      for (int j = 0; j < ph / 2; j++)
+        for (int i = 0; i < pw / 2; i++) dst[(py / 2 + j) * (n / 2) + px / 2 + i] = pred[j * (pw / 2) + i];
+    }
+  }
+}
+
+/* Final pass of skip, merge and inter CUs */
+static void final_inter(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_after) {
+  int n = 1 << cu->log2_size;
+  int pred_y[32 * 32], pred_cb[16 * 16], pred_cr[16 * 16], block_pred[32 * 32];
+  int qpl = qp + e->qp_bd_offset, qpc = chroma_qp(qp, e->qp_bd_offset) + e->qp_bd_offset;
+  predict_inter(e, cu, x0, y0, pred_y, pred_cb, pred_cr);
+  if (cu->pred == PRED_SKIP) {
+    copy_pred(e, 0, x0, y0, n, n, pred_y);
+    copy_pred(e, 1, x0 / 2, y0 / 2, n / 2, n / 2, pred_cb);
+    copy_pred(e, 2, x0 / 2, y0 / 2, n / 2, n / 2, pred_cr);
+    return;
+  }
+  int split = cu->part != PART_2Nx2N;
+  int tlog2 = split ? cu->log2_size - 1 : cu->log2_size, tn = 1 << tlog2;
+  for (int t = 0; t < (split ? 4 : 1); t++) {
+    int tx = (t & 1) * tn, ty = (t >> 1) * tn;
+    sub_block(pred_y, n, tx, ty, tn, block_pred);
+    cu->cbf_luma[t] = final_block(e, 0, x0 + tx, y0 + ty, tlog2, qpl, 0, 0, block_pred,
+                                  cu->coef[0] + ty * n + tx, n, cus_after);
+  }
+  if (!split || n == 8) {
+    int clog2 = split ? 2 : cu->log2_size - 1;
+    cu->cbf_cb = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2, cus_after);
+    cu->cbf_cr = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2, cus_after);
+  } else {
+    /* the four chroma TUs of a split 16x16 or 32x32 CU are left uncoded */
+    copy_pred(e, 1, x0 / 2, y0 / 2, n / 2, n / 2, pred_cb);
+    copy_pred(e, 2, x0 / 2, y0 / 2, n / 2, n / 2, pred_cr);
+  }
+  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb | cu->cbf_cr;
+  cu->root_cbf = any;
+  if (!any && cu->part == PART_2Nx2N && cu->merge_flag[0]) {
+    cu->pred = PRED_SKIP;
+    cu->mvp_flag[0] = 0;
+    cu->mvd[0] = (mv_t){0, 0};
+  }
+}
+
+static void final_chroma_intra(enc_t *e, cu_t *cu, int x0, int y0, int qpc, int cus_after) {
+  int n = 1 << cu->log2_size, pred[16 * 16];
+  int clog2 = cu->log2_size - 1;
+  cu->chroma_pred_mode = 4;
+  cu->chroma_mode = cu->luma_mode[0];
+  intra_predict(e, 1, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
+  cu->cbf_cb = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2, cus_after);
+  intra_predict(e, 2, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
+  cu->cbf_cr = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2, cus_after);
+}
+
+/* Final pass of intra CUs. N x N PUs are refined here one after another, and
+   their chroma goes first because it only needs the mode of PU 0. */
+static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_after, const int *cand,
+                        const int (*cand4)[3]) {
+  int n = 1 << cu->log2_size, pred[32 * 32];
+  int q = qp + e->qp_bd_offset, qpc = chroma_qp(qp, e->qp_bd_offset) + e->qp_bd_offset;
+  if (cu->part == PART_NxN) {
+    cu->luma_mode[0] = refine_intra(e, x0, y0, 2, cand4[0]);
+    final_chroma_intra(e, cu, x0, y0, qpc, cus_after);
+    for (int p = 0; p < 4; p++) {
+      int px = x0 + (p & 1) * 4, py = y0 + (p >> 1) * 4;
+      if (p) cu->luma_mode[p] = refine_intra(e, px, py, 2, cand4[p]);
+      set_intra_syntax(e, cu, p, px, py);
+      intra_predict(e, 0, px, py, 2, cu->luma_mode[p], pred);
+      cu->cbf_luma[p] = final_block(e, 0, px, py, 2, q, 1, 1, pred,
+                                    cu->coef[0] + (py - y0) * n + (px - x0), n, cus_after);
+      mark_intra_pu(e, px, py, 4, cu->luma_mode[p]);
+    }
+  } else {
+    if (cand) cu->luma_mode[0] = refine_intra(e, x0, y0, cu->log2_size, cand);
+    set_intra_syntax(e, cu, 0, x0, y0);
+    intra_predict(e, 0, x0, y0, cu->log2_size, cu->luma_mode[0], pred);
+    cu->cbf_luma[0] = final_block(e, 0, x0, y0, cu->log2_size, q, 1, 0, pred, cu->coef[0], n, cus_after);
+    mark_intra_pu(e, x0, y0, n, cu->luma_mode[0]);
+    final_chroma_intra(e, cu, x0, y0, qpc, cus_after);
+  }
+  cu->root_cbf = 0;
+}
+
+static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
+  for (int j = y; j < y + h; j += 4)
+    for (int i = x; i < x + w; i += 4) {
+      blk_t *b = blk_at(e, i, j);
+      b->pred = PRED_INTER;
+      b->mv = mv;
+    }
+}
+
+/* z-order index of the 4x4 and 8x8 blocks at CTU-relative (x, y) */
+static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
+static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
+
+static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
+  int n = 1 << cu->log2_size;
+  int rx = cu->x8 * 8, ry = cu->y8 * 8;
+  int x0 = e->ctu_x * CTU_SIZE + rx, y0 = e->ctu_y * CTU_SIZE + ry;
+  int off = e->qp_bd_offset;
+  int intra_only = !e->slice_p || e->info.in_band;
+  const int *cand = cu->log2_size == 5   ? e->intra.cand32
+                    : cu->log2_size == 4 ? e->intra.cand16[node - 1]
+                                         : e->intra.cand8[node - 5];
+
+  /* quantization group and quantizer QP */
+  if ((x0 & (e->qg_size - 1)) == 0 && (y0 & (e->qg_size - 1)) == 0) {
+    e->qg_pred = qp_pred(e, x0, y0);
+    e->qg_delta_coded = 0;
+    e->qg_qp = e->qg_pred;
+  }
+  int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, e->rc.ctu_qp);
+  int q = qp + off;
+  long long lambda = e->rc.md_lambda;
+  e->bin_used += CU_CYCLES;
+
+  if (intra_only) {
+    cu->pred = PRED_INTRA;
+    cu->part = (n == 8 && e->intra.nxn[node - 5]) ? PART_NxN : PART_2Nx2N;
+    int cand4[4][3];
+    if (cu->part == PART_NxN)
+      for (int p = 0; p < 4; p++) memcpy(cand4[p], e->intra.cand4[zindex4(rx + (p & 1) * 4, ry + (p >> 1) * 4)], sizeof(cand4[p]));
+    final_intra(e, cu, x0, y0, qp, cus_after, cand, (const int(*)[3])cand4);
+  } else {
+    int pred[32 * 32], resid[32 * 32];
+    int16_t levels[32 * 32];
+    tq_stat_t st;
+    mv_t list[MAX_MERGE];
+    unsigned long long j_best = 0;
+    int choice = -1, m_best = -1;
+
+    /* skip candidates */
+    merge_list(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, list);
+    long satd_best = 0, cost_best = -1;
+    for (int m = 0; m < MAX_MERGE; m++) {
+      if (!luma_in_window(e, x0, y0, n, n, list[m])) continue;
+      inter_predict(e, 0, x0, y0, n, n, list[m], pred);
+      long satd = satd_block(e, x0, y0, n, n, pred);
+      long cost = satd + bitcost(e, index_bits(m));
+      if (cost_best < 0 || cost < cost_best) {
+        cost_best = cost;
+        satd_best = satd;
+        m_best = m;
+      }
+    }
+
+    int early_skip = 0;
+    if (m_best >= 0) {
+      if (satd_best < (long)azb_threshold(q) * (n / 8) * (n / 8)) {
+        early_skip = 1;
+      } else {
+        inter_predict(e, 0, x0, y0, n, n, list[m_best], pred);
+        long long d_skip = 0;
+        for (int j = 0; j < n; j++)
+          for (int i = 0; i < n; i++) {
+            int d = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
+            resid[j * n + i] = d;
+            d_skip += (long long)d * d;
+          }
+        tq_forward(e, resid, cu->log2_size, 0, q, 0, levels, &st);
+        if (!st.cbf || st.pzb) {
+          early_skip = 1;
+        } else {
+          j_best = ((unsigned long long)d_skip << 6) + lambda * (1 + index_bits(m_best));
+          choice = CHOICE_SKIP;
+          unsigned long long j_merge = ((unsigned long long)st.dist << 6) +
+                                       lambda * (3 + 1 + 1 + index_bits(m_best) + tu_rate(&st));
+          if (j_merge < j_best) {
+            j_best = j_merge;
+            choice = CHOICE_MERGE;
+          }
+        }
+      }
+    }
+
+    cu_t inter = *cu;
+    if (!early_skip) {
+      /* searched vectors */
+      int usable = 1, pu_bits = 0;
+      inter.pred = PRED_INTER;
+      inter.part = e->ime.part[node];
+      for (int p = 0; p < num_parts(inter.part); p++) {
+        int px, py, pw, ph;
+        mv_t mlist[MAX_MERGE], amvp[2];
+        part_geometry(inter.part, n, p, &px, &py, &pw, &ph);
+        mv_t mv = e->ime.pu_mv[node][p];
+        merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, mlist);
+        amvp_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, p, amvp);
+        inter.mv[p] = mv;
+        int m = -1;
+        for (int k = MAX_MERGE - 1; k >= 0; k--)
+          if (mlist[k].x == mv.x && mlist[k].y == mv.y) m = k;
+        if (m >= 0) {
+          inter.merge_flag[p] = 1;
+          inter.merge_idx[p] = m;
+          pu_bits += 1 + index_bits(m);
+        } else {
+          int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
+          int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
+          int f = b1 < b0;
+          inter.mvp_flag[p] = f;
+          inter.mvd[p].x = mv.x - amvp[f].x;
+          inter.mvd[p].y = mv.y - amvp[f].y;
+          pu_bits += 2 + (f ? b1 : b0);
+        }
+        if (!luma_in_window(e, x0 + px, y0 + py, pw, ph, mv)) usable = 0;
+        store_pu(e, x0 + px, y0 + py, pw, ph, mv);
+      }
+      if (usable) {
+        int pred_y[32 * 32], block_pred[32 * 32];
+        predict_inter(e, &inter, x0, y0, pred_y, NULL, NULL);
+        int split = inter.part != PART_2Nx2N;
+        int tlog2 = split ? cu->log2_size - 1 : cu->log2_size, tn = 1 << tlog2;
+        long long dist = 0;
+        int r_coef = 0;
+        for (int t = 0; t < (split ? 4 : 1); t++) {
+          int tx = (t & 1) * tn, ty = (t >> 1) * tn;
+          sub_block(pred_y, n, tx, ty, tn, block_pred);
+          for (int j = 0; j < tn; j++)
+            for (int i = 0; i < tn; i++) resid[j * tn + i] = src_at(e, 0, x0 + tx + i, y0 + ty + j) - block_pred[j * tn + i];
+          tq_forward(e, resid, tlog2, 0, q, 0, levels, &st);
+          dist += st.dist;
+          r_coef += tu_rate(&st);
+        }
+        unsigned long long j_inter =
+            ((unsigned long long)dist << 6) +
+            lambda * (3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits + r_coef);
+        if (choice < 0 || j_inter < j_best) {
+          j_best = j_inter;
+          choice = CHOICE_INTER;
+        }
+      }
+
+      /* intra 2Nx2N */
+      int mode = refine_intra(e, x0, y0, cu->log2_size, cand);
+      intra_predict(e, 0, x0, y0, cu->log2_size, mode, pred);
+      for (int j = 0; j < n; j++)
+        for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
+      tq_forward(e, resid, cu->log2_size, 0, q, 1, levels, &st);
+      unsigned long long j_intra =
+          ((unsigned long long)st.dist << 6) +
+          lambda * (2 + (n == 8) + mode_bits(e, x0, y0, mode) + 1 + tu_rate(&st));
+      if (choice < 0 || j_intra < j_best) {
+        j_best = j_intra;
+        choice = CHOICE_INTRA;
+        cu->luma_mode[0] = mode;
+      }
+    } else {
+      choice = CHOICE_SKIP;
+    }
+
+    if (choice == CHOICE_INTRA) {
+      cu->pred = PRED_INTRA;
+      cu->part = PART_2Nx2N;
+      final_intra(e, cu, x0, y0, qp, cus_after, NULL, NULL);
+    } else if (choice == CHOICE_INTER) {
+      int log2 = cu->log2_size, x8 = cu->x8, y8 = cu->y8;
+      *cu = inter;
+      cu->log2_size = log2;
+      cu->x8 = x8;
+      cu->y8 = y8;
+      final_inter(e, cu, x0, y0, qp, cus_after);
+    } else {
+      cu->pred = choice == CHOICE_SKIP ? PRED_SKIP : PRED_INTER;
+      cu->part = PART_2Nx2N;
+      cu->merge_flag[0] = 1;
+      cu->merge_idx[0] = m_best;
+      cu->mv[0] = list[m_best];
+      final_inter(e, cu, x0, y0, qp, cus_after);
+    }
+  }
+
+  /* QP delta and QpY */
+  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb | cu->cbf_cr;
+  if (any && !e->qg_delta_coded) {
+    cu->qpd_coded = 1;
+    cu->qp_delta = qp - e->qg_pred;
+    e->qg_delta_coded = 1;
+    e->qg_qp = qp;
+  }
+  cu->qp_y = e->qg_delta_coded ? e->qg_qp : e->qg_pred;
+  e->qp_prev = cu->qp_y;
+  cu_mark(e, cu);
+}
+
+void md_ctu(enc_t *e) {
+  ctu_t *t = &e->ctu;
+  int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE;
+  int intra_only = !e->slice_p || e->info.in_band;
+  int split32 = intra_only ? e->intra.split32 : e->ime.split32;
+  const int *split16 = intra_only ? e->intra.split16 : e->ime.split16;
+  int nodes[16], count = 0;
+
+  /* CU list of the split, crossing nodes split, outside nodes left out */
+  t->split32 = split32 || x0 + 32 > e->src.width || y0 + 32 > e->src.height;
+  for (int i = 0; i < 4; i++) {
+    int x = x0 + (i & 1) * 16, y = y0 + (i >> 1) * 16;
+    t->split16[i] = 0;
+    if (!t->split32 || !in_picture(e, x, y)) continue;
+    t->split16[i] = split16[i] || x + 16 > e->src.width || y + 16 > e->src.height;
+  }
+  if (!t->split32) {
+    nodes[count++] = 0;
+  } else {
+    for (int i = 0; i < 4; i++) {
+      int x = x0 + (i & 1) * 16, y = y0 + (i >> 1) * 16;
+      if (!in_picture(e, x, y)) continue;
+      if (!t->split16[i]) {
+        nodes[count++] = 1 + i;
+        continue;
+      }
+      for (int k = 0; k < 4; k++) {
+        int cx = x + (k & 1) * 8, cy = y + (k >> 1) * 8;
+        if (in_picture(e, cx, cy)) nodes[count++] = 5 + 4 * i + k;
+      }
+    }
+  }
+
+  t->num_cu = count;
+  e->bin_used = 0;
+  for (int i = 0; i < count; i++) {
+    int nx, ny, size;
+    node_geometry(nodes[i], &nx, &ny, &size);
+    cu_t *cu = &t->cu[i];
+    memset(cu, 0, sizeof(*cu));
+    cu->x8 = nx / 8;
+    cu->y8 = ny / 8;
+    cu->log2_size = size == 32 ? 5 : size == 16 ? 4 : 3;
+    md_cu(e, cu, nodes[i], count - 1 - i);
+  }
+}

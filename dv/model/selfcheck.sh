@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# Model alone: ffmpeg must decode every stream to exactly the model's reconstruction
+set -u
+
+out=${1:-build/model/check}
+here=$(cd "$(dirname "$0")" && pwd)
+model=$here/../../build/model/alr_model
+mkdir -p "$out"
+failed=0
+
+# name width height format frames source random-seed extra-keys
+cases=(
+  "i64_nv12       64   64 nv12 1 testsrc2   0 "
+  "p64_nv12       64   64 nv12 3 testsrc2   0 "
+  "p72x40_p010    72   40 p010 3 mandelbrot 0 conf_right=2:conf_bottom=4"
+  "p64x1080_nv12  64 1080 nv12 2 testsrc2   0 conf_bottom=8"
+  "p64_p010       64   64 p010 3 testsrc2   0 "
+  "p72x40_nv12    72   40 nv12 3 testsrc2   0 conf_right=8"
+  "p64x1080_p010  64 1080 p010 2 mandelbrot 0 conf_bottom=8"
+  "rand64_nv12    64   64 nv12 4 testsrc2   1 qg_depth=2"
+  "rand72x40_p010 72   40 p010 4 mandelbrot 2 qg_depth=1:conf_right=2"
+  "rand64x1080    64 1080 nv12 2 testsrc2   3 qg_depth=2:conf_bottom=8"
+  "rand96_p010    96   96 p010 4 testsrc2   4 amp=0:qp=22:qg_depth=2"
+  "rand_nosao     80   48 nv12 4 mandelbrot 5 sao=0:tmvp=0:qp=40"
+  "rand_nodbk     64   48 p010 4 testsrc2   6 dbk=0:qp=12:force_idr=2"
+  "rand_lowqp     48   48 nv12 3 testsrc2   7 qp=0:min_qp=0:max_qp=8:qg_depth=2"
+  "rand_highqp    48   48 p010 3 mandelbrot 8 qp=51:min_qp=-12:qg_depth=1:idr_period=2"
+  "rand1088_p010 1920 1088 p010 2 mandelbrot 5 qp=20:qg_depth=1:conf_bottom=8"
+  "noise_qp0      64   64 nv12 2 noise      0 qp=0:qg_depth=1"
+  "noise_p010     64   32 p010 2 noise      0 qp=-12:min_qp=-12"
+  "mandel_p010   128   96 p010 3 mandelbrot 0 qp=27:qg_depth=2:amp=0"
+  "testsrc_idr   160   64 nv12 4 testsrc2   0 qp=37:idr_period=3:tmvp=0"
+)
+
+for entry in "${cases[@]}"; do
+  read -r name width height format frames source seed extra <<< "$entry"
+  dir=$out/$name
+  mkdir -p "$dir"
+  {
+    echo "width = $width"
+    echo "height = $height"
+    echo "format = $format"
+    echo "frames = $frames"
+    if [ -n "${extra:-}" ]; then
+      tr ':' '\n' <<< "$extra" | sed 's/=/ = /'
+    fi
+  } > "$dir/case.test"
+
+  pix=nv12
+  [ "$format" = p010 ] && pix=p010le
+  graph="$source=size=${width}x${height}:rate=25"
+  if [ "$source" = noise ]; then
+    graph="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u"
+  fi
+  if ! ffmpeg -nostdin -v error -y -f lavfi -i "$graph" \
+      -frames:v "$frames" -pix_fmt "$pix" -f rawvideo "$dir/source.yuv" 2> "$dir/source.log"; then
+    echo "FAIL $name (source could not be made)"
+    failed=1
+    continue
+  fi
+
+  args=()
+  [ "$seed" != 0 ] && args=(-r "$seed")
+  if ! "$model" "${args[@]}" "$dir/case.test" "$dir/source.yuv" "$dir/model" > "$dir/model.log" 2>&1; then
+    echo "FAIL $name (model: $(tail -n 1 "$dir/model.log"))"
+    failed=1
+    continue
+  fi
+
+  if python3 "$here/decode_check.py" "$dir/case.test" "$dir/model.hevc" "$dir/model.yuv" \
+      > "$dir/decode.log" 2>&1; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name ($(tail -n 1 "$dir/decode.log"))"
+    failed=1
+  fi
+done
+
+exit $failed
