@@ -9,15 +9,26 @@ include tools/tools.mk
 RTL_F := rtl/alr_venc.f
 MACRO_F := rtl/macros_sim.f
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
-TOP_TESTS := $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
+ALL_TOP_TESTS := $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
+TOP_TESTS := $(filter-out long_%,$(ALL_TOP_TESTS))
+LONG_TESTS := $(filter long_%,$(ALL_TOP_TESTS))
+MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique
 
-.PHONY: all lint elab test test-units test-top clean
-.PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: all ci lint elab test test-units test-top test-model test-long mutants clean
+.PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix test-top-,$(ALL_TOP_TESTS))
 
 all: lint elab test
+
+# What CI runs: the design read twice, then every test and the mutants of
+# the units whose own tests pass, with one summary at the end
+ci: lint elab
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) test-units test-top test-model
+	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
 lint:
 	verilator --lint-only -Wall -F $(MACRO_F) -F $(RTL_F) --top-module alr_venc
@@ -28,14 +39,16 @@ elab:
 
 test:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) test-units test-top
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) test-units test-top test-model
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
 test-units: $(addprefix test-unit-,$(UNITS))
 
 test-top: $(addprefix test-top-,$(TOP_TESTS))
 
-# Unit testbench: dv/unit/NAME/tb.f with top tb_NAME, under Verilator and the simulator
+# Unit testbench: dv/unit/NAME/tb.f with top tb_NAME, under Verilator and, unless
+# UNIT_SIM=0 (the mutant runs), the simulator
+UNIT_SIM ?= 1
 $(addprefix test-unit-,$(UNITS)): test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@if verilator $(VERILATOR_FLAGS) -F dv/unit/$*/tb.f --top-module tb_$* \
@@ -45,14 +58,27 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%:
 	    grep -q "TEST PASSED" $(BUILD)/unit/$*/vl-run.log; \
 	  then echo "PASS unit-$*-verilator" >> $(BUILD)/results.txt; \
 	  else echo "FAIL unit-$*-verilator" >> $(BUILD)/results.txt; fi
-	@if $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*) \
+	@if [ "$(UNIT_SIM)" = 1 ]; then \
+	  if $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*) \
 	      > $(BUILD)/unit/$*/sim-run.log 2>&1 && \
 	    grep -q "TEST PASSED" $(BUILD)/unit/$*/sim-run.log; \
 	  then echo "PASS unit-$*-sim" >> $(BUILD)/results.txt; \
-	  else echo "FAIL unit-$*-sim" >> $(BUILD)/results.txt; fi
+	  else echo "FAIL unit-$*-sim" >> $(BUILD)/results.txt; fi; fi
+
+# Full-size and long top-level runs (dv/tests/long_*.test), outside CI
+test-long:
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-top-,$(LONG_TESTS))
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
+
+# One-line RTL mutants (deliberate test bugs) against their catching tests
+mutants:
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
+	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
 # Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
-$(addprefix test-top-,$(TOP_TESTS)): test-top-%:
+$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%:
 	@mkdir -p $(BUILD)/top/$*
 	@if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
 	  then echo "PASS top-$*" >> $(BUILD)/results.txt; \
@@ -60,3 +86,33 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# C reference model
+.PHONY: model model-check
+model:
+	@mkdir -p build/model
+	gcc -O2 -std=c11 -Wall -Werror -o build/model/alr_model dv/model/*.c -lm
+
+# Model alone against ffmpeg on generated sources
+model-check: model
+	bash dv/model/selfcheck.sh build/model/check
+
+# The same self-check as test results
+test-model:
+	@mkdir -p $(BUILD)
+	@if $(MAKE) --no-print-directory model > $(BUILD)/model-build.log 2>&1; then \
+	  bash dv/model/selfcheck.sh $(BUILD)/model-check | \
+	    awk '/^(PASS|FAIL) /{print $$1 " model-" $$2}' >> $(BUILD)/results.txt; \
+	else echo "FAIL model-build" >> $(BUILD)/results.txt; fi
+
+# Synthesis of one block at the slow corner, outside CI: make synth SYN_TOP=alr_tq
+SYN_TOP ?= alr_venc
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call syn_run,$(SYN_TOP),$(BUILD)/synth)
+
+# Formal proofs at small sizes, one PASS or FAIL line each
+.PHONY: formal
+formal:
+	@JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal

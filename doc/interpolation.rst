@@ -20,12 +20,12 @@ inside the CTU and the vector mv in quarter luma samples. With the CTU at
     ry = 32 * ctu_y + y + (mv.y >> 2) - win_y      fy = mv.y & 3
 
 The chroma block is (x/2, y/2) with size (w/2, h/2) in the chroma window,
-whose sample (0, 0) is chroma picture sample (``win_x``/2, ``win_y``/2), so
-the window origin must be even. The chroma vector is the luma vector read in
-eighth chroma samples::
+whose sample (0, 0) is chroma picture sample (``win_x`` >> 1, ``win_y`` >> 1)
+with arithmetic shifts, so an odd window origin is allowed. The chroma vector
+is the luma vector read in eighth chroma samples::
 
-    cx = 16 * ctu_x + x/2 + (mv.x >> 3) - win_x/2   fcx = mv.x & 7
-    cy = 16 * ctu_y + y/2 + (mv.y >> 3) - win_y/2   fcy = mv.y & 7
+    cx = 16 * ctu_x + x/2 + (mv.x >> 3) - (win_x >> 1)   fcx = mv.x & 7
+    cy = 16 * ctu_y + y/2 + (mv.y >> 3) - (win_y >> 1)   fcy = mv.y & 7
 
 A command is in the window when its block with the filter taps on every side
 lies inside the window, whatever the fractions are. For luma that is
@@ -34,7 +34,7 @@ cx ≥ 1, cx + w/2 + 2 ≤ 52, cy ≥ 1 and cy + h/2 + 2 ≤ 36. A luma SATD or
 prediction command checks the luma rule and a chroma command the chroma rule.
 When ``refresh_limited`` is set, the rightmost picture column read must also
 lie left of ``refresh_limit_x``: for luma 32·ctu_x + x + (mv.x >> 2) + w + 3
-< ``refresh_limit_x``, and for chroma 2·(cx + win_x/2 + w/2 + 1) + 1 <
+< ``refresh_limit_x``, and for chroma 2·(cx + (win_x >> 1) + w/2 + 1) + 1 <
 ``refresh_limit_x``. A command outside the window returns only its
 ``fme_stat_t`` with ``in_window`` clear and no prediction beats.
 
