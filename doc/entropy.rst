@@ -432,30 +432,61 @@ Cycle costs
 
 The coder takes one cycle per command, so a CTU costs at least its regular
 and terminate bins plus its bypass groups. The binarizer feeds a 32-entry
-FIFO and adds cycles of its own, which the FIFO hides only while it holds
-commands:
+FIFO and also has cycles in which it offers no command (idle cycles). The
+FIFO hides them only while it holds commands, so the bin guard of alr_md must
+count them. A CTU then takes at most its coder commands, plus its idle
+cycles, plus a short tail from the last command to ``done_o``.
 
-* per CU, one cycle for its record and about four more around its transform
-  tree,
-* per coded transform block, one cycle per 4×4 sub-block of the block for the
-  scan of non-zero sub-blocks, plus eight to reach its last position, and
-  about three for the block's state changes,
-* per coded sub-block, up to four cycles between its phases (significance,
-  greater-1, signs, remaining levels),
-* per inter CU of 16×16 or 32×32 with split transform units and a coded
-  chroma block, one scan of each child chroma block (its sub-blocks plus
-  four).
+The idle cycles of a CTU are bounded by the sum of the terms below. A block
+here is one ``residual_coding`` call, S is its number of 4×4 sub-blocks, and P
+is the number of its sub-blocks that hold a non-zero level, plus one when
+sub-block 0 holds none.
 
-On the unit testbench, with random syntax in which about one level in seven
-is non-zero, the longest CTU took 2,458 cycles from slot start to ``done_o``
-in the simulator and 2,032 under Verilator, whose random draws differ, and
-outside row 0 a CTU took at most 405 (simulator) and 593 (Verilator) cycles
-more than its coder commands with both outputs at full rate
-(``make test-unit-cabac``, seed 1). The S4 budget of 2,850
-cycles is held by the bin guard of alr_md, whose bound counts the regular bins
-and a quarter of the bypass bins, so the costs above must be added to it.
+=======================================================  ==============================
+Item                                                     Idle cycles at most
+=======================================================  ==============================
+CTU                                                      1, plus 19 when ``cfg.sao_en``
+CU                                                       2
+Intra PU, merge PU (a skip CU counts one)                1 each
+PU with an MVD                                           4 each
+2N×2N merge CU (no ``rqt_root_cbf``)                     1
+Transform tree (intra CU, or inter CU with a tree)       2
+Unsplit transform unit                                   2
+Transform unit of a split CU                             1
+Child chroma check, per child unit of a split 16×16 CU   12
+Child chroma check, per child unit of a split 32×32 CU   20
+Coded block with one sub-block (4×4)                     6 + 2 × P
+Coded block with S sub-blocks, S > 1                     9 + S + 2 × P
+=======================================================  ==============================
+
+For example, an 8×8 intra N×N CU with all four luma blocks and both chroma
+blocks coded, each with levels in its single sub-block, has at most
+2 + 4 + 2 + 4 × 1 + 6 × (6 + 2) = 60 idle cycles.
+
+The child chroma check applies to inter CUs of 16×16 and 32×32 that are not
+2N×2N. For each of the CU's ``cbf_cb`` and ``cbf_cr`` that is set, it reads
+every sub-block of the child chroma block to find the child's flag, whether
+or not that block turns out coded, so the figures hold for all four child
+units.
+
+The unit testbench counts the idle cycles of every CTU and fails when a CTU
+exceeds this bound. With seed 1 (``make test-unit-cabac``), both outputs at
+full rate and outside row 0, a CTU took at most 335 cycles beyond its coder
+commands in the simulator (357 under Verilator, whose random draws differ),
+and at most 10 cycles beyond its commands and idle cycles together. The
+tightest CTU met the idle bound exactly under Verilator.
+
+The tail figure is a measurement, not a bound derived from the RTL, and it
+grows when an output holds the coder back. The bypass bins also cost more
+than a quarter cycle each, because every bypass string of the table under
+Binarization takes one command per group of up to four, so a string of n bins
+takes ceil(n / 4) commands. The S4 budget of 2,850 cycles therefore holds only
+when the bin guard counts the regular and terminate bins, ceil(n / 4) for
+every bypass string (or a quarter of the bypass bins plus one per string),
+the idle bound above and the tail.
 
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
-gives 28,647 cells, 5,726 of them registers, and meets the 2,500 ps clock with
-39 ps of slack by the synthesis estimate. The slowest path runs from the issue
-pointer of the ring writer into its free-space register.
+gives 28,650 cells, 5,726 of them registers, and meets the 2,500 ps clock with
+0 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
+so this slack does not measure the margin. The slowest path runs from the
+issue pointer of the ring writer into its free-space register.

@@ -1,9 +1,10 @@
 // Residual coding of one transform block. A first pass reads every 4x4
 // sub-block of the block once and keeps only whether it has a non-zero level.
 // The last sub-block in scan order is then read again to find the last
-// position, and the sub-blocks are coded from there back to the first: coded
-// sub-block flag, significance flags, greater-1 and greater-2 flags, signs,
-// and the remaining levels through a two-stage codeword pipeline.
+// position (a 4x4 block is taken straight from its first-pass read), and the
+// sub-blocks are coded from there back to the first: coded sub-block flag,
+// significance flags, greater-1 and greater-2 flags, signs, and the remaining
+// levels through a two-stage codeword pipeline that fills during the signs.
 `include "alr_assert.svh"
 
 module alr_cabac_resid
@@ -37,7 +38,6 @@ module alr_cabac_resid
     RLastWait,
     RLastRead,
     RLastLoad,
-    RLastPos,
     RLastX,
     RLastY,
     RLastSuffix,
@@ -67,10 +67,14 @@ module alr_cabac_resid
   logic [11:0] rd_pipe_pos_q;
   logic [63:0] nz_q;
   logic [ 5:0] num_sb;
+  logic        single_sb;
+  logic        single_return;
   logic [ 2:0] scan_sx;
   logic [ 2:0] scan_sy;
 
-  assign num_sb  = 6'((7'd1 << (2 * log2_side)) - 7'd1);
+  assign num_sb = 6'((7'd1 << (2 * log2_side)) - 7'd1);
+  assign single_sb = (log2_side == '0);
+  assign single_return = (state_q == RFind) && single_sb && rd_pipe_valid_q[1];
   assign scan_sx = 3'(scan_count_q & 6'(side - 4'd1));
   assign scan_sy = 3'(scan_count_q >> log2_side);
 
@@ -159,6 +163,11 @@ module alr_cabac_resid
 
   // Last position
   logic [3:0] last_n_q;
+  logic [3:0] load_pos4;
+  logic [2:0] load_sb_x;
+  logic [2:0] load_sb_y;
+  logic [4:0] load_last_x;
+  logic [4:0] load_last_y;
   logic [4:0] last_x_q;
   logic [4:0] last_y_q;
   logic [3:0] last_group_x;
@@ -178,9 +187,18 @@ module alr_cabac_resid
     return {msb, 1'b0} + 4'((pos >> (msb - 3'd1)) & 5'd1);
   endfunction
 
+  // The vertical scan codes the last position with x and y swapped
+  assign load_pos4 = scan4_pos(req_q.scan_idx, load_last);
+  assign load_sb_x = single_sb ? '0 : sb_x;
+  assign load_sb_y = single_sb ? '0 : sb_y;
+  assign load_last_x = (req_q.scan_idx == 2'd2) ? {load_sb_y, load_pos4[3:2]} :
+                                                  {load_sb_x, load_pos4[1:0]};
+  assign load_last_y = (req_q.scan_idx == 2'd2) ? {load_sb_x, load_pos4[1:0]} :
+                                                  {load_sb_y, load_pos4[3:2]};
+
   assign last_group_x = last_group(last_x_q);
   assign last_group_y = last_group(last_y_q);
-  assign prefix_max   = {req_q.log2_size, 1'b0} - 4'd1;
+  assign prefix_max = {req_q.log2_size, 1'b0} - 4'd1;
 
   always_comb begin
     if (chroma) begin
@@ -401,10 +419,14 @@ module alr_cabac_resid
   assign cmd_o = emit_cmd;
   assign emit_take = emit_valid && cmd_ready_i;
 
-  // Remaining-level pipeline
-  assign rem_str_free = (rem_len_q == '0) || (emit_take && (rem_len_q <= 6'd4));
-  assign sel_take = (state_q == RRem) && sel_valid_q && rem_str_free;
-  assign sel_fill = (state_q == RRem) && (need_rem_q != '0) && (!sel_valid_q || sel_take);
+  // Remaining-level pipeline; it starts filling while the signs are sent
+  logic rem_phase;
+
+  assign rem_phase = (state_q == RSign) || (state_q == RRem);
+  assign rem_str_free = (rem_len_q == '0) ||
+                        ((state_q == RRem) && emit_take && (rem_len_q <= 6'd4));
+  assign sel_take = rem_phase && sel_valid_q && rem_str_free;
+  assign sel_fill = rem_phase && (need_rem_q != '0) && (!sel_valid_q || sel_take);
 
   // Coefficient reads
   always_comb begin
@@ -542,9 +564,28 @@ module alr_cabac_resid
           end
         end
 
-        // Wait for the last two reads of the first pass
+        // A single sub-block is loaded as its first-pass read returns. Larger
+        // blocks wait for the last two reads of the first pass.
         RFind: begin
-          if (!rd_pipe_valid_q[0] && !rd_pipe_valid_q[1]) begin
+          if (single_return) begin
+            last_sb_q <= '0;
+            sb_i_q <= '0;
+            need_scan_q <= 64'd1;
+            sig_q <= load_sig;
+            abs_q <= load_abs;
+            sign_q <= load_sign;
+            last_n_q <= load_last;
+            last_x_q <= load_last_x;
+            last_y_q <= load_last_y;
+            prefix_bin_q <= '0;
+            if (req_q.probe || (load_sig == '0)) begin
+              state_q <= RIdle;
+              done_o <= 1'b1;
+              nonzero_o <= (load_sig != '0);
+            end else begin
+              state_q <= RLastX;
+            end
+          end else if (!single_sb && !rd_pipe_valid_q[0] && !rd_pipe_valid_q[1]) begin
             last_sb_q <= find_last;
             sb_i_q <= find_last;
             need_scan_q <= find_need | 64'd1;
@@ -566,17 +607,8 @@ module alr_cabac_resid
           abs_q <= load_abs;
           sign_q <= load_sign;
           last_n_q <= load_last;
-          state_q <= RLastPos;
-        end
-
-        // The vertical scan codes the last position with x and y swapped
-        RLastPos: begin
-          last_x_q <= {sb_x, scan4_pos(req_q.scan_idx, last_n_q) [1:0]};
-          last_y_q <= {sb_y, scan4_pos(req_q.scan_idx, last_n_q) [3:2]};
-          if (req_q.scan_idx == 2'd2) begin
-            last_x_q <= {sb_y, scan4_pos(req_q.scan_idx, last_n_q) [3:2]};
-            last_y_q <= {sb_x, scan4_pos(req_q.scan_idx, last_n_q) [1:0]};
-          end
+          last_x_q <= load_last_x;
+          last_y_q <= load_last_y;
           prefix_bin_q <= '0;
           state_q <= RLastX;
         end
@@ -685,8 +717,17 @@ module alr_cabac_resid
             end else if ((gt1_ctx_q != '0) && (gt1_ctx_q != 2'd3)) begin
               gt1_ctx_q <= gt1_ctx_q + 2'd1;
             end
+            // With every flag so far equal to 0 there is no greater-2 flag
             if ((gt1_count_q == 4'd7) || ((gt1_left_q & ~(16'd1 << gt1_n)) == '0)) begin
               state_q <= RGt2;
+              if (!gt2_valid_q && (abs_q[gt1_n] <= 16'd1)) begin
+                state_q <= RSign;
+                prev_any_gt1_q <= 1'b0;
+                need_rem_q <= sig_q & ~(visited_q | (16'd1 << gt1_n));
+                rice_q <= '0;
+                sel_valid_q <= 1'b0;
+                rem_len_q <= '0;
+              end
             end
           end
         end
@@ -702,13 +743,36 @@ module alr_cabac_resid
           end
         end
 
+        // A sub-block with no remaining level ends with its last sign group
         RSign: begin
           if (emit_take) begin
             sign_str_q <= sign_str_q << 4;
             sign_len_q <= sign_len_q - 5'(emit_count);
             if (sign_len_q <= 5'd4) begin
               state_q <= RRem;
+              if ((need_rem_q == '0) && !sel_valid_q && (rem_len_q == '0)) begin
+                if (sb_done) begin
+                  state_q <= RIdle;
+                  done_o  <= 1'b1;
+                end else begin
+                  state_q <= RSbStart;
+                  sb_i_q  <= sb_i_q - 6'd1;
+                end
+              end
             end
+          end
+          if (sel_take) begin
+            rem_str_q   <= rem_string(sel_ones_q, sel_suffix_len_q, sel_suffix_q);
+            rem_len_q   <= 6'(sel_ones_q) + 6'd1 + 6'(sel_suffix_len_q);
+            sel_valid_q <= 1'b0;
+          end
+          if (sel_fill) begin
+            sel_valid_q <= 1'b1;
+            sel_ones_q <= rem_ones;
+            sel_suffix_len_q <= rem_suffix_len;
+            sel_suffix_q <= rem_suffix;
+            rice_q <= rice_next;
+            need_rem_q[rem_n] <= 1'b0;
           end
         end
 
@@ -788,7 +852,8 @@ module alr_cabac_resid
   endfunction
 
   `ALR_ASSERT(resid_found_level,
-              state_q == RFind && !req_q.probe && rd_pipe_valid_q == '0 |-> find_any)
+              state_q == RFind && !req_q.probe && !single_sb && rd_pipe_valid_q == '0 |-> find_any)
+  `ALR_ASSERT(resid_found_single_level, single_return && !req_q.probe |-> load_sig != '0)
   `ALR_ASSERT(resid_prefetch_order, sb_load |-> !pf_pending_q[1] && !pf_issue_q)
   `ALR_ASSERT(resid_str_len, rem_len_q <= 6'(StrW))
   `ALR_ASSERT(resid_no_req_when_busy, req_valid_i |-> state_q == RIdle)

@@ -322,7 +322,7 @@ module alr_cabac_tu
         TCbfLuma: begin
           if (step) begin
             bin_index_q <= '0;
-            state_q <= TDqp;
+            state_q <= dqp_needed ? TDqp : first_resid;
           end
         end
 

@@ -422,9 +422,11 @@ module tb_cabac;
 
   // Coder commands, to compare a CTU's cycles with its coder work
   int coder_cmds = 0;
+  int bin_idle = 0;
 
   always_ff @(posedge clk) begin
     if (u_dut.coder_cmd_valid && u_dut.coder_cmd_ready) coder_cmds++;
+    if (u_dut.bin_busy && !u_dut.bin_cmd_valid) bin_idle++;
   end
 
   // Stream sink with backpressure
@@ -516,13 +518,17 @@ module tb_cabac;
     return rnd(2) ? -v : v;
   endfunction
 
+  // One block in eight is dense, so that sub-blocks with many signs and
+  // remaining levels occur
   task automatic fill_block(input int comp, input int x0, input int y0, input int size);
     int any;
-    any = 0;
+    int dense;
+    any   = 0;
+    dense = (rnd(8) == 0);
     for (int y = 0; y < size; y++) begin
       for (int x = 0; x < size; x++) begin
         int v;
-        v = (rnd(4) == 0) ? level() : 0;
+        v = (dense ? (rnd(4) != 0) : (rnd(4) == 0)) ? level() : 0;
         if (comp == 0) coef_a[(y0+y)*32+x0+x] = v;
         else coef_a[1024+(comp-1)*256+(y0+y)*16+x0+x] = v;
         any |= (v != 0);
@@ -722,6 +728,115 @@ module tb_cabac;
     end
   endtask
 
+  // Idle cycles of one coded block: its sub-block scan, the last-position
+  // search and two per processed sub-block (the coded ones and sub-block 0)
+  function automatic int block_idle(input int comp, input int x0, input int y0, input int log2);
+    int side;
+    int sbs;
+    int processed;
+    side = 1 << (log2 - 2);
+    sbs = side * side;
+    processed = 0;
+    for (int sy = 0; sy < side; sy++) begin
+      for (int sx = 0; sx < side; sx++) begin
+        bit nz;
+        nz = 0;
+        for (int i = 0; i < 16; i++) begin
+          int x;
+          int y;
+          x = x0 + sx * 4 + i % 4;
+          y = y0 + sy * 4 + i / 4;
+          if (comp == 0) nz |= (coef_a[y*32+x] != 0);
+          else nz |= (coef_a[1024+(comp-1)*256+y*16+x] != 0);
+        end
+        if (nz || (sx == 0 && sy == 0)) processed++;
+      end
+    end
+    return sbs + ((sbs == 1) ? 2 : 6) + 1 + 2 * processed;
+  endfunction
+
+  function automatic bit block_coded(input int comp, input int x0, input int y0, input int log2);
+    for (int y = y0; y < y0 + (1 << log2); y++) begin
+      for (int x = x0; x < x0 + (1 << log2); x++) begin
+        if (comp == 0 && coef_a[y*32+x] != 0) return 1;
+        if (comp != 0 && coef_a[1024+(comp-1)*256+y*16+x] != 0) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Bound on the binarizer's idle cycles in a CTU, as given in the entropy coding document
+  function automatic int idle_bound(input int n);
+    int bound;
+    bound = 1 + (cfg.sao_en ? 19 : 0);
+    for (int i = 0; i < n; i++) begin
+      cu_syn_t c;
+      int log2;
+      int x;
+      int y;
+      bit intra;
+      bit split;
+      c = cu_gen[i];
+      log2 = int'(c.log2_size);
+      x = int'(c.x8) * 8;
+      y = int'(c.y8) * 8;
+      intra = (c.pred == PredIntra);
+      bound += 2;
+      if (intra) begin
+        bound += (c.part == PartNxN) ? 4 : 1;
+      end else if (c.pred == PredSkip) begin
+        bound += 1;
+      end else begin
+        for (int p = 0; p < ((c.part == Part2Nx2N) ? 1 : 2); p++) bound += c.merge_flag[p] ? 1 : 4;
+        if (c.part == Part2Nx2N && c.merge_flag[0]) bound += 1;
+      end
+      if (c.pred == PredSkip || (!intra && !c.rqt_root_cbf && !(c.part == Part2Nx2N &&
+                                                               c.merge_flag[0]))) begin
+        continue;
+      end
+      bound += 2;
+      split = intra ? (c.part == PartNxN) : (c.part != Part2Nx2N);
+      if (!split) begin
+        bound += 2;
+        if (block_coded(0, x, y, log2)) bound += 2 + block_idle(0, x, y, log2);
+        for (int comp = 1; comp < 3; comp++) begin
+          if (block_coded(comp, x / 2, y / 2, log2 - 1)) begin
+            bound += 2 + block_idle(comp, x / 2, y / 2, log2 - 1);
+          end
+        end
+      end else begin
+        int h;
+        h = 1 << (log2 - 1);
+        for (int t = 0; t < 4; t++) begin
+          int tx;
+          int ty;
+          tx = x + (t % 2) * h;
+          ty = y + (t / 2) * h;
+          bound += 1;
+          if (block_coded(0, tx, ty, log2 - 1)) bound += 2 + block_idle(0, tx, ty, log2 - 1);
+          if (log2 == 3) begin
+            if (t == 3) begin
+              for (int comp = 1; comp < 3; comp++) begin
+                if (block_coded(comp, x / 2, y / 2, 2))
+                  bound += 2 + block_idle(comp, x / 2, y / 2, 2);
+              end
+            end
+          end else begin
+            int chroma_sbs;
+            chroma_sbs = 1 << (2 * (log2 - 4));
+            bound += 2 * (2 + chroma_sbs + ((chroma_sbs == 1) ? 2 : 3)) + 2;
+            for (int comp = 1; comp < 3; comp++) begin
+              if (block_coded(comp, tx / 2, ty / 2, log2 - 2)) begin
+                bound += 2 + block_idle(comp, tx / 2, ty / 2, log2 - 2);
+              end
+            end
+          end
+        end
+      end
+    end
+    return bound;
+  endfunction
+
   // One picture through the unit, slot by slot
   int ctu_count = 0;
   int au_expected[$];
@@ -730,6 +845,9 @@ module tb_cabac;
   int max_excess = 0;
   bit measure_excess = 0;
   int cmds_at_start = 0;
+  int idle_at_start = 0;
+  int max_tail = 0;
+  int min_idle_slack = 1 << 30;
 
   task automatic run_picture(input int idr, input int poc, input int stop_at = -1,
                              input int hard = 0);
@@ -738,6 +856,8 @@ module tb_cabac;
     int rows;
     int expected_bits;
     int cycles;
+    int idle;
+    int bound;
     ctu_token_t t;
     sao_param_t s;
     cfg.idr = 1'(idr);
@@ -813,6 +933,7 @@ module tb_cabac;
         end
         cycles = 1;
         cmds_at_start = coder_cmds;
+        idle_at_start = bin_idle;
         while (!done) begin
           @(posedge clk);
           cycles++;
@@ -825,6 +946,15 @@ module tb_cabac;
         if (cycles > max_cycles) max_cycles = cycles;
         if (measure_excess && y > 0 && cycles - (coder_cmds - cmds_at_start) > max_excess) begin
           max_excess = cycles - (coder_cmds - cmds_at_start);
+        end
+        idle  = bin_idle - idle_at_start;
+        bound = idle_bound(num_cu);
+        if (idle > bound) begin
+          fail($sformatf("CTU %0d,%0d: %0d idle binarizer cycles, bound %0d", x, y, idle, bound));
+        end
+        if (bound - idle < min_idle_slack) min_idle_slack = bound - idle;
+        if (measure_excess && y > 0 && cycles - (coder_cmds - cmds_at_start) - idle > max_tail) begin
+          max_tail = cycles - (coder_cmds - cmds_at_start) - idle;
         end
         if (!bits_valid || int'(bits.bits) != expected_bits || bits.ctu_idx != t.ctu_idx) begin
           fail($sformatf("CTU %0d,%0d: bits %0d, model %0d", x, y, bits.bits, expected_bits));
@@ -1066,6 +1196,8 @@ module tb_cabac;
              model_stream_len(), max_cycles);
     $display("unit test: at most %0d cycles of a CTU outside row 0 beyond its coder commands",
              max_excess);
+    $display("unit test: at most %0d of them beyond the binarizer's idle cycles", max_tail);
+    $display("unit test: idle bound met with at least %0d cycles to spare", min_idle_slack);
     decode_check();
 
     // Resets in mid-traffic
