@@ -1,4 +1,5 @@
 +incdir+../../../rtl/common
 ../../../rtl/pkg/alr_pkg.sv
 -F ../../../rtl/ctl/alr_ctl.f
+../../../formal/alr_ctl_sched_sva.sv
 tb_ctl.sv

@@ -1,0 +1,311 @@
+Formal proofs
+=============
+
+Five properties of the encoder are proved with SymbiYosys on small
+configurations of the blocks that own them: the slot scheduler of alr_ctl,
+one search ring of alr_fetch, and the arithmetic coder and NAL writer of
+alr_cabac. Each property lives in a checker module in ``formal/`` that is
+bound into the RTL module it watches, so the same assertions run as
+concurrent SVA in the unit testbenches of alr_ctl and alr_cabac. A proof
+harness (``formal/*_fv.sv``) instantiates the block, drives its inputs
+freely and constrains them only by the interface rules that the neighbouring
+units guarantee. Every property is a clocked ``assert property`` of a single
+expression, without implications or sequences, because the proof tool takes
+nothing else. Auxiliary state (counters, shadow copies of the previous
+cycle) is kept in ordinary registers of the checker.
+
+The RTL is read with ``SYNTHESIS`` defined, which leaves out the modules' own
+assertion macros (they use ``|->``). Those assertions still run in
+simulation.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task of every ``formal/*.sby`` file in parallel
+and prints one line per proof, ``PASS formal-NAME`` or ``FAIL formal-NAME``.
+A proof that fails, stays undecided, runs out of time or stops on a tool
+error prints ``FAIL``. Each proof is limited to 300 seconds (the variable
+``FORMAL_TIME_LIMIT`` of ``formal/run.sh``), and the logs and counterexample
+traces are kept under ``$(BUILD)/formal/NAME``. The target exits non-zero
+when any proof failed.
+
+Proofs marked k-induction or PDR are unbounded. A bounded proof (BMC) covers
+every input sequence up to the stated number of cycles after reset and says
+nothing beyond it. The ``reach`` tasks are cover runs that show the
+assumptions still allow the interesting behaviour (a whole picture, a
+carry, an emulation prevention byte, a reused window), so the proofs are not
+vacuous.
+
+To see that the proofs catch faults, one-line faults were planted in copies
+of four modules and the matching proof was run on each copy. Each proof
+then failed:
+
+=====================  ==================================================  ======================
+Module                 Fault                                               Proof
+=====================  ==================================================  ======================
+``alr_ctl_sched``      syntax bank counted modulo 4 instead of 3           formal-sched-banks
+``alr_fetch_ring``     one slot more reported free                         formal-ring-evict_a
+``alr_cabac_nal``      no emulation prevention before a 03 byte            formal-nal-startcode
+``alr_cabac_arith``    MPS renormalization tested on bit 7 of the range    formal-arith-range
+=====================  ==================================================  ======================
+
+The first and third gave a counterexample trace from reset. The other two
+failed the induction step without a trace from reset within the proof depth.
+
+Results
+-------
+
+The results below are those of the last ``make formal`` run, in which every
+proof passed. On an eight-core machine the fourteen proofs took about three
+minutes together, and the longest one (``formal-ctl-bounded``) about 180
+seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 16 12 8 6
+
+   * - Proof
+     - Property
+     - Size
+     - Engine
+     - Depth
+     - Result
+   * - formal-sched-order
+     - Every CTU token passes each stage exactly once, in coding order, and
+       leaves a stage only after that stage reported done
+     - pictures up to 3x2 CTUs
+     - abc pdr
+     - unbounded
+     - PASS
+   * - formal-sched-banks
+     - Stages holding the same inter-stage buffer never hold the same bank
+     - pictures up to 3x2 CTUs
+     - abc pdr
+     - unbounded
+     - PASS
+   * - formal-sched-reach
+     - Cover: a picture of more than five CTUs completes
+     - pictures up to 3x2 CTUs
+     - smtbmc yices
+     - 40
+     - PASS
+   * - formal-ctl-bounded
+     - The scheduler properties above, with the register slave, doorbell,
+       row credits and soft reset of the whole unit driven freely
+     - whole alr_ctl
+     - smtbmc yices
+     - 24
+     - PASS
+   * - formal-ctl-reach
+     - Cover: software programs a picture of more than five CTUs through the
+       register slave and it completes
+     - whole alr_ctl
+     - smtbmc yices
+     - 40 (reached at 31)
+     - PASS
+   * - formal-ring-evict_a
+     - No RAM write lands in a slot that a live window holds, outside the
+       newest window's own fill run, and no allocation reaches into a held
+       slot
+     - ring A logic, 16 slots
+     - smtbmc bitwuzla
+     - k-induction, 2
+     - PASS
+   * - formal-ring-evict_b
+     - The same for ring B
+     - ring B logic, 24 slots
+     - smtbmc bitwuzla
+     - k-induction, 2
+     - PASS
+   * - formal-ring-reach
+     - Cover: a reusing allocation while two windows are live
+     - ring A logic, 16 slots
+     - smtbmc yices
+     - 24
+     - PASS
+   * - formal-arith-range
+     - The range stays within 256 to 510 and at most 14 bits wait in low
+     - full coder, 139 contexts
+     - smtbmc yices
+     - k-induction, 4
+     - PASS
+   * - formal-arith-low
+     - Low never holds a bit above the next byte and its carry
+     - full coder
+     - smtbmc bitwuzla
+     - k-induction, 4
+     - PASS
+   * - formal-arith-run
+     - The held FF run never exceeds the segment's commands plus two, and the
+       first byte of a segment never takes a carry
+     - full coder
+     - smtbmc bitwuzla
+     - k-induction, 4
+     - PASS
+   * - formal-arith-reach
+     - Cover: a carry reaches the held byte
+     - full coder
+     - smtbmc yices
+     - 30
+     - PASS
+   * - formal-nal-startcode
+     - No three-byte start code or other forbidden pattern appears after the
+       start code prefix of a NAL unit
+     - full NAL writer
+     - abc pdr
+     - unbounded
+     - PASS
+   * - formal-nal-reach
+     - Cover: a NAL unit closes after an emulation prevention byte
+     - full NAL writer
+     - smtbmc yices
+     - 30
+     - PASS
+
+Slot scheduler
+--------------
+
+The harness drives ``alr_ctl_sched`` alone. Picture sizes of 1 to 3 CTU
+columns and 1 to 2 rows are chosen freely at every ``frame_start``, so the
+proofs cover the six sizes up to 3x2 at once. ``rows_ready``, the soft reset
+and the reset after the first cycle are free. The done inputs follow the
+slot rules of the internal interfaces: a unit reports done at most once per
+slot, never in the cycle of the slot pulse and only while its stage holds a
+valid token. A picture starts only when the previous one has drained and
+stages 0 to 3 are empty, which is what alr_ctl guarantees.
+
+A second harness wraps the whole ``alr_ctl`` with free register accesses,
+source pulses and status inputs and the same done rules, so that the
+picture-start rule is the real one. It runs as a bounded proof of 24 cycles,
+because the unit's register state is too large for induction to close
+quickly. The cover run shows that a picture programmed through the registers
+completes within 31 cycles, so 24 cycles do not reach the start of a second
+picture.
+
+The checker keeps, for each stage, the coding index it expects next. Every
+slot pulse that puts a valid token into a stage must bring exactly that
+index, and when the last CTU of the picture completes in S4 every stage must
+have seen all ``cols x rows`` of them. Together with the shift check (stage
+s+1 receives what stage s held) and the done check, this states that each
+token visits every stage once, in order, and that no stage is skipped. The
+entry check also compares the position and the row and frame flags of each
+new token with a raster walk of the picture.
+
+The bank property reads the bank fields of the tokens. For each buffer, any
+two stages within its span that both hold a valid token must hold different
+banks:
+
+=================  =======  ==========
+Buffer             Banks    Stages
+=================  =======  ==========
+Source CTU         4        S0 to S3
+Search result      3        S0 to S2
+Reconstruction     2        S2 to S3
+Syntax             3        S2 to S4
+SAO parameters     2        S3 to S4
+=================  =======  ==========
+
+The units select their banks from these token fields. That each unit really
+uses its own stage's field is checked by the unit and top-level tests, not by
+this proof.
+
+Search ring
+-----------
+
+The ring proofs take ``alr_fetch_ring`` with fewer slots (16 for ring A, 24
+for ring B) and a RAM model whose read data is free, because ownership does
+not depend on the stored samples. The harness allocates and writes as
+``alr_fetch_seq`` does. An allocation comes only while the ring is idle and
+no write is offered, asks for fewer slots than are free, keeps every window
+within 14 slots, and either starts fresh at the write pointer or reuses the
+tail of the newest window. Writes go only to the slots of the latest
+allocation. Readers release windows in order, and the newest window only
+once its writes have landed, because a window is released in a later slot
+than its fill.
+
+The checker follows the windows from the ring's allocation and release
+ports. It keeps a mask
+of the slots held by live windows and a mask of the newest fill run. A RAM
+write (a queue entry leaving for its bank) must land in the fill run and
+outside every slot that an older window still holds, and an allocation must
+not reach into either mask. Supporting assertions let k-induction close. They
+tie the masks and the checker's copy of the windows to the ring's own
+descriptors, write pointer and used count, and the harness asserts that
+every write waiting in a bank queue belongs to the fill run.
+
+Note that at full size the windows held never fill a ring (two windows of at
+most 14 slots in 32 for ring A, three in 48 for ring B). The small rings here
+could fill, so the harness keeps one slot free, which is what the ring's own
+``never_full`` assertion requires.
+
+Arithmetic coder
+----------------
+
+The harness sends free bin commands with the binarizer's limits: a context
+index below 139, at most four bypass bins right-aligned in
+``bypass_value``, and ``row_end`` only on a terminating bin of value 1. The
+event output has free backpressure, so the coder can stall at any point. The
+range and low proofs need nothing else.
+
+Low and range are related by the usual interval bound. Outside a flush,
+``low + range <= 2^(pend + 10)`` once the operation waiting in stage C is
+applied, and before the first byte of a segment the bound is
+``2^(pend + 9)``, so the first byte cannot carry. Supporting assertions describe
+the flush states (the pad leaves ``pend`` a multiple of 8 and the bits under
+the stop bit clear, and the drain starts with ``low`` and ``pend`` at zero),
+which k-induction needs because a stall can last longer than its depth.
+
+The outstanding bits of this coder are the bits waiting in low (at most 14)
+and the run of FF bytes held behind the last byte (``held_count_q``, 20
+bits). The checker counts commands, coded bits and extracted bytes since the
+segment start or the last drain, and proves that every bit is either in low
+or has left as a byte, that a command codes at most seven bits and the flush
+nine, and that the held run never exceeds the commands plus two. The run
+counter therefore cannot wrap in a segment of fewer than 2^20 - 4 commands,
+which is the one assumption of ``formal-arith-run``. The coder takes at most
+one command a cycle, so a CTU row of 60 CTUs brings at most 192,000 commands
+at the 3,200-cycle slot, far below that limit.
+
+NAL writer
+----------
+
+The harness feeds header bytes as ``alr_cabac_hdr`` sends them: each NAL unit
+starts with the four-byte start code 00 00 00 01 and the two NAL unit header
+bytes, all flagged ``no_ep``, and the second header byte is never zero
+because it carries ``nuh_temporal_id_plus1``. No other header byte is
+flagged. The coder events are free (any first byte, any run value and any run
+length the 20-bit field holds), both inputs hold while they wait, and the
+output has free backpressure.
+
+The checker reads only the output words. Because every NAL unit starts a new
+word, it parses each unit from its first word: leading zero bytes and 01 form
+the prefix, and in the rest of the unit the patterns 00 00 00, 00 00 01 and
+00 00 02 must never occur, and 00 00 03 must be followed by a byte of at most
+03 (or end the unit). It also checks that the prefix is well formed and that
+no unit ends inside it.
+
+Open points
+-----------
+
+These were found while writing the proofs and are not failures of a proof.
+
+* ``alr_fetch_seq`` allocates when the new slots are at most the free slots,
+  while ``alr_fetch_ring`` asserts that the ring is never full. An allocation
+  that leaves exactly zero free slots passes the first rule and breaks the
+  second. At full size it cannot happen, because the windows held never
+  reach the ring size, and the small rings of the proof avoid it by
+  assumption. One of the two rules should change so that they agree.
+* The arithmetic coder takes commands until the terminating bin with
+  ``row_end`` reaches stage C, and drops the low update of up to two
+  commands that follow it into the pipeline before the flush starts. This is
+  safe only because the binarizer sends ``CmdStart`` next, which waits for
+  an empty pipeline. No assertion checks that order today.
+* The bank proof covers the token fields. Whether each unit indexes its
+  buffer with its own stage's field is left to simulation.
+* The ring checker runs in the proofs only. The alr_fetch unit test passed
+  with it bound in, but the file list of that testbench does not include it
+  yet.
+* The unbounded scheduler proofs assume the picture-start rule of
+  ``alr_ctl``. The whole unit is checked for 24 cycles only, which does not
+  reach a second picture, so that rule is covered beyond it by the unit test
+  alone.

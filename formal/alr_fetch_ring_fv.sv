@@ -1,0 +1,146 @@
+// Proof harness of one search ring, with allocations as the fetch sequencer makes them
+module alr_fetch_ring_fv
+  import alr_pkg::*;
+  import alr_fetch_pkg::*;
+#(
+    parameter int unsigned Slots = 16,
+    parameter bit          RingB = 1'b0
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     clear_i,
+    input logic                     alloc_valid_i,
+    input logic     [    SlotW-1:0] alloc_base_i,
+    input logic     [          2:0] alloc_phase_i,
+    input logic     [    SlotW-1:0] alloc_count_i,
+    input logic                     release_i,
+    input logic                     wr_valid_i,
+    input ring_wr_t                 wr_i,
+    input logic                     rd_valid_i,
+    input logic     [WinCoordW-1:0] rd_x_i,
+    input logic     [WinCoordW-1:0] rd_y_i,
+    input logic                     rd_chroma_i,
+    input logic                     rd_cr_i
+);
+
+  localparam int unsigned OutW = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t);
+  localparam int unsigned RowsPerSlot = RingB ? (WinHeight + ChromaWinHeight) : WinHeight;
+  localparam int unsigned MaxSpan = 14;
+
+  logic [SlotW-1:0] wr_ptr;
+  logic [SlotW-1:0] free;
+  logic             newest_valid;
+  logic [SlotW-1:0] newest_base;
+  logic             wr_ready;
+  logic             idle;
+  logic             data_valid;
+  logic [ OutW-1:0] data;
+
+  alr_fetch_ring #(
+      .Slots(Slots),
+      .RingB(RingB)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_base_i  (alloc_base_i),
+      .alloc_phase_i (alloc_phase_i),
+      .alloc_count_i (alloc_count_i),
+      .wr_ptr_o      (wr_ptr),
+      .free_o        (free),
+      .newest_valid_o(newest_valid),
+      .newest_base_o (newest_base),
+      .release_i     (release_i),
+      .wr_valid_i    (wr_valid_i),
+      .wr_ready_o    (wr_ready),
+      .wr_i          (wr_i),
+      .idle_o        (idle),
+      .rd_valid_i    (rd_valid_i),
+      .rd_x_i        (rd_x_i),
+      .rd_y_i        (rd_y_i),
+      .rd_chroma_i   (rd_chroma_i),
+      .rd_cr_i       (rd_cr_i),
+      .data_valid_o  (data_valid),
+      .data_o        (data)
+  );
+
+  // Reset in the first cycle
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+  end
+
+  function automatic logic [SlotW-1:0] ahead(input logic [SlotW-1:0] from,
+                                             input logic [SlotW-1:0] to);
+    logic [SlotW:0] sum;
+    sum = (SlotW + 1)'(to) + (SlotW + 1)'(Slots) - (SlotW + 1)'(from);
+    return (sum >= (SlotW + 1)'(Slots)) ? SlotW'(sum - (SlotW + 1)'(Slots)) : SlotW'(sum);
+  endfunction
+
+  // Windows held as the ring counts them, and the newest fill start as the
+  // checker saw it allocated
+  logic [      2:0] count;
+  logic [SlotW-1:0] fill_start;
+
+  assign count = 3'(u_dut.count_q);
+  assign fill_start = u_dut.u_ring_sva.fill_start_q;
+
+  // The sequencer allocates between fills, into free slots, either fresh at the
+  // write pointer or reusing the tail of the newest window, and writes only the
+  // slots it has just allocated
+  always_comb begin
+    if (rst_ni) begin
+      if (alloc_valid_i) begin
+        assume (!clear_i && idle && !wr_valid_i && (count < 3'(MaxWindows)));
+        // The ring is never filled completely. At full size the windows held
+        // never reach the ring size, while the small ring here could fill up.
+        assume (alloc_count_i < free && alloc_base_i < SlotW'(Slots));
+        assume (32'(ahead(alloc_base_i, wr_ptr)) + 32'(alloc_count_i) <= MaxSpan);
+        if (!newest_valid) begin
+          assume (alloc_base_i == wr_ptr);
+        end else begin
+          assume ((alloc_base_i == wr_ptr) ||
+                  (ahead(newest_base, alloc_base_i) < ahead(newest_base, wr_ptr)));
+        end
+      end
+      if (wr_valid_i) begin
+        assume (newest_valid);
+        assume (ahead(fill_start, wr_i.slot) < ahead(fill_start, wr_ptr));
+        assume (wr_i.row < RingRowW'(RowsPerSlot) && wr_i.slot < SlotW'(Slots));
+      end
+      if (release_i || rd_valid_i) assume (newest_valid);
+
+      // Readers release a window only in a later slot than its fill, so the
+      // newest window leaves only once its writes are in
+      if (release_i && (count == 3'd1)) assume (idle && !wr_valid_i);
+    end
+  end
+
+  // Support for induction: every write waiting in a bank queue belongs to the fill
+  // run, and the queue pointers agree with its count
+  for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_queue_check
+    always_comb begin
+      if (rst_ni) begin
+        assert (u_dut.g_queue[sb].u_queue.count_q <= 3'd4);
+        assert (u_dut.g_queue[sb].u_queue.wr_ptr_q ==
+                2'(u_dut.g_queue[sb].u_queue.rd_ptr_q + u_dut.g_queue[sb].u_queue.count_q));
+        for (int i = 0; i < 4; i++) begin
+          ring_wr_t entry;
+          entry = ring_wr_t'(u_dut.g_queue[sb].u_queue.mem_q[
+              2'(u_dut.g_queue[sb].u_queue.rd_ptr_q + 2'(i))]);
+          if (3'(i) < u_dut.g_queue[sb].u_queue.count_q) begin
+            assert ((entry.slot[2:0] == 3'(sb)) && (entry.slot < SlotW'(Slots)));
+            assert (u_dut.u_ring_sva.fill_run[entry.slot[$clog2(Slots)-1:0]]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
