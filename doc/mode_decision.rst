@@ -206,7 +206,8 @@ then the Cb TUs and the Cr TUs. For intra CUs with one luma TU the order is
 luma, Cb, Cr. For N×N CUs the Cb and Cr TUs come first, because their
 prediction does not depend on the luma TUs, and then the four luma TUs in
 z-order, each reconstructed before the next PU's candidates are predicted.
-The chroma mode is the one of PU 0. Each TU passes the bin guard in this
+The chroma mode is the one of PU 0, so in I pictures the chroma of a CU is
+predicted right after the candidates of PU 0 have been compared. Each TU passes the bin guard in this
 order before it is reconstructed. A TU that keeps its residual is reconstructed as
 clip(prediction + inverse residual), and any other TU as the prediction.
 
@@ -350,34 +351,60 @@ previous CTU copies it into a corner register when it reads its own part.
 Engine order
 ------------
 
-The final pass relies on one ordering fact of alr_tq: the statistics of a
-forward block arrive before the first inverse beat of that block, so the bin
-guard has decided before the residual is added. alr_md asserts it.
+alr_tq promises order but no latency, and the level beats of one block can
+leave before the statistics of the block ahead of it. alr_md therefore keeps
+the job order twice: one copy retires with a block's last level beat and
+places its levels, the other retires with its statistics.
+
+The bin guard decides a final TU two cycles after its statistics. A 4×4 block
+waits in the level FIFO until that decision is in, because the short path
+would otherwise return the residual first. Blocks of 8×8 and up enter the
+inverse path with their levels and rely on the long path taking longer than
+the statistics and the guard. In the main_nv12_64x64 top-level test an 8×8
+block had its decision 5 cycles after its last level beat and its first
+residual beat 15 cycles after, and a 4×4 block had its decision 8 cycles
+after its level beat against 6 cycles through the short path. alr_md asserts
+that the decision is there before the first residual beat
+(``tu_keep_before_residual``).
+
+The coefficient store writes a strip of four level rows in as many cycles as
+the strip took beats. A wide TU followed at once by a narrower one leaves
+strips waiting, and a queue of four strips covers the worst case (the last
+strip of a 32×32 TU followed by 4×4 blocks).
 
 Cycles
 ------
 
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M`` for
 every CTU in S2. The budget is 2,850 cycles for sixteen 8×8 CUs with no early
-exit. The unit test (``make test-unit-md``) drives alr_md with behavioral
-engine models that have the latencies the engine pages give (the interpolator
-model has a fixed latency of 6 cycles). Its pictures 3 and 4 are that worst
-case, and seeds 1 to 6 gave:
+exit, inside the 3,200-cycle slot. The unit test (``make test-unit-md``)
+drives alr_md with behavioral engine models that have the latencies the
+engine pages give (the interpolator model has a fixed latency of 6 cycles),
+and its pictures 3 and 4 are that worst case. The top-level tests run the
+real engines.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
+   * - Run
      - Worst CTU (cycles)
-   * - P picture, sixteen 8×8 CUs, no early skip
-     - 2,354 to 2,366
-   * - I picture, sixteen 8×8 CUs, all N×N
-     - 2,825 to 2,838
+   * - ``make test-unit-md``, default seed, Verilator
+     - 3,187
+   * - ``make test-unit-md``, default seed, event simulator
+     - 3,196
+   * - ``make test-top-main_nv12_64x64`` with ``+md_cycles``
+     - 2,827
+   * - ``make test-top-main10_p010_64x64`` with ``+md_cycles``
+     - 2,932
+   * - ``make test-top-edge_72x40`` with ``+md_cycles``
+     - 2,302
+   * - ``make test-top-ring_wrap`` with ``+md_cycles``
+     - 3,037
 
-The I-picture case meets the budget by only 12 to 25 cycles. Each 4×4 PU
-waits for the reconstruction of the one before it, which costs about 40
-cycles with these latencies (prediction 6, SATD 6, forward and inverse
-transform 7 each, plus the hand-overs), so 64 such PUs take most of the
-slot. The engine models also stall their command inputs at random, which the
-real engines may or may not do. The real engines have not been run with
-alr_md.
+The unit-test worst case and the ring_wrap test miss the 2,850 budget, and
+the unit test leaves only a few cycles of the slot. In I pictures the chroma of a CU can only be predicted once the
+mode of PU 0 is known, and for N×N CUs its TUs go to the transform ahead of
+the luma TUs, so about 20 cycles per CU are spent before the first luma TU
+starts. Each 4×4 PU then waits for the reconstruction of the one before it
+(prediction, SATD, forward and inverse transform and the bin guard), so 64
+such PUs take most of the slot.

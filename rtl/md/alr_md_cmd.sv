@@ -187,7 +187,9 @@ module alr_md_cmd
         end
       end
       SFinIpCopy, SFinIpTq, SChromaJobs: begin
-        job_valid_o = (state_i != SFinIpCopy) || !ip_batch_i;
+        // Chroma TUs wait for their own prediction, which may still be in flight
+        job_valid_o = ((state_i != SFinIpCopy) || !ip_batch_i) &&
+            ((fin_issued_i == 4'd0) || pred_idle_i);
         job_o.final_pass = 1'b1;
         job_o.intra = 1'b1;
         if (fin_issued_i == 4'd0) begin

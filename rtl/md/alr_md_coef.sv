@@ -39,25 +39,29 @@ module alr_md_coef
   endfunction
 
   // Strip assembly: four rows of up to 32 levels
-  blk_place_t                               place_q;
-  logic       [4:0]                         beat_q;
-  logic       [3:0][CtuSize-1:0][CoefW-1:0] strip_q;
-  logic       [3:0][CtuSize-1:0][CoefW-1:0] strip_next;
-  logic       [3:0][CtuSize-1:0][CoefW-1:0] full_q;
-  logic                                     full_valid_q;
-  logic       [2:0]                         full_sb_y_q;
-  logic       [2:0]                         full_count_q;
-  logic       [2:0]                         drain_q;
-  comp_e                                    full_comp_q;
-  logic       [4:0]                         full_x_q;
-  logic       [2:0]                         full_log2_q;
-  logic       [1:0]                         log2_bps;
-  logic       [4:0]                         bps_mask;
-  logic                                     strip_done;
+  typedef logic [3:0][CtuSize-1:0][CoefW-1:0] strip_t;
+
+  typedef struct packed {
+    strip_t     levels;
+    comp_e      comp;
+    logic [4:0] x;
+    logic [2:0] log2_w;
+    logic [2:0] sb_y;
+    logic [2:0] count;
+  } strip_rec_t;
+
+  blk_place_t       place_q;
+  logic       [4:0] beat_q;
+  strip_t           strip_q;
+  strip_t           strip_next;
+  logic       [2:0] drain_q;
+  logic       [1:0] log2_bps;
+  logic       [4:0] bps_mask;
+  logic             strip_done;
 
   // The first beat of a TU comes with its place, so it uses that place
-  blk_place_t                               cur_place;
-  logic       [4:0]                         cur_beat;
+  blk_place_t       cur_place;
+  logic       [4:0] cur_beat;
 
   assign cur_place  = start_i ? place_i : place_q;
   assign cur_beat   = start_i ? '0 : beat_q;
@@ -105,52 +109,61 @@ module alr_md_coef
     if (beat_valid_i) begin
       strip_q <= strip_next;
     end
-    if (strip_done) begin
-      full_q <= strip_next;
-    end
   end
 
-  // Hand the strip to the writer; it drains before the next strip is full
+  // Full strips wait here for the writer. Every strip drains in as many
+  // cycles as it took beats, but a wide TU followed at once by a narrow one
+  // leaves up to three strips queued behind the one being drained.
+  localparam int unsigned StripDepth = 4;
+
+  strip_rec_t       strip_in;
+  strip_rec_t       full;
+  logic             full_valid;
+  logic             full_pop;
+  logic             strip_room;
+  logic       [2:0] strip_count;
+
+  always_comb begin
+    strip_in.levels = strip_next;
+    strip_in.comp = cur_place.comp;
+    strip_in.x = cur_place.x;
+    strip_in.log2_w = cur_place.log2_w;
+    strip_in.sb_y = 3'(5'(cur_place.y >> 2) + (cur_beat >> log2_bps));
+    strip_in.count = (cur_place.log2_w <= 3'd3) ? 3'd1 : 3'(1 << (cur_place.log2_w - 3'd3));
+  end
+
+  alr_fifo #(
+      .Width($bits(strip_rec_t)),
+      .Depth(StripDepth)
+  ) u_strip_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(strip_done),
+      .push_ready_o(strip_room),
+      .push_data_i (strip_in),
+      .pop_valid_o (full_valid),
+      .pop_ready_i (full_pop),
+      .pop_data_o  (full),
+      .count_o     (strip_count)
+  );
+
+  assign full_pop = full_valid && (drain_q + 3'd1 == full.count);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      full_valid_q <= 1'b0;
-      full_sb_y_q <= '0;
-      full_count_q <= '0;
       drain_q <= '0;
-      full_comp_q <= CompY;
-      full_x_q <= '0;
-      full_log2_q <= '0;
     end else if (clear_i) begin
-      full_valid_q <= 1'b0;
-      full_sb_y_q <= '0;
-      full_count_q <= '0;
       drain_q <= '0;
-      full_comp_q <= CompY;
-      full_x_q <= '0;
-      full_log2_q <= '0;
-    end else begin
-      if (full_valid_q) begin
-        drain_q <= drain_q + 3'd1;
-        if (drain_q + 3'd1 == full_count_q) begin
-          full_valid_q <= 1'b0;
-        end
-      end
-      if (strip_done) begin
-        full_valid_q <= 1'b1;
-        drain_q <= '0;
-        full_comp_q <= cur_place.comp;
-        full_x_q <= cur_place.x;
-        full_log2_q <= cur_place.log2_w;
-        full_sb_y_q <= 3'(5'(cur_place.y >> 2) + (cur_beat >> log2_bps));
-        full_count_q <= (cur_place.log2_w <= 3'd3) ? 3'd1 : 3'(1 << (cur_place.log2_w - 3'd3));
-      end
+    end else if (full_valid) begin
+      drain_q <= full_pop ? '0 : drain_q + 3'd1;
     end
   end
 
-  assign idle_o = !full_valid_q;
+  assign idle_o = !full_valid;
 
   logic unused_place;
-  assign unused_place = ^{place_q.h, place_i.h, cur_place.h};
+  assign unused_place = ^{place_q.h, place_i.h, cur_place.h, strip_count};
 
   // Two sub-blocks a cycle: column pair drain_q of the strip
   logic [1:0][ 2:0]            wr_sb_x;
@@ -159,22 +172,22 @@ module alr_md_coef
 
   always_comb begin
     logic [2:0] first_sb_x;
-    first_sb_x = 3'(full_x_q >> 2);
+    first_sb_x = 3'(full.x >> 2);
     for (int p = 0; p < 2; p++) begin
       wr_sb_x[p] = first_sb_x + 3'(2 * drain_q) + 3'(p);
-      wr_en[p]   = full_valid_q && ((full_log2_q >= 3'd3) || (p == int'(first_sb_x[0])));
+      wr_en[p]   = full_valid && ((full.log2_w >= 3'd3) || (p == int'(first_sb_x[0])));
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < 4; c++) begin
-          wr_sb[p][r*4+c] = full_q[r][5'({3'(2*drain_q)+3'(p), 2'b00})+5'(c)];
+          wr_sb[p][r*4+c] = full.levels[r][5'({3'(2*drain_q)+3'(p), 2'b00})+5'(c)];
         end
       end
     end
-    if (full_log2_q == 3'd2) begin
+    if (full.log2_w == 3'd2) begin
       wr_sb_x[first_sb_x[0]] = first_sb_x;
       wr_sb[first_sb_x[0]]   = '0;
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < 4; c++) begin
-          wr_sb[first_sb_x[0]][r*4+c] = full_q[r][c];
+          wr_sb[first_sb_x[0]][r*4+c] = full.levels[r][c];
         end
       end
     end
@@ -191,7 +204,7 @@ module alr_md_coef
       logic [SbAddrW-1:0] addr;
       assign writing = wr_en[p] && (wr_bank_i == 2'(b));
       assign addr = writing ? sb_addr(
-          full_comp_q, wr_sb_x[p][2:1], full_sb_y_q
+          full.comp, wr_sb_x[p][2:1], full.sb_y
       ) : sb_addr(
           rd_i.comp, rd_i.sb_x[2:1], rd_i.sb_y
       );
@@ -227,7 +240,6 @@ module alr_md_coef
     rd_data_o <= ram_rdata[rd_bank_q][rd_parity_q];
   end
 
-  `ALR_ASSERT(coef_strip_not_overrun,
-              strip_done |-> !full_valid_q || (drain_q + 3'd1 == full_count_q))
+  `ALR_ASSERT(coef_strip_room, strip_done |-> strip_room)
 
 endmodule

@@ -116,8 +116,8 @@ module alr_md_pred
     end
   end
 
-  assign fme_comp_beats = (((12'(1) << fme_place.log2_w) * 12'(fme_place.h)) <= 12'd32) ? 5'd1 :
-      5'(((12'(1) << fme_place.log2_w) * 12'(fme_place.h)) >> 5);
+  // A chroma block of an AMP PU (8x6, for example) ends in a part-filled beat
+  assign fme_comp_beats = 5'((((12'(1) << fme_place.log2_w) * 12'(fme_place.h)) + 12'd31) >> 5);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -672,14 +672,7 @@ module alr_md_seq
           inter_d_q <= '0;
           intra_d_q <= '0;
           fin_cmd_q <= '0;
-          // Intra-only CUs predict their chroma first, beside the luma work
-          if (cu.intra_only) begin
-            chroma_pre_q <= 1'b1;
-            fin_comp_q <= 2'd1;
-            state_q <= SFinIpNbr;
-          end else begin
-            state_q <= SCandNbr;
-          end
+          state_q <= SCandNbr;
         end
 
         // Merge list of the CU and skip candidates
@@ -841,10 +834,16 @@ module alr_md_seq
         SCandRun: begin
           if (cand_done_i) begin
             best_mode_q[ipu_q] <= cand_best_i;
-            if (cu.intra_only) begin
+            if (cu.intra_only && ipu_q == '0) begin
+              // Intra-only CUs predict their chroma once the mode of PU 0 is known,
+              // ahead of the luma TUs
+              chroma_pre_q <= 1'b1;
+              fin_comp_q <= 2'd1;
+              state_q <= SFinIpNbr;
+            end else if (cu.intra_only) begin
               fin_comp_q <= '0;
-              fin_issued_q <= (cu.nxn && ipu_q == '0) ? 4'd1 : 4'd0;
-              state_q <= !cu.nxn ? SFinIpNbr : (ipu_q == '0) ? SChromaJobs : SFinIpCopy;
+              fin_issued_q <= '0;
+              state_q <= SFinIpCopy;
             end else begin
               state_q <= SIntraPred;
             end
@@ -955,7 +954,12 @@ module alr_md_seq
         // predicts from the last; the other TUs of the CU are predicted back to
         // back and then quantized together.
         SFinIpNbr: begin
-          state_q <= (fin_comp_q == 2'd0 && luma_copy) ? SFinIpCopy : SFinIpCmd;
+          // The luma copy shares the store port with chroma predictions still in flight
+          if (fin_comp_q != 2'd0 || !luma_copy) begin
+            state_q <= SFinIpCmd;
+          end else if (pred_idle_i) begin
+            state_q <= SFinIpCopy;
+          end
         end
         SFinIpCopy: begin
           // A 4x4 N×N TU is copied and sent to the transform in the same cycle
@@ -980,7 +984,8 @@ module alr_md_seq
             if (chroma_pre_q) begin
               fin_comp_q <= (fin_comp_q == 2'd1) ? 2'd2 : 2'd0;
               chroma_pre_q <= (fin_comp_q == 2'd1);
-              state_q <= (fin_comp_q == 2'd1) ? SFinIpNbr : SCandNbr;
+              fin_issued_q <= (fin_comp_q == 2'd2 && cu.nxn) ? 4'd1 : 4'd0;
+              state_q <= (fin_comp_q == 2'd1) ? SFinIpNbr : cu.nxn ? SChromaJobs : SFinIpNbr;
             end else if (ip_batch && fin_comp_q != 2'd2 && !cu.intra_only) begin
               fin_comp_q <= fin_comp_q + 2'd1;
               state_q <= SFinIpNbr;

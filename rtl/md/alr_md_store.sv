@@ -225,7 +225,8 @@ module alr_md_store
     logic [PicDimW:0] py;
     px = (PicDimW + 1)'($signed({1'b0, pic_x_i}) + lx);
     py = (PicDimW + 1)'($signed({1'b0, pic_y_i}) + ly);
-    in_pic = (lx >= -8'sd1) && (ly >= -8'sd1) && !px[PicDimW] && !py[PicDimW] &&
+    // A chroma neighbour sits two luma samples out
+    in_pic = (lx >= -8'sd2) && (ly >= -8'sd2) && !px[PicDimW] && !py[PicDimW] &&
         (px[PicDimW-1:0] < width_i) && (py[PicDimW-1:0] < height_i);
     if (!in_pic || ly >= 8'sd32) begin
       return 1'b0;

@@ -265,6 +265,31 @@ module alr_md_tu
       .count_o     (fwd_fifo_count)
   );
 
+  // Jobs in the forward path, retired by their last level beat. Levels of
+  // the next block can leave before the statistics of the previous one, so
+  // the level side keeps its own copy of the job order.
+  blk_place_t       out_place;
+  logic             out_final;
+  logic             out_head_valid;
+  logic             out_fifo_push_ready;
+  logic       [3:0] out_fifo_count;
+
+  alr_fifo #(
+      .Width($bits(blk_place_t) + 1),
+      .Depth(JobDepth)
+  ) u_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(cmd_fire),
+      .push_ready_o(out_fifo_push_ready),
+      .push_data_i ({gen_job_q.final_pass, gen_job_q.place}),
+      .pop_valid_o (out_head_valid),
+      .pop_ready_i (tqf_out_valid_i && tqf_out_last_i),
+      .pop_data_o  ({out_final, out_place}),
+      .count_o     (out_fifo_count)
+  );
+
   assign stat_valid_o = tqf_stat_valid_i;
   assign stat_job_o = fwd_head;
   assign stat_o = tqf_stat_i;
@@ -274,11 +299,11 @@ module alr_md_tu
   assign guard_stat_o = tqf_stat_i;
 
   // Levels of final jobs: to the level store and towards the inverse path
-  logic [            5:0] out_beat_q;
-  logic                   level_push;
-  logic                   level_room;
-  logic                   level_valid;
-  logic [CtuSize*CoefW:0] level_head;
+  logic [              5:0] out_beat_q;
+  logic                     level_push;
+  logic                     level_room;
+  logic                     level_valid;
+  logic [CtuSize*CoefW+1:0] level_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,22 +315,38 @@ module alr_md_tu
     end
   end
 
-  assign coef_start_o = tqf_out_valid_i && fwd_head.final_pass && (out_beat_q == '0);
-  assign coef_place_o = fwd_head.place;
-  assign coef_valid_o = tqf_out_valid_i && fwd_head.final_pass;
+  assign coef_start_o = tqf_out_valid_i && out_final && (out_beat_q == '0);
+  assign coef_place_o = out_place;
+  assign coef_valid_o = tqf_out_valid_i && out_final;
   assign coef_beat_o  = tqf_out_i;
   // A level beat goes straight to the inverse path when nothing is queued
   // and the inverse takes it at once; otherwise it waits in the FIFO.
-  logic level_new;
-  logic [3:0] inv_ahead_q;
-  logic level_bypass;
+  // A 4x4 block is held until its keep decision is in, because the short
+  // path returns the residual before the statistics have passed the guard.
+  // Larger blocks go at once and rely on the long path taking longer than
+  // the statistics and the guard together.
+  logic              level_new;
+  logic              level_new_short;
+  logic        [3:0] inv_ahead_q;
+  logic              level_bypass;
+  logic signed [4:0] keep_lead_q;
+  logic              keep_known;
+  logic              head_short;
+  logic              inv_gate;
+  logic              inv_in_first_q;
+  logic              inv_in_fire;
 
-  assign level_new = tqf_out_valid_i && fwd_head.final_pass;
-  assign level_bypass = level_new && !level_valid && (inv_ahead_q != '0) && tqi_in_ready_i;
+  assign level_new = tqf_out_valid_i && out_final;
+  assign level_new_short = (out_place.log2_w == 3'd2);
+  assign keep_known = (keep_lead_q > 5'sd0);
+  assign head_short = level_valid ? level_head[CtuSize*CoefW+1] : level_new_short;
+  assign inv_gate = !head_short || keep_known;
+  assign level_bypass = level_new && !level_valid && (inv_ahead_q != '0) && tqi_in_ready_i &&
+      inv_gate;
   assign level_push = level_new && !level_bypass;
 
   alr_fifo #(
-      .Width(CtuSize * CoefW + 1),
+      .Width(CtuSize * CoefW + 2),
       .Depth(LevelDepth)
   ) u_level_fifo (
       .clk_i       (clk_i),
@@ -313,7 +354,7 @@ module alr_md_tu
       .clear_i     (clear_i),
       .push_valid_i(level_push),
       .push_ready_o(level_room),
-      .push_data_i ({tqf_out_last_i, tqf_out_i}),
+      .push_data_i ({level_new_short, tqf_out_last_i, tqf_out_i}),
       .pop_valid_o (level_valid),
       .pop_ready_i (level_valid && tqi_in_valid_o && tqi_in_ready_i),
       .pop_data_o  (level_head),
@@ -344,7 +385,8 @@ module alr_md_tu
   assign tqi_cmd_valid_o = inv_cmd_valid;
   assign tqi_cmd_o = make_cmd(inv_cmd_head, bit_depth_i);
   assign inv_cmd_fire = tqi_cmd_valid_o && tqi_cmd_ready_i;
-  assign tqi_in_valid_o = (level_valid || level_new) && (inv_ahead_q != '0);
+  assign tqi_in_valid_o = (level_valid || level_new) && (inv_ahead_q != '0) && inv_gate;
+  assign inv_in_fire = tqi_in_valid_o && tqi_in_ready_i;
   assign tqi_in_o = level_valid ? level_head[CtuSize*CoefW-1:0] : tqf_out_i;
   assign tqi_in_last_o = level_valid ? level_head[CtuSize*CoefW] : tqf_out_last_i;
 
@@ -353,11 +395,20 @@ module alr_md_tu
       inv_ahead_q <= '0;
       level_reserved_q <= '0;
       final_inflight_q <= '0;
+      keep_lead_q <= '0;
+      inv_in_first_q <= 1'b1;
     end else if (clear_i) begin
       inv_ahead_q <= '0;
       level_reserved_q <= '0;
       final_inflight_q <= '0;
+      keep_lead_q <= '0;
+      inv_in_first_q <= 1'b1;
     end else begin
+      // Keep decisions in hand, less the blocks that entered the inverse path
+      keep_lead_q <= keep_lead_q + 5'(keep_valid_i) - 5'(inv_in_fire && inv_in_first_q);
+      if (inv_in_fire) begin
+        inv_in_first_q <= tqi_in_last_o;
+      end
       final_inflight_q <= final_inflight_q +
           4'(job_valid_i && job_ready_o && job_i.final_pass) -
           4'(tqi_out_valid_i && tqi_out_last_i);
@@ -431,11 +482,12 @@ module alr_md_tu
       (level_reserved_q == '0);
 
   logic unused_status;
-  assign unused_status = (^inv_head) ^ (^sse_fifo_pop_valid) ^ (^sse_fifo_count) ^ (^fwd_fifo_count) ^ (^level_fifo_count) ^ (^inv_cmd_fifo_count) ^ (^inv_fifo_count) ^ (^keep_fifo_count);
+  assign unused_status = (^inv_head) ^ (^sse_fifo_pop_valid) ^ (^sse_fifo_count) ^ (^fwd_fifo_count) ^ (^level_fifo_count) ^ (^inv_cmd_fifo_count) ^ (^inv_fifo_count) ^ (^keep_fifo_count) ^ (^out_fifo_count);
 
   `ALR_ASSERT(tu_sse_room, sse_push |-> sse_fifo_push_ready)
   `ALR_ASSERT(tu_inv_cmd_room, cmd_fire && gen_job_q.final_pass |-> inv_cmd_fifo_push_ready)
   `ALR_ASSERT(tu_inv_room, inv_cmd_fire |-> inv_fifo_push_ready)
+  `ALR_ASSERT(tu_out_room, cmd_fire |-> out_fifo_push_ready)
   `ALR_ASSERT(tu_keep_room, keep_valid_i |-> keep_fifo_push_ready)
   // Handshakes restart after a soft reset, which drops any offer in flight
   `ALR_ASSERT(tu_fwd_cmd_hold,
@@ -456,7 +508,8 @@ module alr_md_tu
                                 || clear_i)
   `ALR_ASSERT(tu_stat_expected, tqf_stat_valid_i |-> fwd_head_valid)
   `ALR_ASSERT(tu_levels_fit, level_push |-> level_room)
+  `ALR_ASSERT(tu_short_after_keep, inv_in_fire && head_short |-> keep_known)
   `ALR_ASSERT(tu_keep_before_residual, tqi_out_valid_i |-> inv_head_valid && keep_head_valid)
-  `ALR_ASSERT(tu_out_expected, tqf_out_valid_i |-> fwd_head_valid)
+  `ALR_ASSERT(tu_out_expected, tqf_out_valid_i |-> out_head_valid)
 
 endmodule
