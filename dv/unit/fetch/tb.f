@@ -6,4 +6,5 @@
 ../../../rtl/common/alr_ram_1r1w.sv
 ../../../rtl/common/alr_ram_macro.sv
 -F ../../../rtl/fetch/alr_fetch.f
+../../../formal/alr_fetch_ring_sva.sv
 tb_fetch.sv
