@@ -11,7 +11,7 @@ import shutil
 import subprocess
 import sys
 
-COPY = ["rtl", "dv", "sw", "tools", "Makefile"]
+COPY = ["rtl", "dv", "formal", "sw", "tools", "Makefile"]
 
 
 def run_one(row, build):
