@@ -23,16 +23,16 @@ run that covers it, or says that it is still to be written.
        read for CTU n, and temporal candidates drifted from the decoder's.
      - high
      - Three banks, with the co-located motion kept per bank in alr_fetch.
-     - To be written: top-level TMVP test on a moving source, and the bank
-       ownership proof.
+     - Top-level test pan_96x64 (TMVP on a moving source, stream and trace
+       equal to the model) and the proof sched-banks (``make formal``).
    * - DR-2
      - Three-bank buffers indexed by the low bits of a binary count fold
        code 3 onto bank 0, so S2 overwrote the syntax of a CTU resting in S3.
      - high
      - Every buffer has one bank per slot it spans, indexed by its own
        modulo-k counter in the token.
-     - alr_ctl testbench (bank sequence over more than 12 CTUs); bank
-       ownership proof to be written.
+     - alr_ctl testbench (bank sequence over more than 12 CTUs), the proof
+       sched-banks, and top-level tests of 68 CTUs (tall_64x1080).
    * - DR-3
      - For an N×2N CU, AMVP candidate A1 of the second PU lies in the first
        PU. Lists built before the first PU's refinement used its integer
@@ -40,7 +40,8 @@ run that covers it, or says that it is still to be written.
      - high
      - PUs are finished in order and the second PU's lists are built after
        the first PU's vector and merge choice are final.
-     - To be written: directed N×2N, 2N×N and AMP test on a sub-sample pan.
+     - To be written: directed N×2N, 2N×N and AMP test on a sub-sample pan,
+       once fractional refinement exists.
    * - DR-4
      - A quantization group whose CUs are all skipped codes no delta, so the
        decoder uses the predicted QP while S1's target went into deblocking.
@@ -82,16 +83,19 @@ run that covers it, or says that it is still to be written.
        bound at 3,200-cycle slots.
      - high
      - S2 and the S4 bin guard are sized for 2,850 cycles.
-     - To be written: latency test on a 1080-line picture with row pacing,
-       read latency 150 and 20% output backpressure.
+     - latency_64x256 measures row latency with read latency 150 and 20%
+       backpressure. The 1080-line run (long_latency_1080p, ``make
+       test-long``) has not been run, and S2 currently misses its 2,850-cycle
+       budget (Known issues).
    * - DR-9
      - A 32×32 CU crossing the bottom edge of a 1080-line picture was coded
        while the decoder infers a split.
      - high
      - Every CU crossing the right or bottom edge is split with no flag in
        every unit, and outside samples are excluded from costs.
-     - Top-level test on a 1080-line picture and a width that is not a
-       multiple of 32 (see the Verification document).
+     - Top-level tests tall_64x1080 and tall_32x1088_p010 (equal to the
+       model, decoded exactly) and edge_72x40 (decoded exactly, one decision
+       differs from the model).
    * - DR-10
      - A reset in mid-frame with a write burst half sent and reads
        outstanding left the memory system waiting, and stale read beats
@@ -99,8 +103,8 @@ run that covers it, or says that it is still to be written.
      - high
      - The soft reset clears the pipeline while the AXI4 port stage finishes
        accepted bursts with WSTRB zero and absorbs outstanding responses.
-     - alr_fetch testbench (soft reset in mid-burst); top-level soft-reset
-       test.
+     - alr_fetch testbench (soft reset in mid-burst) and the top-level tests
+       soft_reset, soft_reset_stream and hard_reset.
    * - DR-11
      - The rough intra search needs source row y−1, which no bank holds, and
        its left column sits in a bank that S2 is reading.
