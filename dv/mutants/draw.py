@@ -12,6 +12,7 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 
 UNITS = ["ctl", "fetch", "ime", "intra", "rc", "fme", "mrg", "tq", "md", "lf", "cabac"]
 CONTROL_WORDS = re.compile(
@@ -68,7 +69,7 @@ def mutate(code):
 
 
 def shuf(entries, seed):
-    source = os.path.join(os.environ.get("TMPDIR", "/tmp"), f"mutant-seed-{seed}")
+    source = os.path.join(tempfile.gettempdir(), f"mutant-seed-{seed}")
     with open(source, "wb") as handle:
         block = b""
         counter = 0
