@@ -196,7 +196,9 @@ module alr_fetch_ring
         logic [RingRowW-1:0] row;
         j = 2'(rb) - first_row[1:0];
         row = first_row + RingRowW'(j);
-        rd_act[sb][rb] = rd_valid_i && ({1'b0, k} < {1'b0, limit}) && (RingB || (j == 2'd0));
+        // Rows past the slot hold nothing a reader uses, so they are not read
+        rd_act[sb][rb] = rd_valid_i && ({1'b0, k} < {1'b0, limit}) && (RingB || (j == 2'd0)) &&
+            (32'(row) < RowsPerSlot);
         rd_addr[sb][rb] = bank_addr(slot, row);
       end
     end
