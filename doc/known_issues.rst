@@ -22,12 +22,12 @@ Failing tests
        171 instead of alr_rc's 96 for the first CTUs. The cause is not found.
        ffmpeg decodes the stream to exactly the reconstruction in memory.
    * - top-latency_64x256
-     - alr_fetch's ring B bank address assertion fires because alr_fme reads
-       segments that reach past the window edge, which the ring does not
-       accept. The trace also differs from the model at line 21 (an N×N intra
-       PU with mode 10 where the model has 11). The stream decodes to exactly
-       the reconstruction, the longest slot is 2,618 cycles and the worst row
-       latency 11,097 cycles against a bound of 32,000.
+     - The trace differs from the model at line 21, an N×N intra PU of an
+       early CTU coded with mode 10 where the model chose 11. It may share its
+       cause with edge_72x40, since the rough search supplies the candidates.
+       The stream decodes to exactly the reconstruction, the longest slot is
+       2,618 cycles and the worst row latency 11,097 cycles against a bound
+       of 32,000.
    * - mutant-M04, M13, M16, M17, M22, M23, M28
      - These alr_md mutants survive alr_md's unit test, which checks the
        structure of the records but not the motion field writes, the QP
