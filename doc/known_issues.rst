@@ -127,6 +127,9 @@ Weaknesses found by probes or by reasoning
 - alr_md_seq is about 1,150 lines, above the 600-line split the house rules ask
   for.
 - Line and branch coverage is measured per unit by hand only, not yet in CI.
+- ``make ci`` took 18 minutes 41 seconds on 8 cores in a fresh clone, over the
+  ten-minute aim. Most of it is Verilator building the unit testbenches, the
+  top-level testbench and one copy per mutant.
 - The long top-level tests (``make test-long``, a full 1920×1080 latency run
   and a 256×128 Main 10 pan) have not been run.
 - The motion target has no test yet, and cannot be met until fractional
