@@ -89,7 +89,10 @@ Search results
 --------------
 
 alr_ime, alr_intra and alr_rc each pulse ``res_valid`` once per S1 CTU with
-their record. alr_md stores the three records in bank ``tokens[1].sres_bank``
+their record. alr_rc's ``res_valid`` carries ``ctu_qp`` and both lambdas for
+the searches. Its ``qg_valid`` pulses once per S1 CTU, no earlier than
+``res_valid`` and before alr_rc reports done, when the whole record is valid
+(``qg_qp`` and ``bit_allow`` too), and alr_md stores the record on that pulse. alr_md stores the three records in bank ``tokens[1].sres_bank``
 and reads them in S2. alr_rc pulses ``res_valid`` within 8 cycles of the slot
 pulse, because alr_ime and alr_intra need its QP and lambdas; they watch
 ``rc_valid`` for it.
@@ -111,6 +114,10 @@ marks the final beat. ``stat`` comes once per command, after the last beat,
 with ``in_window`` clear when the reference block with its taps is not inside
 the window (no prediction beats are sent then).
 
+``FmeOpRefine`` returns one ``fme_refine_t`` on ``refine_o`` with a one-cycle
+``refine_valid_o``, before the command's ``stat``, and no prediction beats.
+The points and their order are given on the Interpolation page.
+
 alr_intra's prediction engine takes an ``ipred_cmd_t`` with the neighbours,
 already gathered by alr_md, and returns the prediction in the same beat format.
 
@@ -122,6 +129,13 @@ while the previous one is still in flight.
 
 S2 to S3 and S4
 ---------------
+
+The CU record carries one chroma cbf per component and chroma TU:
+``cbf_cb[0]`` and ``cbf_cr[0]`` alone for a CU with one chroma TU (every
+2N×2N CU, and an 8×8 CU whose four 4×4 luma TUs share their parent's chroma
+TU), entries 0 to 3 in z-order for the four chroma TUs of a split 16×16 or
+32×32 CU. Unused entries are zero. The cbf coded at transform depth 0 of a
+split CU is the OR of its four entries.
 
 alr_md keeps the reconstruction (before deblocking) in two banks and the
 syntax and coefficients in three. alr_lf reads reconstruction rows with

@@ -106,8 +106,18 @@ on a new beat, and ``pred_last_o`` marks the last beat of the Cr block. For
 example, an 8×4 luma block is one beat, and its chroma is one Cb beat with 8
 samples followed by one Cr beat.
 
-``FmeOpRefine`` is reserved for the half- and quarter-sample refinement.
-Until that lands the engine answers it like a command outside the window.
+``FmeOpRefine`` costs the nine points around a centre vector for the
+fractional refinement of one PU. The command's ``mv`` is the centre and
+``quarter_step`` selects the step s, 2 (half sample) when clear and 1 (quarter
+sample) when set. Point k = 3·(dy + 1) + (dx + 1), for dx and dy in −1, 0
+and 1, has the vector mv + s·(dx, dy), so point 4 is the centre itself. Each
+point is checked against the window rule above and costed as the SATD of an
+``FmeOpSatdLuma`` command with its vector, tiled the same way. The engine
+sends no prediction beats and answers with one ``fme_refine_t`` on
+``refine_o`` (``center``, and ``in_window`` and ``satd`` per point, ``satd``
+0 for a point outside the window), with ``refine_valid_o`` high for one
+cycle, followed in the same order as every command by its ``fme_stat_t``
+(``satd`` of the centre, ``in_window`` of the centre).
 
 Commands are served in order, and a new command may start while earlier
 ones are still in the interpolator. Results leave in command order, and the

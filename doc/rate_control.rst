@@ -282,6 +282,5 @@ is the syntax of a 32×32 skip CU with its SAO parameters and ``remaining(n)``
 counts the CTUs after n in the frame. alr_md reads the allowance and, once
 its running bit estimate for the CTU would exceed it, codes every remaining CU
 as skip (or as residual-free intra where inter is not allowed), so the frame
-stays below the cap whatever the content. The record needs one more field for
-this, a 32-bit unsigned ``frame_bit_allowance`` in ``rc_res_t``. In fixed-QP
-mode the allowance is the all-ones value and the guard never acts.
+stays below the cap whatever the content. The allowance is the 32-bit
+unsigned ``bit_allow`` of ``rc_res_t``. In fixed-QP mode the allowance is the all-ones value and the guard never acts.

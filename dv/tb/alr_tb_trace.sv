@@ -115,8 +115,22 @@ module alr_tb_trace
           '{int'(cu.cbf_luma[0]), int'(cu.cbf_luma[1]), int'(cu.cbf_luma[2]), int'(cu.cbf_luma[3])}
       )
     };
-    line = {line, " ", join_fields("cbf_cb", '{int'(cu.cbf_cb)})};
-    line = {line, " ", join_fields("cbf_cr", '{int'(cu.cbf_cr)})};
+    line = {
+      line,
+      " ",
+      join_fields(
+          "cbf_cb",
+          '{int'(cu.cbf_cb[0]), int'(cu.cbf_cb[1]), int'(cu.cbf_cb[2]), int'(cu.cbf_cb[3])}
+      )
+    };
+    line = {
+      line,
+      " ",
+      join_fields(
+          "cbf_cr",
+          '{int'(cu.cbf_cr[0]), int'(cu.cbf_cr[1]), int'(cu.cbf_cr[2]), int'(cu.cbf_cr[3])}
+      )
+    };
     line = {line, " ", join_fields("qpd_coded", '{int'(cu.qp_delta_coded)})};
     line = {line, " ", join_fields("qpd", '{int'(cu.qp_delta)})};
     line = {line, " ", join_fields("qp", '{int'(cu.qp_y)})};

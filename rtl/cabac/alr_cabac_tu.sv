@@ -92,11 +92,11 @@ module alr_cabac_tu
     tu_x = {x8, 3'd0} + (split_tu && tu_q[0] ? 5'(5'd1 << (log2_size - 3'd1)) : 5'd0);
     tu_y = {y8, 3'd0} + (split_tu && tu_q[1] ? 5'(5'd1 << (log2_size - 3'd1)) : 5'd0);
     if (!split_tu) begin
-      cbf_luma_tu = (is_intra || cu_i.cbf_cb || cu_i.cbf_cr) ? cu_i.cbf_luma[0] : 1'b1;
-      cbf_chroma_tu = cu_i.cbf_cb || cu_i.cbf_cr;
+      cbf_luma_tu = (is_intra || cu_i.cbf_cb[0] || cu_i.cbf_cr[0]) ? cu_i.cbf_luma[0] : 1'b1;
+      cbf_chroma_tu = cu_i.cbf_cb[0] || cu_i.cbf_cr[0];
       chroma_here = 1'b1;
-      cb_here = cu_i.cbf_cb;
-      cr_here = cu_i.cbf_cr;
+      cb_here = cu_i.cbf_cb[0];
+      cr_here = cu_i.cbf_cr[0];
       chroma_log2 = log2_size - 3'd1;
       chroma_x = {1'b0, x8, 2'd0};
       chroma_y = {1'b0, y8, 2'd0};
@@ -111,10 +111,10 @@ module alr_cabac_tu
       chroma_y = tu_y >> 1;
     end else begin
       cbf_luma_tu = cu_i.cbf_luma[tu_q];
-      cbf_chroma_tu = cu_i.cbf_cb || cu_i.cbf_cr;
+      cbf_chroma_tu = cu_i.cbf_cb[0] || cu_i.cbf_cr[0];
       chroma_here = (tu_q == 2'd3);
-      cb_here = cu_i.cbf_cb;
-      cr_here = cu_i.cbf_cr;
+      cb_here = cu_i.cbf_cb[0];
+      cr_here = cu_i.cbf_cr[0];
       chroma_log2 = 3'd2;
       chroma_x = {1'b0, x8, 2'd0};
       chroma_y = {1'b0, y8, 2'd0};
@@ -188,8 +188,8 @@ module alr_cabac_tu
         case (state_q)
           TResidCb: resid_req_valid = resid_req_ready && chroma_here && cb_here;
           TResidCr: resid_req_valid = resid_req_ready && chroma_here && cr_here;
-          TProbeCb: resid_req_valid = resid_req_ready && cu_i.cbf_cb;
-          default:  resid_req_valid = resid_req_ready && cu_i.cbf_cr;
+          TProbeCb: resid_req_valid = resid_req_ready && cu_i.cbf_cb[0];
+          default:  resid_req_valid = resid_req_ready && cu_i.cbf_cr[0];
         endcase
         resid_req.comp = (state_q == TResidCb || state_q == TProbeCb) ? CompCb : CompCr;
         resid_req.x = chroma_x;
@@ -218,22 +218,22 @@ module alr_cabac_tu
     case (state_q)
       TCbfCb0: begin
         emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxCbfChroma, cu_i.cbf_cb);
+        emit_cmd   = regular_bin(CtxCbfChroma, cu_i.cbf_cb[0]);
       end
       TCbfCr0: begin
         emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxCbfChroma, cu_i.cbf_cr);
+        emit_cmd   = regular_bin(CtxCbfChroma, cu_i.cbf_cr[0]);
       end
       TCbfCb1: begin
-        emit_valid = cu_i.cbf_cb;
+        emit_valid = cu_i.cbf_cb[0];
         emit_cmd   = regular_bin(CtxCbfChroma + 1, child_cb_q);
       end
       TCbfCr1: begin
-        emit_valid = cu_i.cbf_cr;
+        emit_valid = cu_i.cbf_cr[0];
         emit_cmd   = regular_bin(CtxCbfChroma + 1, child_cr_q);
       end
       TCbfLuma: begin
-        emit_valid = split_tu || is_intra || cu_i.cbf_cb || cu_i.cbf_cr;
+        emit_valid = split_tu || is_intra || cu_i.cbf_cb[0] || cu_i.cbf_cr[0];
         emit_cmd   = regular_bin(CtxCbfLuma + (split_tu ? 0 : 1), cbf_luma_tu);
       end
       TDqp: begin
@@ -295,7 +295,7 @@ module alr_cabac_tu
         TProbeCb: begin
           child_cb_q <= 1'b0;
           child_cr_q <= 1'b0;
-          if (!cu_i.cbf_cb) begin
+          if (!cu_i.cbf_cb[0]) begin
             state_q <= TProbeCr;
           end else if (resid_req_ready) begin
             state_q <= TProbeWait;
@@ -303,7 +303,7 @@ module alr_cabac_tu
           end
         end
         TProbeCr: begin
-          if (!cu_i.cbf_cr) begin
+          if (!cu_i.cbf_cr[0]) begin
             state_q <= TCbfCb1;
           end else if (resid_req_ready) begin
             state_q <= TProbeWait;

@@ -61,6 +61,8 @@ module alr_fme_issue
     logic [CtuRowW-1:0] ctu_y;
   } place_t;
 
+  // The refinement step is read where refinement commands are expanded
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic decoded_t decode(input fme_cmd_t cmd, input place_t place);
     decoded_t d;
     logic signed [CoordW-1:0] pic_x, pic_y, win_x, win_y, rel_x, rel_y, right, limit;
@@ -119,6 +121,7 @@ module alr_fme_issue
     end
     return d;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   place_t place;
   logic   unused_place;

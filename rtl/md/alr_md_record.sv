@@ -90,8 +90,8 @@ module alr_md_record
         end
       end
       syn_d.cbf_luma = cbf_luma_i;
-      syn_d.cbf_cb = cbf_cb_i;
-      syn_d.cbf_cr = cbf_cr_i;
+      syn_d.cbf_cb = {3'b000, cbf_cb_i};
+      syn_d.cbf_cr = {3'b000, cbf_cr_i};
       syn_d.qp_delta_coded = qp_delta_coded_i;
       syn_d.qp_delta = qp_delta_i;
     end else begin
@@ -100,8 +100,8 @@ module alr_md_record
       syn_d.chroma_pred_mode = ChromaDm;
       syn_d.chroma_mode = best_mode_i[0];
       syn_d.cbf_luma = cbf_luma_i;
-      syn_d.cbf_cb = cbf_cb_i;
-      syn_d.cbf_cr = cbf_cr_i;
+      syn_d.cbf_cb = {3'b000, cbf_cb_i};
+      syn_d.cbf_cr = {3'b000, cbf_cr_i};
       syn_d.qp_delta_coded = qp_delta_coded_i;
       syn_d.qp_delta = qp_delta_i;
     end

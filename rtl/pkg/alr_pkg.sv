@@ -344,6 +344,7 @@ package alr_pkg;
     qp_t [NumQg-1:0]                  qg_qp;
     logic [15:0]                      ime_lambda;
     logic [23:0]                      md_lambda;
+    logic [31:0]                      bit_allow;
   } rc_res_t;
 
   // Transform and quantization engine, 32 samples a beat in raster order of the block
@@ -382,8 +383,18 @@ package alr_pkg;
     logic [5:0]   w;
     logic [5:0]   h;
     mv_t          mv;
+    logic         quarter_step;
     logic [3:0]   bit_depth;
   } fme_cmd_t;
+
+  // FmeOpRefine result: nine points mv + step·(dx, dy), index 3·(dy + 1) + (dx + 1)
+  localparam int unsigned RefinePoints = 9;
+
+  typedef struct packed {
+    mv_t                                center;
+    logic [RefinePoints-1:0]            in_window;
+    logic [RefinePoints-1:0][23:0]      satd;
+  } fme_refine_t;
 
   typedef struct packed {
     logic               in_window;
@@ -428,8 +439,11 @@ package alr_pkg;
     logic [5:0]          chroma_mode;
     logic                rqt_root_cbf;
     logic [3:0]          cbf_luma;
-    logic                cbf_cb;
-    logic                cbf_cr;
+    // Chroma cbf per TU: entry 0 alone for a CU with one chroma TU (2N×2N, and
+    // 8×8 CUs whose 4×4 luma TUs share their parent's chroma), entries 0 to 3
+    // for the four TUs of a split 16×16 or 32×32 CU
+    logic [3:0]          cbf_cb;
+    logic [3:0]          cbf_cr;
     logic                qp_delta_coded;
     logic signed [6:0]   qp_delta;
     logic signed [6:0]   qp_y;

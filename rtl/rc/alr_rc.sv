@@ -25,6 +25,7 @@ module alr_rc
     input  logic               ctu_bits_valid_i,
     input  alr_pkg::ctu_bits_t ctu_bits_i,
     output logic               res_valid_o,
+    output logic               qg_valid_o,
     output alr_pkg::rc_res_t   res_o
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -78,11 +79,13 @@ module alr_rc
       end
       res_q.md_lambda  <= MdLambdaTable[index];
       res_q.ime_lambda <= ImeLambdaTable[index];
+      res_q.bit_allow  <= '1;
     end
   end
 
   assign res_o = res_q;
   assign res_valid_o = stage_q[1];
+  assign qg_valid_o = stage_q[1];
   assign done_o = stage_q[1];
 
   `ALR_ASSERT(rc_depth_supported, stage_q[0] |-> cfg_i.bit_depth inside {4'd8, 4'd10})

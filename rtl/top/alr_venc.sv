@@ -150,6 +150,7 @@ module alr_venc
   logic       intra_res_valid;
   intra_res_t intra_res;
   logic       rc_res_valid;
+  logic       rc_qg_valid;
   rc_res_t    rc_res;
 
   // S2 engines
@@ -442,6 +443,7 @@ module alr_venc
       .ctu_bits_valid_i (ctu_bits_valid),
       .ctu_bits_i       (ctu_bits),
       .res_valid_o      (rc_res_valid),
+      .qg_valid_o       (rc_qg_valid),
       .res_o            (rc_res)
   );
 
@@ -543,7 +545,7 @@ module alr_venc
       .ime_res_i          (ime_res),
       .intra_res_valid_i  (intra_res_valid),
       .intra_res_i        (intra_res),
-      .rc_res_valid_i     (rc_res_valid),
+      .rc_res_valid_i     (rc_qg_valid),
       .rc_res_i           (rc_res),
       .src_rd_valid_o     (src_md_rd_valid),
       .src_rd_o           (src_md_rd),

@@ -486,6 +486,7 @@ module tb_ime;
       .ctu_bits_valid_i(1'b0),
       .ctu_bits_i      ('0),
       .res_valid_o     (rc_res_valid),
+      .qg_valid_o      (),
       .res_o           (rc_res)
   );
 
