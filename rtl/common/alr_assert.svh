@@ -16,10 +16,15 @@
 `define ALR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
   `ALR_ASSERT(name, !$isunknown(sig), clk, rst_n)
 
-// Valid must hold with stable payload until ready
-`define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
-  `ALR_ASSERT(name``_hold, (valid) && !(ready) |=> (valid), clk, rst_n) \
-  `ALR_ASSERT(name``_stable, (valid) && !(ready) |=> $stable(payload), clk, rst_n)
+// Valid must hold with stable payload until ready. A synchronous clear may
+// withdraw an offer, so pass it as clear and only these two checks pause.
+`define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni, clear = 1'b0) \
+  name``_hold : assert property (@(posedge clk) disable iff (!(rst_n) || (clear)) \
+      (valid) && !(ready) |=> (valid)) \
+    else $error("%m: %s_hold", `"name`"); \
+  name``_stable : assert property (@(posedge clk) disable iff (!(rst_n) || (clear)) \
+      (valid) && !(ready) |=> $stable(payload)) \
+    else $error("%m: %s_stable", `"name`");
 
 `define ALR_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \
   `ALR_ASSERT(name, $onehot0(sig), clk, rst_n)
@@ -28,7 +33,7 @@
 `define ALR_ASSUME(name, prop, clk = clk_i, rst_n = rst_ni)
 `define ALR_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 `define ALR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
-`define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
+`define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni, clear = 1'b0)
 `define ALR_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni)
 `endif
 

@@ -47,11 +47,7 @@ module alr_intra_pred
       .beat_last_o (beat_last_o)
   );
 
-  // A soft reset may withdraw a pending command
-  logic active;
-  assign active = rst_ni && !clear_i;
-
-  `ALR_ASSERT_HANDSHAKE(ipred_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, active)
+  `ALR_ASSERT_HANDSHAKE(ipred_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni, clear_i)
   `ALR_ASSERT(
       ipred_cmd_legal,
       cmd_valid_i |-> cmd_i.mode <= 6'd34 && cmd_i.bit_depth inside {4'd8, 4'd10} && ((cmd_i.comp == CompY) ? cmd_i.log2_size inside {[3'd2 : 3'd5]} : cmd_i.log2_size inside {[3'd2 : 3'd4]}))
