@@ -132,7 +132,7 @@ Offset   Name                  Access  Reset        Kind
 0x084    ``SRC_Y_HI``          RW      0x00000000   Shadow, address bits 39:32 in 7:0
 0x088    ``SRC_C_LO``          RW      0x00000000   Shadow
 0x08C    ``SRC_C_HI``          RW      0x00000000   Shadow
-0x090    ``SRC_STRIDE``        RW      0x00000000   Shadow, bytes in 15:0
+0x090    ``SRC_STRIDE``        RW      0x00000000   Shadow, bytes in 15:0, bits 3:0 read zero
 0x0A0    ``REC0_Y_LO``         RW      0x00000000   Shadow
 0x0A4    ``REC0_Y_HI``         RW      0x00000000   Shadow
 0x0A8    ``REC0_C_LO``         RW      0x00000000   Shadow
@@ -141,15 +141,15 @@ Offset   Name                  Access  Reset        Kind
 0x0B4    ``REC1_Y_HI``         RW      0x00000000   Shadow
 0x0B8    ``REC1_C_LO``         RW      0x00000000   Shadow
 0x0BC    ``REC1_C_HI``         RW      0x00000000   Shadow
-0x0C0    ``REC_STRIDE``        RW      0x00000000   Shadow, bytes in 15:0
+0x0C0    ``REC_STRIDE``        RW      0x00000000   Shadow, bytes in 15:0, bits 3:0 read zero
 0x0D0    ``MV0_LO``            RW      0x00000000   Shadow
 0x0D4    ``MV0_HI``            RW      0x00000000   Shadow
 0x0D8    ``MV1_LO``            RW      0x00000000   Shadow
 0x0DC    ``MV1_HI``            RW      0x00000000   Shadow
-0x0E0    ``MV_STRIDE``         RW      0x00000000   Shadow, bytes in 15:0
+0x0E0    ``MV_STRIDE``         RW      0x00000000   Shadow, bytes in 15:0, bits 3:0 read zero
 0x0F0    ``ROI_LO``            RW      0x00000000   Shadow
 0x0F4    ``ROI_HI``            RW      0x00000000   Shadow
-0x0F8    ``ROI_STRIDE``        RW      0x00000000   Shadow, bytes in 15:0
+0x0F8    ``ROI_STRIDE``        RW      0x00000000   Shadow, bytes in 15:0, bits 3:0 read zero
 0x100    ``RING_LO``           RW      0x00000000   Shadow
 0x104    ``RING_HI``           RW      0x00000000   Shadow
 0x108    ``RING_SIZE``         RW      0x00000000   Shadow, bytes, bits 3:0 read zero
@@ -159,7 +159,10 @@ Offset   Name                  Access  Reset        Kind
 
 The ``*_HI`` registers hold address bits 39:32 in their bits 7:0. Base
 addresses of the picture planes, the motion field, the ROI map and the ring
-must be 16-byte aligned, and so must the strides.
+are 16-byte aligned, and so are the strides. Bits 3:0 of every ``*_LO`` and
+``*_STRIDE`` register are not stored and read as zero, so a write of
+0x12345678 to ``SRC_Y_LO`` reads back as 0x12345670 and the block uses that
+address.
 
 Control and command
 ~~~~~~~~~~~~~~~~~~~

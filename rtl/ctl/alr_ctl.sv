@@ -366,7 +366,8 @@ module alr_ctl
     cfg_new.ring_size = {shadow_q.ring_size[31:4], 4'd0};
   end
 
-  // Registers written by software
+  // Registers written by software. Bits 3:0 of every base and stride are
+  // dropped, so memory addresses stay on 16-byte beats whatever is written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q <= '0;
@@ -409,29 +410,29 @@ module alr_ctl
           shadow_q.refresh_width <= wr_new[21:16];
         end
         RegCoding:      shadow_q.coding <= wr_new[5:0];
-        RegSrcYLo:      shadow_q.src_y[31:0] <= wr_new;
+        RegSrcYLo:      shadow_q.src_y[31:0] <= {wr_new[31:4], 4'd0};
         RegSrcYHi:      shadow_q.src_y[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegSrcCLo:      shadow_q.src_c[31:0] <= wr_new;
+        RegSrcCLo:      shadow_q.src_c[31:0] <= {wr_new[31:4], 4'd0};
         RegSrcCHi:      shadow_q.src_c[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegSrcStride:   shadow_q.src_stride <= wr_new[15:0];
-        RegRec0YLo:     shadow_q.rec0_y[31:0] <= wr_new;
+        RegSrcStride:   shadow_q.src_stride <= {wr_new[15:4], 4'd0};
+        RegRec0YLo:     shadow_q.rec0_y[31:0] <= {wr_new[31:4], 4'd0};
         RegRec0YHi:     shadow_q.rec0_y[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegRec0CLo:     shadow_q.rec0_c[31:0] <= wr_new;
+        RegRec0CLo:     shadow_q.rec0_c[31:0] <= {wr_new[31:4], 4'd0};
         RegRec0CHi:     shadow_q.rec0_c[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegRec1YLo:     shadow_q.rec1_y[31:0] <= wr_new;
+        RegRec1YLo:     shadow_q.rec1_y[31:0] <= {wr_new[31:4], 4'd0};
         RegRec1YHi:     shadow_q.rec1_y[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegRec1CLo:     shadow_q.rec1_c[31:0] <= wr_new;
+        RegRec1CLo:     shadow_q.rec1_c[31:0] <= {wr_new[31:4], 4'd0};
         RegRec1CHi:     shadow_q.rec1_c[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegRecStride:   shadow_q.rec_stride <= wr_new[15:0];
-        RegMv0Lo:       shadow_q.mv0[31:0] <= wr_new;
+        RegRecStride:   shadow_q.rec_stride <= {wr_new[15:4], 4'd0};
+        RegMv0Lo:       shadow_q.mv0[31:0] <= {wr_new[31:4], 4'd0};
         RegMv0Hi:       shadow_q.mv0[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegMv1Lo:       shadow_q.mv1[31:0] <= wr_new;
+        RegMv1Lo:       shadow_q.mv1[31:0] <= {wr_new[31:4], 4'd0};
         RegMv1Hi:       shadow_q.mv1[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegMvStride:    shadow_q.mv_stride <= wr_new[15:0];
-        RegRoiLo:       shadow_q.roi[31:0] <= wr_new;
+        RegMvStride:    shadow_q.mv_stride <= {wr_new[15:4], 4'd0};
+        RegRoiLo:       shadow_q.roi[31:0] <= {wr_new[31:4], 4'd0};
         RegRoiHi:       shadow_q.roi[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
-        RegRoiStride:   shadow_q.roi_stride <= wr_new[15:0];
-        RegRingLo:      shadow_q.ring[31:0] <= wr_new;
+        RegRoiStride:   shadow_q.roi_stride <= {wr_new[15:4], 4'd0};
+        RegRingLo:      shadow_q.ring[31:0] <= {wr_new[31:4], 4'd0};
         RegRingHi:      shadow_q.ring[AxiAddrW-1:32] <= wr_new[AxiAddrW-33:0];
         RegRingSize:    shadow_q.ring_size <= {wr_new[31:4], 4'd0};
         default:        ;

@@ -6,6 +6,25 @@ module tb_ctl;
   import alr_pkg::*;
 
   localparam int unsigned MaxDelay = 12;
+
+  // Bases and strides whose bits 3:0 read as zero
+  localparam logic [11:0] AlignedRegs[14] = '{
+      RegSrcYLo,
+      RegSrcCLo,
+      RegSrcStride,
+      RegRec0YLo,
+      RegRec0CLo,
+      RegRec1YLo,
+      RegRec1CLo,
+      RegRecStride,
+      RegMv0Lo,
+      RegMv1Lo,
+      RegMvStride,
+      RegRoiLo,
+      RegRoiStride,
+      RegRingLo
+  };
+
   localparam logic [11:0] AddrRegs[26] = '{
       RegSrcYLo,
       RegSrcYHi,
@@ -667,9 +686,10 @@ module tb_ctl;
   end
 
   // Register helpers keeping the shadow copy
+
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
     axil_write(addr, data, 4'hF, $urandom_range(0, 2));
-    sw_regs[addr] = data;
+    sw_regs[addr] = (addr inside {AlignedRegs}) ? {data[31:4], 4'd0} : data;
   endtask
 
   task automatic shadow_defaults();
@@ -696,7 +716,7 @@ module tb_ctl;
     reg_write(RegRcCtuBits, $urandom & 32'h00FF_FFFF);
     reg_write(RegRcPeakBits, $urandom);
     reg_write(RegCoding, $urandom & 32'h3F);
-    reg_write(RegSrcYLo, $urandom & ~32'hF);
+    reg_write(RegSrcYLo, $urandom);
     reg_write(RegSrcYHi, $urandom & 32'hFF);
     reg_write(RegSrcCLo, $urandom & ~32'hF);
     reg_write(RegSrcCHi, $urandom & 32'hFF);
@@ -716,7 +736,7 @@ module tb_ctl;
     reg_write(RegRoiHi, $urandom & 32'hFF);
     reg_write(RegRingHi, $urandom & 32'hFF);
     reg_write(RegMv1Lo, 32'h3100_0000);
-    reg_write(RegMvStride, 1024);
+    reg_write(RegMvStride, 1024 + 7);
     reg_write(RegRoiLo, 32'h4000_0000);
     reg_write(RegRoiStride, 64);
     reg_write(RegRingLo, 32'h5000_0000);
@@ -849,7 +869,18 @@ module tb_ctl;
       logic [31:0] pattern;
       pattern = $urandom;
       axil_write(RegRoiStride, pattern, 4'hF, $urandom_range(0, 2));
-      expect_reg(RegRoiStride, {16'd0, pattern[15:0]});
+      expect_reg(RegRoiStride, {16'd0, pattern[15:4], 4'd0});
+    end
+
+    // Bits 3:0 of bases and strides read as zero
+    step("Bits 3:0 of bases and strides read as zero");
+    foreach (AlignedRegs[i]) begin
+      logic [31:0] pattern;
+      pattern = $urandom | 32'hF;
+      axil_write(AlignedRegs[i], pattern, 4'hF, $urandom_range(0, 2));
+      expect_reg(AlignedRegs[i], (AlignedRegs[i] inside {RegSrcStride, RegRecStride, RegMvStride,
+                                                         RegRoiStride}) ?
+                 {16'd0, pattern[15:4], 4'd0} : {pattern[31:4], 4'd0});
     end
     shadow_defaults();
     hard_reset(0);
