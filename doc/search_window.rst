@@ -129,7 +129,10 @@ pointer (the first slot of the oldest unreleased window). ``ringa_release``
 and ``ringb_release`` retire the oldest window, and its slots up to the start of
 the next window become free. alr_fetch allocates a new run only when it fits in
 the free slots, and writes only into the slots of that run, so a slot between
-the release pointer and the write pointer is never overwritten. In normal
+the release pointer and the write pointer is never overwritten. A run may take
+every free slot and fill the ring exactly. The ring counts its used slots, so
+a full ring (write pointer equal to the release pointer) is told apart from an
+empty one. In normal
 operation ring A holds the windows of S1 and S0 and ring B those of S2, S1 and
 S0, 42 slots at most, so allocation never waits.
 
