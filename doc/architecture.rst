@@ -147,6 +147,70 @@ clamping every sample address into the picture, and slides the window across
 the row, reusing the column groups that overlap. Two copies of the window
 exist because alr_ime (S1) and alr_fme (S2) both read at full rate.
 
+RAM macros
+----------
+
+Arrays of up to 4,096 bits are flops. Every larger array is a single-port RAM
+behind the wrapper alr_ram_sp, which tiles it from the ASAP7 single-port macros
+(none of them has a write mask). The wrapper takes the tiling with the fewest
+macros and, among those, the one with the least macro area. The word may be
+split into whole macros of one shape and a last part in a narrower shape, so a
+source bank of 64 words of 320 bits is one fakeram7_64x256 and one
+fakeram7_128x64 (the upper 64 bits, half its depth unused) instead of two
+fakeram7_64x256. The simulation models of all single-port macros are listed in
+``rtl/macros_sim.f``, and the unit testbenches run with the macros the wrapper
+selects.
+
+Units arrange their banks so that the wrapper gets deep words where the access
+pattern allows. Ring A is read one row bank at a time, so the four row banks of
+each of its slot banks share one RAM of 288 words. Ring B reads all four row
+banks at once and keeps them apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 34 16
+
+   * - Unit
+     - Array (words × bits, instances)
+     - Macros per instance
+     - Macros
+   * - alr_fetch
+     - Ring A slot banks (288 × 80, 8)
+     - 2 fakeram_256x128
+     - 16
+   * - alr_fetch
+     - Ring B banks (162 × 80, 32)
+     - 1 fakeram_256x128
+     - 32
+   * - alr_fetch
+     - Source bank copies (64 × 320, 8)
+     - 1 fakeram7_64x256, 1 fakeram7_128x64
+     - 16
+
+``make synth SYN_TOP=alr_fetch`` gives alr_fetch 64 macros (48 fakeram_256x128,
+8 fakeram7_64x256, 8 fakeram7_128x64), where the tiling by depth alone gave
+112.
+
+Arrays over 4,096 bits are kept in flops in these places, each for its
+access pattern:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Array
+     - Reason
+   * - Source CTU of alr_ime (10,240 bits) and its reference array
+     - The SAD array reads every source sample in every cycle and shifts the
+       reference rows, which no RAM port can do.
+   * - Source CTU of the rough intra search (10,240 bits)
+     - Each engine reads a whole row or a whole column of 32 samples per
+       cycle, and horizontal modes read columns, so the array must be readable
+       in both directions.
+   * - Candidate lists of the 4×4 engine (64 PUs × 3 × 26 bits)
+     - Up to eight PUs update their lists in one cycle, and the split decision
+       reads every list at once.
+
 Memory
 ------
 

@@ -1,6 +1,8 @@
 // Single-port RAM, read data one cycle after the enable. Arrays of up to
-// 4,096 bits are flops; larger ones are tiled from ASAP7 single-port macros
-// chosen by depth. Macros have no write mask, so a partial write is a
+// 4,096 bits are flops. Larger ones are tiled from ASAP7 single-port macros:
+// we take the tiling with the fewest macros and, among those, the least macro
+// area, where the last few bits of the word may sit in a narrower macro of
+// another shape. Macros have no write mask, so a partial write is a
 // read-modify-write in the owning unit.
 `include "alr_assert.svh"
 
@@ -22,17 +24,95 @@ module alr_ram_sp #(
   localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam bit UseFlops = (Bits <= 4096);
 
-  // Macro shape by depth
-  localparam int unsigned MacroDepth = (Depth <= 64) ? 64 :
-                                       (Depth <= 128) ? 128 :
-                                       (Depth <= 256) ? 256 : 2048;
-  localparam int unsigned MacroWidth = (Depth <= 64) ? 256 :
-                                       (Depth <= 128) ? 64 :
-                                       (Depth <= 256) ? ((Width > 64) ? 256 : 32) : 39;
-  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned RowSelW = (Rows > 1) ? $clog2(Rows) : 1;
+  // Macro shapes, area in units of 0.001 um2
+  localparam int unsigned NumShapes = 15;
+
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    unique case (shape)
+      0, 1, 2, 3, 4, 5: return 64;
+      6:                return 32;
+      7:                return 128;
+      8, 9, 10, 11, 12: return 256;
+      13:               return 512;
+      default:          return 2048;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    unique case (shape)
+      0:       return 20;
+      1:       return 21;
+      2:       return 22;
+      3:       return 25;
+      4:       return 28;
+      5:       return 256;
+      6:       return 46;
+      7:       return 64;
+      8:       return 32;
+      9:       return 34;
+      10:      return 64;
+      11:      return 128;
+      12:      return 256;
+      13:      return 8;
+      default: return 39;
+    endcase
+  endfunction
+
+  function automatic longint unsigned shape_area(input int unsigned shape);
+    unique case (shape)
+      0:       return 53748;
+      1:       return 56435;
+      2:       return 59122;
+      3:       return 67185;
+      4:       return 75247;
+      5:       return 1517411;
+      6:       return 61810;
+      7:       return 343985;
+      8:       return 343985;
+      9:       return 365484;
+      10:      return 687971;
+      11:      return 1375941;
+      12:      return 2751883;
+      13:      return 171993;
+      default: return 3353857;
+    endcase
+  endfunction
+
+  function automatic int unsigned macros_for(input int unsigned shape, input int unsigned width,
+                                             input int unsigned depth);
+    return ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+           ((width + shape_width(shape) - 1) / shape_width(shape));
+  endfunction
+
+  // Count in the upper bits, so fewer macros always win over less area
+  function automatic longint unsigned tiling_cost(input int unsigned count,
+                                                  input longint unsigned area);
+    return (longint'(count) << 40) + area;
+  endfunction
+
+  // Best tiling as {main shape, tail shape}. The main shape takes the whole
+  // macros that fit in the word and the tail shape the bits left over.
+  function automatic int unsigned best_tiling(input int unsigned width, input int unsigned depth);
+    longint unsigned best_cost, cost;
+    int unsigned best, full, rest, main_count, tail_count;
+    best_cost = '1;
+    best = 0;
+    for (int unsigned main_shape = 0; main_shape < NumShapes; main_shape++) begin
+      full = width / shape_width(main_shape);
+      rest = width - full * shape_width(main_shape);
+      main_count = full * ((depth + shape_depth(main_shape) - 1) / shape_depth(main_shape));
+      for (int unsigned tail_shape = 0; tail_shape < NumShapes; tail_shape++) begin
+        tail_count = (rest == 0) ? 0 : macros_for(tail_shape, rest, depth);
+        cost = tiling_cost(main_count + tail_count, longint'(main_count) * shape_area(main_shape) +
+                           longint'(tail_count) * shape_area(tail_shape));
+        if (cost < best_cost) begin
+          best_cost = cost;
+          best = main_shape * NumShapes + tail_shape;
+        end
+      end
+    end
+    return best;
+  endfunction
 
   if (UseFlops) begin : g_flops
     logic [Width-1:0] mem_q [Depth];
@@ -50,49 +130,34 @@ module alr_ram_sp #(
       end
     end
   end else begin : g_macro
-    logic [Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
-    logic [Cols*MacroWidth-1:0] wdata_wide;
-    logic [RowSelW-1:0] row_sel;
-    logic [MacroAddrW-1:0] macro_addr;
+    localparam int unsigned Tiling = best_tiling(Width, Depth);
+    localparam int unsigned MainShape = Tiling / NumShapes;
+    localparam int unsigned TailShape = Tiling % NumShapes;
+    localparam int unsigned MainWidth = (Width / shape_width(MainShape)) * shape_width(MainShape);
+    localparam int unsigned TailWidth = Width - MainWidth;
 
-    assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
-    if (Rows > 1) begin : g_row_sel
-      assign row_sel = RowSelW'(addr_i >> MacroAddrW);
-    end else begin : g_one_row
-      assign row_sel = '0;
-    end
-    assign macro_addr = MacroAddrW'(addr_i);
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      localparam int unsigned Shape = (part == 0) ? MainShape : TailShape;
+      localparam int unsigned Low = (part == 0) ? 0 : MainWidth;
+      localparam int unsigned PartWidth = (part == 0) ? MainWidth : TailWidth;
 
-    for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Cols; c++) begin : g_col
+      if (PartWidth > 0) begin : g_tile
         alr_ram_macro #(
-            .Width(MacroWidth),
-            .Depth(MacroDepth)
-        ) u_macro (
+            .Width     (PartWidth),
+            .Depth     (Depth),
+            .AddrW     (AddrW),
+            .MacroWidth(shape_width(Shape)),
+            .MacroDepth(shape_depth(Shape))
+        ) u_tile (
             .clk_i  (clk_i),
-            .ce_i   (en_i && (row_sel == RowSelW'(r))),
+            .rst_ni (rst_ni),
+            .en_i   (en_i),
             .we_i   (we_i),
-            .addr_i (macro_addr),
-            .wdata_i(wdata_wide[c*MacroWidth+:MacroWidth]),
-            .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
+            .addr_i (addr_i),
+            .wdata_i(wdata_i[Low+:PartWidth]),
+            .rdata_o(rdata_o[Low+:PartWidth])
         );
       end
-    end
-
-    if (Rows > 1) begin : g_row_mux
-      logic [RowSelW-1:0] row_sel_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          row_sel_q <= '0;
-        end else if (en_i && !we_i) begin
-          row_sel_q <= row_sel;
-        end
-      end
-
-      assign rdata_o = Width'(row_rdata[row_sel_q]);
-    end else begin : g_row_direct
-      assign rdata_o = Width'(row_rdata[0]);
     end
   end
 

@@ -204,10 +204,12 @@ module alr_fetch_ring
     end
   end
 
-  // Each queue head goes to its RAM when the reader leaves that bank alone
+  // Each queue head goes to its RAM when the reader leaves that bank alone.
+  // Ring A reads one row bank at a time, so its four row banks of a slot bank
+  // share one RAM, and a write then waits for any read of that slot bank.
   always_comb begin
     for (int sb = 0; sb < SlotBanks; sb++) begin
-      q_pop[sb] = q_valid[sb] && !rd_act[sb][q_head[sb].row[1:0]];
+      q_pop[sb] = q_valid[sb] && (RingB ? !rd_act[sb][q_head[sb].row[1:0]] : (rd_act[sb] == '0));
     end
   end
 
@@ -217,21 +219,45 @@ module alr_fetch_ring
   for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_slot_bank
     logic [BankAddrW-1:0] wr_addr;
     assign wr_addr = bank_addr(q_head[sb].slot, q_head[sb].row);
-    for (genvar rb = 0; rb < RowBanks; rb++) begin : g_row_bank
-      logic write_here;
-      assign write_here = q_pop[sb] && (q_head[sb].row[1:0] == 2'(rb));
+
+    if (RingB) begin : g_row_banks
+      for (genvar rb = 0; rb < RowBanks; rb++) begin : g_row_bank
+        logic write_here;
+        assign write_here = q_pop[sb] && (q_head[sb].row[1:0] == 2'(rb));
+        alr_ram_sp #(
+            .Width(WordW),
+            .Depth(BankDepth)
+        ) u_bank (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .en_i   (rd_act[sb][rb] || write_here),
+            .we_i   (write_here),
+            .addr_i (write_here ? wr_addr : rd_addr[sb][rb]),
+            .wdata_i(q_head[sb].data),
+            .rdata_o(bank_rdata[sb][rb])
+        );
+      end
+    end else begin : g_shared_bank
+      logic [BankAddrW+1:0] rd_word;
+      logic [BankAddrW+1:0] wr_word;
+      word_t                rdata;
+      assign rd_word = {rd_addr[sb][first_row[1:0]], first_row[1:0]};
+      assign wr_word = {wr_addr, q_head[sb].row[1:0]};
       alr_ram_sp #(
           .Width(WordW),
-          .Depth(BankDepth)
+          .Depth(RowBanks * BankDepth)
       ) u_bank (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .en_i   (rd_act[sb][rb] || write_here),
-          .we_i   (write_here),
-          .addr_i (write_here ? wr_addr : rd_addr[sb][rb]),
+          .en_i   ((rd_act[sb] != '0) || q_pop[sb]),
+          .we_i   (q_pop[sb]),
+          .addr_i (q_pop[sb] ? wr_word : rd_word),
           .wdata_i(q_head[sb].data),
-          .rdata_o(bank_rdata[sb][rb])
+          .rdata_o(rdata)
       );
+      for (genvar rb = 0; rb < RowBanks; rb++) begin : g_row_view
+        assign bank_rdata[sb][rb] = rdata;
+      end
     end
 
     // Writes land only in the slots of the newest allocation
