@@ -22,7 +22,8 @@ steps for that CTU:
 3. It walks the list of reads: the ROI rows, the co-located motion rows, the
    source line above the CTU, and then the window rows and source rows
    interleaved, nine window rows to four source rows, so that the short source
-   reads hide behind the long window reads.
+   reads hide behind the long window reads. IDR pictures have no window rows
+   (Search window, Ring organisation).
 4. It reports ``done`` once the last beat has been unpacked and every write
    into the rings and the source bank has been made.
 
@@ -42,9 +43,10 @@ Memory formats and alignment
 ----------------------------
 
 All base addresses and strides that alr_fetch reads with (source, reference,
-motion field and ROI map) must be multiples of 16 bytes. A column group is
+motion field and ROI map) are multiples of 16 bytes, because the registers
+drop their bits 3:0 (Interface specification, Register map). A column group is
 then always half of a beat (NV12) or one beat (P010), and the co-located
-entries of a CTU start on a beat. The result with other values is undefined.
+entries of a CTU start on a beat.
 
 Source CTU
 ----------
@@ -175,7 +177,7 @@ Case (``make test-unit-fetch``)  Readers     Mean       Worst
 P010                             idle        1,917      1,932
 P010                             50%         1,921      1,934
 P010                             every cycle 1,914      1,950
-NV12                             every cycle 1,913      1,949
+NV12                             every cycle 1,913      1,928
 ================================ =========== ========== ==========
 
 These figures come from the Verilator run with seed 1. The budget is 2,400

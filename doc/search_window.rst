@@ -124,6 +124,10 @@ are fetched.
 
 Reuse changes which reads are made, never what the readers see.
 
+In IDR pictures the window is placed and allocated as usual, but none of its
+rows are fetched, because alr_ime skips the search and alr_md codes every CU as
+intra. Ring reads of an IDR window return undefined data.
+
 Each ring keeps a write pointer (the slot after the newest run) and a release
 pointer (the first slot of the oldest unreleased window). ``ringa_release``
 and ``ringb_release`` retire the oldest window, and its slots up to the start of

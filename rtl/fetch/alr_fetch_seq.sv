@@ -567,7 +567,7 @@ module alr_fetch_seq
           job_win_last_q  <= win_last;
           job_slot_a_q    <= ringa_wr_ptr_i;
           job_slot_b_q    <= ringb_wr_ptr_i;
-          job_win_any_q   <= (new_count != '0);
+          job_win_any_q   <= (new_count != '0) && !cfg_i.idr;
           if (room) begin
             prev_valid_q <= 1'b1;
             prev_win_y_q <= win_y_q;

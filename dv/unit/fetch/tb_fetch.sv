@@ -289,6 +289,11 @@ module tb_fetch;
             (araddr[11:4] + arlen) > 255 || araddr[3:0] != 0) begin
           fail($sformatf("bad AR addr %h len %0d size %0d", araddr, arlen, arsize));
         end
+        // The reference is not read in IDR pictures
+        if (cfg.idr && araddr >= AxiAddrW'(cfg.ref_y_base) &&
+            araddr < AxiAddrW'(cfg.ref_c_base + 40'(cfg.rec_stride) * 40'(cfg.height))) begin
+          fail($sformatf("reference read at %h in an IDR picture", araddr));
+        end
         read_q.push_back(burst);
         reads_out++;
         bursts_read++;
@@ -561,6 +566,7 @@ module tb_fetch;
     longint unsigned due;
     logic [4*24*PixW-1:0] data;
     string what;
+    bit any_data;
   } expect_t;
 
   expect_t ringa_expect[$];
@@ -578,7 +584,7 @@ module tb_fetch;
         expect_t e;
         e = queue.pop_front();
         if (e.due != cycle) fail($sformatf("%s: data at %0d, due %0d", port, cycle, e.due));
-        if (e.data !== data) begin
+        if (!e.any_data && e.data !== data) begin
           int first;
           first = -1;
           /* verilator unroll_disable */
@@ -878,6 +884,8 @@ module tb_fetch;
         e.due = cycle + 2;
         e.data = ringa_model(info, x, y);
         e.what = $sformatf("ctu %0d window (%0d,%0d)", token.ctu_idx, x, y);
+        // IDR windows are not fetched, so their samples are undefined
+        e.any_data = cfg.idr;
         ringa_expect.push_back(e);
       end
     end
@@ -921,6 +929,7 @@ module tb_fetch;
         e.due = cycle + 2;
         e.data = ringb_model(info, comp, x, y);
         e.what = $sformatf("ctu %0d comp %0d (%0d,%0d)", token.ctu_idx, comp, x, y);
+        e.any_data = cfg.idr;
         ringb_expect.push_back(e);
       end
       /* verilator unroll_disable */
