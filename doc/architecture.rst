@@ -162,8 +162,12 @@ fakeram7_64x256. The simulation models of all single-port macros are listed in
 selects.
 
 Units arrange their banks so that the wrapper gets deep words where the access
-pattern allows. Ring A is read one row bank at a time, so the four row banks of
-each of its slot banks share one RAM of 288 words. Ring B reads all four row
+pattern allows. Ring A is read one row bank at a time, so in each of its slot
+banks row banks 0 and 2 share one RAM of 144 words and row banks 1 and 3
+another. A write waits while the reader uses its RAM, and a reader that steps
+down the rows (as alr_ime does) leaves each RAM free every other cycle. One
+RAM for all four row banks would take as many macros and would stall the fill
+for as long as the reader stays in one column. Ring B reads all four row
 banks at once and keeps them apart.
 
 .. list-table::
@@ -175,8 +179,8 @@ banks at once and keeps them apart.
      - Macros per instance
      - Macros
    * - alr_fetch
-     - Ring A slot banks (288 × 80, 8)
-     - 2 fakeram_256x128
+     - Ring A row bank pairs (144 × 80, 16)
+     - 1 fakeram_256x128
      - 16
    * - alr_fetch
      - Ring B banks (162 × 80, 32)

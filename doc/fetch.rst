@@ -169,7 +169,8 @@ The unit testbench measures S0 from the slot pulse to ``done`` on the CTUs of
 rows 1 to 3 of a 320×192 picture with random predictors, counting only those
 whose window was fetched whole. The read latency is fixed at 150 cycles with no
 gaps on the read channel, and the ring readers are idle, busy half the time or
-busy every cycle.
+busy every cycle. In one more P010 case the ring A reader steps down the rows
+of one column after another in every cycle, as alr_ime does.
 
 ================================ =========== ========== ==========
 Case (``make test-unit-fetch``)  Readers     Mean       Worst
@@ -177,7 +178,8 @@ Case (``make test-unit-fetch``)  Readers     Mean       Worst
 P010                             idle        1,917      1,932
 P010                             50%         1,921      1,934
 P010                             every cycle 1,914      1,950
-NV12                             every cycle 1,913      1,928
+P010                             rows swept  1,922      1,951
+NV12                             every cycle 1,916      1,944
 ================================ =========== ========== ==========
 
 These figures come from the Verilator run with seed 1. The budget is 2,400

@@ -40,7 +40,7 @@ module alr_ram_macro #(
   assign macro_addr = MacroAddrW'(addr_i);
 
   // One macro of the array, by its library name
-`define ALR_RAM_MACRO(name) \
+  `define ALR_RAM_MACRO(name) \
         name u_ram ( \
             .clk    (clk_i), \
             .ce_in  (ce), \
@@ -90,7 +90,7 @@ module alr_ram_macro #(
     end
   end
 
-`undef ALR_RAM_MACRO
+  `undef ALR_RAM_MACRO
 
   if (Rows > 1) begin : g_row_mux
     logic [RowSelW-1:0] row_sel_q;

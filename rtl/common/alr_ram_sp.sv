@@ -81,7 +81,7 @@ module alr_ram_sp #(
   function automatic int unsigned macros_for(input int unsigned shape, input int unsigned width,
                                              input int unsigned depth);
     return ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-           ((width + shape_width(shape) - 1) / shape_width(shape));
+        ((width + shape_width(shape) - 1) / shape_width(shape));
   endfunction
 
   // Count in the upper bits, so fewer macros always win over less area
@@ -93,7 +93,7 @@ module alr_ram_sp #(
   // Best tiling as {main shape, tail shape}. The main shape takes the whole
   // macros that fit in the word and the tail shape the bits left over.
   function automatic int unsigned best_tiling(input int unsigned width, input int unsigned depth);
-    longint unsigned best_cost, cost;
+    longint unsigned best_cost, cost, main_area, tail_area;
     int unsigned best, full, rest, main_count, tail_count;
     best_cost = '1;
     best = 0;
@@ -103,8 +103,9 @@ module alr_ram_sp #(
       main_count = full * ((depth + shape_depth(main_shape) - 1) / shape_depth(main_shape));
       for (int unsigned tail_shape = 0; tail_shape < NumShapes; tail_shape++) begin
         tail_count = (rest == 0) ? 0 : macros_for(tail_shape, rest, depth);
-        cost = tiling_cost(main_count + tail_count, longint'(main_count) * shape_area(main_shape) +
-                           longint'(tail_count) * shape_area(tail_shape));
+        main_area = longint'(main_count) * shape_area(main_shape);
+        tail_area = longint'(tail_count) * shape_area(tail_shape);
+        cost = tiling_cost(main_count + tail_count, main_area + tail_area);
         if (cost < best_cost) begin
           best_cost = cost;
           best = main_shape * NumShapes + tail_shape;
@@ -115,7 +116,7 @@ module alr_ram_sp #(
   endfunction
 
   if (UseFlops) begin : g_flops
-    logic [Width-1:0] mem_q [Depth];
+    logic [ Width-1:0] mem_q [Depth];
     logic [IndexW-1:0] index;
 
     assign index = IndexW'(addr_i);

@@ -204,12 +204,15 @@ module alr_fetch_ring
     end
   end
 
-  // Each queue head goes to its RAM when the reader leaves that bank alone.
-  // Ring A reads one row bank at a time, so its four row banks of a slot bank
-  // share one RAM, and a write then waits for any read of that slot bank.
+  // Each queue head goes to its RAM when the reader leaves that RAM alone.
+  // Ring A reads one row bank at a time, so row banks 0 and 2 of a slot bank
+  // share one RAM and row banks 1 and 3 another. A reader that steps down the
+  // rows still leaves every RAM free in every other cycle.
   always_comb begin
     for (int sb = 0; sb < SlotBanks; sb++) begin
-      q_pop[sb] = q_valid[sb] && (RingB ? !rd_act[sb][q_head[sb].row[1:0]] : (rd_act[sb] == '0));
+      logic [1:0] row_bank;
+      row_bank  = q_head[sb].row[1:0];
+      q_pop[sb] = q_valid[sb] && !rd_act[sb][row_bank] && (RingB || !rd_act[sb][row_bank^2'd2]);
     end
   end
 
@@ -237,26 +240,33 @@ module alr_fetch_ring
             .rdata_o(bank_rdata[sb][rb])
         );
       end
-    end else begin : g_shared_bank
-      logic [BankAddrW+1:0] rd_word;
-      logic [BankAddrW+1:0] wr_word;
-      word_t                rdata;
-      assign rd_word = {rd_addr[sb][first_row[1:0]], first_row[1:0]};
-      assign wr_word = {wr_addr, q_head[sb].row[1:0]};
-      alr_ram_sp #(
-          .Width(WordW),
-          .Depth(RowBanks * BankDepth)
-      ) u_bank (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .en_i   ((rd_act[sb] != '0) || q_pop[sb]),
-          .we_i   (q_pop[sb]),
-          .addr_i (q_pop[sb] ? wr_word : rd_word),
-          .wdata_i(q_head[sb].data),
-          .rdata_o(rdata)
-      );
-      for (genvar rb = 0; rb < RowBanks; rb++) begin : g_row_view
-        assign bank_rdata[sb][rb] = rdata;
+    end else begin : g_paired_banks
+      for (genvar parity = 0; parity < 2; parity++) begin : g_pair
+        logic  [        1:0] read_bank;
+        logic                read_here;
+        logic                write_here;
+        logic  [BankAddrW:0] read_word;
+        logic  [BankAddrW:0] write_word;
+        word_t               rdata;
+        assign read_bank  = {first_row[1], 1'(parity)};
+        assign read_word  = {rd_addr[sb][read_bank], read_bank[1]};
+        assign write_word = {wr_addr, q_head[sb].row[1]};
+        assign read_here  = rd_act[sb][read_bank];
+        assign write_here = q_pop[sb] && (q_head[sb].row[0] == 1'(parity));
+        alr_ram_sp #(
+            .Width(WordW),
+            .Depth(2 * BankDepth)
+        ) u_bank (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .en_i   (read_here || write_here),
+            .we_i   (write_here),
+            .addr_i (write_here ? write_word : read_word),
+            .wdata_i(q_head[sb].data),
+            .rdata_o(rdata)
+        );
+        assign bank_rdata[sb][parity]   = rdata;
+        assign bank_rdata[sb][parity+2] = rdata;
       end
     end
 

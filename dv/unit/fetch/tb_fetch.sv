@@ -841,6 +841,7 @@ module tb_fetch;
   int unsigned     sres_bank = 0;
   int unsigned     bubble_pct = 0;
   int unsigned     reader_pct = 50;
+  bit              reader_sweep = 1'b0;
   int unsigned     zero_mv_pct = 50;
   bit              abort = 1'b0;
   bit              early_release = 1'b0;
@@ -876,8 +877,15 @@ module tb_fetch;
         expect_t e;
         int x;
         int y;
-        x = $urandom % 72;
-        y = $urandom % 72;
+        // A sweeping reader steps down the rows of one column like the
+        // integer search, which keeps the same slot banks busy for long
+        if (reader_sweep) begin
+          x = (reads / 72) % 72;
+          y = reads % 72;
+        end else begin
+          x = $urandom % 72;
+          y = $urandom % 72;
+        end
         ringa_rd_valid = 1'b1;
         ringa_rd.x = 7'(x);
         ringa_rd.y = 7'(y);
@@ -1233,6 +1241,13 @@ module tb_fetch;
       run_frame(1, 3);
       report_s0($sformatf("P010 full reload at 150-cycle latency, readers %0d%%", load));
     end
+    reader_pct = 100;
+    reader_sweep = 1'b1;
+    set_picture(320, 192, FmtP010, 1'b0, 13);
+    reset_s0_stats();
+    run_frame(1, 3);
+    report_s0("P010 full reload at 150-cycle latency, ring A reader sweeping rows");
+    reader_sweep = 1'b0;
     if (s0_max > Budget) fail("P010 S0 budget missed");
     set_picture(320, 192, FmtNv12, 1'b0, 12);
     reset_s0_stats();
