@@ -133,10 +133,11 @@ pointer (the first slot of the oldest unreleased window). ``ringa_release``
 and ``ringb_release`` retire the oldest window, and its slots up to the start of
 the next window become free. alr_fetch allocates a new run only when it fits in
 the free slots, and writes only into the slots of that run, so a slot between
-the release pointer and the write pointer is never overwritten. A run may take
-every free slot and fill the ring exactly. The ring counts its used slots, so
-a full ring (write pointer equal to the release pointer) is told apart from an
-empty one. In normal
+the release pointer and the write pointer is never overwritten. A run must leave
+at least one slot free, so the ring is never full and a write pointer equal to
+the release pointer always means an empty ring. Two windows of 14 groups take
+28 of ring A's 32 slots and three take 42 of ring B's 48, so the rule never
+delays a full-size picture. In normal
 operation ring A holds the windows of S1 and S0 and ring B those of S2, S1 and
 S0, 42 slots at most, so allocation never waits.
 

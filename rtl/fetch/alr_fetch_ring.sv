@@ -374,12 +374,11 @@ module alr_fetch_ring
 
   `ALR_ASSERT(write_row_range, wr_valid_i |-> (wr_i.row < RingRowW'(RowsPerSlot)))
   `ALR_ASSERT(write_slot_range, wr_valid_i |-> (wr_i.slot < SlotW'(Slots)))
-  `ALR_ASSERT(alloc_fits, alloc_valid_i |-> (alloc_count_i <= free_o))
+  `ALR_ASSERT(alloc_fits, alloc_valid_i |-> (alloc_count_i < free_o))
   `ALR_ASSERT(alloc_has_room, alloc_valid_i |-> (count_q < (DescW + 1)'(MaxWindows)))
   `ALR_ASSERT(read_needs_window, rd_valid_i |-> (count_q != '0))
   `ALR_ASSERT(release_needs_window, release_i |-> (count_q != '0))
-  `ALR_ASSERT(used_in_range, used_q <= SlotW'(Slots))
-  `ALR_COVER(cover_ring_full, used_q == SlotW'(Slots))
+  `ALR_ASSERT(never_full, used_q < SlotW'(Slots))
   `ALR_COVER(cover_write_blocked, (q_valid & ~q_pop) != '0)
   `ALR_COVER(cover_release_with_alloc, alloc_valid_i && do_release)
 

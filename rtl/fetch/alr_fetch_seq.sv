@@ -163,7 +163,8 @@ module alr_fetch_seq
   assign shift = SlotW'(win_first - prev_first_q);
   assign base_a_sum = (SlotW + 1)'(ringa_newest_base_i) + (SlotW + 1)'(shift);
   assign base_b_sum = (SlotW + 1)'(ringb_newest_base_i) + (SlotW + 1)'(shift);
-  assign room = (new_count <= ringa_free_i) && (new_count <= ringb_free_i);
+  // One slot always stays free, so a full ring is never mistaken for an empty one
+  assign room = (new_count < ringa_free_i) && (new_count < ringb_free_i);
 
   assign alloc_valid_o = (state_q == SAlloc) && room;
   assign alloc_phase_o = win_x_q[2:0];
