@@ -115,8 +115,9 @@ with ``in_window`` clear when the reference block with its taps is not inside
 the window (no prediction beats are sent then).
 
 ``FmeOpRefine`` returns one ``fme_refine_t`` on ``refine_o`` with a one-cycle
-``refine_valid_o``, before the command's ``stat``, and no prediction beats.
-The points and their order are given on the Interpolation page.
+``refine_valid_o``, in the cycle before the command's ``stat``, and no
+prediction beats. The points, their order and the cycles a refinement takes
+are given on the Interpolation page.
 
 alr_intra's prediction engine takes an ``ipred_cmd_t`` with the neighbours,
 already gathered by alr_md, and returns the prediction in the same beat format.

@@ -90,9 +90,10 @@ Every command returns one ``fme_stat_t`` after its last prediction beat.
    * - Field
      - Value
    * - ``in_window``
-     - The window rule above
+     - The window rule above, for ``FmeOpRefine`` that of the centre
    * - ``satd``
-     - Block SATD for ``FmeOpSatdLuma``, 0 otherwise
+     - Block SATD for ``FmeOpSatdLuma``, the centre's SATD for
+       ``FmeOpRefine``, 0 otherwise
    * - ``mv``
      - The command's vector
    * - ``cost``
@@ -116,8 +117,13 @@ point is checked against the window rule above and costed as the SATD of an
 sends no prediction beats and answers with one ``fme_refine_t`` on
 ``refine_o`` (``center``, and ``in_window`` and ``satd`` per point, ``satd``
 0 for a point outside the window), with ``refine_valid_o`` high for one
-cycle, followed in the same order as every command by its ``fme_stat_t``
-(``satd`` of the centre, ``in_window`` of the centre).
+cycle. The command's ``fme_stat_t`` (``satd`` and ``in_window`` of the
+centre) follows in the next cycle, in the same order as every command.
+
+For example, a 16×8 PU at (16, 8) with mv = (5, −2) and ``quarter_step``
+clear has point 0 at (3, −4), point 4 at (5, −2) and point 8 at (7, 0). Its
+SATDs are taken over two 8×8 tiles each, and a 16×12 PU would instead be
+twelve 4×4 tiles per point.
 
 Commands are served in order, and a new command may start while earlier
 ones are still in the interpolator. Results leave in command order, and the
@@ -130,9 +136,111 @@ per cycle, and filters sixteen columns of four rows per segment. A w×h luma
 block takes ⌈w/16⌉·(h/4 + 2) reads, and each chroma block ⌈h/8⌉ + 1 reads,
 for Cb and again for Cr. A 16×16 block therefore takes 6 cycles and an 8×8
 block 4, so one 8×8 block per cycle is reached only on blocks 16 or more
-samples wide. The prediction output carries at most one beat per cycle.
-The source CTU's luma is copied into the engine (32 reads) when the S2 token
-changes or after a soft reset, and SATD commands wait for that copy.
+samples wide. A command outside the window takes one cycle. The prediction
+output carries at most one beat per cycle. The source CTU's luma is copied
+into the engine (32 reads) when the S2 token changes or after a soft reset,
+and SATD and refinement commands wait for that copy.
+
+A refinement command is served as its nine points one after another, from
+point 0 to point 8, through the same interpolator and SATD cores as every
+other command. Each point in the window takes the reads of a w×h luma block,
+and each point outside it one cycle, so a command whose nine points are all
+in the window takes 9·⌈w/16⌉·(h/4 + 2) cycles, and the next command is
+accepted in its last cycle. The first ``refine_valid_o`` comes 16 cycles
+after the last cycle of the command's last point, so an idle engine answers
+a refinement 9·⌈w/16⌉·(h/4 + 2) + 16 cycles after accepting it, and its
+``fme_stat_t`` one cycle later. The table gives these figures for every PU
+shape with all nine points in the window, as measured by
+``make test-unit-fme``. They are the most a refinement can take, because a
+point outside the window only shortens it.
+
+.. list-table:: Refinement cycles with all nine points in the window
+   :header-rows: 1
+
+   * - PU (w×h)
+     - SATD tiles per point
+     - Cycles per command
+     - Command to ``refine_valid_o``
+   * - 8×8
+     - one 8×8
+     - 36
+     - 52
+   * - 8×4
+     - two 4×4
+     - 27
+     - 43
+   * - 4×8
+     - two 4×4
+     - 36
+     - 52
+   * - 16×16
+     - four 8×8
+     - 54
+     - 70
+   * - 16×8
+     - two 8×8
+     - 36
+     - 52
+   * - 8×16
+     - two 8×8
+     - 54
+     - 70
+   * - 16×4
+     - four 4×4
+     - 27
+     - 43
+   * - 16×12
+     - twelve 4×4
+     - 45
+     - 61
+   * - 4×16
+     - four 4×4
+     - 54
+     - 70
+   * - 12×16
+     - twelve 4×4
+     - 54
+     - 70
+   * - 32×32
+     - sixteen 8×8
+     - 180
+     - 196
+   * - 32×16
+     - eight 8×8
+     - 108
+     - 124
+   * - 16×32
+     - eight 8×8
+     - 90
+     - 106
+   * - 32×8
+     - four 8×8
+     - 72
+     - 88
+   * - 32×24
+     - twelve 8×8
+     - 144
+     - 160
+   * - 8×32
+     - four 8×8
+     - 90
+     - 106
+   * - 24×32
+     - twelve 8×8
+     - 180
+     - 196
+
+A block whose width or height is not a multiple of 8 (8×4, 4×8 and the AMP
+shapes 16×4, 16×12, 4×16 and 12×16) is cut into 4×4 tiles, four rows of
+which come from each segment, while 32×8, 32×24, 8×32 and 24×32 are cut into
+8×8 tiles from pairs of segments. A point outside the window goes through
+the SATD cores as one empty tile, so every point leaves the cores in order.
+
+The nine points are read and filtered separately, so the reference rows
+that neighbouring points share are read from ring B up to nine times, and a
+PU narrower than 16 samples leaves half of the interpolator idle. Reading the
+reference once and filtering it into the half- or quarter-sample grid would
+cut both, and is not built yet.
 
 The engine only reads ring B at segment starts inside the window, but the
 last rows or columns of a segment can lie past the window edge (row 72 or
@@ -192,12 +300,17 @@ Verification
 ``make test-unit-fme`` runs alr_fme against a C model of the filters and the
 SATD written from HEVC and this page, with a behavioural ring B (data two
 cycles after each request, junk past the window) and source port. Four phases
-of 400 commands mix luma and chroma predictions, SATD commands and reserved
-refinement commands over every PU shape of the CTU, including AMP, with
-vectors at every fraction in and out of the window, at 8 and 10 bits. One
-phase has a refresh limit and one sends its commands back to back. A soft
-reset is then applied in mid-traffic and 100 commands follow from the first
-cycle after it. The test passes under Verilator and under the simulator.
+of 400 commands mix luma and chroma predictions, SATD commands and
+refinement commands (a quarter of them, with either step) over every PU
+shape of the CTU, including AMP, with vectors at every fraction in and out of
+the window, at 8 and 10 bits. One phase has a refresh limit and one sends its
+commands back to back. Every refinement result is compared point by point
+with the model and must come exactly one cycle before its ``fme_stat_t``.
+The testbench then sends one refinement of every PU shape alone and four back
+to back, checks that results leave at the rate commands are accepted, and
+prints the cycles of the table above. A soft reset is then applied in
+mid-traffic and 100 commands follow from the first cycle after it. The test
+passes under Verilator and under the simulator.
 
 The same testbench drives a second alr_fme_satd alone with 3,000 random,
 checkerboard, flat and near-flat pairs at 8 and 10 bits, switching between the

@@ -2,7 +2,8 @@
 // ring B reads of four rows by 24 samples; the returned segments are queued,
 // filtered horizontally and vertically sixteen columns at a time, and then
 // either packed into prediction beats or paired with the source for the SATD
-// cores. Every command ends with one fme_stat_t, in command order.
+// cores. A refinement command is costed as nine SATD points. Every command
+// ends with one fme_stat_t, in command order.
 `include "alr_assert.svh"
 
 module alr_fme
@@ -17,14 +18,16 @@ module alr_fme
     input alr_pkg::ctu_token_t token_i,
 
     // Commands from alr_md
-    input  logic                cmd_valid_i,
-    output logic                cmd_ready_o,
-    input  alr_pkg::fme_cmd_t   cmd_i,
-    output logic                pred_valid_o,
-    output alr_pkg::pred_beat_t pred_o,
-    output logic                pred_last_o,
-    output logic                stat_valid_o,
-    output alr_pkg::fme_stat_t  stat_o,
+    input  logic                 cmd_valid_i,
+    output logic                 cmd_ready_o,
+    input  alr_pkg::fme_cmd_t    cmd_i,
+    output logic                 pred_valid_o,
+    output alr_pkg::pred_beat_t  pred_o,
+    output logic                 pred_last_o,
+    output logic                 refine_valid_o,
+    output alr_pkg::fme_refine_t refine_o,
+    output logic                 stat_valid_o,
+    output alr_pkg::fme_stat_t   stat_o,
 
     // Search ring B
     output logic                ringb_rd_valid_o,
@@ -147,23 +150,25 @@ module alr_fme
 
   // Beats, SATD and results
   alr_fme_out u_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .in_valid_i  (rows_valid),
-      .in_ready_o  (rows_ready),
-      .in_rows_i   (rows_real),
-      .in_i        (rows),
-      .in_tag_i    (rows_tag),
-      .src_rd_o    (src_block_rd),
-      .src_row_o   (src_row),
-      .src_col_o   (src_col),
-      .src_block_i (src_block),
-      .pred_valid_o(pred_valid_o),
-      .pred_o      (pred_o),
-      .pred_last_o (pred_last_o),
-      .stat_valid_o(stat_valid_o),
-      .stat_o      (stat_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .in_valid_i    (rows_valid),
+      .in_ready_o    (rows_ready),
+      .in_rows_i     (rows_real),
+      .in_i          (rows),
+      .in_tag_i      (rows_tag),
+      .src_rd_o      (src_block_rd),
+      .src_row_o     (src_row),
+      .src_col_o     (src_col),
+      .src_block_i   (src_block),
+      .pred_valid_o  (pred_valid_o),
+      .pred_o        (pred_o),
+      .pred_last_o   (pred_last_o),
+      .refine_valid_o(refine_valid_o),
+      .refine_o      (refine_o),
+      .stat_valid_o  (stat_valid_o),
+      .stat_o        (stat_o)
   );
 
   `ALR_ASSERT(fme_queue_room, slot_valid |-> queue_push_ready)
@@ -172,6 +177,7 @@ module alr_fme
               (slot_valid && slot_tag.kind != KindNull) |-> ringb_data_valid_i)
   `ALR_ASSERT_KNOWN(fme_pred_valid_known, pred_valid_o)
   `ALR_ASSERT_KNOWN(fme_stat_valid_known, stat_valid_o)
+  `ALR_ASSERT_KNOWN(fme_refine_valid_known, refine_valid_o)
   `ALR_ASSERT_KNOWN(fme_pred_known, pred_valid_o ? pred_o : '0)
   `ALR_COVER(fme_cover_stall, rows_valid && !rows_ready)
   `ALR_COVER(fme_cover_queue_full, 32'(queue_count) == QueueDepth)

@@ -2,7 +2,9 @@
 // against the window, then walked as ring B segments, four rows at a time and
 // for wide luma blocks two sixteen-column strips per row group. A command
 // outside the window becomes a single empty slot that only carries its
-// result. Requests go out only while the return queue has room for them.
+// result. A refinement command is walked as nine SATD points one after
+// another, each with its own window check. Requests go out only while the
+// return queue has room for them.
 `include "alr_assert.svh"
 
 module alr_fme_issue
@@ -61,7 +63,7 @@ module alr_fme_issue
     logic [CtuRowW-1:0] ctu_y;
   } place_t;
 
-  // The refinement step is read where refinement commands are expanded
+  // The refinement step is read where the points are made
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic decoded_t decode(input fme_cmd_t cmd, input place_t place);
     decoded_t d;
@@ -112,7 +114,7 @@ module alr_fme_issue
     d.width      = width[5:0];
     d.height     = height[5:0];
     d.strips_two = !d.chroma && (width > 16);
-    if (!in_window || cmd.op == FmeOpRefine) begin
+    if (!in_window) begin
       d.kind = KindNull;
     end else if (cmd.op == FmeOpSatdLuma) begin
       d.kind = KindSatd;
@@ -122,6 +124,29 @@ module alr_fme_issue
     return d;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Refinement point k as a SATD command at mv + step·(dx, dy)
+  function automatic fme_cmd_t refine_point(input fme_cmd_t cmd, input logic [3:0] k);
+    fme_cmd_t p;
+    logic signed [15:0] step;
+    logic signed [15:0] dx, dy;
+    step = cmd.quarter_step ? 16'sd1 : 16'sd2;
+    case (k)
+      4'd0, 4'd3, 4'd6: dx = -step;
+      4'd2, 4'd5, 4'd8: dx = step;
+      default: dx = '0;
+    endcase
+    case (k)
+      4'd0, 4'd1, 4'd2: dy = -step;
+      4'd6, 4'd7, 4'd8: dy = step;
+      default: dy = '0;
+    endcase
+    p = cmd;
+    p.op = FmeOpSatdLuma;
+    p.mv.x = cmd.mv.x + dx;
+    p.mv.y = cmd.mv.y + dy;
+    return p;
+  endfunction
 
   place_t place;
   logic   unused_place;
@@ -145,46 +170,67 @@ module alr_fme_issue
   logic phase_q;
   logic [3:0] group_q;
   logic strip_q;
+  logic refine_q;
+  logic [3:0] point_q;
+  logic center_in_q;
+  fme_cmd_t refine_cmd_q;
   logic slot;
   logic last_strip;
   logic last_group;
   logic last_phase;
+  logic last_point;
   logic last_slot;
+  logic next_point;
   logic start_ok;
+  fme_cmd_t accept_cmd;
+  decoded_t accept_dec;
+  decoded_t point_dec;
 
   assign last_strip = !dec_q.strips_two || strip_q || (dec_q.kind == KindNull);
   assign last_group = (dec_q.kind == KindNull) || (group_q == dec_q.fetch_groups - 4'd1);
   assign last_phase = !dec_q.chroma || (dec_q.kind == KindNull) || phase_q;
-  assign last_slot = last_strip && last_group && last_phase;
+  assign last_point = last_strip && last_group && last_phase;
+  assign last_slot = last_point && (!refine_q || point_q == 4'(RefinePoints - 1));
+  assign next_point = slot && last_point && !last_slot;
   assign start_ok = (dec_q.kind != KindSatd) || src_ready_i;
   assign slot = busy_q && credit_i && start_ok;
   assign cmd_ready_o = (!busy_q || (slot && last_slot)) && (open_q < 3'(RobDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      seq_q   <= '0;
-      open_q  <= '0;
+      busy_q <= 1'b0;
+      seq_q <= '0;
+      open_q <= '0;
       phase_q <= 1'b0;
       group_q <= '0;
       strip_q <= 1'b0;
+      refine_q <= 1'b0;
+      point_q <= '0;
     end else if (clear_i) begin
-      busy_q  <= 1'b0;
-      seq_q   <= '0;
-      open_q  <= '0;
+      busy_q <= 1'b0;
+      seq_q <= '0;
+      open_q <= '0;
       phase_q <= 1'b0;
       group_q <= '0;
       strip_q <= 1'b0;
+      refine_q <= 1'b0;
+      point_q <= '0;
     end else begin
       open_q <= open_q + 3'(cmd_valid_i && cmd_ready_o) - 3'(stat_sent_i);
       if (cmd_valid_i && cmd_ready_o) begin
-        busy_q  <= 1'b1;
-        phase_q <= 1'b0;
-        group_q <= '0;
-        strip_q <= 1'b0;
+        busy_q   <= 1'b1;
+        phase_q  <= 1'b0;
+        group_q  <= '0;
+        strip_q  <= 1'b0;
+        refine_q <= (cmd_i.op == FmeOpRefine);
+        point_q  <= '0;
       end else if (slot) begin
         if (last_slot) begin
           busy_q <= 1'b0;
+        end else if (last_point) begin
+          strip_q <= 1'b0;
+          group_q <= '0;
+          point_q <= point_q + 4'd1;
         end else if (!last_strip) begin
           strip_q <= 1'b1;
         end else if (!last_group) begin
@@ -202,9 +248,25 @@ module alr_fme_issue
     end
   end
 
+  // A refinement reports the vector and window flag of its centre
+  assign accept_cmd = (cmd_i.op == FmeOpRefine) ? refine_point(cmd_i, '0) : cmd_i;
+
+  always_comb begin
+    accept_dec = decode(accept_cmd, place);
+    accept_dec.mv = cmd_i.mv;
+    point_dec = decode(refine_point(refine_cmd_q, point_q + 4'd1), place);
+    point_dec.mv = refine_cmd_q.mv;
+  end
+
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i && cmd_ready_o) begin
-      dec_q <= decode(cmd_i, place);
+      dec_q <= accept_dec;
+      refine_cmd_q <= cmd_i;
+    end else if (next_point) begin
+      dec_q <= point_dec;
+    end
+    if (next_point && point_q == 4'd3) begin
+      center_in_q <= (point_dec.kind != KindNull);
     end
   end
 
@@ -233,6 +295,10 @@ module alr_fme_issue
     tag.tile8 = dec_q.tile8;
     tag.last_of_block = last_strip && last_group;
     tag.last_of_cmd = last_slot;
+    tag.refine = refine_q;
+    tag.point = point_q;
+    tag.last_of_point = last_point;
+    tag.center_in = center_in_q;
     tag.mv = dec_q.mv;
   end
 

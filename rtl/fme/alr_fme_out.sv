@@ -1,8 +1,10 @@
 // Output side of alr_fme. Prediction rows are packed into beats of 32 samples
 // through an accumulator of 8-sample units, SATD rows are paired into 8x8
 // tiles (or taken as 4x4 tiles) for two SATD cores, and every command leaves
-// one result through a small reorder buffer, in command order. Beats of a
-// command wait until every earlier command has sent its result.
+// one result through a small reorder buffer, in command order. A refinement
+// collects its nine point results beside its entry and sends them one cycle
+// ahead of its result. Beats of a command wait until every earlier command
+// has sent its result.
 `include "alr_assert.svh"
 
 module alr_fme_out
@@ -26,11 +28,13 @@ module alr_fme_out
     output logic [5:0]                       src_col_o,
     input  logic [7:0][StripW-1:0][PixW-1:0] src_block_i,
 
-    output logic       pred_valid_o,
-    output pred_beat_t pred_o,
-    output logic       pred_last_o,
-    output logic       stat_valid_o,
-    output fme_stat_t  stat_o
+    output logic        pred_valid_o,
+    output pred_beat_t  pred_o,
+    output logic        pred_last_o,
+    output logic        refine_valid_o,
+    output fme_refine_t refine_o,
+    output logic        stat_valid_o,
+    output fme_stat_t   stat_o
 );
 
   localparam int unsigned UnitCntW = 5;
@@ -53,24 +57,42 @@ module alr_fme_out
   end
 
   // Reorder buffer of results
+  localparam int unsigned SatdTagW = $bits(satd_tag_t);
+
+  satd_tag_t core_tag;
+  logic point_done;
+  logic [SatdW-1:0] satd_sum;
   fme_stat_t [RobDepth-1:0] rob_q;
   logic [RobDepth-1:0] rob_valid_q;
+  logic [RobDepth-1:0] rob_refine_q;
+  logic [RobDepth-1:0][RefinePoints-1:0] rob_points_in_q;
+  logic [RobDepth-1:0][RefinePoints-1:0][SatdW-1:0] rob_points_satd_q;
   logic [SeqW-1:0] head_q;
+  logic refine_sent_q;
   logic fill_pred, fill_null, fill_satd;
   logic [SeqW-1:0] fill_pred_seq, fill_null_seq, fill_satd_seq;
   logic [SatdW-1:0] fill_satd_value;
 
-  assign stat_valid_o = rob_valid_q[head_q];
+  assign refine_valid_o = rob_valid_q[head_q] && rob_refine_q[head_q] && !refine_sent_q;
+  assign refine_o = '{
+          center: rob_q[head_q].mv,
+          in_window: rob_points_in_q[head_q],
+          satd: rob_points_satd_q[head_q]
+      };
+  assign stat_valid_o = rob_valid_q[head_q] && (!rob_refine_q[head_q] || refine_sent_q);
   assign stat_o = rob_q[head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rob_valid_q <= '0;
-      head_q      <= '0;
+      rob_valid_q   <= '0;
+      head_q        <= '0;
+      refine_sent_q <= 1'b0;
     end else if (clear_i) begin
-      rob_valid_q <= '0;
-      head_q      <= '0;
+      rob_valid_q   <= '0;
+      head_q        <= '0;
+      refine_sent_q <= 1'b0;
     end else begin
+      refine_sent_q <= refine_valid_o;
       if (stat_valid_o) begin
         rob_valid_q[head_q] <= 1'b0;
         head_q <= head_q + 1'b1;
@@ -86,18 +108,24 @@ module alr_fme_out
   always_ff @(posedge clk_i) begin
     if (in_fire && in_tag_i.last_of_cmd) begin
       rob_q[in_tag_i.seq] <= '{
-          in_window: in_tag_i.kind != KindNull,
+          in_window: in_tag_i.refine ? in_tag_i.center_in : (in_tag_i.kind != KindNull),
           satd: '0,
           mv: in_tag_i.mv,
           cost: '0
       };
+      rob_refine_q[in_tag_i.seq] <= in_tag_i.refine;
     end
     if (fill_satd) begin
       rob_q[fill_satd_seq].satd <= fill_satd_value;
     end
+    if (point_done) begin
+      rob_points_in_q[core_tag.seq][core_tag.point]   <= core_tag.in_window;
+      rob_points_satd_q[core_tag.seq][core_tag.point] <= core_tag.in_window ? satd_sum : '0;
+    end
   end
 
-  assign fill_null = in_fire && (in_tag_i.kind == KindNull);
+  // Points outside the window go through the SATD cores as empty tiles
+  assign fill_null = in_fire && (in_tag_i.kind == KindNull) && !in_tag_i.refine;
   assign fill_null_seq = in_tag_i.seq;
 
   // Prediction packer
@@ -219,12 +247,14 @@ module alr_fme_out
   group_pix_t [1:0] hold_q;
   logic feed_valid_q;
   logic feed_4x4_q;
-  logic [SeqW:0] feed_tag_q;
+  satd_tag_t feed_tag_q;
   blk8_t [1:0] feed_src_q, feed_pred_q;
   logic satd_group;
+  logic null_point;
   logic [3:0] tile_row;
 
   assign satd_group = in_fire && in_rows_i && (in_tag_i.kind == KindSatd);
+  assign null_point = in_fire && (in_tag_i.kind == KindNull) && in_tag_i.refine;
   assign tile_row   = (in_tag_i.tile8 ? out_group - 4'd1 : out_group);
   assign src_row_o  = in_tag_i.blk_y + {tile_row[2:0], 2'b00};
   assign src_col_o  = 6'(in_tag_i.blk_x) + (in_tag_i.strip ? 6'd16 : 6'd0);
@@ -233,9 +263,10 @@ module alr_fme_out
 
   // Tiles wait one cycle for their source rows
   logic pend_valid_q;
+  logic pend_null_q;
   logic pend_tile8_q;
   logic [4:0] pend_width_q;
-  logic [SeqW:0] pend_tag_q;
+  satd_tag_t pend_tag_q;
   logic [7:0][StripW-1:0][PixW-1:0] pend_pred_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,7 +277,7 @@ module alr_fme_out
       pend_valid_q <= 1'b0;
       feed_valid_q <= 1'b0;
     end else begin
-      pend_valid_q <= satd_group && (!in_tag_i.tile8 || out_group[0]);
+      pend_valid_q <= (satd_group && (!in_tag_i.tile8 || out_group[0])) || null_point;
       feed_valid_q <= pend_valid_q;
     end
   end
@@ -255,18 +286,28 @@ module alr_fme_out
     if (satd_group && in_tag_i.tile8 && !out_group[0]) begin
       hold_q[in_tag_i.strip] <= in_i;
     end
-    if (satd_group) begin
+    if (satd_group || null_point) begin
+      pend_null_q <= null_point;
       pend_tile8_q <= in_tag_i.tile8;
       pend_width_q <= in_tag_i.strip_width;
-      pend_tag_q   <= {in_tag_i.last_of_cmd, in_tag_i.seq};
-      pend_pred_q  <= in_tag_i.tile8 ? {in_i, hold_q[in_tag_i.strip]} : {group_pix_t'(0), in_i};
+      pend_tag_q <= '{
+          refine: in_tag_i.refine,
+          point: in_tag_i.point,
+          in_window: !null_point,
+          last_of_point: in_tag_i.last_of_point,
+          last_of_cmd: in_tag_i.last_of_cmd,
+          seq: in_tag_i.seq
+      };
+      pend_pred_q <= in_tag_i.tile8 ? {in_i, hold_q[in_tag_i.strip]} : {group_pix_t'(0), in_i};
     end
     if (pend_valid_q) begin
       feed_4x4_q  <= !pend_tile8_q;
       feed_tag_q  <= pend_tag_q;
       feed_src_q  <= '0;
       feed_pred_q <= '0;
-      if (pend_tile8_q) begin
+      if (pend_null_q) begin
+        // Empty tile, SATD 0
+      end else if (pend_tile8_q) begin
         // Two 8x8 tiles side by side, upper rows from the held group
         for (int core = 0; core < 2; core++) begin
           for (int r = 0; r < 8; r++) begin
@@ -301,13 +342,13 @@ module alr_fme_out
   end
 
   logic [1:0] core_valid;
-  logic [1:0][SeqW:0] core_tag;
+  logic [1:0][SatdTagW-1:0] core_tags;
   logic [1:0][SatdW-1:0] core_satd;
   logic [1:0][3:0][Satd4W-1:0] unused_core_satd4;
 
   for (genvar core = 0; core < 2; core++) begin : g_core
     alr_fme_satd #(
-        .TagW(SeqW + 1)
+        .TagW(SatdTagW)
     ) u_satd (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -317,7 +358,7 @@ module alr_fme_out
         .src_i      (feed_src_q[core]),
         .pred_i     (feed_pred_q[core]),
         .out_valid_o(core_valid[core]),
-        .out_tag_o  (core_tag[core]),
+        .out_tag_o  (core_tags[core]),
         .satd_o     (core_satd[core]),
         .satd4_o    (unused_core_satd4[core])
     );
@@ -326,15 +367,17 @@ module alr_fme_out
   // Tag fields used by the filters only, and what the second core repeats
   logic unused_out;
   assign unused_out = ^{in_tag_i.chroma, in_tag_i.second, in_tag_i.frac_x, in_tag_i.frac_y,
-                        in_tag_i.bit_depth, tile_row[3], core_tag[1]};
+                        in_tag_i.bit_depth, tile_row[3], core_tags[1]};
 
   logic [SatdW-1:0] satd_acc_q;
-  logic [SatdW-1:0] satd_sum;
 
+  assign core_tag = core_tags[0];
   assign satd_sum = satd_acc_q + core_satd[0] + core_satd[1];
-  assign fill_satd = core_valid[0] && core_tag[0][SeqW];
-  assign fill_satd_seq = core_tag[0][SeqW-1:0];
-  assign fill_satd_value = satd_sum;
+  assign point_done = core_valid[0] && core_tag.refine && core_tag.last_of_point;
+  assign fill_satd = core_valid[0] && core_tag.last_of_cmd;
+  assign fill_satd_seq = core_tag.seq;
+  // A refinement reports the SATD of its centre, which left the cores earlier
+  assign fill_satd_value = core_tag.refine ? rob_points_satd_q[core_tag.seq][4] : satd_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,7 +385,7 @@ module alr_fme_out
     end else if (clear_i) begin
       satd_acc_q <= '0;
     end else if (core_valid[0]) begin
-      satd_acc_q <= fill_satd ? '0 : satd_sum;
+      satd_acc_q <= core_tag.last_of_point ? '0 : satd_sum;
     end
   end
 
@@ -351,6 +394,8 @@ module alr_fme_out
   `ALR_ASSERT(out_rob_free_satd, fill_satd |-> !rob_valid_q[fill_satd_seq])
   `ALR_ASSERT(out_acc_bounded, units_q <= UnitCntW'(AccUnits))
   `ALR_ASSERT(out_cores_aligned, core_valid[0] == core_valid[1])
+  `ALR_ASSERT(out_refine_before_stat, refine_valid_o |-> !stat_valid_o)
+  `ALR_ASSERT(out_refine_last_point, fill_satd && core_tag.refine |-> core_tag.point == 4'd8)
   `ALR_ASSERT_KNOWN(out_pred_valid_known, pred_valid_o)
   `ALR_ASSERT_KNOWN(out_stat_valid_known, stat_valid_o)
 

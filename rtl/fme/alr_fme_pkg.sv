@@ -54,8 +54,23 @@ package alr_fme_pkg;
     logic            tile8;
     logic            last_of_block;
     logic            last_of_cmd;
+    logic            refine;
+    logic [3:0]      point;
+    logic            last_of_point;
+    logic            center_in;
     mv_t             mv;
   } seg_tag_t;
+
+  // Tag of a SATD tile pair; a refinement point outside the window is one
+  // empty tile, so that every point leaves the cores in order
+  typedef struct packed {
+    logic            refine;
+    logic [3:0]      point;
+    logic            in_window;
+    logic            last_of_point;
+    logic            last_of_cmd;
+    logic [SeqW-1:0] seq;
+  } satd_tag_t;
 
   // Filter taps of a fraction; chroma taps sit in positions 0 to 3
   function automatic logic signed [7:0] tap(input logic chroma, input logic [2:0] frac,

@@ -43,6 +43,8 @@ module alr_md
     input  logic                fme_pred_last_i,
     input  logic                fme_stat_valid_i,
     input  alr_pkg::fme_stat_t  fme_stat_i,
+    input  logic                  fme_refine_valid_i,
+    input  alr_pkg::fme_refine_t  fme_refine_i,
 
     // Intra prediction engine
     output logic                ipred_cmd_valid_o,
@@ -880,7 +882,7 @@ module alr_md
   assign end_busy = ctu_end || copy_busy || copy_busy_q || mvw_busy || !coef_idle || edge_valid;
 
   logic unused_md;
-  assign unused_md = ^{satd4, cand_busy, sd_pred, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
+  assign unused_md = ^{fme_refine_valid_i, fme_refine_i, satd4, cand_busy, sd_pred, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
 
   `ALR_ASSERT(md_one_store_writer, $onehot0({pred_wr_valid, rw_valid, copy_valid}))
   `ALR_ASSERT(md_one_ipred_source, !(cand_cmd_valid && seq_ipred_valid))

@@ -162,6 +162,8 @@ module alr_venc
   logic       fme_pred_last;
   logic       fme_stat_valid;
   fme_stat_t  fme_stat;
+  logic        fme_refine_valid;
+  fme_refine_t fme_refine;
   logic       ipred_cmd_valid;
   logic       ipred_cmd_ready;
   ipred_cmd_t ipred_cmd;
@@ -461,6 +463,8 @@ module alr_venc
       .pred_valid_o       (fme_pred_valid),
       .pred_o             (fme_pred),
       .pred_last_o        (fme_pred_last),
+      .refine_valid_o     (fme_refine_valid),
+      .refine_o           (fme_refine),
       .stat_valid_o       (fme_stat_valid),
       .stat_o             (fme_stat),
       .ringb_rd_valid_o   (ringb_rd_valid),
@@ -560,6 +564,8 @@ module alr_venc
       .fme_pred_last_i    (fme_pred_last),
       .fme_stat_valid_i   (fme_stat_valid),
       .fme_stat_i         (fme_stat),
+      .fme_refine_valid_i (fme_refine_valid),
+      .fme_refine_i       (fme_refine),
       .ipred_cmd_valid_o  (ipred_cmd_valid),
       .ipred_cmd_ready_i  (ipred_cmd_ready),
       .ipred_cmd_o        (ipred_cmd),

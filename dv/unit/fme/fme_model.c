@@ -160,6 +160,12 @@ int fme_model_cmd(int op, int x, int y, int w, int h, int mvx, int mvy, int ctu_
                   int win_x, int win_y, int limited, int limit, int *pred, int *in_window,
                   int *satd) {
   *satd = 0;
+  /* A refinement's own result is the SATD command of its centre */
+  if (op == 3) {
+    int r = fme_model_cmd(1, x, y, w, h, mvx, mvy, ctu_x, ctu_y, win_x, win_y, limited, limit,
+                          pred, in_window, satd);
+    return r;
+  }
   if (op == 2) {
     int cw = w / 2, ch = h / 2;
     int pic_x = 16 * ctu_x + x / 2 + (mvx >> 3), pic_yy = 16 * ctu_y + y / 2 + (mvy >> 3);
@@ -176,7 +182,6 @@ int fme_model_cmd(int op, int x, int y, int w, int h, int mvx, int mvy, int ctu_
   int rx = pic_x - win_x, ry = pic_yy - win_y;
   int ok = rx >= 3 && rx + w + 4 <= 104 && ry >= 3 && ry + h + 4 <= 72;
   if (limited && pic_x + w + 3 >= limit) ok = 0;
-  if (op == 3) ok = 0;
   *in_window = ok;
   if (!ok) return 0;
   interpolate(0, win_x, win_y, rx, ry, mvx & 3, mvy & 3, w, h, pred);
@@ -190,6 +195,20 @@ int fme_model_cmd(int op, int x, int y, int w, int h, int mvx, int mvy, int ctu_
     for (int i = 0; i < w; i += tile) total += satd_tile(diff + j * w + i, w, tile);
   *satd = total;
   return 0;
+}
+
+/* Refinement: point k = 3 (dy + 1) + (dx + 1) at mv + step (dx, dy), each
+   costed as a SATD command, SATD 0 outside the window */
+void fme_model_refine(int x, int y, int w, int h, int mvx, int mvy, int quarter, int ctu_x,
+                      int ctu_y, int win_x, int win_y, int limited, int limit, int *in_window,
+                      int *satd) {
+  static int pred[2048];
+  int step = quarter ? 1 : 2;
+  for (int k = 0; k < 9; k++) {
+    int dx = k % 3 - 1, dy = k / 3 - 1;
+    fme_model_cmd(1, x, y, w, h, mvx + step * dx, mvy + step * dy, ctu_x, ctu_y, win_x, win_y,
+                  limited, limit, pred, &in_window[k], &satd[k]);
+  }
 }
 
 #ifdef __cplusplus

@@ -44,6 +44,24 @@ module tb_fme;
     output int satd
   );
 
+  import "DPI-C" function void fme_model_refine(
+    input int x,
+    input int y,
+    input int w,
+    input int h,
+    input int mvx,
+    input int mvy,
+    input int quarter,
+    input int ctu_x,
+    input int ctu_y,
+    input int win_x,
+    input int win_y,
+    input int limited,
+    input int limit,
+    output int in_window[9],
+    output int satd[9]
+  );
+
   import "DPI-C" function void fme_model_satd_core(
     input  int src  [64],
     input  int pred [64],
@@ -59,9 +77,10 @@ module tb_fme;
   ctu_token_t token;
   logic cmd_valid, cmd_ready;
   fme_cmd_t cmd;
-  logic pred_valid, pred_last, stat_valid;
-  pred_beat_t pred;
-  fme_stat_t  stat;
+  logic pred_valid, pred_last, stat_valid, refine_valid;
+  pred_beat_t  pred;
+  fme_stat_t   stat;
+  fme_refine_t refine;
   logic ringb_rd_valid, ringb_data_valid;
   ringb_rd_t  ringb_rd;
   ringb_seg_t ringb_data;
@@ -82,6 +101,8 @@ module tb_fme;
       .pred_valid_o      (pred_valid),
       .pred_o            (pred),
       .pred_last_o       (pred_last),
+      .refine_valid_o    (refine_valid),
+      .refine_o          (refine),
       .stat_valid_o      (stat_valid),
       .stat_o            (stat),
       .ringb_rd_valid_o  (ringb_rd_valid),
@@ -138,6 +159,12 @@ module tb_fme;
 
   beat_t beats_q[$];
   fme_stat_t stats_q[$];
+  bit stat_refine_q[$];
+  fme_refine_t refines_q[$];
+  bit refine_seen = 0;
+  int refines_seen = 0;
+  int refine_points_in = 0;
+  int refine_points_out = 0;
   fme_cmd_t cmds_q[$];
   int errors = 0;
   int seed = 1;
@@ -242,6 +269,23 @@ module tb_fme;
     s.mv = c.mv;
     s.cost = '0;
     stats_q.push_back(s);
+    stat_refine_q.push_back(c.op == FmeOpRefine);
+    if (c.op == FmeOpRefine) begin
+      int point_in[9];
+      int point_satd[9];
+      fme_refine_t r;
+      fme_model_refine(int'(c.x), int'(c.y), int'(c.w), int'(c.h), int'(c.mv.x), int'(c.mv.y),
+                       int'(c.quarter_step), int'(token.ctu_x), int'(token.ctu_y), int'(info.win_x),
+                       int'(info.win_y), limited, limit, point_in, point_satd);
+      r.center = c.mv;
+      for (int k = 0; k < 9; k++) begin
+        r.in_window[k] = 1'(point_in[k]);
+        r.satd[k] = 24'(point_satd[k]);
+        if (point_in[k] != 0) refine_points_in++;
+        else refine_points_out++;
+      end
+      refines_q.push_back(r);
+    end
     if (c.op == FmeOpSatdLuma && in_window != 0) satd_cmds++;
     if (in_window == 0) out_cmds++;
   endtask
@@ -273,7 +317,8 @@ module tb_fme;
       fme_cmd_t c;
       int x, y, w, h;
       pick_block(x, y, w, h);
-      c.op = fme_op_e'((rnd(0, 19) == 0) ? 3 : rnd(0, 2));
+      c.op = fme_op_e'((rnd(0, 3) == 0) ? 3 : rnd(0, 2));
+      c.quarter_step = 1'(rnd(0, 1));
       c.x = 5'(x);
       c.y = 5'(y);
       c.w = 6'(w);
@@ -300,6 +345,92 @@ module tb_fme;
       end while (!handshake);
       @(negedge clk);
       cmd_valid = 1'b0;
+    end
+  endtask
+
+  // Refinement command alone and back to back, for the cycle figures
+  int refine_shapes[17][2] = '{
+      '{8, 8},
+      '{8, 4},
+      '{4, 8},
+      '{16, 16},
+      '{16, 8},
+      '{8, 16},
+      '{16, 4},
+      '{16, 12},
+      '{4, 16},
+      '{12, 16},
+      '{32, 32},
+      '{32, 16},
+      '{16, 32},
+      '{32, 8},
+      '{32, 24},
+      '{8, 32},
+      '{24, 32}
+  };
+  int cycle = 0;
+  int accept_cycles[$];
+  int refine_cycles[$];
+  int stat_cycles[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && cmd_valid && cmd_ready) accept_cycles.push_back(cycle);
+    if (rst_n && refine_valid) refine_cycles.push_back(cycle);
+    if (rst_n && stat_valid) stat_cycles.push_back(cycle);
+  end
+
+  task automatic measure_refine();
+    setup_phase(8, 1, 1, 0);
+    foreach (refine_shapes[i]) begin
+      int alone_latency;
+      int alone_stat;
+      int interval;
+      fme_cmd_t c;
+      c = '0;
+      c.op = FmeOpRefine;
+      c.w = 6'(refine_shapes[i][0]);
+      c.h = 6'(refine_shapes[i][1]);
+      c.mv.x = 16'(4 * pmv_x + 1);
+      c.mv.y = 16'(4 * pmv_y + 2);
+      c.quarter_step = 1'b0;
+      c.bit_depth = 4'(depth);
+
+      // Four back to back
+      cmds_q.delete();
+      for (int n = 0; n < 4; n++) begin
+        c.quarter_step = 1'(n % 2);
+        cmds_q.push_back(c);
+        add_expected(c);
+      end
+      stats_total += 4;
+      accept_cycles.delete();
+      refine_cycles.delete();
+      stat_cycles.delete();
+      drive_cmds();
+      wait_done();
+      interval = refine_cycles[3] - refine_cycles[2];
+      if (accept_cycles[3] - accept_cycles[2] != interval) begin
+        $display("refine %0dx%0d: accepted every %0d cycles, results every %0d", c.w, c.h,
+                 accept_cycles[3] - accept_cycles[2], interval);
+        errors++;
+      end
+
+      // One command into an idle engine, its source already copied
+      cmds_q.delete();
+      cmds_q.push_back(c);
+      add_expected(c);
+      stats_total += 1;
+      accept_cycles.delete();
+      refine_cycles.delete();
+      stat_cycles.delete();
+      drive_cmds();
+      wait_done();
+      alone_latency = refine_cycles[0] - accept_cycles[0];
+      alone_stat = stat_cycles[0] - accept_cycles[0];
+      $display(
+          "refine %0dx%0d: %0d cycles per command, result %0d and stat %0d cycles after the command",
+          c.w, c.h, interval, alone_latency, alone_stat);
     end
   endtask
 
@@ -432,6 +563,28 @@ module tb_fme;
 
   // Checker, sampled mid-cycle
   always @(negedge clk) begin
+    if (rst_n && refine_valid) begin
+      if (refines_q.size() == 0 || stat_refine_q.size() == 0 || !stat_refine_q[0] || refine_seen)
+      begin
+        $display("unexpected refinement result");
+        errors++;
+      end else begin
+        fme_refine_t want;
+        want = refines_q.pop_front();
+        if (refine != want) begin
+          if (errors < 10) begin
+            $display("refinement %0d differs", refines_seen);
+            for (int k = 0; k < 9; k++) begin
+              $display("  point %0d got %0d %0d want %0d %0d", k, refine.in_window[k],
+                       refine.satd[k], want.in_window[k], want.satd[k]);
+            end
+          end
+          errors++;
+        end
+        refine_seen = 1;
+        refines_seen++;
+      end
+    end
     if (rst_n && pred_valid) begin
       if (beats_q.size() == 0) begin
         $display("unexpected prediction beat");
@@ -459,7 +612,15 @@ module tb_fme;
         errors++;
       end else begin
         fme_stat_t want;
+        bit want_refine;
         want = stats_q.pop_front();
+        want_refine = stat_refine_q.pop_front();
+        if (want_refine != refine_seen) begin
+          $display("result %0d: refinement result %0s", stats_seen,
+                   want_refine ? "missing" : "not expected");
+          errors++;
+        end
+        refine_seen = 0;
         if (stat != want) begin
           if (errors < 10) begin
             $display("result %0d: got in_window %0d satd %0d mv %0d,%0d want %0d %0d %0d,%0d",
@@ -495,6 +656,7 @@ module tb_fme;
     run_phase(8, 0, 2, 1);
     stall_percent = 0;
     run_phase(10, 3, 1, 0);
+    measure_refine();
     stall_percent = 20;
 
     // Soft reset in mid-traffic, then new commands from the first cycle after it
@@ -510,6 +672,9 @@ module tb_fme;
     #1;
     beats_q.delete();
     stats_q.delete();
+    stat_refine_q.delete();
+    refines_q.delete();
+    refine_seen = 0;
     stats_seen  = 0;
     stats_total = 0;
     make_cmds(CmdsAfterClear);
@@ -531,6 +696,12 @@ module tb_fme;
     $display("SATD core checks %0d", satd_checked);
     $display("SATD commands %0d, commands outside the window %0d, beats %0d, errors %0d",
              satd_cmds, out_cmds, beats_seen, errors);
+    $display("refinements %0d, points in the window %0d, outside %0d", refines_seen,
+             refine_points_in, refine_points_out);
+    if (refines_q.size() != 0) begin
+      $display("%0d refinement results never came", refines_q.size());
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
