@@ -126,7 +126,16 @@ alr_tq's forward path takes a ``tq_cmd_t`` and the residual in the same beat
 format (a 4×4 block is one beat with 16 samples), and returns the quantized
 levels in the same format, then one ``tq_stat_t``. The inverse path takes a
 command and levels, and returns the residual. Both paths accept a new block
-while the previous one is still in flight.
+while the previous one is still in flight. alr_tq registers the forward
+command and residual beats where they enter.
+
+alr_md releases every inverse block with a valid and ready transfer on
+``tqi_release`` once the bin guard has decided whether the block is kept,
+one transfer per block in block order. alr_tq returns no residual beat of a
+block before its release, so alr_md always holds the keep decision when the
+first residual beat arrives, whatever the latencies. alr_md drives the
+release with the guard's keep pulse. alr_tq takes a release at once while
+fewer than 15 are waiting, which is more final TUs than alr_md has in flight. The Transform page gives the details.
 
 S2 to S3 and S4
 ---------------

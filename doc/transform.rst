@@ -142,13 +142,25 @@ ones are still in flight. Blocks leave each path in the order their commands
 were accepted, and a forward block's ``tq_stat_t`` follows its last level
 beat. A command may be accepted before or together with its first beat, and
 the block then takes exactly the beats its size implies, the last one with
-``*_in_last_i`` set.
+``*_in_last_i`` set. Forward commands and residual beats enter through
+registers (a two-entry queue each), so ``fwd_cmd_ready_o`` and
+``fwd_in_ready_o`` depend only on those queues.
 
 4×4 blocks take a short path built for latency, since intra N×N is
 latency bound. Blocks of 8×8 and up take the long path, which has a
 transpose buffer after each one-dimensional stage. Because the two paths
 must not reorder blocks, a 4×4 command waits until the long path is empty,
 and a larger command waits until the short path is empty.
+
+Every inverse block needs a release from alr_md on ``inv_release_valid_i``
+and ``inv_release_ready_o``, one transfer per block in block order, which
+alr_md gives once the bin guard has made the block's keep decision. No
+residual beat of a block leaves before its release has been accepted. A 4×4
+block waits for its release at the input (``inv_in_ready_o`` stays low), and
+a larger block holds its first residual beat at the end of the long path,
+which stalls the path behind it. Releases may run ahead of the blocks by up
+to 15. For example, alr_md can release a 16×16 block while its levels are
+still entering, and the residual then leaves without waiting.
 
 .. list-table:: Latency, in cycles after the last input beat is accepted
    :header-rows: 1
@@ -157,14 +169,19 @@ and a larger command waits until the short path is empty.
      - Forward
      - Inverse
    * - 4×4
-     - 5
+     - 6
      - 5
    * - 8×8 to 32×32
-     - 12 plus the block's beats
+     - 13 plus the block's beats
      - 12 plus the block's beats
 
-The latencies are informative and were measured by ``make test-unit-tq`` on
-lone blocks. The order rules above are the contract.
+The figures were measured by ``make test-unit-tq`` on lone blocks whose
+release came before their levels. The 4×4 figures are part of the contract,
+because alr_md runs the three candidates of a 4×4 intra PU through the short
+path back to back and its cycle guard charges them. A 4×4 forward block
+therefore returns its levels 6 cycles after its residual beat is accepted,
+and a 4×4 inverse block its residual 5 cycles after its level beat. For the
+long path only the order rules above are the contract.
 
 Ports
 -----
@@ -193,6 +210,9 @@ Ports
    * - ``inv_in_*``
      - in
      - Level beats, valid and ready, ``inv_in_last_i`` on the last
+   * - ``inv_release_valid_i``, ``inv_release_ready_o``
+     - in, out
+     - Release of the next inverse block, valid and ready
    * - ``inv_out_*``
      - out
      - Residual beats, no backpressure
@@ -207,6 +227,9 @@ matrix checked against rows of the published matrices. It runs 600 forward and
 and every qp of the depth, on random, flat, checkerboard and basis-aligned
 residuals at full scale and on random and saturated levels. Commands and beats
 arrive with random stalls, so blocks follow each other back to back and
-overlap in the pipeline. A soft reset is then applied in the middle of
+overlap in the pipeline. Releases come up to 40 cycles after the previous
+one, so some arrive long before their block and some after its residual is
+ready, and the testbench checks that no residual beat leaves before its
+release and that some blocks had to wait. A soft reset is then applied in the middle of
 traffic, and 100 more blocks start in the first cycle after it. The test runs
 under Verilator and under the simulator and passes in both.

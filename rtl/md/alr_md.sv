@@ -74,6 +74,8 @@ module alr_md
     input  logic                 tqi_in_ready_i,
     output alr_pkg::coef_beat_t  tqi_in_o,
     output logic                 tqi_in_last_o,
+    output logic                 tqi_release_valid_o,
+    input  logic                 tqi_release_ready_i,
     input  logic                 tqi_out_valid_i,
     input  alr_pkg::coef_beat_t  tqi_out_i,
     input  logic                 tqi_out_last_i,
@@ -753,6 +755,9 @@ module alr_md
       .bound_o     (guard_bound)
   );
 
+  // Each inverse block is released to alr_tq with its keep decision
+  assign tqi_release_valid_o = keep_valid;
+
   alr_md_qp u_qp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -882,7 +887,7 @@ module alr_md
   assign end_busy = ctu_end || copy_busy || copy_busy_q || mvw_busy || !coef_idle || edge_valid;
 
   logic unused_md;
-  assign unused_md = ^{fme_refine_valid_i, fme_refine_i, satd4, cand_busy, sd_pred, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
+  assign unused_md = ^{tqi_release_ready_i, fme_refine_valid_i, fme_refine_i, satd4, cand_busy, sd_pred, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
 
   `ALR_ASSERT(md_one_store_writer, $onehot0({pred_wr_valid, rw_valid, copy_valid}))
   `ALR_ASSERT(md_one_ipred_source, !(cand_cmd_valid && seq_ipred_valid))

@@ -192,6 +192,8 @@ module alr_venc
   logic        tqi_out_valid;
   coef_beat_t  tqi_out;
   logic        tqi_out_last;
+  logic        tqi_release_valid;
+  logic        tqi_release_ready;
 
   // S2 to S3 and S4
   logic                     syn_rd_valid;
@@ -530,6 +532,8 @@ module alr_venc
       .inv_in_ready_o   (tqi_in_ready),
       .inv_in_i         (tqi_in),
       .inv_in_last_i    (tqi_in_last),
+      .inv_release_valid_i(tqi_release_valid),
+      .inv_release_ready_o(tqi_release_ready),
       .inv_out_valid_o  (tqi_out_valid),
       .inv_out_o        (tqi_out),
       .inv_out_last_o   (tqi_out_last)
@@ -591,6 +595,8 @@ module alr_venc
       .tqi_in_ready_i     (tqi_in_ready),
       .tqi_in_o           (tqi_in),
       .tqi_in_last_o      (tqi_in_last),
+      .tqi_release_valid_o(tqi_release_valid),
+      .tqi_release_ready_i(tqi_release_ready),
       .tqi_out_valid_i    (tqi_out_valid),
       .tqi_out_i          (tqi_out),
       .tqi_out_last_i     (tqi_out_last),

@@ -7,4 +7,5 @@ alr_tq_quant.sv
 alr_tq_dequant.sv
 alr_tq_stats.sv
 alr_tq_tr4.sv
+alr_tq_inv.sv
 alr_tq.sv

@@ -2,7 +2,8 @@
 // and up take a long path of two one-dimensional stages joined by transpose
 // buffers, a beat per cycle; 4x4 blocks take a short path that does the whole
 // block in registers. A path is only entered while the other one is empty,
-// so blocks and their statistics leave in command order.
+// so blocks and their statistics leave in command order. Forward commands and
+// residual beats are registered where they enter from alr_md.
 `include "alr_assert.svh"
 
 module alr_tq
@@ -35,6 +36,8 @@ module alr_tq
     output logic                inv_in_ready_o,
     input  alr_pkg::coef_beat_t inv_in_i,
     input  logic                inv_in_last_i,
+    input  logic                inv_release_valid_i,
+    output logic                inv_release_ready_o,
     output logic                inv_out_valid_o,
     output alr_pkg::coef_beat_t inv_out_o,
     output logic                inv_out_last_o
@@ -46,24 +49,9 @@ module alr_tq
 
   // Outputs of shared blocks that this unit has no use for
   logic [1:0] unused_fwd_cmd_count;
-  logic [1:0] unused_inv_cmd_count;
   logic [2:0] unused_stat_count;
   logic unused_short_quant_ready;
-  logic unused_short_dequant_ready;
   logic unused_meta;
-
-  function automatic tq_meta_t meta_of(input logic [2:0] log2_size, input logic [3:0] bit_depth,
-                                       input logic [QpW-1:0] qp, input logic intra, input logic dst,
-                                       input logic last);
-    tq_meta_t meta;
-    meta.log2_size = log2_size;
-    meta.bit_depth = bit_depth;
-    meta.qp        = qp;
-    meta.intra     = intra;
-    meta.dst       = dst;
-    meta.last      = last;
-    return meta;
-  endfunction
 
   // Forward path
 
@@ -91,6 +79,30 @@ module alr_tq
 
   assign fwd_head = tq_cmd_t'(fwd_head_bits);
 
+  // Residual beats enter through a register, and the ready that alr_md sees
+  // comes from its fill level alone
+  logic fwd_beat_valid;
+  logic fwd_beat_take;
+  resid_beat_t fwd_beat;
+  logic fwd_beat_last;
+  logic [1:0] unused_fwd_beat_count;
+
+  alr_fifo #(
+      .Width($bits(resid_beat_t) + 1),
+      .Depth(2)
+  ) u_fwd_beat_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(fwd_in_valid_i),
+      .push_ready_o(fwd_in_ready_o),
+      .push_data_i ({fwd_in_last_i, fwd_in_i}),
+      .pop_valid_o (fwd_beat_valid),
+      .pop_ready_i (fwd_beat_take),
+      .pop_data_o  ({fwd_beat_last, fwd_beat}),
+      .count_o     (unused_fwd_beat_count)
+  );
+
   // Block admission
   logic fwd_short;
   logic fwd_path_short_q;
@@ -106,9 +118,9 @@ module alr_tq
 
   assign fwd_short = (fwd_head.log2_size == 3'd2);
   assign fwd_path_ok = fwd_mid_block_q || (fwd_flight_q == '0) || (fwd_path_short_q == fwd_short);
-  assign fwd_in_ready_o = fwd_head_valid && fwd_path_ok
+  assign fwd_beat_take = fwd_head_valid && fwd_path_ok
       && (fwd_short || fwd_long_ready) && (fwd_flight_q != '1);
-  assign fwd_fire = fwd_in_valid_i && fwd_in_ready_o;
+  assign fwd_fire = fwd_beat_valid && fwd_beat_take;
   assign fwd_block_last = (32'(fwd_beat_q) == beats_of(fwd_head.log2_size) - 1);
   assign fwd_head_pop = fwd_fire && fwd_block_last;
   assign fwd_meta = meta_of(
@@ -162,7 +174,7 @@ module alr_tq
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      fwd_resid[l] = CoefW'($signed(fwd_in_i[l]));
+      fwd_resid[l] = CoefW'($signed(fwd_beat[l]));
     end
   end
 
@@ -176,7 +188,7 @@ module alr_tq
       .clear_i    (clear_i),
       .in_valid_i (fwd_fire && !fwd_short),
       .in_ready_o (fwd_long_ready),
-      .in_i       (fwd_in_i),
+      .in_i       (fwd_beat),
       .in_meta_i  (fwd_meta),
       .out_valid_o(f1_valid),
       .out_ready_i(f1_ready),
@@ -354,218 +366,25 @@ module alr_tq
   end
 
   // Inverse path
-
-  logic inv_head_valid;
-  logic inv_head_pop;
-  logic [CmdW-1:0] inv_head_bits;
-  tq_cmd_t inv_head;
-
-  alr_fifo #(
-      .Width(CmdW),
-      .Depth(2)
-  ) u_inv_cmd_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .push_valid_i(inv_cmd_valid_i),
-      .push_ready_o(inv_cmd_ready_o),
-      .push_data_i (inv_cmd_i),
-      .pop_valid_o (inv_head_valid),
-      .pop_ready_i (inv_head_pop),
-      .pop_data_o  (inv_head_bits),
-      .count_o     (unused_inv_cmd_count)
+  alr_tq_inv u_inv (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .cmd_valid_i    (inv_cmd_valid_i),
+      .cmd_ready_o    (inv_cmd_ready_o),
+      .cmd_i          (inv_cmd_i),
+      .in_valid_i     (inv_in_valid_i),
+      .in_ready_o     (inv_in_ready_o),
+      .in_i           (inv_in_i),
+      .in_last_i      (inv_in_last_i),
+      .release_valid_i(inv_release_valid_i),
+      .release_ready_o(inv_release_ready_o),
+      .out_valid_o    (inv_out_valid_o),
+      .out_o          (inv_out_o),
+      .out_last_o     (inv_out_last_o)
   );
 
-  assign inv_head = tq_cmd_t'(inv_head_bits);
-
-  // Block admission
-  logic inv_short;
-  logic inv_path_short_q;
-  logic inv_mid_block_q;
-  logic [4:0] inv_beat_q;
-  logic [FlightW-1:0] inv_flight_q;
-  logic inv_path_ok;
-  logic inv_long_ready;
-  logic inv_fire;
-  logic inv_block_last;
-  tq_meta_t inv_meta;
-
-  assign inv_short = (inv_head.log2_size == 3'd2);
-  assign inv_path_ok = inv_mid_block_q || (inv_flight_q == '0) || (inv_path_short_q == inv_short);
-  assign inv_in_ready_o = inv_head_valid && inv_path_ok
-      && (inv_short || inv_long_ready) && (inv_flight_q != '1);
-  assign inv_fire = inv_in_valid_i && inv_in_ready_o;
-  assign inv_block_last = (32'(inv_beat_q) == beats_of(inv_head.log2_size) - 1);
-  assign inv_head_pop = inv_fire && inv_block_last;
-  assign inv_meta = meta_of(
-      inv_head.log2_size,
-      inv_head.bit_depth,
-      inv_head.qp[QpW-1:0],
-      inv_head.intra,
-      inv_head.dst,
-      inv_block_last
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inv_path_short_q <= 1'b0;
-      inv_mid_block_q  <= 1'b0;
-      inv_beat_q       <= '0;
-      inv_flight_q     <= '0;
-    end else if (clear_i) begin
-      inv_path_short_q <= 1'b0;
-      inv_mid_block_q  <= 1'b0;
-      inv_beat_q       <= '0;
-      inv_flight_q     <= '0;
-    end else begin
-      if (inv_fire) begin
-        inv_path_short_q <= inv_short;
-        inv_mid_block_q  <= !inv_block_last;
-        inv_beat_q       <= inv_block_last ? '0 : inv_beat_q + 1'b1;
-      end
-      inv_flight_q <= inv_flight_q + FlightW'(inv_fire && !inv_mid_block_q)
-          - FlightW'(inv_out_valid_o && inv_out_last_o);
-    end
-  end
-
-  // Long path: scaling, transpose, columns, transpose, rows
-  logic dq_valid, dq_ready;
-  lane_vec_t dq_data;
-  tq_meta_t  dq_meta;
-  logic it1_valid, it1_ready;
-  lane_vec_t it1_data;
-  tq_meta_t  it1_meta;
-  logic i1_valid, i1_ready;
-  lane_vec_t i1_data;
-  tq_meta_t  i1_meta;
-  logic it2_valid, it2_ready;
-  lane_vec_t it2_data;
-  tq_meta_t it2_meta;
-  logic i2_valid;
-  lane_vec_t i2_data;
-  tq_meta_t i2_meta;
-
-  alr_tq_dequant u_inv_dequant_long (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (inv_fire && !inv_short),
-      .in_ready_o (inv_long_ready),
-      .in_i       (inv_in_i),
-      .in_meta_i  (inv_meta),
-      .out_valid_o(dq_valid),
-      .out_ready_i(dq_ready),
-      .out_o      (dq_data),
-      .out_meta_o (dq_meta)
-  );
-
-  alr_tq_tpose u_inv_tpose_cols (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (dq_valid),
-      .in_ready_o (dq_ready),
-      .in_i       (dq_data),
-      .in_meta_i  (dq_meta),
-      .out_valid_o(it1_valid),
-      .out_ready_i(it1_ready),
-      .out_o      (it1_data),
-      .out_meta_o (it1_meta)
-  );
-
-  alr_tq_stage #(
-      .Inverse(1'b1),
-      .Second (1'b0),
-      .InW    (CoefW)
-  ) u_inv_cols (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (it1_valid),
-      .in_ready_o (it1_ready),
-      .in_i       (it1_data),
-      .in_meta_i  (it1_meta),
-      .out_valid_o(i1_valid),
-      .out_ready_i(i1_ready),
-      .out_o      (i1_data),
-      .out_meta_o (i1_meta)
-  );
-
-  alr_tq_tpose u_inv_tpose_rows (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (i1_valid),
-      .in_ready_o (i1_ready),
-      .in_i       (i1_data),
-      .in_meta_i  (i1_meta),
-      .out_valid_o(it2_valid),
-      .out_ready_i(it2_ready),
-      .out_o      (it2_data),
-      .out_meta_o (it2_meta)
-  );
-
-  alr_tq_stage #(
-      .Inverse(1'b1),
-      .Second (1'b1),
-      .InW    (CoefW)
-  ) u_inv_rows (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (it2_valid),
-      .in_ready_o (it2_ready),
-      .in_i       (it2_data),
-      .in_meta_i  (it2_meta),
-      .out_valid_o(i2_valid),
-      .out_ready_i(1'b1),
-      .out_o      (i2_data),
-      .out_meta_o (i2_meta)
-  );
-
-  // Short path: scaling and 4x4 transform
-  logic sdq_valid;
-  lane_vec_t sdq_data;
-  tq_meta_t sdq_meta;
-  logic si_valid;
-  lane_vec_t si_data;
-  tq_meta_t si_meta;
-
-  alr_tq_dequant u_inv_dequant_short (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (inv_fire && inv_short),
-      .in_ready_o (unused_short_dequant_ready),
-      .in_i       (inv_in_i),
-      .in_meta_i  (inv_meta),
-      .out_valid_o(sdq_valid),
-      .out_ready_i(1'b1),
-      .out_o      (sdq_data),
-      .out_meta_o (sdq_meta)
-  );
-
-  alr_tq_tr4 #(
-      .Inverse(1'b1)
-  ) u_inv_tr4 (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (sdq_valid),
-      .in_i       (sdq_data),
-      .in_meta_i  (sdq_meta),
-      .out_valid_o(si_valid),
-      .out_o      (si_data),
-      .out_meta_o (si_meta)
-  );
-
-  always_comb begin
-    inv_out_valid_o = i2_valid || si_valid;
-    inv_out_o = i2_valid ? i2_data : si_data;
-    inv_out_last_o = i2_valid ? i2_meta.last : si_meta.last;
-  end
-
-  assign unused_meta = ^{t2_meta, i2_meta, si_meta, fwd_head.comp, inv_head.comp, fwd_head.qp[7], inv_head.qp[7]};
+  assign unused_meta = ^{t2_meta, fwd_head.comp, fwd_head.qp[7]};
 
   // Assertions
   // A soft reset may withdraw a pending request
@@ -575,26 +394,15 @@ module alr_tq
   `ALR_ASSERT_HANDSHAKE(fwd_cmd_hs, fwd_cmd_valid_i, fwd_cmd_ready_o, fwd_cmd_i, clk_i, active)
   `ALR_ASSERT_HANDSHAKE(fwd_in_hs, fwd_in_valid_i, fwd_in_ready_o, {fwd_in_i, fwd_in_last_i},
                         clk_i, active)
-  `ALR_ASSERT_HANDSHAKE(inv_cmd_hs, inv_cmd_valid_i, inv_cmd_ready_o, inv_cmd_i, clk_i, active)
-  `ALR_ASSERT_HANDSHAKE(inv_in_hs, inv_in_valid_i, inv_in_ready_o, {inv_in_i, inv_in_last_i},
-                        clk_i, active)
-  `ALR_ASSERT(fwd_last_matches_size, fwd_fire |-> fwd_in_last_i == fwd_block_last)
-  `ALR_ASSERT(inv_last_matches_size, inv_fire |-> inv_in_last_i == inv_block_last)
+  `ALR_ASSERT(fwd_last_matches_size, fwd_fire |-> fwd_beat_last == fwd_block_last)
   `ALR_ASSERT(
       fwd_cmd_legal,
       fwd_cmd_valid_i |-> fwd_cmd_i.log2_size inside {[3'd2 : 3'd5]} && (!fwd_cmd_i.dst || fwd_cmd_i.log2_size == 3'd2) && fwd_cmd_i.bit_depth inside {4'd8, 4'd10} && fwd_cmd_i.qp >= 0 && fwd_cmd_i.qp <= 8'sd63)
-  `ALR_ASSERT(
-      inv_cmd_legal,
-      inv_cmd_valid_i |-> inv_cmd_i.log2_size inside {[3'd2 : 3'd5]} && (!inv_cmd_i.dst || inv_cmd_i.log2_size == 3'd2) && inv_cmd_i.bit_depth inside {4'd8, 4'd10} && inv_cmd_i.qp >= 0 && inv_cmd_i.qp <= 8'sd63)
   `ALR_ASSERT(fwd_paths_exclusive, !(t2_valid && sq_valid))
-  `ALR_ASSERT(inv_paths_exclusive, !(i2_valid && si_valid))
   `ALR_ASSERT(stat_fifo_room, (long_stat_valid || short_stat_valid) |-> stat_push_ready)
   `ALR_ASSERT(stat_sources_exclusive, !(long_stat_valid && short_stat_valid))
   `ALR_ASSERT_KNOWN(fwd_out_valid_known, fwd_out_valid_o)
-  `ALR_ASSERT_KNOWN(inv_out_valid_known, inv_out_valid_o)
   `ALR_ASSERT_KNOWN(fwd_out_known, fwd_out_valid_o ? fwd_out_o : '0)
-  `ALR_ASSERT_KNOWN(inv_out_known, inv_out_valid_o ? inv_out_o : '0)
   `ALR_COVER(cover_fwd_back_to_back, fwd_fire && !fwd_mid_block_q && fwd_flight_q != '0)
-  `ALR_COVER(cover_inv_back_to_back, inv_fire && !inv_mid_block_q && inv_flight_q != '0)
 
 endmodule

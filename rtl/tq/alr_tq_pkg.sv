@@ -170,4 +170,18 @@ package alr_tq_pkg;
     return (log2_size <= 3'd2) ? 1 : (1 << (2 * log2_size)) >> 5;
   endfunction
 
+  // Sideband of a beat from its command
+  function automatic tq_meta_t meta_of(input logic [2:0] log2_size, input logic [3:0] bit_depth,
+                                       input logic [QpW-1:0] qp, input logic intra, input logic dst,
+                                       input logic last);
+    tq_meta_t meta;
+    meta.log2_size = log2_size;
+    meta.bit_depth = bit_depth;
+    meta.qp        = qp;
+    meta.intra     = intra;
+    meta.dst       = dst;
+    meta.last      = last;
+    return meta;
+  endfunction
+
 endpackage

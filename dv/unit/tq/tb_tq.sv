@@ -51,33 +51,36 @@ module tb_tq;
   coef_beat_t inv_in;
   logic inv_out_valid, inv_out_last;
   coef_beat_t inv_out;
+  logic inv_release_valid, inv_release_ready;
 
   alr_tq dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .clear_i         (clear),
-      .fwd_cmd_valid_i (fwd_cmd_valid),
-      .fwd_cmd_ready_o (fwd_cmd_ready),
-      .fwd_cmd_i       (fwd_cmd),
-      .fwd_in_valid_i  (fwd_in_valid),
-      .fwd_in_ready_o  (fwd_in_ready),
-      .fwd_in_i        (fwd_in),
-      .fwd_in_last_i   (fwd_in_last),
-      .fwd_out_valid_o (fwd_out_valid),
-      .fwd_out_o       (fwd_out),
-      .fwd_out_last_o  (fwd_out_last),
-      .fwd_stat_valid_o(fwd_stat_valid),
-      .fwd_stat_o      (fwd_stat),
-      .inv_cmd_valid_i (inv_cmd_valid),
-      .inv_cmd_ready_o (inv_cmd_ready),
-      .inv_cmd_i       (inv_cmd),
-      .inv_in_valid_i  (inv_in_valid),
-      .inv_in_ready_o  (inv_in_ready),
-      .inv_in_i        (inv_in),
-      .inv_in_last_i   (inv_in_last),
-      .inv_out_valid_o (inv_out_valid),
-      .inv_out_o       (inv_out),
-      .inv_out_last_o  (inv_out_last)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .clear_i            (clear),
+      .fwd_cmd_valid_i    (fwd_cmd_valid),
+      .fwd_cmd_ready_o    (fwd_cmd_ready),
+      .fwd_cmd_i          (fwd_cmd),
+      .fwd_in_valid_i     (fwd_in_valid),
+      .fwd_in_ready_o     (fwd_in_ready),
+      .fwd_in_i           (fwd_in),
+      .fwd_in_last_i      (fwd_in_last),
+      .fwd_out_valid_o    (fwd_out_valid),
+      .fwd_out_o          (fwd_out),
+      .fwd_out_last_o     (fwd_out_last),
+      .fwd_stat_valid_o   (fwd_stat_valid),
+      .fwd_stat_o         (fwd_stat),
+      .inv_cmd_valid_i    (inv_cmd_valid),
+      .inv_cmd_ready_o    (inv_cmd_ready),
+      .inv_cmd_i          (inv_cmd),
+      .inv_in_valid_i     (inv_in_valid),
+      .inv_in_ready_o     (inv_in_ready),
+      .inv_in_i           (inv_in),
+      .inv_in_last_i      (inv_in_last),
+      .inv_release_valid_i(inv_release_valid),
+      .inv_release_ready_o(inv_release_ready),
+      .inv_out_valid_o    (inv_out_valid),
+      .inv_out_o          (inv_out),
+      .inv_out_last_o     (inv_out_last)
   );
 
   initial clk = 1'b0;
@@ -103,6 +106,9 @@ module tb_tq;
   int fwd_stats_seen = 0;
   int inv_blocks_seen = 0;
   int stall_percent = 20;
+  int release_delay_max = 40;
+  int releases_given = 0;
+  int release_waits = 0;
   longint fwd_in_done_time = 0;
   longint inv_in_done_time = 0;
   longint fwd_out_time = -1;
@@ -221,6 +227,15 @@ module tb_tq;
     end while (!handshake);
   endtask
 
+  task automatic wait_ready_inv_release_ready();
+    bit handshake;
+    do begin
+      #1 handshake = inv_release_ready;
+      @(posedge clk);
+      if (!handshake) @(negedge clk);
+    end while (!handshake);
+  endtask
+
   task automatic wait_ready_inv_in_ready();
     bit handshake;
     do begin
@@ -299,12 +314,26 @@ module tb_tq;
     end
   endtask
 
+  // Releases stand for alr_md's keep decisions, which may come long before
+  // or well after the levels of their block
+  task automatic drive_inv_releases();
+    foreach (inv_blocks[i]) begin
+      repeat (rnd(0, release_delay_max)) @(negedge clk);
+      inv_release_valid = 1'b1;
+      wait_ready_inv_release_ready();
+      releases_given++;
+      @(negedge clk);
+      inv_release_valid = 1'b0;
+    end
+  endtask
+
   // Checkers, sampled mid-cycle so that every output beat is seen once
   int fwd_beat_idx = 0;
   int fwd_stat_owed = 0;
   int inv_beat_idx = 0;
 
   always @(negedge clk) begin
+    if (rst_n && dut.u_inv.i2_valid && !dut.u_inv.long_go) release_waits++;
     if (rst_n && fwd_out_valid && fwd_out_time < 0) fwd_out_time = $time;
     if (rst_n && inv_out_valid && inv_out_time < 0) inv_out_time = $time;
     if (rst_n && fwd_out_valid) begin
@@ -365,6 +394,10 @@ module tb_tq;
       block_t b;
       int n;
       int beats;
+      if (inv_beat_idx == 0 && inv_blocks_seen >= releases_given) begin
+        $display("INV block %0d: residual before its release", inv_blocks_seen);
+        errors++;
+      end
       b = inv_blocks[inv_blocks_seen];
       n = 1 << b.cmd.log2_size;
       beats = beats_of(int'(b.cmd.log2_size));
@@ -401,6 +434,7 @@ module tb_tq;
     fwd_stat_owed = 0;
     inv_beat_idx = 0;
     inv_blocks_seen = 0;
+    releases_given = 0;
   endtask
 
   task automatic wait_done(input int num_fwd, input int num_inv);
@@ -440,6 +474,7 @@ module tb_tq;
     inv_in_last = 1'b0;
     inv_cmd = '0;
     inv_in = '0;
+    inv_release_valid = 1'b0;
     rst_n = 1'b0;
     if (tq_model_check_matrix() != 0) begin
       $display("reference matrix does not match the typed HEVC rows");
@@ -454,6 +489,7 @@ module tb_tq;
       drive_fwd_beats();
       drive_inv_cmds();
       drive_inv_beats();
+      drive_inv_releases();
     join_none
     wait_done(NumFwd, NumInv);
 
@@ -465,14 +501,16 @@ module tb_tq;
       drive_fwd_beats();
       drive_inv_cmds();
       drive_inv_beats();
+      drive_inv_releases();
     join_none
     repeat (rnd(20, 150)) @(negedge clk);
     clear = 1'b1;
     disable fork;
     fwd_cmd_valid = 1'b0;
-    fwd_in_valid  = 1'b0;
+    fwd_in_valid = 1'b0;
     inv_cmd_valid = 1'b0;
-    inv_in_valid  = 1'b0;
+    inv_in_valid = 1'b0;
+    inv_release_valid = 1'b0;
     #1;
     make_blocks(NumAfterClear, NumAfterClear);
     restart_checks();
@@ -483,11 +521,14 @@ module tb_tq;
       drive_fwd_beats();
       drive_inv_cmds();
       drive_inv_beats();
+      drive_inv_releases();
     join_none
     wait_done(NumAfterClear, NumAfterClear);
 
-    // Latency of a lone block of each size, with no stalls
+    // Latency of a lone block of each size, with no stalls and its release
+    // given before its levels
     stall_percent = 0;
+    release_delay_max = 0;
     for (int log2 = 2; log2 <= 5; log2++) begin
       fwd_blocks.delete();
       inv_blocks.delete();
@@ -513,6 +554,7 @@ module tb_tq;
         drive_fwd_beats();
         drive_inv_cmds();
         drive_inv_beats();
+        drive_inv_releases();
       join_none
       wait_done(1, 1);
       $display("latency %0dx%0d: forward %0d cycles, inverse %0d cycles after the last input beat",
@@ -520,6 +562,11 @@ module tb_tq;
                (inv_out_time - inv_in_done_time - 5) / 10);
     end
 
+    $display("cycles a residual beat waited for its release: %0d", release_waits);
+    if (release_waits == 0) begin
+      $display("no block waited for its release");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
