@@ -143,3 +143,18 @@ run that covers it, or says that it is still to be written.
      - A frame-bit allowance from alr_rc that alr_md enforces by forcing
        residual-free CUs (Rate control document).
      - Not built yet: CBR is later work. Entered in the test plan.
+   * - RR-4
+     - One set of skewed transpose banks at 32 samples per cycle: the rows of
+       block B are written onto entries of block A before A's last columns
+       are read. With single-port macros a read and a write meet in one
+       cycle and the transform runs at half rate.
+     - medium
+     - Each transpose buffer is a ping-pong pair of single-port bank sets.
+       One set takes a block while the other is read, and a set is written
+       again only once its last beat has been read. Each set has 32 banks,
+       skewed so that a row write and a column read touch every bank once
+       (Transform document, Transpose buffers). An assertion checks that no
+       set is written while it holds an unread block, and another that a set
+       is never read and written in one cycle.
+     - alr_tq testbench: blocks of each size back to back at one beat per
+       cycle in both directions, with the assertions.

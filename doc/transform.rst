@@ -172,8 +172,8 @@ still entering, and the residual then leaves without waiting.
      - 6
      - 5
    * - 8×8 to 32×32
-     - 13 plus the block's beats
-     - 12 plus the block's beats
+     - 15 plus the block's beats
+     - 14 plus the block's beats
 
 The figures were measured by ``make test-unit-tq`` on lone blocks whose
 release came before their levels. The 4×4 figures are part of the contract,
@@ -182,6 +182,29 @@ path back to back and its cycle guard charges them. A 4×4 forward block
 therefore returns its levels 6 cycles after its residual beat is accepted,
 and a 4×4 inverse block its residual 5 cycles after its level beat. For the
 long path only the order rules above are the contract.
+
+Transpose buffers
+-----------------
+
+Each long path has a transpose buffer after each one-dimensional stage. A
+block is written a beat at a time in raster order and read back a beat at a
+time in column order, so read beat j of an N×N block holds columns j·R to
+j·R + R − 1 with R = 32/N, column after column, each from row 0 down.
+
+A buffer has two sets of 32 single-port banks, each bank one sample wide
+and 32 entries deep, all behind the RAM wrapper. One set takes a block while
+the other is read, and a set is written again from the cycle after its last
+beat is read, so blocks of one size stream through at one beat per cycle. A
+short block that follows a long one waits for the long block to be read.
+Sample (r, c) of an N×N block is kept in bank ((r + c) mod N) + N·(r mod R)
+at entry ⌊r/R⌋. A write beat then puts its 32 samples into the 32 banks at
+one entry, and a read beat takes one sample from every bank at entries that
+differ from bank to bank. For example, with N = 32 row 5 goes to entry 5 of
+banks 5 to 31 and 0 to 4, and column 3 comes from entry r of bank r + 3.
+
+The bank data pass through a two-entry output queue, and a read is only
+issued when the queue has room for it, so the data on the bank ports is
+always taken in the cycle after the read.
 
 Ports
 -----

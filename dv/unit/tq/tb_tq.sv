@@ -173,13 +173,13 @@ module tb_tq;
   endfunction
 
   // Stimulus list
-  task automatic make_blocks(input int num_fwd, input int num_inv);
+  task automatic make_blocks(input int num_fwd, input int num_inv, input int only_log2 = -1);
     fwd_blocks.delete();
     inv_blocks.delete();
     for (int i = 0; i < num_fwd; i++) begin
       block_t b;
       int log2;
-      log2  = (i < 40) ? 2 + (i % 4) : -1;
+      log2  = (only_log2 >= 0) ? only_log2 : (i < 40) ? 2 + (i % 4) : -1;
       b.cmd = random_cmd(1'b0, log2);
       fill_resid(b, (i < 40) ? (i / 4) % 8 : rnd(0, 7));
       tq_model_fwd(int'(b.cmd.log2_size), int'(b.cmd.dst), int'(b.cmd.bit_depth), int'(b.cmd.qp),
@@ -190,7 +190,7 @@ module tb_tq;
     for (int i = 0; i < num_inv; i++) begin
       block_t b;
       int log2;
-      log2  = (i < 40) ? 2 + (i % 4) : -1;
+      log2  = (only_log2 >= 0) ? only_log2 : (i < 40) ? 2 + (i % 4) : -1;
       b.cmd = random_cmd(1'b1, log2);
       fill_levels(b, (i < 40) ? (i / 4) % 6 : rnd(0, 5));
       tq_model_inv(int'(b.cmd.log2_size), int'(b.cmd.dst), int'(b.cmd.bit_depth), int'(b.cmd.qp),
@@ -331,6 +331,16 @@ module tb_tq;
   int fwd_beat_idx = 0;
   int fwd_stat_owed = 0;
   int inv_beat_idx = 0;
+
+  // Beats offered but not taken while the full rate is checked
+  bit rate_check = 0;
+  int fwd_rate_stalls = 0;
+  int inv_rate_stalls = 0;
+
+  always @(negedge clk) begin
+    if (rate_check && fwd_in_valid && !fwd_in_ready) fwd_rate_stalls++;
+    if (rate_check && inv_in_valid && !inv_in_ready) inv_rate_stalls++;
+  end
 
   always @(negedge clk) begin
     if (rst_n && dut.u_inv.i2_valid && !dut.u_inv.long_go) release_waits++;
@@ -525,10 +535,33 @@ module tb_tq;
     join_none
     wait_done(NumAfterClear, NumAfterClear);
 
-    // Latency of a lone block of each size, with no stalls and its release
-    // given before its levels
+    // Blocks of one size back to back with no stalls and early releases: the
+    // inputs must be taken every cycle once the first block is in
     stall_percent = 0;
     release_delay_max = 0;
+    for (int log2 = 2; log2 <= 5; log2++) begin
+      make_blocks(24, 24, log2);
+      restart_checks();
+      fwd_rate_stalls = 0;
+      inv_rate_stalls = 0;
+      fork
+        drive_fwd_cmds();
+        drive_fwd_beats();
+        drive_inv_cmds();
+        drive_inv_beats();
+        drive_inv_releases();
+      join_none
+      repeat (3) @(negedge clk);
+      rate_check = 1;
+      wait_done(24, 24);
+      rate_check = 0;
+      $display("full rate %0dx%0d: %0d forward and %0d inverse beats not taken at once", 1 << log2,
+               1 << log2, fwd_rate_stalls, inv_rate_stalls);
+      if (fwd_rate_stalls != 0 || inv_rate_stalls != 0) errors++;
+    end
+
+    // Latency of a lone block of each size, with no stalls and its release
+    // given before its levels
     for (int log2 = 2; log2 <= 5; log2++) begin
       fwd_blocks.delete();
       inv_blocks.delete();
