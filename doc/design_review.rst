@@ -143,3 +143,52 @@ run that covers it, or says that it is still to be written.
      - A frame-bit allowance from alr_rc that alr_md enforces by forcing
        residual-free CUs (Rate control document).
      - Not built yet: CBR is later work. Entered in the test plan.
+   * - RR-1
+     - An I picture in Main 10 at QP −12 on noise with sixteen 8×8 N×N CUs.
+       A bin guard deciding keep once per CU, after all four 4×4 TUs, would
+       let TUs 1 to 3 predict from TU 0 reconstructed with a residual that
+       the stream then drops, and the reconstruction would drift from the
+       decoder's.
+     - high
+     - Keep is decided per TU before that TU's reconstruction is released,
+       in the speculative 4×4 loop as well, and only the winning
+       candidate's statistics reach the guard (Mode decision document,
+       Intra refinement and Bin guard).
+     - To be written: noise at the lowest QP in Main 10 with N×N CUs and the
+       guard acting, against the model and ffmpeg. The speculative loop is
+       not built yet.
+   * - RR-2
+     - A P CTU of sixteen 8×8 two-PU CUs on noise. With the refinement steps
+       and intra candidates 2 and 3 dropped, the floor with the new boundary
+       registers was estimated at 2,900 to 3,050 cycles, so a cycle guard
+       would have nothing left to drop.
+     - high
+     - The cycle guard's charge table includes every register stage, and its
+       floor is at most 2,456 cycles for any CTU (Mode decision document,
+       Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the
+       first drop.
+     - To be written: directed worst-case CTUs (I N×N, P 8×8 two-PU, AMP)
+       with the longest S2 and the guard levels in the trace. The guard is
+       specified but not built yet.
+   * - RR-3
+     - An I CTU of sixteen 8×8 N×N CUs charged per candidate is charged
+       about 2,700 cycles for loops that take about 1,400, so every IDR
+       picture would drop candidates it had time for.
+     - medium
+     - Each 4×4 PU loop is charged once (Loop4 of the charge table), and the
+       I CTU is charged 2,680, so the guard never acts on it.
+     - To be written: the same directed I CTU, with charged and measured
+       cycles reported.
+   * - RR-5
+     - AQ with 8×8 quantization groups, an 8×8 2N×N inter CU with all luma
+       zero and Cb nonzero. A per-TU record would put Cb's cbf on TU 3, but
+       HEVC gives 4×4 luma TUs their 8×8 parent's chroma cbf, so the
+       decoder would read ``cu_qp_delta`` where the encoder wrote another
+       flag.
+     - high
+     - The 4×4 luma TUs of an 8×8 CU share one chroma TU and one chroma cbf
+       per component at the parent. Split 16×16 and 32×32 CUs carry one
+       chroma cbf per TU, and the depth-0 cbf is their OR (Mode decision
+       document, Transform units, and the Internal interfaces document).
+     - To be written: directed tests for both cases with AQ on, decoded by
+       ffmpeg.

@@ -46,8 +46,9 @@ alr_md marks a neighbour available when all of these hold:
 * the block is inter or skip.
 
 Samples below the CTU and in the CTU to the right are never coded yet. PU 0's
-motion inside the current CU is its final motion, because PU 1's lists are
-requested only after PU 0's coding is fixed. With a parallel merge level of 2
+motion inside the current CU is its final motion after the fractional
+refinement, because PU 1's lists are requested only after PU 0's final
+vector and coding are fixed (Mode decision page). With a parallel merge level of 2
 no neighbour outside the PU falls in the PU's own merge region, so that rule
 never removes a candidate, and 8×8 CUs do not share one merge list.
 

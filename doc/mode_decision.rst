@@ -114,15 +114,18 @@ because every cost is compared only in step 6.
    ``cbf`` clear or ``pzb`` set, the CU is skip with index m* and its
    evaluation ends. Otherwise J_skip uses D_skip and the skip rate, and
    J_merge uses the TU's ``distortion`` and the inter rate with a merge PU.
-4. **Searched vectors.** Each PU takes its IME vector ``pu_mv[node][p]``.
-   PU 0's merge and AMVP lists are built first. When the vector equals the
-   vector of a merge candidate, the PU is coded by merge with the lowest such
-   index. Otherwise it is coded by AMVP with the predictor whose difference
-   costs fewer bits, predictor 0 on equal bits. PU 1's lists are built only
-   after PU 0's coding is fixed, with PU 0's motion visible as a neighbour.
-   The prediction of all PUs is transformed and quantized as the CU's TUs
-   (see Transform units), and J_inter uses the sum of their ``distortion``.
-   When alr_fme reports a PU out of the window, the candidate is dropped.
+4. **Searched vectors.** PU 0's merge and AMVP lists are built first, and
+   PU 0 is refined from its IME vector ``pu_mv[node][0]`` to its final vector
+   (see Fractional refinement). When the final vector equals the vector of a
+   merge candidate, the PU is coded by merge with the lowest such index.
+   Otherwise it is coded by AMVP with the predictor whose difference costs
+   fewer bits, predictor 0 on equal bits. PU 1's lists are built only after
+   PU 0's final vector and coding are fixed, with PU 0's motion visible as a
+   neighbour, and PU 1 is then refined and coded the same way. The prediction
+   of all PUs at their final vectors is transformed and quantized as the CU's
+   TUs (see Transform units), and J_inter uses the sum of their
+   ``distortion``. When alr_fme reports a PU out of the window, the candidate
+   is dropped.
 5. **Intra.** The three candidates of the CU-sized PU are refined as for
    intra-only CUs (see below), and the best is transformed and quantized to
    give J_intra.
@@ -134,16 +137,76 @@ vector equal to a merge candidate) and whose final residual is all zero is
 coded as skip with the same index, because HEVC infers its luma cbf. Any
 other inter CU with no residual is coded with ``rqt_root_cbf`` clear.
 
-The half- and quarter-sample refinement of step 4 is later work. Until it is
-built, the searched vector of a PU is its IME vector, and the refinement will
-replace that vector before the merge comparison and the AMVP choice.
-
 The AZB threshold is AzbThr(q) = round(2 · 2^((q − 4) / 6)), a table of 64
 entries in ``alr_md_pkg`` made by ``gen_md_tables.py`` next to the RTL. SATD
 is the value of alr_fme's SATD engine as the Interpolation page defines it,
 and ``distortion``, ``cbf`` and ``pzb`` are alr_tq's as the Transform page
 defines them. The RD comparison assumes that ``distortion`` is on the same
 scale as a sum of squared sample differences.
+
+Fractional refinement
+---------------------
+
+Every PU of an inter-allowed CU that reaches step 4 is refined from its IME
+vector in two steps of nine points. The half step is centred on the IME
+vector with a step of 2 quarter samples, and the quarter step is centred on
+the best point of the half step with a step of 1. Point k = 3·(dy + 1) +
+(dx + 1), for dx and dy in −1, 0 and 1, has the vector centre + step·(dx, dy),
+so point 4 is the centre itself. alr_fme returns the SATD and the window flag
+of all nine points of a step for one ``FmeOpRefine`` command (Interpolation
+and SATD page). The best point of the quarter step is the PU's final vector.
+It replaces the IME vector in the merge comparison and the AMVP choice of
+step 4, in the luma and chroma prediction of the searched vectors and of the
+final pass, in the syntax record and in the motion field.
+
+The cost of a point with vector v is::
+
+    C(v) = SATD(v) + bitcost(R(v))
+
+where R(v) is the rate of the PU coded with v, taken from the table of Rate
+estimates with the PU's own lists. When v equals merge candidate m of the
+PU's list (all five entries count, including zero fill and entries outside
+the window, and m is the lowest such index), R(v) = 1 + index bits of m.
+Otherwise R(v) = 2 + bits(dx) + bits(dy) for the AMVP predictor whose
+difference (dx, dy) = v − predictor costs fewer bits, predictor 0 on equal
+bits.
+
+A point whose ``in_window`` is clear is not evaluated. The others are
+compared in the order 4, 0, 1, 2, 3, 5, 6, 7, 8, and a point replaces the best
+so far only when its cost is strictly smaller, so the centre wins a tie and
+otherwise the lower index does. When no point of a step is in the window, the
+step's result is its centre.
+
+For example, a PU with IME vector (32, 0) costs (30, −2) to (34, 2) in the half
+step. If point 5, (34, 0), costs 410 against 415 at the centre and no point
+is lower, the quarter step costs (33, −1) to (35, 1), and its point 4 is
+(34, 0) again with the same cost.
+
+The SATD of a point is the block SATD of the Interpolation and SATD page over
+the PU. PUs whose width and height are both multiples of 8 are cut into 8×8
+tiles. Every other PU (8×4, 4×8 and the AMP shapes of 16×16 CUs) is cut into
+4×4 tiles, which the one 8×8 SATD engine takes four at a time in its 4×4 mode.
+A PU narrower or shorter than 8 fills the unused quadrants with equal source
+and prediction samples, which adds nothing. The value is the sum of the tile
+SATDs whatever the grouping:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PU (w×h)
+     - Tiles
+   * - 8×8, 16×8, 8×16, 16×16, 32×16, 16×32, 32×32
+     - 8×8, (w/8)·(h/8) tiles
+   * - 32×8, 32×24, 8×32, 24×32 (AMP of 32×32 CUs)
+     - 8×8, 4, 12, 4 and 12 tiles
+   * - 8×4, 4×8 (two-PU 8×8 CUs)
+     - 4×4, 2 tiles in one engine pass
+   * - 16×4, 16×12, 4×16, 12×16 (AMP of 16×16 CUs)
+     - 4×4, 4, 12, 4 and 12 tiles
+
+The cycle guard (see below) can drop the quarter step, and then the half
+step. Without the quarter step the final vector is the best half point, and
+without the half step it is the IME vector.
 
 Intra refinement
 ----------------
@@ -162,6 +225,18 @@ SATD, with the normalization of the Interpolation page.
 
 An N×N PU is reconstructed (transform, quantization, inverse and the bin
 guard) before the next PU's candidates are predicted, as a decoder would.
+To keep this loop short, the hardware sends the residuals of all three
+candidates of a 4×4 PU through alr_tq's short path back to back while their
+SATDs are compared, and keeps only the winner's levels and reconstruction.
+Only the winner's statistics reach the bin guard, whose keep decision for the
+TU is made before its reconstruction is released to the next PU. The result
+is the same as transforming the winner alone.
+
+Two of the cycle guard's drops change this. When N×N is dropped for an
+intra-only 8×8 CU with ``nxn`` set, the CU is coded 2N×2N with the
+candidates ``cand8[i]``. When candidates 2 and 3 are dropped, a PU takes its
+candidate 0 as the mode, with no prediction or SATD for the choice. Both
+apply to intra-only CUs and to the intra check of step 5 alike.
 
 The MPM list follows HEVC (clause 8.4.2) with A at (x − 1, y) and B at
 (x, y − 1) of the PU. B above the CTU, and any neighbour that is outside the
@@ -183,15 +258,19 @@ Transform units
      - one of S / 2
    * - 8×8 inter other than 2N×2N, 8×8 intra N×N
      - four of 4, z-order
-     - one of 4
+     - one of 4, shared by the four luma TUs
    * - 16×16 and 32×32 inter other than 2N×2N
      - four of S / 2, z-order
-     - four of S / 4 (see below)
+     - four of S / 4, z-order
 
-Intra luma TUs of N×N use the 4×4 DST. The four chroma TUs of 16×16 and 32×32
-split CUs are not coded and their chroma is the prediction alone, because
-``cu_syn_t`` holds one chroma cbf per component and CU. This is lifted when
-the record carries one chroma cbf per TU.
+Intra luma TUs of N×N use the 4×4 DST. Every chroma TU is quantized with the
+chroma QP (see QP derivation), passes the bin guard and is reconstructed like
+a luma TU, and has its own cbf in the record. For the four chroma TUs of a
+split 16×16 or 32×32 CU, TU t covers the chroma samples of luma TU t, so a
+32×32 CU has 8×8 chroma TUs at chroma offsets (0, 0), (8, 0), (0, 8) and
+(8, 8) of its chroma block. The four 4×4 luma TUs of an 8×8 CU share the one
+4×4 chroma TU of their parent, and its cbf is coded once, at the parent, as
+HEVC requires.
 
 Final pass
 ----------
@@ -201,8 +280,9 @@ left the same prediction in the working store (the searched vectors, or an
 intra PU of up to 8×8 whose candidate prediction is kept), it is reused,
 which gives the same samples. For skip and inter CUs
 the luma prediction of every PU and then the chroma prediction (Cb and Cr,
-from alr_fme) are placed first, then the luma TUs are quantized in z-order,
-then the Cb TUs and the Cr TUs. For intra CUs with one luma TU the order is
+from alr_fme, at the PU's final vector) are placed first, then the luma TUs
+are quantized in z-order, then the Cb TUs in z-order and the Cr TUs in
+z-order. For intra CUs with one luma TU the order is
 luma, Cb, Cr. For N×N CUs the Cb and Cr TUs come first, because their
 prediction does not depend on the luma TUs, and then the four luma TUs in
 z-order, each reconstructed before the next PU's candidates are predicted.
@@ -264,6 +344,119 @@ and ``used`` then grows by cycles. Otherwise the TU is coded with cbf clear.
 ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen CUs and
 no residual the bound is 1,680, so the guard can always be met.
 
+Cycle guard
+-----------
+
+S2 must finish every CTU within 2,850 cycles. Rather than count real cycles,
+alr_md charges every CU a fixed number of cycles from the table below, each
+an upper bound of what its evaluations take with every register stage
+counted, and drops optional evaluations of a CU when the charge of the whole
+CTU would otherwise pass 2,850. The charges depend only on the CU list, so
+the model reproduces every drop.
+
+A CU runs at a *level* from 0 to 4. Each level drops one more evaluation, in
+this fixed order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Dropped in addition
+   * - 0
+     - nothing
+   * - 1
+     - N×N of intra-only 8×8 CUs, which are coded 2N×2N
+   * - 2
+     - intra candidates 2 and 3 (every intra PU takes its candidate 0)
+   * - 3
+     - the quarter step of the fractional refinement
+   * - 4
+     - the half step of the fractional refinement
+
+A drop that does not apply to a CU leaves it unchanged, so an inter-allowed
+CU runs the same at levels 0 and 1. The charges, in cycles, with
+Rd(w, h) = ⌈w/16⌉·(h/4 + 2) the ring B reads of a w×h block (Interpolation
+and SATD page):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Charge
+     - S = 8
+     - S = 16
+     - S = 32
+   * - CtuCharge, once per CTU (start, source load, end of CTU)
+     - 120
+     - 120
+     - 120
+   * - CuBase, every CU
+     - 12
+     - 12
+     - 12
+   * - Skip, the merge list and skip check
+     - 36
+     - 46
+     - 116
+   * - MergeRes, the merge residual
+     - 20
+     - 26
+     - 50
+   * - Lists, the merge and AMVP lists of one PU
+     - 4
+     - 4
+     - 4
+   * - InterRes, the residual of the searched vectors
+     - 20
+     - 26
+     - 50
+   * - Cand3, three intra candidates of a 2N×2N PU
+     - 24
+     - 42
+     - 114
+   * - IntraRes, the intra residual of step 5
+     - 20
+     - 26
+     - 50
+   * - Loop4, one 4×4 PU of an N×N CU with its three candidates
+     - 32
+     -
+     -
+   * - FinalNxN, the chroma of an N×N CU
+     - 20
+     -
+     -
+   * - Final, the final pass of any other CU
+     - 30
+     - 50
+     - 130
+
+A refinement step of a w×h PU is charged Ref(w, h) = 9·Rd(w, h) + 20. The
+worst charge W(c, L) of CU c at level L is then, with [x] = 1 when x holds
+and 0 otherwise:
+
+* intra-only CU coded N×N (``nxn`` set, L = 0): CuBase + 4·Loop4 + FinalNxN;
+* any other intra-only CU: CuBase + [L < 2]·Cand3(S) + Final(S);
+* inter-allowed CU: CuBase + Skip(S) + MergeRes(S) + InterRes(S) +
+  [L < 2]·Cand3(S) + IntraRes(S) + Final(S), plus, for each PU of the CU's
+  PartMode, Lists + ([L < 4] + [L < 3])·Ref(w, h).
+
+The guard starts each CTU with U = CtuCharge. Before CU i of the CTU it
+takes F = the sum of W(j, 4) over the CUs after i, and gives CU i the lowest
+level L for which::
+
+    U + W(i, L) + F <= 2850
+
+Then U grows by W(i, L), except that a CU that ends as skip at the AZB test
+(step 2) adds only CuBase + Skip(S) + Final(S). Because the floor, CtuCharge
+plus W(j, 4) over all CUs, is at most 2,456 for any CTU (sixteen 8×8
+two-PU CUs), level 4 always fits, and by induction so does every later CU.
+The rule gives the early CUs of a CTU their full evaluation and lets the
+later ones fall back.
+
+The level of each CU goes into its syntax record as ``guard_level`` and into
+the decision trace, whose CU line ends with ``guard L``. The hardware must
+finish every CTU within its final U.
+
 CU syntax record
 ----------------
 
@@ -292,8 +485,12 @@ Every field that does not apply to the CU is zero.
      - 4 and the mode of PU 0, for intra CUs
    * - ``rqt_root_cbf``
      - 1 for an inter CU with any coded residual, else 0
-   * - ``cbf_luma[t]``, ``cbf_cb``, ``cbf_cr``
-     - per luma TU in z-order (bit 0 only for one TU), per chroma component
+   * - ``cbf_luma[t]``
+     - per luma TU in z-order (bit 0 only for one TU)
+   * - ``cbf_cb[t]``, ``cbf_cr[t]``
+     - per chroma TU in z-order (bit 0 only for one chroma TU per component)
+   * - ``guard_level``
+     - the cycle guard's level of the CU, 0 to 4 (see Cycle guard)
    * - ``qp_delta_coded``, ``qp_delta``
      - set on the CU that codes the QG's delta, with its value
    * - ``qp_y``
@@ -372,16 +569,57 @@ the strip took beats. A wide TU followed at once by a narrower one leaves
 strips waiting, and a queue of four strips covers the worst case (the last
 strip of a 32×32 TU followed by 4×4 blocks).
 
-Cycles
-------
+Cycle budget
+------------
+
+The table gives the charge of the worst CTUs of each kind, which bounds S2
+for them. A is the sum of W(c, 0), the charge with nothing dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CTU
+     - A
+     - Levels chosen by the guard
+     - Final charge U
+   * - I or refresh band, sixteen 8×8 N×N CUs
+     - 2,680
+     - all 0
+     - 2,680
+   * - P, sixteen 8×8 N×2N CUs (4×8 PUs), full refinement and the 2N×2N intra
+       check
+     - 6,424
+     - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 4
+     - 2,816
+   * - P, sixteen 8×8 2N×N CUs (8×4 PUs)
+     - 5,848
+     - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 4
+     - 2,762
+   * - P, one 32×32 nL×2N CU (AMP at 32×32, the largest AMP charge)
+     - 1,270
+     - 0
+     - 1,270
+   * - P, four 16×16 nL×2N CUs (AMP at 16×16)
+     - 2,248
+     - all 0
+     - 2,248
+
+For example, the first CU of the N×2N CTU is charged W = 12 + 36 + 20 + 20 +
+24 + 20 + 30 + 2·(4 + 2·56) = 394, which leaves 2,850 − 120 − 394 = 2,336
+for fifteen CUs at a floor of 146 each (2,190). The second CU fits neither at
+394 (levels 0 and 1) nor at 370 (level 2), but fits at level 3 (258), and
+after it only the floor of the remaining CUs is left. The I CTU fits with nothing dropped, so the guard
+never acts on I pictures of sixteen N×N CUs and every 4×4 loop is charged
+once, not per candidate.
 
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M`` for
-every CTU in S2. The budget is 2,850 cycles for sixteen 8×8 CUs with no early
-exit, inside the 3,200-cycle slot. The unit test (``make test-unit-md``)
-drives alr_md with behavioral engine models that have the latencies the
-engine pages give (the interpolator model has a fixed latency of 6 cycles),
-and its pictures 3 and 4 are that worst case. The top-level tests run the
-real engines.
+every CTU in S2. The unit test (``make test-unit-md``) drives alr_md with
+behavioral engine models that have the latencies the engine pages give (the
+interpolator model has a fixed latency of 6 cycles), and its pictures 3 and
+4 are sixteen 8×8 CUs with no early exit. The top-level tests run the real
+engines. The figures below were measured on the build before the cycle
+guard, the fractional refinement and the speculative 4×4 loop, and they are
+the reason for them.
 
 .. list-table::
    :header-rows: 1
@@ -401,10 +639,7 @@ real engines.
    * - ``make test-top-ring_wrap`` with ``+md_cycles``
      - 3,037
 
-The unit-test worst case and the ring_wrap test miss the 2,850 budget, and
-the unit test leaves only a few cycles of the slot. In I pictures the chroma of a CU can only be predicted once the
-mode of PU 0 is known, and for N×N CUs its TUs go to the transform ahead of
-the luma TUs, so about 20 cycles per CU are spent before the first luma TU
-starts. Each 4×4 PU then waits for the reconstruction of the one before it
-(prediction, SATD, forward and inverse transform and the bin guard), so 64
-such PUs take most of the slot.
+In that build each 4×4 PU waits for the reconstruction of the one before it
+(prediction, SATD, forward and inverse transform and the bin guard) with its
+three candidates one after another, so the 64 PUs of an I CTU take most of
+the slot.
