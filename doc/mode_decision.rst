@@ -430,9 +430,10 @@ and SATD page):
      - 50
      - 130
 
-A refinement step of a w×h PU is charged Ref(w, h) = 9·Rd(w, h) + 20. The
-worst charge W(c, L) of CU c at level L is then, with [x] = 1 when x holds
-and 0 otherwise:
+A refinement step of a w×h PU is charged Ref(w, h) = 9·Rd(w, h) + 28, where
+the 28 covers alr_fme's answer 16 cycles after its last read, the six stages
+of the choice and the hand-over between steps. The worst charge W(c, L) of
+CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
 
 * intra-only CU coded N×N (``nxn`` set, L = 0): CuBase + 4·Loop4 + FinalNxN;
 * any other intra-only CU: CuBase + [L < 2]·Cand3(S) + Final(S);
@@ -588,27 +589,28 @@ for them. A is the sum of W(c, 0), the charge with nothing dropped.
      - 2,680
    * - P, sixteen 8×8 N×2N CUs (4×8 PUs), full refinement and the 2N×2N intra
        check
-     - 6,424
-     - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 4
-     - 2,816
+     - 6,936
+     - CU 0 at 0, CUs 1 to 15 at 4
+     - 2,736
    * - P, sixteen 8×8 2N×N CUs (8×4 PUs)
-     - 5,848
+     - 6,360
      - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 4
-     - 2,762
+     - 2,810
    * - P, one 32×32 nL×2N CU (AMP at 32×32, the largest AMP charge)
-     - 1,270
+     - 1,302
      - 0
-     - 1,270
+     - 1,302
    * - P, four 16×16 nL×2N CUs (AMP at 16×16)
-     - 2,248
+     - 2,376
      - all 0
-     - 2,248
+     - 2,376
 
 For example, the first CU of the N×2N CTU is charged W = 12 + 36 + 20 + 20 +
-24 + 20 + 30 + 2·(4 + 2·56) = 394, which leaves 2,850 − 120 − 394 = 2,336
-for fifteen CUs at a floor of 146 each (2,190). The second CU fits neither at
-394 (levels 0 and 1) nor at 370 (level 2), but fits at level 3 (258), and
-after it only the floor of the remaining CUs is left. The I CTU fits with nothing dropped, so the guard
+24 + 20 + 30 + 2·(4 + 2·64) = 426, which leaves 2,850 − 120 − 426 = 2,304
+for fifteen CUs at a floor of 146 each (2,190). The second CU would need 426
+at levels 0 and 1, 402 at level 2 and 274 at level 3, and none of them fits
+in the 2,304 − 2,044 = 260 cycles left above the floor of the fourteen CUs
+after it, so it runs at level 4 like every later CU. The I CTU fits with nothing dropped, so the guard
 never acts on I pictures of sixteen N×N CUs and every 4×4 loop is charged
 once, not per candidate.
 
