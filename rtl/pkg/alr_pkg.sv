@@ -447,6 +447,8 @@ package alr_pkg;
     logic                qp_delta_coded;
     logic signed [6:0]   qp_delta;
     logic signed [6:0]   qp_y;
+    // Level of the S2 cycle guard, 0 to 4, for the decision trace only
+    logic [2:0]          guard_level;
   } cu_syn_t;
 
   typedef struct packed {
