@@ -614,34 +614,38 @@ after it, so it runs at level 4 like every later CU. The I CTU fits with nothing
 never acts on I pictures of sixteen N×N CUs and every 4×4 loop is charged
 once, not per candidate.
 
-With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M`` for
-every CTU in S2. The unit test (``make test-unit-md``) drives alr_md with
-behavioral engine models that have the latencies the engine pages give (the
-interpolator model has a fixed latency of 6 cycles), and its pictures 3 and
-4 are sixteen 8×8 CUs with no early exit. The top-level tests run the real
-engines. The figures below were measured on the build before the cycle
-guard, the fractional refinement and the speculative 4×4 loop, and they are
-the reason for them.
+With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M charged
+U`` for every CTU in S2. The unit test (``make test-unit-md``) drives alr_md
+with behavioral engine models that have the latencies the engine pages give
+(the interpolator model answers a refinement step 9·Rd(w, h) + 6 cycles after
+it takes the command), and prints the measured and the charged cycles of
+every CTU. Its pictures 3 and 4 are sixteen 8×8 CUs with no early exit, N×N
+in the I picture and one or two PUs in the P picture.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Worst CTU (cycles)
    * - ``make test-unit-md``, default seed, Verilator
-     - 3,187
-   * - ``make test-unit-md``, default seed, event simulator
-     - 3,196
-   * - ``make test-top-main_nv12_64x64`` with ``+md_cycles``
-     - 2,827
-   * - ``make test-top-main10_p010_64x64`` with ``+md_cycles``
-     - 2,932
-   * - ``make test-top-edge_72x40`` with ``+md_cycles``
-     - 2,302
-   * - ``make test-top-ring_wrap`` with ``+md_cycles``
-     - 3,037
+     - Measured
+     - Charged
+   * - Picture 3 (I, sixteen N×N CUs), worst CTU
+     - 3,235
+     - 2,680
+   * - Picture 4 (P, sixteen 8×8 CUs, refinement and guard), worst CTU
+     - 2,813
+     - 2,848
+   * - Every P CTU of the test
+     - within its charge
+     -
 
-In that build each 4×4 PU waits for the reconstruction of the one before it
-(prediction, SATD, forward and inverse transform and the bin guard) with its
-three candidates one after another, so the 64 PUs of an I CTU take most of
-the slot.
+Every P CTU finishes within its charge, and the guard brings the P worst case
+under 2,850. The I CTUs do not. Their 4×4 PUs still run their three
+candidates one after another and wait for each reconstruction, so a CTU of
+sixteen N×N CUs takes 3,235 cycles against its charge of 2,680. The
+speculative 4×4 loop described under Intra refinement is what the charge
+Loop4 assumes.
+
+Before the cycle guard and the fractional refinement, the same unit test
+measured 3,187 cycles (Verilator) and 3,196 (event simulator), and the
+top-level tests up to 3,037 (``make test-top-ring_wrap`` with
+``+md_cycles``).

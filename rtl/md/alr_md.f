@@ -11,6 +11,8 @@ alr_md_guard.sv
 alr_md_qp.sv
 alr_md_record.sv
 alr_md_cmd.sv
+alr_md_refine.sv
+alr_md_cguard.sv
 alr_md_seq.sv
 alr_md_syn.sv
 alr_md_coef.sv

@@ -35,14 +35,16 @@ module alr_md
     output logic              ringb_release_o,
 
     // Interpolation and SATD engine
-    output logic                fme_cmd_valid_o,
-    input  logic                fme_cmd_ready_i,
-    output alr_pkg::fme_cmd_t   fme_cmd_o,
-    input  logic                fme_pred_valid_i,
-    input  alr_pkg::pred_beat_t fme_pred_i,
-    input  logic                fme_pred_last_i,
-    input  logic                fme_stat_valid_i,
-    input  alr_pkg::fme_stat_t  fme_stat_i,
+    output logic                 fme_cmd_valid_o,
+    input  logic                 fme_cmd_ready_i,
+    output alr_pkg::fme_cmd_t    fme_cmd_o,
+    input  logic                 fme_pred_valid_i,
+    input  alr_pkg::pred_beat_t  fme_pred_i,
+    input  logic                 fme_pred_last_i,
+    input  logic                 fme_stat_valid_i,
+    input  alr_pkg::fme_stat_t   fme_stat_i,
+    input  logic                 fme_refine_valid_i,
+    input  alr_pkg::fme_refine_t fme_refine_i,
 
     // Intra prediction engine
     output logic                ipred_cmd_valid_o,
@@ -138,124 +140,145 @@ module alr_md
   );
 
   // Sequencer wiring
-  logic                                                                 copy_valid;
-  blk_place_t                                                           copy_place;
-  logic               [                   4:0]                          copy_beat;
-  pred_beat_t         [                   1:0]                          cand_pred;
-  logic               [           PicDimW-1:0]                          pic_x;
-  logic               [           PicDimW-1:0]                          pic_y;
-  logic                                                                 left_avail;
-  logic                                                                 above_avail;
-  logic                                                                 right_exists;
-  logic                                                                 load_start;
-  logic                                                                 load_done;
-  logic                                                                 line_done;
-  logic                                                                 walk_start;
-  logic                                                                 intra_only;
-  cu_desc_t           [      MaxCusPerCtu-1:0]                          cu_list;
-  logic               [                   4:0]                          num_cu;
-  logic                                                                 split32;
-  logic               [                   3:0]                          split16;
-  logic               [                   4:0]                          cu_x;
-  logic               [                   4:0]                          cu_y;
-  logic               [                   2:0]                          cu_log2;
-  logic                                                                 pu0_valid;
-  rect_t                                                                pu0_rect;
-  mv_t                                                                  pu0_mv;
-  logic               [                   3:0][                    5:0] cur_modes;
-  rect_t                                                                pu_box;
-  nbr_mv_t            [                   4:0]                          pu_nbr;
-  logic               [                   4:0]                          ip_x;
-  logic               [                   4:0]                          ip_y;
-  logic               [                   5:0]                          mode_a;
-  logic               [                   5:0]                          mode_b;
-  logic                                                                 fme_room;
-  logic                                                                 fme_push;
-  blk_place_t                                                           fme_place;
-  logic                                                                 pred_idle;
-  logic                                                                 satd_stat_valid;
-  logic                                                                 pred_stat_valid;
-  fme_stat_t                                                            fme_result;
-  comp_e                                                                ipred_comp;
-  logic               [                   2:0]                          ipred_log2;
-  logic               [                   5:0]                          ipred_mode;
-  logic                                                                 ip_push;
-  blk_place_t                                                           ip_place;
-  comp_e                                                                nb_comp;
-  logic               [                   4:0]                          nb_x;
-  logic               [                   4:0]                          nb_y;
-  logic               [                   2:0]                          nb_log2;
-  logic               [       IntraNbrLen-1:0]                          nb_avail;
-  logic               [       IntraNbrLen-1:0][               PixW-1:0] nb_pix;
-  logic               [                   4:0]                          sd_x;
-  logic               [                   4:0]                          sd_y;
-  logic                                                                 sd_4x4;
-  alr_fme_pkg::blk8_t                                                   sd_src;
-  alr_fme_pkg::blk8_t                                                   sd_pred;
-  logic                                                                 satd_valid;
-  logic               [alr_fme_pkg::SatdW-1:0]                          satd;
-  logic               [                   3:0][alr_fme_pkg::Satd4W-1:0] satd4;
-  logic               [                   1:0]                          satd_tag;
-  logic                                                                 cand_start;
-  logic               [                   2:0][                    5:0] cand_modes;
-  logic               [                   2:0][                    5:0] cand_mpm;
-  logic               [                   2:0]                          cand_log2;
-  logic                                                                 cand_done;
-  logic               [                   5:0]                          cand_best;
-  logic                                                                 cand_busy;
-  logic                                                                 cand_cmd_valid;
-  logic               [                   5:0]                          cand_cmd_mode;
-  logic                                                                 cand_beat_valid;
-  logic                                                                 seq_ipred_valid;
-  logic               [                   5:0]                          seq_ipred_mode;
-  logic                                                                 seq_ip_push;
-  logic                                                                 satd_in_valid;
-  logic                                                                 satd_in_4x4;
-  logic               [                   1:0]                          satd_in_tag;
-  alr_fme_pkg::blk8_t                                                   satd_src;
-  alr_fme_pkg::blk8_t                                                   satd_pred;
-  logic                                                                 job_valid;
-  logic                                                                 job_ready;
-  tu_job_t                                                              job;
-  logic                                                                 tu_idle;
-  logic                                                                 tu_gen_idle;
-  logic                                                                 stat_valid;
-  tu_job_t                                                              stat_job;
-  tq_stat_t                                                             stat;
-  logic               [                  31:0]                          stat_sse;
-  logic                                                                 tu_done_valid;
-  logic               [                   3:0]                          tu_done_tag;
-  logic                                                                 tu_done_keep;
-  logic                                                                 qp_frame_start;
-  logic                                                                 qp_cu_start;
-  logic signed        [                   6:0]                          qp_target;
-  logic signed        [                   6:0]                          qp_cu;
-  logic                                                                 qp_cu_end;
-  logic                                                                 has_residual;
-  logic                                                                 qp_delta_coded;
-  logic signed        [                   6:0]                          qp_delta;
-  logic signed        [                   6:0]                          qp_y;
-  logic signed        [                  15:0][                    6:0] qp_map;
-  logic                                                                 guard_ctu_start;
-  logic                                                                 guard_cu_start;
-  logic               [                   4:0]                          cus_after;
-  logic               [            GuardW-1:0]                          guard_bound;
-  logic                                                                 syn_wr;
-  logic               [                   3:0]                          syn_idx;
-  cu_syn_t                                                              syn_rec;
-  logic                                                                 ctu_syn_wr;
-  ctu_syn_t                                                             ctu_syn;
-  logic                                                                 info_wr;
-  blk_info_t          [                  63:0]                          info_wr_data;
-  logic               [                  63:0]                          info_mask;
-  blk_info_t          [                  63:0]                          info;
-  line_info_t         [                   7:0]                          left_info;
-  line_info_t         [                   9:0]                          above_info;
-  logic                                                                 ctu_end;
-  logic                                                                 end_busy;
-  logic                                                                 copy_top;
-  logic               [                   5:0]                          luma_rows;
-  logic                                                                 copy_busy;
+  logic                                                                        copy_valid;
+  blk_place_t                                                                  copy_place;
+  logic               [                          4:0]                          copy_beat;
+  pred_beat_t         [                          1:0]                          cand_pred;
+  logic               [                  PicDimW-1:0]                          pic_x;
+  logic               [                  PicDimW-1:0]                          pic_y;
+  logic                                                                        left_avail;
+  logic                                                                        above_avail;
+  logic                                                                        right_exists;
+  logic                                                                        load_start;
+  logic                                                                        load_done;
+  logic                                                                        line_done;
+  logic                                                                        walk_start;
+  logic                                                                        intra_only;
+  cu_desc_t           [             MaxCusPerCtu-1:0]                          cu_list;
+  logic               [                          4:0]                          num_cu;
+  logic                                                                        split32;
+  logic               [                          3:0]                          split16;
+  logic               [                          4:0]                          cu_x;
+  logic               [                          4:0]                          cu_y;
+  logic               [                          2:0]                          cu_log2;
+  logic                                                                        pu0_valid;
+  rect_t                                                                       pu0_rect;
+  mv_t                                                                         pu0_mv;
+  logic               [                          3:0][                    5:0] cur_modes;
+  rect_t                                                                       pu_box;
+  nbr_mv_t            [                          4:0]                          pu_nbr;
+  logic               [                          4:0]                          ip_x;
+  logic               [                          4:0]                          ip_y;
+  logic               [                          5:0]                          mode_a;
+  logic               [                          5:0]                          mode_b;
+  logic                                                                        fme_room;
+  logic                                                                        fme_push;
+  blk_place_t                                                                  fme_place;
+  logic                                                                        pred_idle;
+  logic                                                                        satd_stat_valid;
+  logic                                                                        pred_stat_valid;
+  fme_stat_t                                                                   fme_result;
+  comp_e                                                                       ipred_comp;
+  logic               [                          2:0]                          ipred_log2;
+  logic               [                          5:0]                          ipred_mode;
+  logic                                                                        ip_push;
+  blk_place_t                                                                  ip_place;
+  comp_e                                                                       nb_comp;
+  logic               [                          4:0]                          nb_x;
+  logic               [                          4:0]                          nb_y;
+  logic               [                          2:0]                          nb_log2;
+  logic               [              IntraNbrLen-1:0]                          nb_avail;
+  logic               [              IntraNbrLen-1:0][               PixW-1:0] nb_pix;
+  logic               [                          4:0]                          sd_x;
+  logic               [                          4:0]                          sd_y;
+  logic                                                                        sd_4x4;
+  alr_fme_pkg::blk8_t                                                          sd_src;
+  alr_fme_pkg::blk8_t                                                          sd_pred;
+  logic                                                                        satd_valid;
+  logic               [       alr_fme_pkg::SatdW-1:0]                          satd;
+  logic               [                          3:0][alr_fme_pkg::Satd4W-1:0] satd4;
+  logic               [                          1:0]                          satd_tag;
+  logic                                                                        cand_start;
+  logic               [                          2:0][                    5:0] cand_modes;
+  logic               [                          2:0][                    5:0] cand_mpm;
+  logic               [                          2:0]                          cand_log2;
+  logic                                                                        cand_done;
+  logic               [                          5:0]                          cand_best;
+  logic                                                                        cand_busy;
+  logic                                                                        cand_cmd_valid;
+  logic               [                          5:0]                          cand_cmd_mode;
+  logic                                                                        cand_beat_valid;
+  logic                                                                        seq_ipred_valid;
+  logic               [                          5:0]                          seq_ipred_mode;
+  logic                                                                        seq_ip_push;
+  logic                                                                        satd_in_valid;
+  logic                                                                        satd_in_4x4;
+  logic               [                          1:0]                          satd_in_tag;
+  alr_fme_pkg::blk8_t                                                          satd_src;
+  alr_fme_pkg::blk8_t                                                          satd_pred;
+  logic                                                                        job_valid;
+  logic                                                                        job_ready;
+  tu_job_t                                                                     job;
+  logic                                                                        tu_idle;
+  logic                                                                        tu_gen_idle;
+  logic                                                                        stat_valid;
+  tu_job_t                                                                     stat_job;
+  tq_stat_t                                                                    stat;
+  logic               [                         31:0]                          stat_sse;
+  logic                                                                        tu_done_valid;
+  logic               [                          3:0]                          tu_done_tag;
+  logic                                                                        tu_done_keep;
+  logic                                                                        qp_frame_start;
+  logic                                                                        qp_cu_start;
+  logic signed        [                          6:0]                          qp_target;
+  logic signed        [                          6:0]                          qp_cu;
+  logic                                                                        qp_cu_end;
+  logic                                                                        has_residual;
+  logic                                                                        qp_delta_coded;
+  logic signed        [                          6:0]                          qp_delta;
+  logic signed        [                          6:0]                          qp_y;
+  logic signed        [                         15:0][                    6:0] qp_map;
+  logic                                                                        guard_ctu_start;
+  logic                                                                        guard_cu_start;
+  logic               [                          4:0]                          cus_after;
+  logic               [                   GuardW-1:0]                          guard_bound;
+  logic                                                                        syn_wr;
+  logic               [                          3:0]                          syn_idx;
+  cu_syn_t                                                                     syn_rec;
+  logic                                                                        ctu_syn_wr;
+  ctu_syn_t                                                                    ctu_syn;
+  logic                                                                        info_wr;
+  blk_info_t          [                         63:0]                          info_wr_data;
+  logic               [                         63:0]                          info_mask;
+  blk_info_t          [                         63:0]                          info;
+  line_info_t         [                          7:0]                          left_info;
+  line_info_t         [                          9:0]                          above_info;
+  logic                                                                        ctu_end;
+  logic                                                                        end_busy;
+  logic                                                                        copy_top;
+  logic               [                          5:0]                          luma_rows;
+  logic                                                                        copy_busy;
+
+  // Fractional refinement choice
+  mv_t                [alr_mrg_pkg::NumMergeCand-1:0]                          ref_merge;
+  mv_t                [                          1:0]                          ref_amvp;
+  logic                                                                        ref_quarter;
+  logic                                                                        ref_best_valid;
+  mv_t                                                                         ref_best_mv;
+
+  alr_md_refine u_refine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .ime_lambda_i  (rc.ime_lambda),
+      .merge_i       (ref_merge),
+      .amvp_i        (ref_amvp),
+      .quarter_step_i(ref_quarter),
+      .refine_valid_i(fme_refine_valid_i),
+      .refine_i      (fme_refine_i),
+      .best_valid_o  (ref_best_valid),
+      .best_mv_o     (ref_best_mv)
+  );
 
   alr_md_seq u_seq (
       .clk_i            (clk_i),
@@ -306,6 +329,11 @@ module alr_md
       .skip_cfg_o       (mrg_skip_cfg_o),
       .skip_done_i      (mrg_skip_done_i),
       .skip_res_i       (mrg_skip_res_i),
+      .ref_merge_o      (ref_merge),
+      .ref_amvp_o       (ref_amvp),
+      .ref_quarter_o    (ref_quarter),
+      .ref_best_valid_i (ref_best_valid),
+      .ref_best_mv_i    (ref_best_mv),
       .fme_cmd_valid_o  (fme_cmd_valid_o),
       .fme_cmd_ready_i  (fme_cmd_ready_i),
       .fme_cmd_o        (fme_cmd_o),

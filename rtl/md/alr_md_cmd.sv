@@ -1,6 +1,7 @@
 // Engine commands and transform jobs of the sequencer state: the SATDs of
-// the skip check, the luma and chroma predictions of the inter and final
-// passes (AMP PUs split into power-of-two wide pieces) and every TU job
+// the skip check, the refinement steps, the luma and chroma predictions of
+// the inter and final passes (AMP PUs split into power-of-two wide pieces)
+// and every TU job
 `include "alr_assert.svh"
 
 module alr_md_cmd
@@ -20,6 +21,9 @@ module alr_md_cmd
     input  logic              two_pus_i,
     input  rect_t       [1:0] pu_box_i,
     input  mv_t         [1:0] mv_i,
+    input  logic              pu_idx_i,
+    input  mv_t               ref_mv_i,
+    input  logic              ref_quarter_i,
     input  logic        [2:0] fin_cmd_i,
     input  logic        [1:0] fin_comp_i,
     input  logic        [3:0] fin_issued_i,
@@ -120,6 +124,16 @@ module alr_md_cmd
         fme_cmd_o.mv = merge_list_i[fin_cmd_i];
         fme_place_o = '{comp: CompY, x: cu_i.x, y: cu_i.y, log2_w: cu_i.log2_size, h: cu_size};
       end
+      SRefIssue: begin
+        fme_cmd_valid_o = fme_room_i;
+        fme_cmd_o.op = FmeOpRefine;
+        fme_cmd_o.x = pu_box_i[pu_idx_i].x;
+        fme_cmd_o.y = pu_box_i[pu_idx_i].y;
+        fme_cmd_o.w = pu_box_i[pu_idx_i].w;
+        fme_cmd_o.h = pu_box_i[pu_idx_i].h;
+        fme_cmd_o.mv = ref_mv_i;
+        fme_cmd_o.quarter_step = ref_quarter_i;
+      end
       SMergePred: begin
         fme_cmd_valid_o = fme_room_i;
         fme_cmd_o.op = FmeOpPredLuma;
@@ -181,9 +195,9 @@ module alr_md_cmd
           job_o.place = tu_place(CompY, cu_i.x, cu_i.y, luma_tu_log2_i, job_tu_idx);
         end else begin
           job_valid_o = 1'b1;
-          job_o.place = tu_place(fin_comp, cu_i.x >> 1, cu_i.y >> 1, chroma_tu_log2_i, 2'd0);
+          job_o.place = tu_place(fin_comp, cu_i.x >> 1, cu_i.y >> 1, chroma_tu_log2_i, job_tu_idx);
           job_o.qp = qp_chroma_i;
-          job_o.tag = (fin_comp_i == 2'd1) ? 4'd4 : 4'd5;
+          job_o.tag = {(fin_comp_i == 2'd1) ? TagCompCb : TagCompCr, job_tu_idx};
         end
       end
       SFinIpCopy, SFinIpTq, SChromaJobs: begin
@@ -195,7 +209,7 @@ module alr_md_cmd
         if (fin_issued_i == 4'd0) begin
           job_o.place = tu_place(CompY, ip_x_i, ip_y_i, intra_pu_log2_i, 2'd0);
           job_o.dst   = cu_i.nxn;
-          job_o.tag   = {2'b0, ipu_i};
+          job_o.tag   = {TagCompY, ipu_i};
         end else begin
           job_o.place = tu_place(
             (fin_issued_i == 4'd1) ? CompCb : CompCr,
@@ -205,7 +219,7 @@ module alr_md_cmd
             2'd0
           );
           job_o.qp = qp_chroma_i;
-          job_o.tag = (fin_issued_i == 4'd1) ? 4'd4 : 4'd5;
+          job_o.tag = {(fin_issued_i == 4'd1) ? TagCompCb : TagCompCr, 2'd0};
         end
       end
       default: begin

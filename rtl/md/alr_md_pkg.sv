@@ -11,6 +11,23 @@ package alr_md_pkg;
   localparam int unsigned GuardReserve = 400;
   localparam int unsigned GuardW = 16;
 
+  // Cycle guard of the S2 slot: charges in cycles, indexed by log2 of the CU size minus 3
+  localparam int unsigned CycleBudget = 2850;
+  localparam int unsigned CycleW = 13;
+  localparam int unsigned CycleLevels = 5;
+  localparam int unsigned ChargeCtu = 120;
+  localparam int unsigned ChargeCuBase = 12;
+  localparam int unsigned ChargeLists = 4;
+  localparam int unsigned ChargeLoop4 = 32;
+  localparam int unsigned ChargeFinalNxN = 20;
+  localparam int unsigned ChargeRefineBase = 28;
+  localparam logic [2:0][8:0] ChargeSkip = {9'd116, 9'd46, 9'd36};
+  localparam logic [2:0][8:0] ChargeMergeRes = {9'd50, 9'd26, 9'd20};
+  localparam logic [2:0][8:0] ChargeInterRes = {9'd50, 9'd26, 9'd20};
+  localparam logic [2:0][8:0] ChargeCand3 = {9'd114, 9'd42, 9'd24};
+  localparam logic [2:0][8:0] ChargeIntraRes = {9'd50, 9'd26, 9'd20};
+  localparam logic [2:0][8:0] ChargeFinal = {9'd130, 9'd50, 9'd30};
+
   localparam int unsigned CostW = 48;
   localparam int unsigned RateW = 24;
   localparam int unsigned DistW = 40;
@@ -44,7 +61,10 @@ package alr_md_pkg;
     mv_t  mv;
   } line_info_t;
 
-  // Tags of the evaluation jobs; final jobs use 0..3 for luma, 4 and 5 for chroma
+  // Final jobs are tagged {component, TU}; evaluation jobs have their own tags
+  localparam logic [1:0] TagCompY = 2'd0;
+  localparam logic [1:0] TagCompCb = 2'd1;
+  localparam logic [1:0] TagCompCr = 2'd2;
   localparam logic [3:0] TagMerge = 4'd8;
   localparam logic [3:0] TagIntra = 4'd9;
 
@@ -54,6 +74,7 @@ package alr_md_pkg;
     SPrep,
     SWalk,
     SCuStart,
+    SCuLevel,
     SMrgReq,
     SMrgWait,
     SSkipIssue,
@@ -62,6 +83,9 @@ package alr_md_pkg;
     SMergeTq,
     SPuReq,
     SPuWait,
+    SRefIssue,
+    SRefWait,
+    SPuFix,
     SInterPred,
     SInterTq,
     SEvalWait,
@@ -227,6 +251,34 @@ package alr_md_pkg;
 
   function automatic logic [2:0] merge_idx_bits(input logic [2:0] idx);
     return (idx >= 3'd3) ? 3'd4 : idx + 3'd1;
+  endfunction
+
+  // Coding of a PU vector: merge with the lowest matching index, else AMVP
+  // with the predictor whose difference costs fewer bits
+  typedef struct packed {
+    logic       merge;
+    logic [2:0] merge_idx;
+    logic       mvp_flag;
+    logic [8:0] rate;
+  } pu_code_t;
+
+  function automatic pu_code_t pu_code(input mv_t v, input mv_t [4:0] merge, input mv_t [1:0] amvp);
+    pu_code_t c;
+    logic [8:0] bits0;
+    logic [8:0] bits1;
+    c = '0;
+    for (int m = 4; m >= 0; m--) begin
+      if (merge[m] == v) begin
+        c.merge = 1'b1;
+        c.merge_idx = 3'(m);
+      end
+    end
+    bits0 = 9'(mvd_bits(v.x - amvp[0].x)) + 9'(mvd_bits(v.y - amvp[0].y));
+    bits1 = 9'(mvd_bits(v.x - amvp[1].x)) + 9'(mvd_bits(v.y - amvp[1].y));
+    c.mvp_flag = !c.merge && (bits1 < bits0);
+    c.rate = c.merge ? 9'd1 + 9'(merge_idx_bits(c.merge_idx)) :
+        9'd2 + ((bits1 < bits0) ? bits1 : bits0);
+    return c;
   endfunction
 
   // PU rectangle of a PartMode inside a CU of the given size

@@ -24,8 +24,9 @@ module alr_md_record
     input  logic        [ 3:0][1:0] mpm_idx_i,
     input  logic        [ 3:0][4:0] rem_i,
     input  logic        [ 3:0]      cbf_luma_i,
-    input  logic                    cbf_cb_i,
-    input  logic                    cbf_cr_i,
+    input  logic        [ 3:0]      cbf_cb_i,
+    input  logic        [ 3:0]      cbf_cr_i,
+    input  logic        [ 2:0]      guard_level_i,
     input  logic                    qp_delta_coded_i,
     input  logic signed [ 6:0]      qp_delta_i,
     input  logic signed [ 6:0]      qp_y_i,
@@ -44,7 +45,7 @@ module alr_md_record
   logic    luma_cbf_any;
 
   assign luma_cbf_any   = |cbf_luma_i;
-  assign any_residual_o = luma_cbf_any || cbf_cb_i || cbf_cr_i;
+  assign any_residual_o = luma_cbf_any || (cbf_cb_i != '0) || (cbf_cr_i != '0);
 
   // A 2Nx2N merge PU infers its luma cbf, so without residual it is coded as skip
   logic       merge_2n;
@@ -64,6 +65,7 @@ module alr_md_record
     syn_d.y8 = cu_i.y[4:3];
     syn_d.log2_size = cu_i.log2_size;
     syn_d.qp_y = qp_y_i;
+    syn_d.guard_level = guard_level_i;
     if (to_skip) begin
       syn_d.pred = PredSkip;
       syn_d.part = Part2Nx2N;
@@ -90,8 +92,8 @@ module alr_md_record
         end
       end
       syn_d.cbf_luma = cbf_luma_i;
-      syn_d.cbf_cb = {3'b000, cbf_cb_i};
-      syn_d.cbf_cr = {3'b000, cbf_cr_i};
+      syn_d.cbf_cb = cbf_cb_i;
+      syn_d.cbf_cr = cbf_cr_i;
       syn_d.qp_delta_coded = qp_delta_coded_i;
       syn_d.qp_delta = qp_delta_i;
     end else begin
@@ -100,8 +102,8 @@ module alr_md_record
       syn_d.chroma_pred_mode = ChromaDm;
       syn_d.chroma_mode = best_mode_i[0];
       syn_d.cbf_luma = cbf_luma_i;
-      syn_d.cbf_cb = {3'b000, cbf_cb_i};
-      syn_d.cbf_cr = {3'b000, cbf_cr_i};
+      syn_d.cbf_cb = cbf_cb_i;
+      syn_d.cbf_cr = cbf_cr_i;
       syn_d.qp_delta_coded = qp_delta_coded_i;
       syn_d.qp_delta = qp_delta_i;
     end

@@ -68,6 +68,13 @@ module alr_md_seq
     input  logic      skip_done_i,
     input  skip_res_t skip_res_i,
 
+    // Fractional refinement
+    output mv_t  [NumMergeCand-1:0] ref_merge_o,
+    output mv_t  [             1:0] ref_amvp_o,
+    output logic                    ref_quarter_o,
+    input  logic                    ref_best_valid_i,
+    input  mv_t                     ref_best_mv_i,
+
     // Interpolation engine and result router
     output logic       fme_cmd_valid_o,
     input  logic       fme_cmd_ready_i,
@@ -170,10 +177,25 @@ module alr_md_seq
   logic signed [7:0] qp_prime;
   logic signed [7:0] qpc_prime;
 
-  assign cu = cu_list_i[cu_idx_q[3:0]];
-  assign cu_size = 6'd1 << cu.log2_size;
-  assign q_index = 6'(qp_cu_i) + qbd;
-  assign qp_prime = 8'(qp_cu_i) + 8'(qbd);
+  // The cycle guard's level drops N×N, two intra candidates and the refinement steps
+  cu_desc_t cu_walk;
+  logic cg_ready;
+  logic cg_level_valid;
+  logic [2:0] cg_level;
+  logic [CycleW-1:0] cg_used;
+  logic one_cand;
+  logic azb_q;
+
+  assign cu_walk  = cu_list_i[cu_idx_q[3:0]];
+  assign one_cand = (cg_level >= 3'd2);
+
+  always_comb begin
+    cu = cu_walk;
+    cu.nxn = cu_walk.nxn && (cg_level == 3'd0);
+  end
+  assign cu_size   = 6'd1 << cu.log2_size;
+  assign q_index   = 6'(qp_cu_i) + qbd;
+  assign qp_prime  = 8'(qp_cu_i) + 8'(qbd);
   assign qpc_prime = 8'(chroma_qp(qp_cu_i)) + 8'(qbd);
 
   // Decision state of the CU
@@ -205,8 +227,8 @@ module alr_md_seq
   // Final pass bookkeeping
   logic  [      2:0]      fin_cmd_q;
   logic  [      3:0]      fin_keep_q;
-  logic                   fin_cb_q;
-  logic                   fin_cr_q;
+  logic  [      3:0]      fin_cb_q;
+  logic  [      3:0]      fin_cr_q;
   logic  [      3:0]      fin_issued_q;
   logic  [      1:0]      fin_comp_q;
 
@@ -214,17 +236,19 @@ module alr_md_seq
   logic                   two_pus;
   logic                   luma_split;
   logic  [      2:0]      luma_tu_log2;
-  logic                   chroma_coded;
   logic  [      2:0]      chroma_tu_log2;
   logic  [      2:0]      num_luma_tus;
+  logic  [      2:0]      num_chroma_tus;
   logic  [      2:0]      intra_pu_log2;
 
   assign two_pus = (choice_q == PredInter) && !choice_merge_q && (cu.part != Part2Nx2N);
   assign luma_split = (choice_q == PredIntra) ? cu.nxn : two_pus;
   assign luma_tu_log2 = luma_split ? cu.log2_size - 3'd1 : cu.log2_size;
   assign num_luma_tus = luma_split ? 3'd4 : 3'd1;
-  assign chroma_coded = !(luma_split && cu.log2_size > 3'd3);
-  assign chroma_tu_log2 = (cu.log2_size == 3'd3) ? 3'd2 : cu.log2_size - 3'd1;
+  // Split 16x16 and 32x32 CUs have four chroma TUs; 8x8 CUs share one at the parent
+  assign num_chroma_tus = (luma_split && cu.log2_size > 3'd3) ? 3'd4 : 3'd1;
+  assign chroma_tu_log2 = (cu.log2_size == 3'd3) ? 3'd2 :
+      (num_chroma_tus == 3'd4) ? cu.log2_size - 3'd2 : cu.log2_size - 3'd1;
   assign intra_pu_log2 = cu.nxn ? 3'd2 : cu.log2_size;
 
   // PU rectangles in the CTU
@@ -329,35 +353,27 @@ module alr_md_seq
     return cbf ? RateW'(5) + (RateW'(num_nz) << 1) + RateW'(abs_sum) : RateW'(1);
   endfunction
 
-  // AMVP choice of the PU being decided
-  logic [7:0] mvd0_bits;
-  logic [7:0] mvd1_bits;
-  mv_t        ime_mv;
-  logic       match_found;
-  logic [2:0] match_idx;
+  // Lists and vector of the PU being refined and coded
+  mv_t  [NumMergeCand-1:0] pu_merge_q;
+  mv_t  [             1:0] pu_amvp_q;
+  mv_t                     pu_mv_q;
+  logic                    ref_quarter_q;
+  logic                    ref_done_q;
+  logic                    ref_half_en;
+  logic                    ref_quarter_en;
+  mv_t                     ime_mv;
 
   assign ime_mv = ime_i.pu_mv[cu.node][pu_q[0]];
-  assign mvd0_bits = 8'(mvd_bits(
-      16'(ime_mv.x - mrg_res_i.amvp[0].x)
-  )) + 8'(mvd_bits(
-      16'(ime_mv.y - mrg_res_i.amvp[0].y)
-  ));
-  assign mvd1_bits = 8'(mvd_bits(
-      16'(ime_mv.x - mrg_res_i.amvp[1].x)
-  )) + 8'(mvd_bits(
-      16'(ime_mv.y - mrg_res_i.amvp[1].y)
-  ));
+  assign ref_merge_o = pu_merge_q;
+  assign ref_amvp_o = pu_amvp_q;
+  assign ref_quarter_o = ref_quarter_q;
 
-  always_comb begin
-    match_found = 1'b0;
-    match_idx   = '0;
-    for (int k = NumMergeCand - 1; k >= 0; k--) begin
-      if (mrg_res_i.merge[k] == ime_mv) begin
-        match_found = 1'b1;
-        match_idx   = 3'(k);
-      end
-    end
-  end
+  // Coding of the final vector
+  pu_code_t final_code;
+  mv_t      final_pred;
+
+  assign final_code = pu_code(pu_mv_q, pu_merge_q, pu_amvp_q);
+  assign final_pred = pu_amvp_q[final_code.mvp_flag];
 
   // Merge request of the PU being decided
   always_comb begin
@@ -397,7 +413,7 @@ module alr_md_seq
   logic copy_beat_q;
   logic copy_last;
 
-  assign luma_copy = (intra_pu_log2 <= 3'd3);
+  assign luma_copy = (intra_pu_log2 <= 3'd3) && !one_cand;
   assign copy_last = (intra_pu_log2 == 3'd3);
   assign copy_valid_o = (state_q == SFinIpCopy) || (state_q == SIntraCopy);
   assign copy_beat_o = {4'd0, copy_beat_q};
@@ -454,7 +470,7 @@ module alr_md_seq
   logic cand_rows_ok;
 
   assign cand_rows_ok = (6'(ip_y_o) + (6'd1 << intra_pu_log2)) <= luma_rows_i;
-  assign cand_start_o = (state_q == SCandNbr) && cand_rows_ok;
+  assign cand_start_o = (state_q == SCandNbr) && cand_rows_ok && !one_cand;
   assign cand_modes_o = intra_cands;
   assign cand_mpm_o   = mpm_d;
   assign cand_log2_o  = intra_pu_log2;
@@ -462,7 +478,34 @@ module alr_md_seq
   // The CU is finished once its candidates and transform jobs are all back
   logic cu_done;
 
-  assign cu_done = (state_q == SCuWait) && (cu.intra_only || cand_done_i) && tu_idle_i;
+  assign cu_done = (state_q == SCuWait) && (cu.intra_only || one_cand || cand_done_i) && tu_idle_i;
+
+  // Mode of the PU once its candidates are compared, or candidate 0 alone
+  logic       cand_taken;
+  logic [5:0] cand_mode;
+
+  assign cand_taken = (state_q == SCandRun) && (cand_done_i || one_cand);
+  assign cand_mode  = one_cand ? intra_cands[0] : cand_best_i;
+
+  alr_md_cguard u_cguard (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (walk_start_o),
+      .cu_list_i    (cu_list_i),
+      .num_cu_i     (num_cu_i),
+      .cu_start_i   (state_q == SCuStart),
+      .cu_idx_i     (cu_idx_q[3:0]),
+      .cu_end_i     (cu_done),
+      .cu_azb_i     (azb_q),
+      .ready_o      (cg_ready),
+      .level_valid_o(cg_level_valid),
+      .level_o      (cg_level),
+      .used_o       (cg_used)
+  );
+
+  assign ref_half_en = (cg_level < 3'd4);
+  assign ref_quarter_en = (cg_level < 3'd3);
 
   // Engine commands and transform jobs of the current state
   logic fme_fire;
@@ -483,6 +526,9 @@ module alr_md_seq
       .two_pus_i       (two_pus),
       .pu_box_i        ({pu_box[1], pu_box[0]}),
       .mv_i            (mv_q),
+      .pu_idx_i        (pu_q[0]),
+      .ref_mv_i        (pu_mv_q),
+      .ref_quarter_i   (ref_quarter_q),
       .fin_cmd_i       (fin_cmd_q),
       .fin_comp_i      (fin_comp_q),
       .fin_issued_i    (fin_issued_q),
@@ -548,6 +594,7 @@ module alr_md_seq
       .cbf_luma_i      (fin_keep_q),
       .cbf_cb_i        (fin_cb_q),
       .cbf_cr_i        (fin_cr_q),
+      .guard_level_i   (cg_level),
       .qp_delta_coded_i(qp_delta_coded_i),
       .qp_delta_i      (qp_delta_i),
       .qp_y_i          (qp_y_i),
@@ -592,8 +639,8 @@ module alr_md_seq
       best_mode_q <= '0;
       fin_cmd_q <= '0;
       fin_keep_q <= '0;
-      fin_cb_q <= 1'b0;
-      fin_cr_q <= 1'b0;
+      fin_cb_q <= '0;
+      fin_cr_q <= '0;
       fin_issued_q <= '0;
       fin_comp_q <= '0;
       cost_step_q <= '0;
@@ -614,8 +661,15 @@ module alr_md_seq
       cycles_q <= '0;
       copy_beat_q <= 1'b0;
       chroma_pre_q <= 1'b0;
+      pu_merge_q <= '0;
+      pu_amvp_q <= '0;
+      pu_mv_q <= '0;
+      ref_quarter_q <= 1'b0;
+      ref_done_q <= 1'b0;
+      azb_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= SIdle;
+      ref_done_q <= 1'b0;
     end else begin
       cycles_q <= cycles_q + 16'd1;
       unique case (state_q)
@@ -634,7 +688,7 @@ module alr_md_seq
         SWalk: begin
           // The source keeps loading while the first CU starts; transform
           // jobs wait for all of it and candidates for their own rows
-          if (line_done_i) begin
+          if (line_done_i && cg_ready) begin
             cu_idx_q <= '0;
             state_q  <= (num_cu_i == '0) ? SCtuEnd : SCuStart;
           end
@@ -660,8 +714,8 @@ module alr_md_seq
           mpm_idx_q <= '0;
           rem_q <= '0;
           fin_keep_q <= '0;
-          fin_cb_q <= 1'b0;
-          fin_cr_q <= 1'b0;
+          fin_cb_q <= '0;
+          fin_cr_q <= '0;
           merge_pend_q <= 1'b0;
           intra_pend_q <= 1'b0;
           inter_left_q <= '0;
@@ -672,7 +726,13 @@ module alr_md_seq
           inter_d_q <= '0;
           intra_d_q <= '0;
           fin_cmd_q <= '0;
-          state_q <= SCandNbr;
+          azb_q <= 1'b0;
+          state_q <= SCuLevel;
+        end
+        SCuLevel: begin
+          if (cg_level_valid) begin
+            state_q <= SCandNbr;
+          end
         end
 
         // Merge list of the CU and skip candidates
@@ -699,6 +759,7 @@ module alr_md_seq
             skip_ok_q  <= skip_res_i.usable;
             skip_idx_q <= skip_res_i.best;
             if (skip_res_i.azb) begin
+              azb_q <= 1'b1;
               choice_q <= PredSkip;
               fin_cmd_q <= '0;
               fin_comp_q <= '0;
@@ -735,31 +796,57 @@ module alr_md_seq
         end
         SPuWait: begin
           if (mrg_res_valid_i) begin
-            mv_q[pu_q[0]] <= ime_mv;
-            if (match_found) begin
-              merge_flag_q[pu_q[0]] <= 1'b1;
-              merge_idx_q[pu_q[0]]  <= match_idx;
+            pu_merge_q <= mrg_res_i.merge;
+            pu_amvp_q <= mrg_res_i.amvp;
+            pu_mv_q <= ime_mv;
+            ref_quarter_q <= 1'b0;
+            state_q <= ref_half_en ? SRefIssue : SPuFix;
+          end
+        end
+
+        // Half step around the IME vector, then quarter step around its best point
+        SRefIssue: begin
+          if (fme_fire) begin
+            state_q <= SRefWait;
+          end
+        end
+        SRefWait: begin
+          if (ref_best_valid_i) begin
+            pu_mv_q <= ref_best_mv_i;
+            ref_done_q <= 1'b1;
+          end
+          // The command's own result must leave the router before the next one
+          if ((ref_best_valid_i || ref_done_q) && pred_idle_i) begin
+            ref_done_q <= 1'b0;
+            if (!ref_quarter_q && ref_quarter_en) begin
+              ref_quarter_q <= 1'b1;
+              state_q <= SRefIssue;
             end else begin
-              mvp_flag_q[pu_q[0]] <= (mvd1_bits < mvd0_bits);
-              mvd_q[pu_q[0]].x <= (mvd1_bits < mvd0_bits) ? ime_mv.x - mrg_res_i.amvp[1].x :
-                  ime_mv.x - mrg_res_i.amvp[0].x;
-              mvd_q[pu_q[0]].y <= (mvd1_bits < mvd0_bits) ? ime_mv.y - mrg_res_i.amvp[1].y :
-                  ime_mv.y - mrg_res_i.amvp[0].y;
+              state_q <= SPuFix;
             end
-            inter_r_q <= ((pu_q == '0) ? RateW'(3) + RateW'(part_bits(
-                cu.part, cu.log2_size, cfg_i.amp_en
-            )) : inter_r_q) + (match_found ? RateW'(1) + RateW'(merge_idx_bits(
-                match_idx
-            )) : RateW'(2) + RateW'((mvd1_bits < mvd0_bits) ? mvd1_bits : mvd0_bits));
-            if (pu_q == '0 && two_pus) begin
-              pu_q <= 2'd1;
-              state_q <= SPuReq;
-            end else begin
-              pu_q <= '0;
-              fin_cmd_q <= '0;
-              inter_ok_q <= 1'b1;
-              state_q <= SInterPred;
-            end
+          end
+        end
+
+        SPuFix: begin
+          mv_q[pu_q[0]] <= pu_mv_q;
+          merge_flag_q[pu_q[0]] <= final_code.merge;
+          merge_idx_q[pu_q[0]] <= final_code.merge_idx;
+          mvp_flag_q[pu_q[0]] <= final_code.mvp_flag;
+          if (!final_code.merge) begin
+            mvd_q[pu_q[0]].x <= pu_mv_q.x - final_pred.x;
+            mvd_q[pu_q[0]].y <= pu_mv_q.y - final_pred.y;
+          end
+          inter_r_q <= ((pu_q == '0) ? RateW'(3) + RateW'(part_bits(
+              cu.part, cu.log2_size, cfg_i.amp_en
+          )) : inter_r_q) + RateW'(final_code.rate);
+          if (pu_q == '0 && two_pus) begin
+            pu_q <= 2'd1;
+            state_q <= SPuReq;
+          end else begin
+            pu_q <= '0;
+            fin_cmd_q <= '0;
+            inter_ok_q <= 1'b1;
+            state_q <= SInterPred;
           end
         end
         SInterPred: begin
@@ -832,8 +919,8 @@ module alr_md_seq
           end
         end
         SCandRun: begin
-          if (cand_done_i) begin
-            best_mode_q[ipu_q] <= cand_best_i;
+          if (cand_taken) begin
+            best_mode_q[ipu_q] <= cand_mode;
             if (cu.intra_only && ipu_q == '0) begin
               // Intra-only CUs predict their chroma once the mode of PU 0 is known,
               // ahead of the luma TUs
@@ -932,13 +1019,14 @@ module alr_md_seq
           end
         end
         SFinTq: begin
+          // Luma TUs, then the Cb TUs and the Cr TUs, each in z-order
           if (job_fire) begin
-            if (fin_comp_q == 2'd0 && fin_issued_q + 4'd1 < 4'(num_luma_tus)) begin
+            if (fin_issued_q + 4'd1 < 4'((fin_comp_q == 2'd0) ? num_luma_tus : num_chroma_tus))
+            begin
               fin_issued_q <= fin_issued_q + 4'd1;
-            end else if (fin_comp_q == 2'd0 && chroma_coded) begin
-              fin_comp_q <= 2'd1;
-            end else if (fin_comp_q == 2'd1) begin
-              fin_comp_q <= 2'd2;
+            end else if (fin_comp_q != 2'd2) begin
+              fin_comp_q   <= fin_comp_q + 2'd1;
+              fin_issued_q <= '0;
             end else begin
               state_q <= SFinTqWait;
             end
@@ -1076,21 +1164,18 @@ module alr_md_seq
         end
       end
       if (done_valid_i) begin
-        if (done_tag_i == 4'd4) begin
-          fin_cb_q <= done_keep_i;
-        end else if (done_tag_i == 4'd5) begin
-          fin_cr_q <= done_keep_i;
-        end else begin
-          fin_keep_q[done_tag_i[1:0]] <= done_keep_i;
-        end
+        unique case (done_tag_i[3:2])
+          TagCompCb: fin_cb_q[done_tag_i[1:0]] <= done_keep_i;
+          TagCompCr: fin_cr_q[done_tag_i[1:0]] <= done_keep_i;
+          default:   fin_keep_q[done_tag_i[1:0]] <= done_keep_i;
+        endcase
       end
       // MPM coding of the refined mode, fixed with the mode
-      if (state_q == SCandRun && cand_done_i) begin
-        prev_flag_q[ipu_q] <= (cand_best_i == mpm_q[0]) || (cand_best_i == mpm_q[1]) ||
-            (cand_best_i == mpm_q[2]);
-        mpm_idx_q[ipu_q] <= (cand_best_i == mpm_q[0]) ? 2'd0 :
-            (cand_best_i == mpm_q[1]) ? 2'd1 : 2'd2;
-        rem_q[ipu_q] <= rem_mode(cand_best_i, mpm_q);
+      if (cand_taken) begin
+        prev_flag_q[ipu_q] <= (cand_mode == mpm_q[0]) || (cand_mode == mpm_q[1]) ||
+            (cand_mode == mpm_q[2]);
+        mpm_idx_q[ipu_q] <= (cand_mode == mpm_q[0]) ? 2'd0 : (cand_mode == mpm_q[1]) ? 2'd1 : 2'd2;
+        rem_q[ipu_q] <= rem_mode(cand_mode, mpm_q);
       end
     end
   end
@@ -1135,7 +1220,7 @@ module alr_md_seq
 `ifndef SYNTHESIS
   always_ff @(posedge clk_i) begin
     if (done_o && $test$plusargs("md_cycles")) begin
-      $display("md_cycles ctu %0d cycles %0d", token_i.ctu_idx, cycles_q);
+      $display("md_cycles ctu %0d cycles %0d charged %0d", token_i.ctu_idx, cycles_q, cg_used);
     end
   end
 `endif

@@ -25,6 +25,9 @@ module tb_md;
   int unsigned                 seed;
   int unsigned                 errors = 0;
   bit                          worst_case = 0;
+  int unsigned                 split_chroma_cbfs = 0;
+  // Sparse levels and a distortion that grows with the TU, so split inter CUs win
+  bit                          split_favoured = 0;
 
   // Configuration and tokens
   frame_cfg_t                  cfg;
@@ -54,6 +57,9 @@ module tb_md;
   logic                        fme_pred_last;
   logic                        fme_stat_valid;
   fme_stat_t                   fme_stat;
+  logic                        fme_refine_valid;
+  fme_refine_t                 fme_refine;
+  int unsigned                 refine_cmds = 0;
   logic                        ipred_cmd_valid;
   logic                        ipred_cmd_ready;
   ipred_cmd_t                  ipred_cmd;
@@ -169,6 +175,8 @@ module tb_md;
       .fme_pred_last_i      (fme_pred_last),
       .fme_stat_valid_i     (fme_stat_valid),
       .fme_stat_i           (fme_stat),
+      .fme_refine_valid_i   (fme_refine_valid),
+      .fme_refine_i         (fme_refine),
       .ipred_cmd_valid_o    (ipred_cmd_valid),
       .ipred_cmd_ready_i    (ipred_cmd_ready),
       .ipred_cmd_o          (ipred_cmd),
@@ -272,22 +280,63 @@ module tb_md;
     return (w * h + 31) / 32;
   endfunction
 
+  // Ring B reads of a block, which set the pace of a refinement step
+  function automatic int fme_reads(input int w, input int h);
+    return ((w + 15) / 16) * (h / 4 + 2);
+  endfunction
+
+  function automatic fme_cmd_t refine_point(input fme_cmd_t c, input int k);
+    fme_cmd_t p;
+    int step;
+    step = c.quarter_step ? 1 : 2;
+    p = c;
+    p.op = FmeOpSatdLuma;
+    p.mv.x = c.mv.x + 16'(step * (k % 3 - 1));
+    p.mv.y = c.mv.y + 16'(step * (k / 3 - 1));
+    return p;
+  endfunction
+
   always_ff @(posedge clk) begin
     fme_pred_valid <= 1'b0;
-    fme_pred_last  <= 1'b0;
+    fme_pred_last <= 1'b0;
     fme_stat_valid <= 1'b0;
-    fme_cmd_ready  <= ($urandom % 4) != 0;
+    fme_refine_valid <= 1'b0;
+    fme_cmd_ready <= ($urandom % 4) != 0;
     if (fme_cmd_valid && fme_cmd_ready) begin
-      fme_jobs.push_back('{cmd: fme_cmd, ready_at: cycle + 6});
+      int ready_at;
+      ready_at = cycle + 6;
+      if (fme_cmd.op == FmeOpRefine) begin
+        ready_at += 9 * fme_reads(fme_cmd.w, fme_cmd.h);
+        refine_cmds++;
+      end
+      fme_jobs.push_back('{cmd: fme_cmd, ready_at: ready_at});
     end
     if (fme_jobs.size() != 0 && fme_jobs[0].ready_at <= cycle) begin
       fme_cmd_t c;
       int n;
       c = fme_jobs[0].cmd;
-      if (c.op == FmeOpSatdLuma || !fme_in_window(c)) begin
+      if (c.op == FmeOpRefine) begin
+        // Nine points, then the centre's own result as for a SATD command
+        fme_refine_valid  <= 1'b1;
+        fme_refine.center <= c.mv;
+        for (int k = 0; k < RefinePoints; k++) begin
+          fme_cmd_t p;
+          p = refine_point(c, k);
+          fme_refine.in_window[k] <= fme_in_window(p);
+          fme_refine.satd[k] <= fme_in_window(
+              p
+          ) ? 24'(hash(
+              p.mv, p.x * 64 + p.y
+          ) % (64 * p.w) + 16 * p.w) : '0;
+        end
+        fme_jobs[0].ready_at = cycle + 1;
+        fme_jobs[0].cmd.op   = FmeOpSatdLuma;
+      end else if (c.op == FmeOpSatdLuma || !fme_in_window(c)) begin
         fme_stat_valid <= 1'b1;
         fme_stat.in_window <= fme_in_window(c);
-        fme_stat.satd <= worst_case ? 24'(64 * c.w) : 24'(hash(c.mv, c.x * 64 + c.y) % (64 * c.w));
+        fme_stat.satd <= (worst_case || split_favoured) ? 24'(64 * c.w) : 24'(hash(
+            c.mv, c.x * 64 + c.y
+        ) % (64 * c.w));
         fme_stat.mv <= c.mv;
         fme_stat.cost <= '0;
         void'(fme_jobs.pop_front());
@@ -319,6 +368,7 @@ module tb_md;
       fme_comp <= 0;
       fme_pred_valid <= 1'b0;
       fme_stat_valid <= 1'b0;
+      fme_refine_valid <= 1'b0;
     end
   end
 
@@ -416,6 +466,9 @@ module tb_md;
       end
       for (int i = 0; i < CtuSize; i++) begin
         b[i] = CoefW'($signed(tqf_in[i]) / 8);
+        if (split_favoured) begin
+          b[i] = (fwd_jobs[idx].beats.size() == 0 && i < 3) ? CoefW'(2) : '0;
+        end
       end
       fwd_jobs[idx].beats.push_back(b);
       if (tqf_in_last) begin
@@ -460,6 +513,10 @@ module tb_md;
       tqf_stat.cbf <= (nz != 0);
       tqf_stat.pzb <= (nz <= 2) && (max_abs <= 1);
       tqf_stat.distortion <= 40'(hash(nz, abs_sum) % 4096);
+      if (split_favoured) begin
+        tqf_stat.distortion <= 40'(1000) << (3 * (fwd_done[0].cmd.log2_size - 2) +
+                                             (fwd_done[0].cmd.intra ? 2 : 0));
+      end
       void'(fwd_done.pop_front());
     end
 
@@ -564,6 +621,13 @@ module tb_md;
       intra.split16 = '1;
       intra.nxn = '1;
     end
+    if (split_favoured) begin
+      ime.split32 = 1'b1;
+      ime.split16 = '0;
+      for (int n = 1; n < 5; n++) begin
+        ime.part[n] = (ime.part[n] == Part2Nx2N) ? Part2NxN : ime.part[n];
+      end
+    end
     if (intra_pic) begin
       ime = '0;
     end
@@ -630,6 +694,15 @@ module tb_md;
       if (r.qp_delta_coded && !(r.cbf_luma != 0 || r.cbf_cb || r.cbf_cr)) begin
         $error("ctu %0d cu %0d: QP delta coded without residual", ctu, k);
         errors++;
+      end
+      if ((r.cbf_cb[3:1] != 0 || r.cbf_cr[3:1] != 0) &&
+          !(r.pred == PredInter && r.part != Part2Nx2N && r.log2_size > 3)) begin
+        $error("ctu %0d cu %0d: chroma cbfs past TU 0 on a CU with one chroma TU", ctu, k);
+        errors++;
+      end
+      if (r.pred == PredInter && r.part != Part2Nx2N && r.log2_size > 3 &&
+          (r.cbf_cb[3:1] != 0 || r.cbf_cr[3:1] != 0)) begin
+        split_chroma_cbfs++;
       end
       if (r.pred == PredIntra && r.part == PartNxN && r.log2_size != 3) begin
         $error("ctu %0d cu %0d: NxN above 8x8", ctu, k);
@@ -711,7 +784,8 @@ module tb_md;
           $fatal(1, "hang");
         end
         if (slot_cycles > worst) worst = slot_cycles;
-        $display("frame %0d ctu %0d: %0d cycles", frame, ctu_s2, slot_cycles);
+        $display("frame %0d ctu %0d: %0d cycles, %0d charged", frame, ctu_s2, slot_cycles,
+                 u_dut.u_seq.cg_used);
         repeat (4) @(posedge clk);
         check_ctu(ctu_s2, tokens[2].syn_bank, intra_pic);
       end
@@ -768,7 +842,20 @@ module tb_md;
     run_frame(1'b1, 6);
     cfg.qg_depth = 2'd2;
     run_frame(1'b0, 7);
+    split_favoured = 1;
+    run_frame(1'b0, 8);
+    split_favoured = 0;
     $display("worst slot %0d cycles", worst);
+    $display("split CUs with chroma cbf past TU 0: %0d", split_chroma_cbfs);
+    $display("refinement commands: %0d", refine_cmds);
+    if (refine_cmds == 0) begin
+      $error("no refinement command was issued");
+      errors++;
+    end
+    if (split_chroma_cbfs == 0) begin
+      $error("no split inter CU coded chroma residual past its first TU");
+      errors++;
+    end
     wait (mrg_check_done);
     errors += mrg_check_errors;
     if (errors == 0) begin

@@ -1,0 +1,189 @@
+// S2 cycle guard. While the CTU's source loads, it adds up the floor charge
+// of every CU (all optional evaluations dropped). Before each CU it gives the
+// CU the lowest drop level whose worst charge still leaves the floor of the
+// later CUs inside the 2,850-cycle allowance, and when the CU ends it charges
+// what that level allows. Charges are fixed table values, never measured cycles.
+`include "alr_assert.svh"
+
+module alr_md_cguard
+  import alr_pkg::*;
+  import alr_md_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  logic                        start_i,
+    input  cu_desc_t [MaxCusPerCtu-1:0] cu_list_i,
+    input  logic     [             4:0] num_cu_i,
+    input  logic                        cu_start_i,
+    input  logic     [             3:0] cu_idx_i,
+    input  logic                        cu_end_i,
+    input  logic                        cu_azb_i,
+    output logic                        ready_o,
+    output logic                        level_valid_o,
+    output logic     [             2:0] level_o,
+    output logic     [      CycleW-1:0] used_o
+);
+  typedef logic [CycleW-1:0] cycles_t;
+
+  function automatic cycles_t refine_charge(input logic [5:0] w, input logic [5:0] h);
+    cycles_t reads;
+    reads = ((cycles_t'(w) + cycles_t'(15)) >> 4) * ((cycles_t'(h) >> 2) + cycles_t'(2));
+    return (reads << 3) + reads + cycles_t'(ChargeRefineBase);
+  endfunction
+
+  // Parts of the charge of one CU that do not depend on the level
+  typedef struct packed {
+    logic    intra_only;
+    logic    nxn;
+    cycles_t fixed;
+    cycles_t cand3;
+    cycles_t refine;
+    cycles_t azb;
+  } cu_charge_t;
+
+  function automatic cu_charge_t cu_charge(input logic [2:0] log2_size, input part_mode_e part,
+                                           input logic intra_only, input logic nxn);
+    cu_charge_t       c;
+    logic       [1:0] s;
+    logic             two;
+    // Only the sizes of the PUs matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    rect_t            pu0;
+    rect_t            pu1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    s = 2'(log2_size - 3'd3);
+    two = (part != Part2Nx2N);
+    pu0 = pu_rect(part, 6'd1 << log2_size, 1'b0);
+    pu1 = pu_rect(part, 6'd1 << log2_size, 1'b1);
+    c.intra_only = intra_only;
+    c.nxn = intra_only && nxn;
+    c.cand3 = cycles_t'(ChargeCand3[s]);
+    c.azb = cycles_t'(ChargeCuBase) + cycles_t'(ChargeSkip[s]) + cycles_t'(ChargeFinal[s]);
+    c.refine = '0;
+    if (intra_only) begin
+      c.fixed = cycles_t'(ChargeCuBase) + cycles_t'(ChargeFinal[s]);
+    end else begin
+      c.fixed = c.azb + cycles_t'(ChargeMergeRes[s]) + cycles_t'(ChargeInterRes[s]) +
+          cycles_t'(ChargeIntraRes[s]) + (two ? cycles_t'(2 * ChargeLists) : cycles_t'(ChargeLists));
+      c.refine = refine_charge(pu0.w, pu0.h) + (two ? refine_charge(pu1.w, pu1.h) : '0);
+    end
+    return c;
+  endfunction
+
+  // Floor of every CU, one CU a cycle while the source loads
+  cu_charge_t       floor_part;
+  logic             sum_q;
+  logic       [3:0] sum_idx_q;
+  cycles_t          floor_left_q;
+
+  assign floor_part = cu_charge(
+      cu_list_i[sum_idx_q].log2_size,
+      cu_list_i[sum_idx_q].part,
+      cu_list_i[sum_idx_q].intra_only,
+      cu_list_i[sum_idx_q].nxn
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q <= 1'b0;
+      sum_idx_q <= '0;
+      ready_o <= 1'b0;
+    end else if (clear_i || start_i) begin
+      sum_q <= start_i;
+      sum_idx_q <= '0;
+      ready_o <= 1'b0;
+    end else if (sum_q) begin
+      sum_idx_q <= sum_idx_q + 4'd1;
+      if (sum_idx_q == 4'(MaxCusPerCtu - 1)) begin
+        sum_q   <= 1'b0;
+        ready_o <= 1'b1;
+      end
+    end
+  end
+
+  // Stage 1: parts of the CU; stage 2: its charge per level; stage 3: the level
+  cu_charge_t                   part_q;
+  logic                         part_valid_q;
+  cycles_t    [CycleLevels-1:0] charge_q;
+  logic                         charge_valid_q;
+  cu_charge_t                   start_part;
+  logic       [CycleLevels-1:0] fits;
+  logic       [            2:0] level_d;
+
+  assign start_part = cu_charge(
+      cu_list_i[cu_idx_i].log2_size,
+      cu_list_i[cu_idx_i].part,
+      cu_list_i[cu_idx_i].intra_only,
+      cu_list_i[cu_idx_i].nxn
+  );
+
+  always_comb begin
+    for (int l = 0; l < CycleLevels; l++) begin
+      fits[l] = (32'(used_o) + 32'(charge_q[l]) + 32'(floor_left_q)) <= 32'(CycleBudget);
+    end
+    level_d = 3'(CycleLevels - 1);
+    for (int l = CycleLevels - 1; l >= 0; l--) begin
+      if (fits[l]) begin
+        level_d = 3'(l);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_left_q <= '0;
+      used_o <= '0;
+      part_q <= '0;
+      part_valid_q <= 1'b0;
+      charge_q <= '0;
+      charge_valid_q <= 1'b0;
+      level_valid_o <= 1'b0;
+      level_o <= '0;
+    end else if (clear_i) begin
+      part_valid_q   <= 1'b0;
+      charge_valid_q <= 1'b0;
+      level_valid_o  <= 1'b0;
+    end else begin
+      if (start_i) begin
+        floor_left_q <= '0;
+        used_o <= cycles_t'(ChargeCtu);
+      end else if (sum_q && 5'(sum_idx_q) < num_cu_i) begin
+        floor_left_q <= floor_left_q + floor_part.fixed;
+      end
+
+      part_valid_q   <= cu_start_i;
+      charge_valid_q <= part_valid_q;
+      if (cu_start_i) begin
+        part_q <= start_part;
+        floor_left_q <= floor_left_q - start_part.fixed;
+        level_valid_o <= 1'b0;
+      end
+      if (part_valid_q) begin
+        charge_q[0] <= part_q.nxn ?
+            cycles_t'(ChargeCuBase + 4 * ChargeLoop4 + ChargeFinalNxN) :
+            part_q.fixed + part_q.cand3 + (part_q.refine << 1);
+        charge_q[1] <= part_q.fixed + part_q.cand3 + (part_q.refine << 1);
+        charge_q[2] <= part_q.fixed + (part_q.refine << 1);
+        charge_q[3] <= part_q.fixed + part_q.refine;
+        charge_q[4] <= part_q.fixed;
+      end
+      if (charge_valid_q) begin
+        level_valid_o <= 1'b1;
+        level_o <= level_d;
+      end
+      if (cu_end_i) begin
+        used_o <= used_o + (cu_azb_i ? part_q.azb : charge_q[level_o]);
+      end
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{floor_part.intra_only, floor_part.nxn, floor_part.cand3,
+                           floor_part.refine, floor_part.azb, part_q.intra_only};
+
+  `ALR_ASSERT(cguard_floor_fits, charge_valid_q |-> fits[CycleLevels-1])
+  `ALR_ASSERT(cguard_cu_after_sum, cu_start_i |-> ready_o)
+  `ALR_ASSERT(cguard_end_after_level, cu_end_i |-> level_valid_o)
+
+endmodule
