@@ -74,6 +74,8 @@ module alr_md
     input  logic                 tqi_in_ready_i,
     output alr_pkg::coef_beat_t  tqi_in_o,
     output logic                 tqi_in_last_o,
+    output logic                 tqi_release_valid_o,
+    input  logic                 tqi_release_ready_i,
     input  logic                 tqi_out_valid_i,
     input  alr_pkg::coef_beat_t  tqi_out_i,
     input  logic                 tqi_out_last_i,
@@ -779,6 +781,9 @@ module alr_md
       .bound_o     (guard_bound)
   );
 
+  // Each inverse block is released to alr_tq with its keep decision
+  assign tqi_release_valid_o = keep_valid;
+
   alr_md_qp u_qp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -910,6 +915,8 @@ module alr_md
   logic unused_md;
   assign unused_md = ^{satd4, cand_busy, sd_pred, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
 
+  // alr_tq takes every release at once, because it has room for more than S2 keeps in flight
+  `ALR_ASSERT(md_release_taken, tqi_release_valid_o |-> tqi_release_ready_i)
   `ALR_ASSERT(md_one_store_writer, $onehot0({pred_wr_valid, rw_valid, copy_valid}))
   `ALR_ASSERT(md_one_ipred_source, !(cand_cmd_valid && seq_ipred_valid))
   `ALR_ASSERT_KNOWN(md_done_known, done_o)

@@ -162,6 +162,8 @@ module alr_venc
   logic       fme_pred_last;
   logic       fme_stat_valid;
   fme_stat_t  fme_stat;
+  logic        fme_refine_valid;
+  fme_refine_t fme_refine;
   logic       ipred_cmd_valid;
   logic       ipred_cmd_ready;
   ipred_cmd_t ipred_cmd;
@@ -190,6 +192,8 @@ module alr_venc
   logic        tqi_out_valid;
   coef_beat_t  tqi_out;
   logic        tqi_out_last;
+  logic        tqi_release_valid;
+  logic        tqi_release_ready;
 
   // S2 to S3 and S4
   logic                     syn_rd_valid;
@@ -461,6 +465,8 @@ module alr_venc
       .pred_valid_o       (fme_pred_valid),
       .pred_o             (fme_pred),
       .pred_last_o        (fme_pred_last),
+      .refine_valid_o     (fme_refine_valid),
+      .refine_o           (fme_refine),
       .stat_valid_o       (fme_stat_valid),
       .stat_o             (fme_stat),
       .ringb_rd_valid_o   (ringb_rd_valid),
@@ -526,6 +532,8 @@ module alr_venc
       .inv_in_ready_o   (tqi_in_ready),
       .inv_in_i         (tqi_in),
       .inv_in_last_i    (tqi_in_last),
+      .inv_release_valid_i(tqi_release_valid),
+      .inv_release_ready_o(tqi_release_ready),
       .inv_out_valid_o  (tqi_out_valid),
       .inv_out_o        (tqi_out),
       .inv_out_last_o   (tqi_out_last)
@@ -560,6 +568,8 @@ module alr_venc
       .fme_pred_last_i    (fme_pred_last),
       .fme_stat_valid_i   (fme_stat_valid),
       .fme_stat_i         (fme_stat),
+      .fme_refine_valid_i (fme_refine_valid),
+      .fme_refine_i       (fme_refine),
       .ipred_cmd_valid_o  (ipred_cmd_valid),
       .ipred_cmd_ready_i  (ipred_cmd_ready),
       .ipred_cmd_o        (ipred_cmd),
@@ -585,6 +595,8 @@ module alr_venc
       .tqi_in_ready_i     (tqi_in_ready),
       .tqi_in_o           (tqi_in),
       .tqi_in_last_o      (tqi_in_last),
+      .tqi_release_valid_o(tqi_release_valid),
+      .tqi_release_ready_i(tqi_release_ready),
       .tqi_out_valid_i    (tqi_out_valid),
       .tqi_out_i          (tqi_out),
       .tqi_out_last_i     (tqi_out_last),

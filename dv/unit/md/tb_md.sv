@@ -85,6 +85,9 @@ module tb_md;
   logic                        tqi_in_ready;
   coef_beat_t                  tqi_in;
   logic                        tqi_in_last;
+  logic                        tqi_release_valid;
+  int unsigned                 releases = 0;
+  int unsigned                 inverse_blocks = 0;
   logic                        tqi_out_valid;
   coef_beat_t                  tqi_out;
   logic                        tqi_out_last;
@@ -202,6 +205,8 @@ module tb_md;
       .tqi_in_ready_i       (tqi_in_ready),
       .tqi_in_o             (tqi_in),
       .tqi_in_last_o        (tqi_in_last),
+      .tqi_release_valid_o  (tqi_release_valid),
+      .tqi_release_ready_i  (1'b1),
       .tqi_out_valid_i      (tqi_out_valid),
       .tqi_out_i            (tqi_out),
       .tqi_out_last_i       (tqi_out_last),
@@ -575,6 +580,17 @@ module tb_md;
     end
   end
 
+  // One release per inverse block, counted again after a soft reset
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      releases <= 0;
+      inverse_blocks <= 0;
+    end else begin
+      releases <= releases + int'(tqi_release_valid);
+      inverse_blocks <= inverse_blocks + int'(tqi_cmd_valid && tqi_cmd_ready);
+    end
+  end
+
   // Motion field memory
   always_ff @(posedge clk) begin
     mv_req_ready  <= ($urandom % 2) != 0;
@@ -848,6 +864,11 @@ module tb_md;
     $display("worst slot %0d cycles", worst);
     $display("split CUs with chroma cbf past TU 0: %0d", split_chroma_cbfs);
     $display("refinement commands: %0d", refine_cmds);
+    $display("inverse blocks %0d, releases %0d", inverse_blocks, releases);
+    if (releases != inverse_blocks) begin
+      $error("every inverse block needs exactly one release");
+      errors++;
+    end
     if (refine_cmds == 0) begin
       $error("no refinement command was issued");
       errors++;
