@@ -237,7 +237,11 @@ module alr_md_coef
   end
 
   always_ff @(posedge clk_i) begin
-    rd_data_o <= ram_rdata[rd_bank_q][rd_parity_q];
+    unique case (rd_bank_q)
+      2'd0: rd_data_o <= ram_rdata[0][rd_parity_q];
+      2'd1: rd_data_o <= ram_rdata[1][rd_parity_q];
+      default: rd_data_o <= ram_rdata[2][rd_parity_q];
+    endcase
   end
 
   `ALR_ASSERT(coef_strip_room, strip_done |-> strip_room)

@@ -93,7 +93,13 @@ module alr_md_icand
 
   assign busy_o = busy_q;
   assign cmd_valid_o = busy_q && (cmds_q != 2'd3);
-  assign cmd_mode_o = cands_q[cmds_q];
+  always_comb begin
+    unique case (cmds_q)
+      2'd0: cmd_mode_o = cands_q[0];
+      2'd1: cmd_mode_o = cands_q[1];
+      default: cmd_mode_o = cands_q[2];
+    endcase
+  end
 
   // Beat collection: rows of the current 8-row strip, two strips
   logic [1:0][7:0][CtuSize-1:0][PixW-1:0] strip_q;
@@ -177,7 +183,11 @@ module alr_md_icand
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i && log2_q <= 3'd3) begin
-      kept_q[beat_cand_q][beat_in_cand_q[0]] <= beat_i;
+      for (int k = 0; k < 3; k++) begin
+        if (beat_cand_q == 2'(k)) begin
+          kept_q[k][beat_in_cand_q[0]] <= beat_i;
+        end
+      end
     end
   end
 
@@ -225,7 +235,11 @@ module alr_md_icand
       sum_q <= '0;
       tiles_done_q <= '0;
     end else if (satd_valid_i) begin
-      sum_q[satd_tag_i] <= sum_q[satd_tag_i] + 32'(satd_i);
+      for (int k = 0; k < 3; k++) begin
+        if (satd_tag_i == 2'(k)) begin
+          sum_q[k] <= sum_q[k] + 32'(satd_i);
+        end
+      end
       tiles_done_q <= tiles_done_q + 7'd1;
     end
   end
@@ -239,29 +253,46 @@ module alr_md_icand
     return 3'd6;
   endfunction
 
-  logic [2:0][31:0] cost;
-  logic [1:0]       best;
+  logic [ 2:0][31:0] cost;
+  logic [ 1:0]       best;
+  logic [31:0]       best_cost;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       cost[k] = sum_q[k] + ((32'(ime_lambda_i) * 32'(mode_bits(cands_q[k], mpm_q))) >> 4);
     end
     best = 2'd0;
-    if (cost[1] < cost[best]) begin
+    best_cost = cost[0];
+    if (cost[1] < best_cost) begin
       best = 2'd1;
+      best_cost = cost[1];
     end
-    if (cost[2] < cost[best]) begin
+    if (cost[2] < best_cost) begin
       best = 2'd2;
     end
+    unique case (best)
+      2'd0: begin
+        best_o = cands_q[0];
+        best_pred_o = kept_q[0];
+      end
+      2'd1: begin
+        best_o = cands_q[1];
+        best_pred_o = kept_q[1];
+      end
+      default: begin
+        best_o = cands_q[2];
+        best_pred_o = kept_q[2];
+      end
+    endcase
   end
 
   assign done_o = busy_q && (tiles_done_q == 7'(3 * tiles_total));
-  assign best_o = cands_q[best];
-  assign best_pred_o = kept_q[best];
 
   `ALR_ASSERT(
       icand_no_strip_overrun,
       beat_valid_i |-> !ready_q[fill_q] || (ready_q[fill_q] && fill_q == drain_strip_q && drain_q + 3'd1 == tiles_per_strip))
   `ALR_ASSERT(icand_beats_expected, beat_valid_i |-> busy_q)
+  `ALR_ASSERT(icand_candidate_range, beat_valid_i |-> beat_cand_q < 2'd3)
+  `ALR_ASSERT(icand_tag_range, satd_valid_i |-> satd_tag_i < 2'd3)
 
 endmodule

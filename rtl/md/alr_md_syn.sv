@@ -66,7 +66,13 @@ module alr_md_syn
     end
   end
 
-  assign rd_cu_o = ram_rdata[rd_bank_q];
+  always_comb begin
+    unique case (rd_bank_q)
+      2'd0: rd_cu_o = ram_rdata[0];
+      2'd1: rd_cu_o = ram_rdata[1];
+      default: rd_cu_o = ram_rdata[2];
+    endcase
+  end
 
   `ALR_ASSERT(syn_rd_bank_range, rd_valid_i |-> rd_bank_i < 2'(SynBanks))
 
