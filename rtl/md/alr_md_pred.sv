@@ -80,6 +80,7 @@ module alr_md_pred
   logic             ip_head_satd;
   logic             ip_head_valid;
   logic       [3:0] ip_count;
+  logic       [2:0] ip_wait_count;
   logic             ip_room;
 
   alr_fifo #(
@@ -147,13 +148,57 @@ module alr_md_pred
     end
   end
 
-  // Store writes, one source at a time
+  // Store write port: FME beats go first, and an intra beat that meets one
+  // waits in a small buffer, because neither engine can be stalled
+  typedef struct packed {
+    blk_place_t place;
+    logic [4:0] beat;
+    pred_beat_t data;
+  } ip_write_t;
+
+  localparam int unsigned IpWriteDepth = 4;
+
+  logic      ip_wr;
+  ip_write_t ip_wr_data;
+  logic      ip_wait_valid;
+  ip_write_t ip_wait;
+  logic      ip_wait_room;
+  logic      ip_bypass;
+  logic      ip_drain;
+
+  assign ip_wr = ipred_beat_valid_i && !ip_head_satd;
+  assign ip_wr_data = '{place: ip_head, beat: ip_beat_q, data: ipred_beat_i};
+  assign ip_bypass = ip_wr && !ip_wait_valid && !fme_pred_valid_i;
+  assign ip_drain = ip_wait_valid && !fme_pred_valid_i;
+
+  alr_fifo #(
+      .Width($bits(ip_write_t)),
+      .Depth(IpWriteDepth)
+  ) u_ip_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(ip_wr && !ip_bypass),
+      .push_ready_o(ip_wait_room),
+      .push_data_i (ip_wr_data),
+      .pop_valid_o (ip_wait_valid),
+      .pop_ready_i (ip_drain),
+      .pop_data_o  (ip_wait),
+      .count_o     (ip_wait_count)
+  );
+
   always_comb begin
-    wr_valid_o = fme_pred_valid_i || (ipred_beat_valid_i && !ip_head_satd);
-    wr_place_o = fme_pred_valid_i ? fme_place : ip_head;
-    wr_beat_o  = fme_pred_valid_i ? fme_beat_q : ip_beat_q;
+    wr_valid_o = fme_pred_valid_i || ip_bypass || ip_drain;
+    wr_place_o = fme_pred_valid_i ? fme_place : ip_drain ? ip_wait.place : ip_head;
+    wr_beat_o  = fme_pred_valid_i ? fme_beat_q : ip_drain ? ip_wait.beat : ip_beat_q;
     for (int i = 0; i < CtuSize; i++) begin
-      wr_data_o[i] = CoefW'(fme_pred_valid_i ? fme_pred_i[i] : ipred_beat_i[i]);
+      if (fme_pred_valid_i) begin
+        wr_data_o[i] = CoefW'(fme_pred_i[i]);
+      end else if (ip_drain) begin
+        wr_data_o[i] = CoefW'(ip_wait.data[i]);
+      end else begin
+        wr_data_o[i] = CoefW'(ipred_beat_i[i]);
+      end
     end
   end
 
@@ -161,12 +206,12 @@ module alr_md_pred
   assign satd_valid_o = fme_stat_valid_i && (fme_head.op == FmeOpSatdLuma);
   assign pred_stat_valid_o = fme_stat_valid_i && (fme_head.op != FmeOpSatdLuma);
   assign stat_o = fme_stat_i;
-  assign idle_o = !fme_head_valid && !ip_head_valid;
+  assign idle_o = !fme_head_valid && !ip_head_valid && !ip_wait_valid;
 
   logic unused_counts;
-  assign unused_counts = ^{fme_count, ip_count, ip_room};
+  assign unused_counts = ^{fme_count, ip_count, ip_room, ip_wait_count};
 
-  `ALR_ASSERT(pred_one_writer, !(fme_pred_valid_i && ipred_beat_valid_i && !ip_head_satd))
+  `ALR_ASSERT(pred_ip_wait_room, ip_wr && !ip_bypass |-> ip_wait_room)
   `ALR_ASSERT(pred_fme_expected, (fme_pred_valid_i || fme_stat_valid_i) |-> fme_head_valid)
   `ALR_ASSERT(pred_ip_expected, ipred_beat_valid_i |-> ip_head_valid)
   `ALR_ASSERT(pred_ip_room, ip_push_i |-> ip_room)
