@@ -554,16 +554,22 @@ leave before the statistics of the block ahead of it. alr_md therefore keeps
 the job order twice: one copy retires with a block's last level beat and
 places its levels, the other retires with its statistics.
 
-The bin guard decides a final TU two cycles after its statistics. A 4×4 block
-waits in the level FIFO until that decision is in, because the short path
-would otherwise return the residual first. Blocks of 8×8 and up enter the
-inverse path with their levels and rely on the long path taking longer than
-the statistics and the guard. In the main_nv12_64x64 top-level test an 8×8
-block had its decision 5 cycles after its last level beat and its first
-residual beat 15 cycles after, and a 4×4 block had its decision 8 cycles
-after its level beat against 6 cycles through the short path. alr_md asserts
-that the decision is there before the first residual beat
-(``tu_keep_before_residual``).
+The bin guard decides a final TU two cycles after its statistics, and alr_md
+passes every decision to alr_tq as the release of the next inverse block
+(Internal interfaces page). alr_tq returns no residual beat of a block before
+its release, so the reconstruction always knows whether to add the residual,
+whatever the latencies. alr_md still holds a 4×4 block in its level FIFO until
+the decision is in, and asserts that every release is taken in its cycle
+(``md_release_taken``) and that the decision is there before the first
+residual beat (``tu_keep_before_residual``).
+
+FME and intra prediction beats share the write port of the working store.
+FME beats take the port, and an intra beat that meets one waits in a
+four-entry buffer, because neither engine can be stalled. The sequencer does
+not overlap FME and intra prediction work yet, so the buffer stays empty
+today. An overlap of more than four intra beats with FME beats would
+overflow it, and an assertion (``pred_ip_wait_room``) checks that it never
+does.
 
 The coefficient store writes a strip of four level rows in as many cycles as
 the strip took beats. A wide TU followed at once by a narrower one leaves
@@ -629,21 +635,19 @@ in the I picture and one or two PUs in the P picture.
      - Measured
      - Charged
    * - Picture 3 (I, sixteen N×N CUs), worst CTU
-     - 3,235
+     - 3,204
      - 2,680
    * - Picture 4 (P, sixteen 8×8 CUs, refinement and guard), worst CTU
-     - 2,813
+     - 2,802
      - 2,848
-   * - Every P CTU of the test
-     - within its charge
-     -
 
-Every P CTU finishes within its charge, and the guard brings the P worst case
-under 2,850. The I CTUs do not. Their 4×4 PUs still run their three
+Every P CTU of the test finishes within its charge, and the guard brings the
+P worst case under 2,850. No I CTU does. Their intra PUs still run their three
 candidates one after another and wait for each reconstruction, so a CTU of
-sixteen N×N CUs takes 3,235 cycles against its charge of 2,680. The
-speculative 4×4 loop described under Intra refinement is what the charge
-Loop4 assumes.
+sixteen N×N CUs takes 3,204 cycles against its charge of 2,680, and the other
+I CTUs of the test exceed their charge by up to 31%. The speculative 4×4 loop
+described under Intra refinement is what the charge Loop4 assumes, and the
+intra charges hold only once it is built.
 
 Before the cycle guard and the fractional refinement, the same unit test
 measured 3,187 cycles (Verilator) and 3,196 (event simulator), and the

@@ -74,6 +74,7 @@ module alr_md_cguard
   // Floor of every CU, one CU a cycle while the source loads
   cu_charge_t       floor_part;
   logic             sum_q;
+  logic             summed_q;
   logic       [3:0] sum_idx_q;
   cycles_t          floor_left_q;
 
@@ -88,39 +89,51 @@ module alr_md_cguard
     if (!rst_ni) begin
       sum_q <= 1'b0;
       sum_idx_q <= '0;
-      ready_o <= 1'b0;
+      summed_q <= 1'b0;
     end else if (clear_i || start_i) begin
       sum_q <= start_i;
       sum_idx_q <= '0;
-      ready_o <= 1'b0;
+      summed_q <= 1'b0;
     end else if (sum_q) begin
       sum_idx_q <= sum_idx_q + 4'd1;
       if (sum_idx_q == 4'(MaxCusPerCtu - 1)) begin
-        sum_q   <= 1'b0;
-        ready_o <= 1'b1;
+        sum_q    <= 1'b0;
+        summed_q <= 1'b1;
       end
     end
   end
 
-  // Stage 1: parts of the CU; stage 2: its charge per level; stage 3: the level
+  // Charges of the next CU are worked out ahead, one stage for its parts and
+  // one for its charge per level, so that its level is known the cycle after
+  // it starts
+  logic       [            3:0] next_idx_q;
+  logic                         next_go_q;
+  cu_charge_t                   next_part;
+  cu_charge_t                   part_next_q;
+  logic                         part_next_valid_q;
+  cycles_t    [CycleLevels-1:0] charge_next_q;
+  logic                         charge_next_valid_q;
   cu_charge_t                   part_q;
-  logic                         part_valid_q;
   cycles_t    [CycleLevels-1:0] charge_q;
-  logic                         charge_valid_q;
-  cu_charge_t                   start_part;
+  cycles_t                      floor_after;
   logic       [CycleLevels-1:0] fits;
   logic       [            2:0] level_d;
 
-  assign start_part = cu_charge(
-      cu_list_i[cu_idx_i].log2_size,
-      cu_list_i[cu_idx_i].part,
-      cu_list_i[cu_idx_i].intra_only,
-      cu_list_i[cu_idx_i].nxn
+  assign next_part = cu_charge(
+      cu_list_i[next_idx_q].log2_size,
+      cu_list_i[next_idx_q].part,
+      cu_list_i[next_idx_q].intra_only,
+      cu_list_i[next_idx_q].nxn
   );
+
+  assign ready_o = summed_q && charge_next_valid_q;
+
+  // Level of the starting CU against the floor of the CUs after it
+  assign floor_after = floor_left_q - charge_next_q[CycleLevels-1];
 
   always_comb begin
     for (int l = 0; l < CycleLevels; l++) begin
-      fits[l] = (32'(used_o) + 32'(charge_q[l]) + 32'(floor_left_q)) <= 32'(CycleBudget);
+      fits[l] = (32'(used_o) + 32'(charge_next_q[l]) + 32'(floor_after)) <= 32'(CycleBudget);
     end
     level_d = 3'(CycleLevels - 1);
     for (int l = CycleLevels - 1; l >= 0; l--) begin
@@ -134,56 +147,77 @@ module alr_md_cguard
     if (!rst_ni) begin
       floor_left_q <= '0;
       used_o <= '0;
+      next_idx_q <= '0;
+      next_go_q <= 1'b0;
+      part_next_q <= '0;
+      part_next_valid_q <= 1'b0;
+      charge_next_q <= '0;
+      charge_next_valid_q <= 1'b0;
       part_q <= '0;
-      part_valid_q <= 1'b0;
       charge_q <= '0;
-      charge_valid_q <= 1'b0;
       level_valid_o <= 1'b0;
       level_o <= '0;
     end else if (clear_i) begin
-      part_valid_q   <= 1'b0;
-      charge_valid_q <= 1'b0;
-      level_valid_o  <= 1'b0;
+      next_go_q <= 1'b0;
+      part_next_valid_q <= 1'b0;
+      charge_next_valid_q <= 1'b0;
+      level_valid_o <= 1'b0;
     end else begin
       if (start_i) begin
         floor_left_q <= '0;
         used_o <= cycles_t'(ChargeCtu);
+        next_idx_q <= '0;
+        level_valid_o <= 1'b0;
       end else if (sum_q && 5'(sum_idx_q) < num_cu_i) begin
         floor_left_q <= floor_left_q + floor_part.fixed;
       end
 
-      part_valid_q   <= cu_start_i;
-      charge_valid_q <= part_valid_q;
-      if (cu_start_i) begin
-        part_q <= start_part;
-        floor_left_q <= floor_left_q - start_part.fixed;
-        level_valid_o <= 1'b0;
+      next_go_q <= (sum_q && sum_idx_q == 4'(MaxCusPerCtu - 1)) || cu_start_i;
+      part_next_valid_q <= next_go_q;
+      if (next_go_q) begin
+        part_next_q <= next_part;
       end
-      if (part_valid_q) begin
-        charge_q[0] <= part_q.nxn ?
+      if (part_next_valid_q) begin
+        charge_next_valid_q <= 1'b1;
+        charge_next_q[0] <= part_next_q.nxn ?
             cycles_t'(ChargeCuBase + 4 * ChargeLoop4 + ChargeFinalNxN) :
-            part_q.fixed + part_q.cand3 + (part_q.refine << 1);
-        charge_q[1] <= part_q.fixed + part_q.cand3 + (part_q.refine << 1);
-        charge_q[2] <= part_q.fixed + (part_q.refine << 1);
-        charge_q[3] <= part_q.fixed + part_q.refine;
-        charge_q[4] <= part_q.fixed;
+            part_next_q.fixed + part_next_q.cand3 + (part_next_q.refine << 1);
+        charge_next_q[1] <= part_next_q.fixed + part_next_q.cand3 + (part_next_q.refine << 1);
+        charge_next_q[2] <= part_next_q.fixed + (part_next_q.refine << 1);
+        charge_next_q[3] <= part_next_q.fixed + part_next_q.refine;
+        charge_next_q[4] <= part_next_q.fixed;
       end
-      if (charge_valid_q) begin
+
+      if (cu_start_i) begin
+        next_idx_q <= cu_idx_i + 4'd1;
+        charge_next_valid_q <= 1'b0;
+        part_q <= part_next_q;
+        charge_q <= charge_next_q;
+        floor_left_q <= floor_after;
         level_valid_o <= 1'b1;
         level_o <= level_d;
       end
       if (cu_end_i) begin
         used_o <= used_o + (cu_azb_i ? part_q.azb : charge_q[level_o]);
       end
+
+      // Charges worked out for the last CTU must not reach the first CU of this one
+      if (start_i) begin
+        next_go_q <= 1'b0;
+        part_next_valid_q <= 1'b0;
+        charge_next_valid_q <= 1'b0;
+      end
     end
   end
 
   logic unused_fields;
   assign unused_fields = ^{floor_part.intra_only, floor_part.nxn, floor_part.cand3,
-                           floor_part.refine, floor_part.azb, part_q.intra_only};
+                           floor_part.refine, floor_part.azb, part_q.intra_only, part_q.nxn,
+                           part_q.fixed, part_q.cand3, part_q.refine};
 
-  `ALR_ASSERT(cguard_floor_fits, charge_valid_q |-> fits[CycleLevels-1])
-  `ALR_ASSERT(cguard_cu_after_sum, cu_start_i |-> ready_o)
+  `ALR_ASSERT(cguard_floor_fits, cu_start_i |-> fits[CycleLevels-1])
+  `ALR_ASSERT(cguard_charge_ahead, cu_start_i |-> charge_next_valid_q)
+  `ALR_ASSERT(cguard_cu_after_sum, cu_start_i |-> summed_q)
   `ALR_ASSERT(cguard_end_after_level, cu_end_i |-> level_valid_o)
 
 endmodule
