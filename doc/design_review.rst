@@ -167,9 +167,10 @@ run that covers it, or says that it is still to be written.
        floor is at most 2,456 cycles for any CTU (Mode decision document,
        Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the
        first drop.
-     - To be written: directed worst-case CTUs (I N×N, P 8×8 two-PU, AMP)
-       with the longest S2 and the guard levels in the trace. The guard is
-       specified but not built yet.
+     - Partly: ``make test-unit-md`` runs a P picture of sixteen 8×8 CUs with
+       the guard acting (worst CTU 2,802 cycles against a charge of 2,848).
+       To be written: directed top-level CTUs (I N×N, P 8×8 two-PU, AMP)
+       with the longest S2 and the guard levels in the trace.
    * - RR-3
      - An I CTU of sixteen 8×8 N×N CUs charged per candidate is charged
        about 2,700 cycles for loops that take about 1,400, so every IDR
@@ -177,8 +178,10 @@ run that covers it, or says that it is still to be written.
      - medium
      - Each 4×4 PU loop is charged once (Loop4 of the charge table), and the
        I CTU is charged 2,680, so the guard never acts on it.
-     - To be written: the same directed I CTU, with charged and measured
-       cycles reported.
+     - ``make test-unit-md`` reports both for its I picture of sixteen N×N
+       CUs: charged 2,680, measured 3,204, so the guard does not act but the
+       charge is not yet an upper bound (Mode decision document, Cycle
+       budget). The directed top-level test is still to be written.
    * - RR-5
      - AQ with 8×8 quantization groups, an 8×8 2N×N inter CU with all luma
        zero and Cb nonzero. A per-TU record would put Cb's cbf on TU 3, but
