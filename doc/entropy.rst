@@ -258,6 +258,30 @@ top-left sample lies outside the picture (alr_md writes no record for it).
 Per CTU the order is: SAO syntax (when ``cfg.sao_en``), the CUs, then
 ``end_of_slice_segment_flag`` (1 for the last CTU of the row).
 
+Transform tree
+~~~~~~~~~~~~~~
+
+An intra N×N CU and an inter CU other than 2N×2N split once into four
+transform units, and every other CU has one. The inter split is inferred
+(``max_transform_hierarchy_depth_inter`` is 0), so no ``split_transform_flag``
+is coded anywhere.
+
+A split 16×16 or 32×32 CU has one chroma block per child. At depth 0 it codes
+``cbf_cb`` and ``cbf_cr`` as the OR of the four record entries. Each child b
+then codes, in this order, ``cbf_cb[b]`` when the depth-0 ``cbf_cb`` is 1,
+``cbf_cr[b]`` when the depth-0 ``cbf_cr`` is 1 (both with ctxInc 1),
+``cbf_luma[b]``, the QP delta if it is due, and its residual blocks: luma,
+then Cb and Cr of the child's chroma block (8×8 for a 32×32 CU, 4×4 for a
+16×16 CU). For example, a 32×32 2N×N CU at (0,0) with ``cbf_cb`` = 0100b and
+``cbf_cr`` = 0000b codes 1 and 0 at depth 0, then ``cbf_cb`` 0, 0, 1, 0 in its
+children and no ``cbf_cr``, and its only chroma residual is the Cb block at
+(0,8) of the CTU's chroma block, coded after the luma of child 2.
+
+A split 8×8 CU has 4×4 luma units, and its chroma stays with the parent as in
+HEVC. ``cbf_cb[0]`` and ``cbf_cr[0]`` are coded at depth 0 only, the four
+children use them for the ``cbf_luma`` and QP delta conditions, and the two
+4×4 chroma blocks follow the luma block of child 3.
+
 Sources of the syntax element values
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -282,9 +306,9 @@ EO class                                           2 is Cr. Cr takes its type an
 ``mvd_coding``                                     ``mvd[p]``
 ``mvp_l0_flag``                                    ``mvp_flag[p]``
 ``rqt_root_cbf``                                   ``rqt_root_cbf``
-``cbf_cb``, ``cbf_cr`` at transform depth 0        ``cbf_cb``, ``cbf_cr``
-``cbf_cb``, ``cbf_cr`` at transform depth 1        ``cbf_cb``/``cbf_cr`` and any non-zero level in that
-                                                   block (16×16 and 32×32 inter CUs other than 2N×2N)
+``cbf_cb``, ``cbf_cr`` at transform depth 0        ``cbf_cb[0]``, ``cbf_cr[0]``, or the OR of entries 0 to 3
+                                                   for a split 16×16 or 32×32 CU (Transform tree)
+``cbf_cb``, ``cbf_cr`` at transform depth 1        ``cbf_cb[b]``, ``cbf_cr[b]``, b the child in z-order
 ``cbf_luma``                                       ``cbf_luma[b]``, b the TU index in z-order
 ``cu_qp_delta_abs``, ``cu_qp_delta_sign_flag``     ``qp_delta`` in the first TU of the CU with a coded
                                                    luma or chroma block, when ``qp_delta_coded``
@@ -452,9 +476,8 @@ PU with an MVD                                           4 each
 2N×2N merge CU (no ``rqt_root_cbf``)                     1
 Transform tree (intra CU, or inter CU with a tree)       2
 Unsplit transform unit                                   2
-Transform unit of a split CU                             1
-Child chroma check, per child unit of a split 16×16 CU   12
-Child chroma check, per child unit of a split 32×32 CU   20
+Transform unit of a split 8×8 CU                         1
+Transform unit of a split 16×16 or 32×32 CU              3
 Coded block with one sub-block (4×4)                     6 + 2 × P
 Coded block with S sub-blocks, S > 1                     9 + S + 2 × P
 =======================================================  ==============================
@@ -463,16 +486,10 @@ For example, an 8×8 intra N×N CU with all four luma blocks and both chroma
 blocks coded, each with levels in its single sub-block, has at most
 2 + 4 + 2 + 4 × 1 + 6 × (6 + 2) = 60 idle cycles.
 
-The child chroma check applies to inter CUs of 16×16 and 32×32 that are not
-2N×2N. For each of the CU's ``cbf_cb`` and ``cbf_cr`` that is set, it reads
-every sub-block of the child chroma block to find the child's flag, whether
-or not that block turns out coded, so the figures hold for all four child
-units.
-
 The unit testbench counts the idle cycles of every CTU and fails when a CTU
 exceeds this bound. With seed 1 (``make test-unit-cabac``), both outputs at
-full rate and outside row 0, a CTU took at most 335 cycles beyond its coder
-commands in the simulator (357 under Verilator, whose random draws differ),
+full rate and outside row 0, a CTU took at most 399 cycles beyond its coder
+commands in the simulator (244 under Verilator, whose random draws differ),
 and at most 10 cycles beyond its commands and idle cycles together. The
 tightest CTU met the idle bound exactly under Verilator.
 

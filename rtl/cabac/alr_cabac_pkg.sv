@@ -86,7 +86,6 @@ package alr_cabac_pkg;
     logic [4:0]     x;
     logic [4:0]     y;
     logic [1:0]     scan_idx;
-    logic           probe;
   } resid_req_t;
 
   // Bypass string of up to 48 bins, first bin in bit 47

@@ -20,7 +20,6 @@ module alr_cabac_resid
     output logic       req_ready_o,
     input  resid_req_t req_i,
     output logic       done_o,
-    output logic       nonzero_o,
 
     output logic     coef_rd_valid_o,
     output coef_rd_t coef_rd_o,
@@ -507,7 +506,6 @@ module alr_cabac_resid
       rem_str_q <= '0;
       rem_len_q <= '0;
       done_o <= 1'b0;
-      nonzero_o <= 1'b0;
       need_scan_q <= '0;
       pf_pending_q <= '0;
       pf_valid_q <= 1'b0;
@@ -578,10 +576,9 @@ module alr_cabac_resid
             last_x_q <= load_last_x;
             last_y_q <= load_last_y;
             prefix_bin_q <= '0;
-            if (req_q.probe || (load_sig == '0)) begin
+            if (load_sig == '0) begin
               state_q <= RIdle;
-              done_o <= 1'b1;
-              nonzero_o <= (load_sig != '0);
+              done_o  <= 1'b1;
             end else begin
               state_q <= RLastX;
             end
@@ -589,10 +586,9 @@ module alr_cabac_resid
             last_sb_q <= find_last;
             sb_i_q <= find_last;
             need_scan_q <= find_need | 64'd1;
-            if (req_q.probe || !find_any) begin
+            if (!find_any) begin
               state_q <= RIdle;
-              done_o <= 1'b1;
-              nonzero_o <= find_any;
+              done_o  <= 1'b1;
             end else begin
               state_q <= RLastWait;
             end
@@ -852,8 +848,8 @@ module alr_cabac_resid
   endfunction
 
   `ALR_ASSERT(resid_found_level,
-              state_q == RFind && !req_q.probe && !single_sb && rd_pipe_valid_q == '0 |-> find_any)
-  `ALR_ASSERT(resid_found_single_level, single_return && !req_q.probe |-> load_sig != '0)
+              state_q == RFind && !single_sb && rd_pipe_valid_q == '0 |-> find_any)
+  `ALR_ASSERT(resid_found_single_level, single_return |-> load_sig != '0)
   `ALR_ASSERT(resid_prefetch_order, sb_load |-> !pf_pending_q[1] && !pf_issue_q)
   `ALR_ASSERT(resid_str_len, rem_len_q <= 6'(StrW))
   `ALR_ASSERT(resid_no_req_when_busy, req_valid_i |-> state_q == RIdle)

@@ -1,8 +1,8 @@
 // Transform tree of one CU: chroma and luma cbf flags, the QP delta in the
 // first transform unit with a coded block, and the residual blocks in syntax
 // order. The CU's own split (intra NxN, inter other than 2Nx2N) gives four
-// transform units, and for 16x16 and 32x32 inter CUs the chroma cbf of each
-// child comes from a probe of its levels by alr_cabac_resid.
+// transform units. A split 16x16 or 32x32 CU takes each child's chroma cbf
+// from the record and codes the OR of the four at depth 0.
 `include "alr_assert.svh"
 
 module alr_cabac_tu
@@ -34,9 +34,6 @@ module alr_cabac_tu
     TIdle,
     TCbfCb0,
     TCbfCr0,
-    TProbeCb,
-    TProbeCr,
-    TProbeWait,
     TCbfCb1,
     TCbfCr1,
     TCbfLuma,
@@ -53,8 +50,6 @@ module alr_cabac_tu
   tu_state_e               resid_ret_q;
   logic      [        1:0] tu_q;
   logic                    dqp_done_q;
-  logic                    child_cb_q;
-  logic                    child_cr_q;
   logic      [        2:0] bin_index_q;
   logic      [   StrW-1:0] str_q;
   logic      [StrLenW-1:0] str_len_q;
@@ -65,12 +60,18 @@ module alr_cabac_tu
   logic      [        2:0] log2_size;
   logic                    is_intra;
   logic                    split_tu;
+  logic                    child_chroma;
+  logic                    cbf_cb_root;
+  logic                    cbf_cr_root;
 
   assign x8 = cu_i.x8;
   assign y8 = cu_i.y8;
   assign log2_size = cu_i.log2_size;
   assign is_intra = (cu_i.pred == PredIntra);
   assign split_tu = is_intra ? (cu_i.part == PartNxN) : (cu_i.part != Part2Nx2N);
+  assign child_chroma = split_tu && (log2_size > 3'd3);
+  assign cbf_cb_root = child_chroma ? (cu_i.cbf_cb != '0) : cu_i.cbf_cb[0];
+  assign cbf_cr_root = child_chroma ? (cu_i.cbf_cr != '0) : cu_i.cbf_cr[0];
 
   // Transform unit geometry
   logic [2:0] tu_log2;
@@ -102,10 +103,10 @@ module alr_cabac_tu
       chroma_y = {1'b0, y8, 2'd0};
     end else if (tu_log2 > 3'd2) begin
       cbf_luma_tu = cu_i.cbf_luma[tu_q];
-      cbf_chroma_tu = child_cb_q || child_cr_q;
+      cbf_chroma_tu = cu_i.cbf_cb[tu_q] || cu_i.cbf_cr[tu_q];
       chroma_here = 1'b1;
-      cb_here = child_cb_q;
-      cr_here = child_cr_q;
+      cb_here = cu_i.cbf_cb[tu_q];
+      cr_here = cu_i.cbf_cr[tu_q];
       chroma_log2 = tu_log2 - 3'd1;
       chroma_x = tu_x >> 1;
       chroma_y = tu_y >> 1;
@@ -150,7 +151,6 @@ module alr_cabac_tu
   logic       resid_req_ready;
   resid_req_t resid_req;
   logic       resid_done;
-  logic       resid_nonzero;
   logic       resid_cmd_valid;
   logic       resid_cmd_ready;
   bin_cmd_t   resid_cmd;
@@ -165,7 +165,6 @@ module alr_cabac_tu
       .req_ready_o    (resid_req_ready),
       .req_i          (resid_req),
       .done_o         (resid_done),
-      .nonzero_o      (resid_nonzero),
       .coef_rd_valid_o(coef_rd_valid_o),
       .coef_rd_o      (coef_rd_o),
       .coef_rd_data_i (coef_rd_data_i),
@@ -184,25 +183,20 @@ module alr_cabac_tu
     resid_req.comp = CompY;
     case (state_q)
       TResidY: resid_req_valid = resid_req_ready && cbf_luma_tu;
-      TResidCb, TResidCr, TProbeCb, TProbeCr: begin
-        case (state_q)
-          TResidCb: resid_req_valid = resid_req_ready && chroma_here && cb_here;
-          TResidCr: resid_req_valid = resid_req_ready && chroma_here && cr_here;
-          TProbeCb: resid_req_valid = resid_req_ready && cu_i.cbf_cb[0];
-          default:  resid_req_valid = resid_req_ready && cu_i.cbf_cr[0];
-        endcase
-        resid_req.comp = (state_q == TResidCb || state_q == TProbeCb) ? CompCb : CompCr;
+      TResidCb, TResidCr: begin
+        if (state_q == TResidCb) resid_req_valid = resid_req_ready && chroma_here && cb_here;
+        else resid_req_valid = resid_req_ready && chroma_here && cr_here;
+        resid_req.comp = (state_q == TResidCb) ? CompCb : CompCr;
         resid_req.x = chroma_x;
         resid_req.y = chroma_y;
         resid_req.log2_size = chroma_log2;
         resid_req.scan_idx = chroma_scan;
-        resid_req.probe = (state_q == TProbeCb) || (state_q == TProbeCr);
       end
       default: ;
     endcase
   end
 
-  assign resid_active = (state_q == TResidWait) || (state_q == TProbeWait);
+  assign resid_active = (state_q == TResidWait);
 
   // Command of the current state
   logic           emit_valid;
@@ -218,19 +212,19 @@ module alr_cabac_tu
     case (state_q)
       TCbfCb0: begin
         emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxCbfChroma, cu_i.cbf_cb[0]);
+        emit_cmd   = regular_bin(CtxCbfChroma, cbf_cb_root);
       end
       TCbfCr0: begin
         emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxCbfChroma, cu_i.cbf_cr[0]);
+        emit_cmd   = regular_bin(CtxCbfChroma, cbf_cr_root);
       end
       TCbfCb1: begin
-        emit_valid = cu_i.cbf_cb[0];
-        emit_cmd   = regular_bin(CtxCbfChroma + 1, child_cb_q);
+        emit_valid = cbf_cb_root;
+        emit_cmd   = regular_bin(CtxCbfChroma + 1, cu_i.cbf_cb[tu_q]);
       end
       TCbfCr1: begin
-        emit_valid = cu_i.cbf_cr[0];
-        emit_cmd   = regular_bin(CtxCbfChroma + 1, child_cr_q);
+        emit_valid = cbf_cr_root;
+        emit_cmd   = regular_bin(CtxCbfChroma + 1, cu_i.cbf_cr[tu_q]);
       end
       TCbfLuma: begin
         emit_valid = split_tu || is_intra || cu_i.cbf_cb[0] || cu_i.cbf_cr[0];
@@ -263,8 +257,6 @@ module alr_cabac_tu
       resid_ret_q <= TIdle;
       tu_q <= '0;
       dqp_done_q <= 1'b0;
-      child_cb_q <= 1'b0;
-      child_cr_q <= 1'b0;
       bin_index_q <= '0;
       str_q <= '0;
       str_len_q <= '0;
@@ -287,36 +279,11 @@ module alr_cabac_tu
         TCbfCb0: if (cmd_ready_i) state_q <= TCbfCr0;
         TCbfCr0: begin
           if (cmd_ready_i) begin
-            state_q <= (split_tu && (log2_size > 3'd3)) ? TProbeCb : TCbfLuma;
+            state_q <= child_chroma ? TCbfCb1 : TCbfLuma;
           end
         end
 
         // Child chroma cbf of 16x16 and 32x32 split trees
-        TProbeCb: begin
-          child_cb_q <= 1'b0;
-          child_cr_q <= 1'b0;
-          if (!cu_i.cbf_cb[0]) begin
-            state_q <= TProbeCr;
-          end else if (resid_req_ready) begin
-            state_q <= TProbeWait;
-            resid_ret_q <= TProbeCr;
-          end
-        end
-        TProbeCr: begin
-          if (!cu_i.cbf_cr[0]) begin
-            state_q <= TCbfCb1;
-          end else if (resid_req_ready) begin
-            state_q <= TProbeWait;
-            resid_ret_q <= TCbfCb1;
-          end
-        end
-        TProbeWait: begin
-          if (resid_done) begin
-            state_q <= resid_ret_q;
-            if (resid_ret_q == TProbeCr) child_cb_q <= resid_nonzero;
-            else child_cr_q <= resid_nonzero;
-          end
-        end
         TCbfCb1: if (step) state_q <= TCbfCr1;
         TCbfCr1: if (step) state_q <= TCbfLuma;
         TCbfLuma: begin
@@ -372,7 +339,7 @@ module alr_cabac_tu
             next_state = TIdle;
             if (split_tu && (tu_q != 2'd3)) begin
               tu_q <= tu_q + 2'd1;
-              next_state = (log2_size > 3'd3) ? TProbeCb : TCbfLuma;
+              next_state = child_chroma ? TCbfCb1 : TCbfLuma;
             end
             if (chroma_here && cr_here) begin
               state_q <= TResidWait;

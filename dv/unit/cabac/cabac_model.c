@@ -17,6 +17,7 @@ enum { CU_X8, CU_Y8, CU_LOG2, CU_PRED, CU_PART, CU_MERGE0, CU_MERGE1, CU_MIDX0, 
        CU_MVP0, CU_MVP1, CU_MVDX0, CU_MVDY0, CU_MVDX1, CU_MVDY1, CU_PREV0, CU_MPM0 = 19,
        CU_REM0 = 23, CU_LMODE0 = 27, CU_CPRED = 31, CU_CMODE, CU_RQT, CU_CBFL0, CU_CBFCB = 38,
        CU_CBFCR, CU_DQP_CODED, CU_DQP, CU_N = 48 };
+/* CU_CBFCB and CU_CBFCR hold the record's four chroma cbf entries, entry b in bit b */
 enum { PRED_SKIP, PRED_INTER, PRED_INTRA };
 enum { PART_2Nx2N, PART_2NxN, PART_Nx2N, PART_NxN, PART_2NxnU, PART_2NxnD, PART_nLx2N,
        PART_nRx2N };
@@ -673,13 +674,6 @@ static int mode_scan(int mode) {
   return 0;
 }
 
-static int any_level(int comp, int x0, int y0, int log2) {
-  for (int y = 0; y < (1 << log2); y++)
-    for (int x = 0; x < (1 << log2); x++)
-      if (coef_at(comp, x0 + x, y0 + y)) return 1;
-  return 0;
-}
-
 static void code_dqp(const int *cu) {
   int v = cu[CU_DQP], a = abs(v), pre = a > 5 ? 5 : a;
   for (int k = 0; k < pre; k++) enc_bin(&ctx.dqp[k ? 1 : 0], 1);
@@ -697,11 +691,11 @@ static void transform_tree(const int *cu, int x0, int y0, int xb, int yb, int lo
   int cb = 0, cr = 0;
   if (log2 > 2) {
     if (depth == 0 || par_cb) {
-      cb = depth == 0 ? cu[CU_CBFCB] : any_level(1, x0 / 2, y0 / 2, log2 - 1);
+      cb = depth == 0 ? cu[CU_CBFCB] != 0 : (cu[CU_CBFCB] >> blk) & 1;
       enc_bin(&ctx.cbf_chroma[depth], cb);
     }
     if (depth == 0 || par_cr) {
-      cr = depth == 0 ? cu[CU_CBFCR] : any_level(2, x0 / 2, y0 / 2, log2 - 1);
+      cr = depth == 0 ? cu[CU_CBFCR] != 0 : (cu[CU_CBFCR] >> blk) & 1;
       enc_bin(&ctx.cbf_chroma[depth], cr);
     }
   } else {

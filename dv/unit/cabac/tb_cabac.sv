@@ -555,6 +555,7 @@ module tb_cabac;
   endfunction
 
   int qg_done;
+  int child_chroma_blocks = 0;
   cu_syn_t cu_gen[MaxCusPerCtu];
   int num_cu;
 
@@ -607,8 +608,16 @@ module tb_cabac;
     // Residual
     has_cbf  = 0;
     if (c.pred == PredIntra || (c.pred == PredInter && c.rqt_root_cbf)) begin
-      c.cbf_cb = 1'(rnd(3) == 0);
-      c.cbf_cr = 1'(rnd(3) == 0);
+      // A split 16x16 or 32x32 CU has one chroma TU per child, the others one in all
+      if (split_tu && log2 > 3) begin
+        for (int b = 0; b < 4; b++) begin
+          c.cbf_cb[b] = 1'(rnd(3) == 0);
+          c.cbf_cr[b] = 1'(rnd(3) == 0);
+        end
+      end else begin
+        c.cbf_cb[0] = 1'(rnd(3) == 0);
+        c.cbf_cr[0] = 1'(rnd(3) == 0);
+      end
       if (!split_tu) begin
         c.cbf_luma[0] = 1'(rnd(2));
         if (c.pred == PredInter && !c.cbf_cb && !c.cbf_cr) c.cbf_luma[0] = 1'b1;
@@ -622,9 +631,21 @@ module tb_cabac;
           else fill_block(0, x8 * 8, y8 * 8, size);
         end
       end
-      if (c.cbf_cb) fill_block(1, x8 * 4, y8 * 4, size / 2);
-      if (c.cbf_cr) fill_block(2, x8 * 4, y8 * 4, size / 2);
-      has_cbf = (c.cbf_luma != '0) || c.cbf_cb || c.cbf_cr;
+      if (split_tu && log2 > 3) begin
+        for (int b = 0; b < 4; b++) begin
+          int cx;
+          int cy;
+          cx = x8 * 4 + (b % 2) * size / 4;
+          cy = y8 * 4 + (b / 2) * size / 4;
+          if (c.cbf_cb[b]) fill_block(1, cx, cy, size / 4);
+          if (c.cbf_cr[b]) fill_block(2, cx, cy, size / 4);
+          child_chroma_blocks += int'(c.cbf_cb[b]) + int'(c.cbf_cr[b]);
+        end
+      end else begin
+        if (c.cbf_cb[0]) fill_block(1, x8 * 4, y8 * 4, size / 2);
+        if (c.cbf_cr[0]) fill_block(2, x8 * 4, y8 * 4, size / 2);
+      end
+      has_cbf = (c.cbf_luma != '0) || (c.cbf_cb != '0) || (c.cbf_cr != '0);
     end
 
     // Quantization group and the CU that carries its delta
@@ -822,9 +843,7 @@ module tb_cabac;
               end
             end
           end else begin
-            int chroma_sbs;
-            chroma_sbs = 1 << (2 * (log2 - 4));
-            bound += 2 * (2 + chroma_sbs + ((chroma_sbs == 1) ? 2 : 3)) + 2;
+            bound += 2;
             for (int comp = 1; comp < 3; comp++) begin
               if (block_coded(comp, tx / 2, ty / 2, log2 - 2)) begin
                 bound += 2 + block_idle(comp, tx / 2, ty / 2, log2 - 2);
@@ -1198,6 +1217,9 @@ module tb_cabac;
              max_excess);
     $display("unit test: at most %0d of them beyond the binarizer's idle cycles", max_tail);
     $display("unit test: idle bound met with at least %0d cycles to spare", min_idle_slack);
+    $display("unit test: %0d chroma blocks in children of split 16x16 and 32x32 CUs",
+             child_chroma_blocks);
+    if (child_chroma_blocks == 0) fail("no child chroma block of a split CU was coded");
     decode_check();
 
     // Resets in mid-traffic
