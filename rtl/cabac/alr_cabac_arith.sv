@@ -463,6 +463,24 @@ module alr_cabac_arith
 
   assign idle_o = pipe_empty && !init_busy_q && !evt_valid_o;
 
+`ifndef SYNTHESIS
+  // The flush drops the low update of up to two commands taken after a
+  // terminating bin equal to 1, so only a segment start may follow it.
+  logic term_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_open_q <= 1'b0;
+    end else if (clear_i || start_take) begin
+      term_open_q <= 1'b0;
+    end else if (cmd_take && (cmd_i.kind == CmdTerm) && cmd_i.bin) begin
+      term_open_q <= 1'b1;
+    end
+  end
+
+  `ALR_ASSERT(arith_start_after_term, term_open_q |-> !cmd_take)
+`endif
+
   `ALR_ASSERT(arith_range_norm, range_q >= 9'd256 && range_q <= 9'd510)
   `ALR_ASSERT(arith_pend_bound, pend_q <= PendW'(14))
   `ALR_ASSERT(arith_ctx_index, cmd_valid_i |-> cmd_i.ctx < CtxW'(NumCtx))
