@@ -674,6 +674,20 @@ module alr_cabac_bin
   `ALR_ASSERT(bin_cu_count, start_i |-> num_cu_i != '0 && num_cu_i <= 5'(MaxCusPerCtu))
   `ALR_ASSERT(bin_start_idle, start_i |-> state_q == BIdle)
   `ALR_ASSERT(bin_sao_range, state_q == BSaoOffset |-> sao_abs <= 6'(sao_max))
+`ifndef SYNTHESIS
+  // Edge offsets carry the signs HEVC infers: categories 1 and 2 up, 3 and 4 down
+  logic sao_sign;
+  logic sao_sign_ok;
+  logic sao_merge_ok;
+
+  assign sao_sign = sao_comp.offset[sao_index_q][5];
+  assign sao_sign_ok = (sao_index_q < 2'd2) ? !sao_sign : (sao_sign || (sao_abs == '0));
+  assign sao_merge_ok = (!sao_i.merge_left || (token_q.ctu_x != '0)) &&
+                        (!sao_i.merge_up || (token_q.ctu_y != '0));
+
+  `ALR_ASSERT(bin_sao_edge_sign, state_q == BSaoOffset && sao_type == SaoEdge |-> sao_sign_ok)
+  `ALR_ASSERT(bin_sao_merge_avail, state_q == BSaoMergeLeft |-> sao_merge_ok)
+`endif
   `ALR_ASSERT(bin_merge_range, state_q == BMergeIdx |-> cu_q.merge_idx[pu_q[0]] <= 3'd4)
   `ALR_ASSERT(bin_intra_part,
               state_q == BPart && is_intra |-> log2_size == 3'd3 || cu_q.part == Part2Nx2N)

@@ -716,27 +716,84 @@ module tb_cabac;
     end
   endtask
 
+  // Directed SAO cases walk every pair of luma and chroma types, every edge
+  // class, both ends of the band position and the largest offsets
+  int sao_directed = 0;
+  int sao_case = 0;
+  int sao_seen_type[3][3];
+  int sao_seen_class[4];
+  int sao_seen_merge[2];
+  int sao_seen_max = 0;
+
+  function automatic int sao_offset(input int k, input int i, input sao_type_e t, input int cmax);
+    int v;
+    if (t == SaoOff) return 0;
+    case ((k + i) % 4)
+      0: v = cmax;
+      1: v = 0;
+      2: v = 1;
+      default: v = cmax - 1 - (k % cmax);
+    endcase
+    if (t == SaoBand) return ((k / 4 + i) % 2 != 0) ? -v : v;
+    return (i >= 2) ? -v : v;
+  endfunction
+
   task automatic gen_sao(input int ctu_x, input int ctu_y, output sao_param_t s);
     int cmax;
+    int k;
     s = '0;
     foreach (sao_a[i]) sao_a[i] = 0;
     if (!cfg.sao_en) return;
     cmax = (cfg.fmt == FmtP010) ? 31 : 7;
-    s.merge_left = (ctu_x > 0) && rnd(4) == 0;
-    s.merge_up = (ctu_y > 0) && rnd(4) == 0;
+    k = sao_case;
+    if (sao_directed) begin
+      sao_case++;
+      s.merge_left = (ctu_x > 0) && (k % 11 == 9);
+      s.merge_up   = (ctu_y > 0) && (k % 11 == 10);
+    end else begin
+      s.merge_left = (ctu_x > 0) && rnd(4) == 0;
+      s.merge_up   = (ctu_y > 0) && rnd(4) == 0;
+    end
     for (int c = 0; c < 3; c++) begin
       sao_type_e t;
-      t = (c == 2) ? s.comp[1].type_idx : sao_type_e'(rnd(3));
+      if (c == 2) t = s.comp[1].type_idx;
+      else if (sao_directed) t = sao_type_e'((c == 0) ? k % 3 : (k / 3) % 3);
+      else t = sao_type_e'(rnd(3));
       s.comp[c].type_idx = t;
-      s.comp[c].band_pos = 5'(rnd(32));
-      s.comp[c].eo_class = 2'(rnd(4));
+      if (sao_directed) begin
+        s.comp[c].band_pos = 5'((k % 2 != 0) ? 31 - c : (k * 5 + c) % 32);
+        s.comp[c].eo_class = 2'((k + c) % 4);
+      end else begin
+        s.comp[c].band_pos = 5'(rnd(32));
+        s.comp[c].eo_class = 2'(rnd(4));
+      end
       for (int i = 0; i < 4; i++) begin
         int v;
-        v = rnd(cmax + 1);
-        if (t == SaoBand) v = rnd(2) ? -v : v;
-        if (t == SaoEdge && i >= 2) v = -v;
-        if (t == SaoOff) v = 0;
+        if (sao_directed) begin
+          v = sao_offset(k + c, i, t, cmax);
+        end else begin
+          v = rnd(cmax + 1);
+          if (t == SaoBand) v = rnd(2) ? -v : v;
+          if (t == SaoEdge && i >= 2) v = -v;
+          if (t == SaoOff) v = 0;
+        end
         s.comp[c].offset[i] = 6'(v);
+      end
+    end
+
+    // What reaches the stream
+    if (s.merge_left) sao_seen_merge[0]++;
+    else if (s.merge_up) sao_seen_merge[1]++;
+    else begin
+      sao_seen_type[s.comp[0].type_idx][s.comp[1].type_idx]++;
+      for (int c = 0; c < 2; c++) begin
+        if (s.comp[c].type_idx == SaoEdge) sao_seen_class[s.comp[c].eo_class]++;
+        for (int i = 0; i < 4; i++) begin
+          if (s.comp[c].type_idx != SaoOff && (s.comp[c].offset[i] == 6'(cmax) ||
+                                               s.comp[c].offset[i] == 6'(-cmax))) begin
+            sao_seen_max++;
+          end
+        end
       end
     end
     sao_a[0] = int'(s.merge_left);
@@ -1196,6 +1253,29 @@ module tb_cabac;
     set_picture(40, 64, 1, 1, 1, 0);
     run_picture(1, 0);
     run_picture(0, 1);
+
+    // Directed SAO cases in 8 and 10 bits, twelve CTUs a picture
+    sao_directed = 1;
+    set_picture(128, 96, 0, 1, 0, 1);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    set_picture(128, 96, 1, 1, 0, 1);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    sao_directed = 0;
+    for (int l = 0; l < 3; l++) begin
+      for (int c = 0; c < 3; c++) begin
+        if (sao_seen_type[l][c] == 0)
+          fail($sformatf("SAO luma type %0d with chroma type %0d unseen", l, c));
+      end
+    end
+    foreach (sao_seen_class[e]) begin
+      if (sao_seen_class[e] == 0) fail($sformatf("SAO edge class %0d unseen", e));
+    end
+    if (sao_seen_merge[0] == 0 || sao_seen_merge[1] == 0) fail("an SAO merge was not coded");
+    if (sao_seen_max == 0) fail("no SAO offset at the largest magnitude");
+    $display("SAO cases: %0d merge left, %0d merge up, %0d offsets at the largest magnitude",
+             sao_seen_merge[0], sao_seen_merge[1], sao_seen_max);
 
     // Outputs at full rate, to see the binarizer's own cycles outside row 0,
     // whose first CTU also initializes the contexts
