@@ -430,10 +430,18 @@ Bytes are placed only while, with them, (issue pointer − ``RING_RDPTR``) mod
 so the writer places bytes at most every other cycle and sees a new
 ``RING_RDPTR`` value two cycles after it is written. The write pointer
 (``ring_wrptr_o``) advances by the bytes of a line when its write response
-returns, in request order. At most eight lines are outstanding. An error
-response advances the pointer like any other, because alr_fetch reports the
-error and the picture is not expected to decode. ``RING_BASE`` must be 16-byte
-aligned and ``RING_SIZE`` at least 32.
+returns, in request order. At most eight lines are outstanding. ``RING_BASE``
+must be 16-byte aligned and ``RING_SIZE`` at least 32.
+
+An error response pulses ``ring_err_o`` and leaves the write pointer where it
+was. From then on the writer issues nothing: it drops the line it is
+gathering, lets the outstanding responses return without moving the pointer,
+and then takes each word as soon as it is offered, so the ring neither stalls
+nor loses its place. Row-end words still count for row done when they are
+dropped. The first word of the next picture (the word with ``tuser``) waits
+until no response is outstanding, the issue pointer is then set back to the
+write pointer, and writing starts again. The Interface specification gives
+what software sees (Stream ring).
 
 Row done
 ~~~~~~~~

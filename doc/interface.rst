@@ -321,6 +321,19 @@ only one 16-byte slot is left free, so equal pointers mean empty. A full ring
 stalls the pipeline until software moves ``RING_RDPTR``. Both pointers return to
 0 on either reset.
 
+The ring is written in 16-byte lines, and ``RING_WRPTR`` moves past a line's
+bytes only when the line's write response has returned without an error. An
+error response on a ring line sets ``ERR_STATUS.AXI_WRITE`` as every write
+error does. ``RING_WRPTR`` then stays at the first byte of the failed line,
+and the rest of that picture is left out of the ring while the AXI4-Stream
+output carries it in full, so a full ring cannot stall the pipeline from then
+on. The next picture, which is IDR because of the error, is written from
+``RING_WRPTR`` on. Software therefore finds in the ring a stream that ends
+before the failed line and continues with a complete IDR access unit. Lines
+that were already issued after the failed one may have been written to
+memory beyond ``RING_WRPTR``, and they are overwritten by the following
+picture.
+
 Shadow registers
 ----------------
 

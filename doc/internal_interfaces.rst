@@ -166,5 +166,7 @@ Status
 alr_fetch pulses ``rd_err`` and ``wr_err`` for every error response, and holds
 ``wr_idle`` high while no write is queued or outstanding. alr_cabac pulses
 ``ctu_bits_valid`` with the bits of each CTU, pulses ``row_done`` when the
-last byte of a row's slice segment has left on every enabled output, and holds
-``out_idle`` high while its output FIFO and ring writer are empty.
+last byte of a row's slice segment has left on every enabled output, pulses
+``ring_err`` for every stream-ring line whose write response carries an
+error, and holds ``out_idle`` high while its output FIFO and ring writer are
+empty. The same error response also gives a ``wr_err`` pulse from alr_fetch.

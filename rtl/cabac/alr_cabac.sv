@@ -48,6 +48,7 @@ module alr_cabac
     input  logic                         ring_wr_resp_err_i,
     input  logic                  [31:0] ring_rdptr_i,
     output logic                  [31:0] ring_wrptr_o,
+    output logic                         ring_err_o,
 
     // Status
     output logic               ctu_bits_valid_o,
@@ -298,6 +299,7 @@ module alr_cabac
       .resp_valid_i(ring_wr_resp_valid_i),
       .resp_err_i  (ring_wr_resp_err_i),
       .wrptr_o     (ring_wrptr_o),
+      .err_o       (ring_err_o),
       .row_evt_o   (ring_row_evt),
       .idle_o      (ring_idle)
   );

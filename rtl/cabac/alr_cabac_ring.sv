@@ -2,7 +2,9 @@
 // 16-byte line at a time, and each line goes out as a single-beat write with
 // strobes when it is full or a NAL unit ends. Bytes are placed only while the
 // ring keeps one 16-byte slot free, and the write pointer moves when the
-// write response of a line returns.
+// write response of a line returns. After an error response the pointer stays
+// at the failed line, the rest of the picture is dropped, and writing starts
+// again there with the next picture.
 `include "alr_assert.svh"
 
 module alr_cabac_ring
@@ -18,10 +20,7 @@ module alr_cabac_ring
     input logic [        31:0] rdptr_i,
 
     input  logic      head_valid_i,
-    // The picture-start mark matters for the stream only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  out_word_t head_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      word_done_o,
 
     output logic                req_valid_o,
@@ -33,6 +32,7 @@ module alr_cabac_ring
     input  logic                resp_valid_i,
     input  logic                resp_err_i,
     output logic         [31:0] wrptr_o,
+    output logic                err_o,
 
     output logic row_evt_o,
     output logic idle_o
@@ -94,6 +94,12 @@ module alr_cabac_ring
   logic         [                  15:0]      strb_new;
   logic         [          AxiAddrW-1:0]      addr_new;
 
+  // Write error state
+  logic                                       failed_q;
+  logic                                       resp_err;
+  logic                                       drop;
+  logic                                       resume;
+
   assign issue_free = !req_valid_q && !beat_valid_q;
   assign offset = issue_ptr_q[3:0];
   assign avail = 5'(head_i.count) - 5'(consumed_q);
@@ -101,8 +107,8 @@ module alr_cabac_ring
   assign take = (avail < room) ? avail : room;
   assign finishing = (5'(consumed_q) + take == 5'(head_i.count));
   assign closing = (5'(offset) + take == 5'd16) || (finishing && head_i.nal_last);
-  assign place = enable_i && head_valid_i && !placed_q && (space_q >= 34'(take)) &&
-                 (!closing || (issue_free && rec_ready)) && !clear_i;
+  assign place = enable_i && head_valid_i && !placed_q && !failed_q &&
+                 (space_q >= 34'(take)) && (!closing || (issue_free && rec_ready)) && !clear_i;
   // A line never crosses the end of the ring, so a placement that reaches the
   // end wraps to 0. The distance to the end is a register, which is fresh
   // because placements are at least two cycles apart.
@@ -122,7 +128,16 @@ module alr_cabac_ring
     end
   end
 
-  assign word_done_o = place && finishing;
+  // Once a line has failed, words are dropped until the next picture starts
+  // with an empty response queue. Dropping also waits for that queue, so row
+  // events stay in order.
+  assign resp_err = resp_valid_i && rec_valid && resp_err_i;
+  assign resume = enable_i && head_valid_i && failed_q && head_i.au_first &&
+                  (consumed_q == '0) && !rec_valid && issue_free && !clear_i;
+  assign drop = enable_i && head_valid_i && failed_q && !(head_i.au_first && (consumed_q == '0)) &&
+                !rec_valid && issue_free && !clear_i;
+
+  assign word_done_o = (place && finishing) || drop;
   assign rec_push = place && closing;
   assign rec_in = '{
           bytes: line_bytes_q + take,
@@ -147,6 +162,7 @@ module alr_cabac_ring
       beat_valid_q <= 1'b0;
       req_q <= '0;
       beat_q <= '0;
+      failed_q <= 1'b0;
     end else if (clear_i) begin
       issue_ptr_q <= '0;
       issue_to_end_q <= '0;
@@ -158,6 +174,7 @@ module alr_cabac_ring
       line_bytes_q <= '0;
       req_valid_q <= 1'b0;
       beat_valid_q <= 1'b0;
+      failed_q <= 1'b0;
     end else begin
       // The space check reads registers, so placement waits a cycle after each use
       placed_q <= place;
@@ -197,6 +214,21 @@ module alr_cabac_ring
           line_bytes_q <= line_bytes_q + take;
         end
       end
+
+      // Write error: forget the line being gathered, which lies past the failed one
+      if (drop) begin
+        consumed_q <= '0;
+      end
+      if (resp_err) begin
+        failed_q <= 1'b1;
+        line_strb_q <= '0;
+        line_bytes_q <= '0;
+      end
+      if (resume) begin
+        failed_q <= 1'b0;
+        placed_q <= 1'b1;
+        issue_ptr_q <= wrptr_q;
+      end
     end
   end
 
@@ -226,7 +258,7 @@ module alr_cabac_ring
       wrptr_q <= '0;
     end else if (clear_i) begin
       wrptr_q <= '0;
-    end else if (resp_valid_i && rec_valid) begin
+    end else if (resp_valid_i && rec_valid && !resp_err_i && !failed_q) begin
       wrptr_q <= wrptr_sum;
     end
   end
@@ -236,7 +268,8 @@ module alr_cabac_ring
   assign beat_valid_o = beat_valid_q;
   assign beat_o = beat_q;
   assign wrptr_o = wrptr_q;
-  assign row_evt_o = resp_valid_i && rec_valid && rec_out.row_end;
+  assign err_o = resp_err;
+  assign row_evt_o = (resp_valid_i && rec_valid && rec_out.row_end) || (drop && head_i.row_end);
   assign idle_o = (line_strb_q == '0) && issue_free && !rec_valid && (consumed_q == '0);
 
   // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
@@ -247,6 +280,9 @@ module alr_cabac_ring
   `ALR_ASSERT(ring_no_overfill, place |-> space_q >= 34'(take))
   `ALR_ASSERT(ring_line_aligned, req_valid_o |-> req_o.addr[3:0] == '0)
   `ALR_COVER(ring_full_stall, enable_i && head_valid_i && space_q < 34'(take))
+  `ALR_ASSERT(ring_no_place_failed, failed_q |-> !place)
+  `ALR_ASSERT(ring_drop_resume_apart, !(drop && resume))
   `ALR_COVER(ring_error_resp, resp_valid_i && resp_err_i)
+  `ALR_COVER(ring_resume, resume)
 
 endmodule

@@ -109,6 +109,10 @@ module alr_venc
   logic        wr_err;
   logic        out_idle;
   logic        row_done;
+  // A ring write error also reaches ERR_STATUS through alr_fetch's wr_err
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        ring_err;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        ctu_bits_valid;
   ctu_bits_t   ctu_bits;
   logic [31:0] ring_rdptr;
@@ -682,6 +686,7 @@ module alr_venc
       .ring_wr_resp_err_i   (cabac_wr_resp_err),
       .ring_rdptr_i         (ring_rdptr),
       .ring_wrptr_o         (ring_wrptr),
+      .ring_err_o           (ring_err),
       .ctu_bits_valid_o     (ctu_bits_valid),
       .ctu_bits_o           (ctu_bits),
       .row_done_o           (row_done),

@@ -349,6 +349,8 @@ module tb_cabac;
   logic                         beat_ready = 1'b0;
   mem_wr_beat_t                 beat;
   logic                         resp_valid = 1'b0;
+  logic                         resp_err = 1'b0;
+  logic                         ring_err;
   logic         [         31:0] rdptr = '0;
   logic         [         31:0] wrptr;
   logic                         bits_valid;
@@ -386,9 +388,10 @@ module tb_cabac;
       .ring_wr_beat_ready_i(beat_ready),
       .ring_wr_beat_o      (beat),
       .ring_wr_resp_valid_i(resp_valid),
-      .ring_wr_resp_err_i  (1'b0),
+      .ring_wr_resp_err_i  (resp_err),
       .ring_rdptr_i        (rdptr),
       .ring_wrptr_o        (wrptr),
+      .ring_err_o          (ring_err),
       .ctu_bits_valid_o    (bits_valid),
       .ctu_bits_o          (bits),
       .row_done_o          (row_done),
@@ -460,6 +463,15 @@ module tb_cabac;
   logic ring_sw_reset = 1'b0;
   int ring_reader_percent = 30;
 
+  // Error injection on one ring write response, and the bytes the write
+  // pointer has passed over since the last reset
+  int resp_count = 0;
+  int fail_resp = -1;
+  int ring_errors = 0;
+  int ring_written = 0;
+  int written_at_error = -1;
+  logic [31:0] wrptr_seen = '0;
+
   always_ff @(posedge clk) begin
     req_ready  <= ($urandom % 4) != 0;
     beat_ready <= ($urandom % 4) != 0;
@@ -482,9 +494,24 @@ module tb_cabac;
       resp_delay.push_back(3 + $urandom % 20);
     end
     foreach (resp_delay[i]) resp_delay[i]--;
+    resp_err <= 1'b0;
     if (resp_delay.size() != 0 && resp_delay[0] <= 0) begin
       resp_valid <= 1'b1;
+      resp_err   <= (resp_count == fail_resp);
+      resp_count++;
       void'(resp_delay.pop_front());
+    end
+    if (ring_err) begin
+      ring_errors++;
+      written_at_error = ring_written;
+      if (!resp_valid || !resp_err) fail("ring error reported without an error response");
+    end
+    if (ring_sw_reset) begin
+      wrptr_seen   <= '0;
+      ring_written <= 0;
+    end else if (wrptr != wrptr_seen) begin
+      wrptr_seen   <= wrptr;
+      ring_written <= ring_written + int'((wrptr - wrptr_seen + RingSize) % RingSize);
     end
     if (ring_sw_reset) begin
       rdptr <= '0;
@@ -1082,9 +1109,18 @@ module tb_cabac;
     cfg.ring_size = RingSize;
   endtask
 
-  task automatic check_stream(input int byte_base, input int nal_base, input int au_base);
+  // With ring_cut set, the ring holds the model's bytes up to ring_cut and
+  // then those from the second picture on
+  task automatic check_stream(input int byte_base, input int nal_base, input int au_base,
+                              input int ring_cut = -1);
     int len;
+    byte unsigned ring_expected[$];
     len = model_stream_len();
+    for (int i = 0; i < len; i++) begin
+      if (ring_cut < 0 || i < ring_cut || i >= au_expected[1]) begin
+        ring_expected.push_back(byte'(model_stream_byte(i)));
+      end
+    end
     if (axis_bytes.size() - byte_base != len) begin
       fail($sformatf("stream: %0d bytes, model %0d", axis_bytes.size() - byte_base, len));
     end
@@ -1109,12 +1145,12 @@ module tb_cabac;
         end
       end
     end
-    if (ring_seen.size() != len) begin
-      fail($sformatf("ring reader saw %0d bytes of %0d", ring_seen.size(), len));
+    if (ring_seen.size() != ring_expected.size()) begin
+      fail($sformatf("ring reader saw %0d bytes of %0d", ring_seen.size(), ring_expected.size()));
     end
-    for (int i = 0; i < len && i < ring_seen.size(); i++) begin
-      if (ring_seen[i] != byte'(model_stream_byte(i))) begin
-        fail($sformatf("ring byte %0d is %02x, model %02x", i, ring_seen[i], model_stream_byte(i)));
+    for (int i = 0; i < ring_expected.size() && i < ring_seen.size(); i++) begin
+      if (ring_seen[i] != ring_expected[i]) begin
+        fail($sformatf("ring byte %0d is %02x, expected %02x", i, ring_seen[i], ring_expected[i]));
         break;
       end
     end
@@ -1177,6 +1213,46 @@ module tb_cabac;
     check_stream(byte_base, nal_base, au_index);
     $display("%s reset test: %0d bytes after the reset, %0d closing beats so far",
              hard ? "hard" : "soft", model_stream_len(), close_beats);
+  endtask
+
+  // An error response on one ring line: the write pointer stops before that
+  // line, the rest of the picture is dropped from the ring, and the next
+  // picture, an IDR picture, follows in the ring from there
+  task automatic ring_error_test();
+    int au_index;
+    int byte_base;
+    int nal_base;
+    drain();
+    apply_reset(0);
+    repeat (10) @(posedge clk);
+    au_index  = axis_au_starts.size();
+    byte_base = axis_bytes.size();
+    nal_base  = axis_nal_ends.size();
+    ring_seen.delete();
+    model_reset();
+    au_expected.delete();
+    ring_errors = 0;
+    written_at_error = -1;
+    ring_reader_percent = 30;
+    set_picture(64, 64, 0, 1, 1, 1);
+    fail_resp = resp_count + 8 + rnd(16);
+    run_picture(1, 0);
+    run_picture(1, 0);
+    drain();
+    fail_resp = -1;
+    if (ring_errors != 1)
+      fail($sformatf("%0d ring errors reported for one error response", ring_errors));
+    if (written_at_error < 0 || written_at_error >= au_expected[1]) begin
+      fail($sformatf(
+           "ring write pointer at %0d bytes when the error came, picture 2 at %0d",
+           written_at_error,
+           au_expected[1]
+           ));
+      return;
+    end
+    check_stream(byte_base, nal_base, au_index, written_at_error);
+    $display("ring error test: ring cut after %0d bytes, picture 2 from byte %0d",
+             written_at_error, au_expected[1]);
   endtask
 
   // Decodes the stream with ffmpeg; a missing ffmpeg or directory fails the test
@@ -1305,6 +1381,7 @@ module tb_cabac;
     // Resets in mid-traffic
     reset_test(0);
     reset_test(1);
+    ring_error_test();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
