@@ -505,10 +505,19 @@ The tail figure is a measurement, not a bound derived from the RTL, and it
 grows when an output holds the coder back. The bypass bins also cost more
 than a quarter cycle each, because every bypass string of the table under
 Binarization takes one command per group of up to four, so a string of n bins
-takes ceil(n / 4) commands. The S4 budget of 2,850 cycles therefore holds only
-when the bin guard counts the regular and terminate bins, ceil(n / 4) for
-every bypass string (or a quarter of the bypass bins plus one per string),
-the idle bound above and the tail.
+takes ceil(n / 4) commands. The bin guard of alr_md charges all of this, per
+CU, per coded block and per CTU (Mode decision document, Bin guard), so the
+S4 budget of 2,850 cycles holds while both outputs keep up.
+
+The unit testbench checks that charge on every CTU it runs with both outputs
+at full rate, and it also runs a worst case: intra CTUs of sixteen 8×8, four
+16×16 or one 32×32 CU in Main at QP 0 and Main 10 at QP −12, every block
+filled with noise and then thinned by the guard's rule. With seed 1 under
+Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,091
+cycles, no CTU took more than its charge, and no CTU took more than 138
+cycles beyond its CU and block charges, against the Reserve of 400. The
+guard's charge is an upper bound and is far from tight on such content, so
+it drops residual that would have fitted.
 
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
 gives 28,650 cells, 5,726 of them registers, and meets the 2,500 ps clock with

@@ -242,27 +242,59 @@ Transform page asks.
 Bin guard
 ---------
 
-The guard keeps the S4 slot within 2,850 cycles. It counts cycles of
-alr_cabac as regular bins plus a quarter of the bypass bins. For a TU of
-log2 size L with stats N = ``num_nz`` and A = ``abs_sum``::
+The guard keeps the S4 slot within 2,850 cycles on any content. alr_cabac
+spends one cycle per coder command and, in the cycles in which its binarizer
+has no command ready, the idle cycles that the Entropy coding document bounds
+(Cycle costs). The guard charges every CU a fixed amount for its syntax
+without residual, every kept transform block an upper bound on the commands
+and idle cycles of its ``residual_coding``, and every CTU a reserve.
 
-    NSB     = max(1, 2^(2L - 4))        sub-blocks
-    G       = min(NSB, N)
-    Lg      = number of bits of A       (0 for A = 0)
-    regular = 2(2L - 1) + NSB + 16G + N + G + 2
-    bypass  = 2(L - 2) + 15N + 2 min(A, N Lg)
-    cycles  = regular + ceil(bypass / 4)
+For a block of log2 size L (2 to 5, luma or chroma) with statistics N =
+``num_nz`` and A = ``abs_sum``, in integers with ``/`` rounding down::
 
-Each CU counts CuCycles = 80 for its syntax without residual, and the CTU
-counts a Reserve of 400 for SAO, the segment end and the headers. When a CU
-starts, ``used`` grows by CuCycles. A TU with ``cbf`` set keeps its residual
-when::
+    NSB     = 4^(L - 2)                  sub-blocks
+    G       = min(NSB, N)                sub-blocks with a level, at most
+    P       = min(NSB, N + 1)            sub-blocks coded, at most
+    Lg      = number of bits of A        (0 for A = 0)
+    S       = min(A, N * Lg)
+    R       = min(N, max(A - N, 0) + max(N - 8, 0))
+    regular = 2(2L - 1) + max(NSB - 2, 0) + 16P + min(N, 8G) + G
+    bypass  = (L - 1)/2 + (N + 3G)/4 + R + (S + R)/2
+    idle    = 6 + 2P                     when NSB = 1
+              9 + NSB + 2P               when NSB > 1
+    cycles  = regular + bypass + idle
+
+The regular term counts the last-position prefixes, the coded sub-block
+flags, the significance flags, and the greater-1 and greater-2 flags. The
+bypass term counts commands, not bins, because alr_cabac sends each bypass
+string in groups of up to four. (L - 1)/2 covers the last-position suffix,
+(N + 3G)/4 the sign strings (one per sub-block), and R + (S + R)/2 the
+strings of ``coeff_abs_level_remaining``. R bounds the number of those
+strings, because only a level above 1 or a level past the eighth of its
+sub-block codes one, and a level of B bits needs at most 1 + ceil(B/2)
+commands for it. The idle term is the coded-block row of the idle table in
+the Entropy coding document.
+
+Each CU counts CuCycles = 97, the largest residual-free CU: a 32×32 AMP CU
+with two AMVP PUs whose MVD components each take 8 commands, its split
+transform tree with every chroma flag, and the largest QP delta, which gives
+73 commands and 24 idle cycles. The CTU counts a Reserve of 400 for SAO
+syntax (at most 111 commands and 20 idle cycles), the split flags, the
+segment end, the context initialization of row 0, the headers at the start
+of a row and the tail from the last command to ``done_o``.
+
+When a CU starts, ``used`` grows by CuCycles. A block with ``cbf`` set keeps
+its residual when::
 
     used + cycles + CuCycles * (CUs after this one) + Reserve <= 2850
 
-and ``used`` then grows by cycles. Otherwise the TU is coded with cbf clear.
-``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen CUs and
-no residual the bound is 1,680, so the guard can always be met.
+and ``used`` then grows by cycles. Otherwise the block is coded with cbf
+clear. ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen
+CUs and no residual the bound is 1,952, so the guard can always be met.
+
+For example, a 4×4 block with N = 16 and A = 30 has P = G = 1, Lg = 5,
+S = 30 and R = 16, so regular = 6 + 0 + 16 + 8 + 1 = 31, bypass = 0 + 4 + 16
++ 23 = 43, idle = 8 and cycles = 82.
 
 CU syntax record
 ----------------

@@ -1,4 +1,8 @@
-// Bin guard: bounds the S4 cycles of every kept TU against the slot budget
+// Bin guard: bounds the S4 cycles of every kept TU against the slot budget.
+// Stage 1 turns a block's statistics into an upper bound on the coder
+// commands and binarizer idle cycles that alr_cabac spends on it, and stage 2
+// keeps the block only when that bound, the residual-free syntax of the CUs
+// still to come and the CTU reserve fit in the budget.
 `include "alr_assert.svh"
 
 module alr_md_guard
@@ -23,23 +27,46 @@ module alr_md_guard
 );
 
   localparam int unsigned WideW = 24;
+  localparam int unsigned CuCycles = 97;
+  localparam int unsigned Reserve = 400;
 
-  // Stage 1: bins of the TU
-  logic [10:0] num_nz;
-  logic [19:0] abs_sum;
-  logic [6:0] nsb;
-  logic [10:0] coded_sb;
-  logic [4:0] abs_bits;
+  // Stage 1: cycles of the block
+  logic [     10:0] num_nz;
+  logic [     19:0] abs_sum;
+  logic [      6:0] nsb;
+  logic [     11:0] coded_sb;
+  logic [     11:0] processed_sb;
+  logic [     11:0] greater1;
+  logic [     11:0] remaining;
+  logic [      4:0] abs_bits;
   logic [WideW-1:0] regular_d;
   logic [WideW-1:0] bypass_d;
+  logic [WideW-1:0] idle_d;
 
   assign num_nz = tu_stat_i.num_nz;
   assign abs_sum = tu_stat_i.abs_sum;
   assign nsb = (tu_log2_i <= 3'd2) ? 7'd1 : 7'(1 << (2 * tu_log2_i - 3'd4));
-  assign coded_sb = (num_nz < 11'(nsb)) ? num_nz : 11'(nsb);
+  assign coded_sb = (12'(num_nz) < 12'(nsb)) ? 12'(num_nz) : 12'(nsb);
+  assign processed_sb = (12'(num_nz) + 12'd1 < 12'(nsb)) ? 12'(num_nz) + 12'd1 : 12'(nsb);
+  assign greater1 = (12'(num_nz) < (coded_sb << 3)) ? 12'(num_nz) : (coded_sb << 3);
+
+  // Levels that can code coeff_abs_level_remaining: those above 1, and those
+  // past the eighth of their sub-block
+  always_comb begin
+    logic [20:0] above_one;
+    logic [20:0] past_eighth;
+    logic [20:0] either;
+    above_one = (abs_sum > 20'(num_nz)) ? 21'(abs_sum - 20'(num_nz)) : '0;
+    past_eighth = (num_nz > 11'd8) ? 21'(num_nz - 11'd8) : '0;
+    either = above_one + past_eighth;
+    remaining = (either < 21'(num_nz)) ? 12'(either) : 12'(num_nz);
+  end
 
   always_comb begin
     logic [WideW-1:0] spread;
+    logic [WideW-1:0] level_bits;
+    logic [WideW-1:0] csbf;
+    logic [WideW-1:0] suffix;
     abs_bits = '0;
     for (int b = 0; b < 20; b++) begin
       if (abs_sum[b]) begin
@@ -47,10 +74,21 @@ module alr_md_guard
       end
     end
     spread = WideW'(num_nz) * WideW'(abs_bits);
-    regular_d = WideW'(2 * (2 * 32'(tu_log2_i) - 1)) + WideW'(nsb) + (WideW'(coded_sb) << 4) +
-        WideW'(num_nz) + WideW'(coded_sb) + WideW'(2);
-    bypass_d = WideW'(2 * (32'(tu_log2_i) - 2)) + WideW'(15) * WideW'(num_nz) +
-        ((WideW'(abs_sum) < spread) ? (WideW'(abs_sum) << 1) : (spread << 1));
+    level_bits = (WideW'(abs_sum) < spread) ? WideW'(abs_sum) : spread;
+    csbf = (nsb > 7'd2) ? WideW'(nsb - 7'd2) : '0;
+    suffix = WideW'(tu_log2_i - 3'd1) >> 1;
+
+    // Last position, coded sub-block flags, significance, greater-1 and greater-2
+    regular_d = WideW'(4 * 32'(tu_log2_i) - 2) + csbf + (WideW'(processed_sb) << 4) +
+        WideW'(greater1) + WideW'(coded_sb);
+
+    // Last suffix, sign strings, remaining-level strings
+    bypass_d = suffix + ((WideW'(num_nz) + 3 * WideW'(coded_sb)) >> 2) + WideW'(remaining) +
+        ((level_bits + WideW'(remaining)) >> 1);
+
+    // Binarizer idle cycles of a coded block
+    idle_d = (nsb == 7'd1) ? WideW'(6) + (WideW'(processed_sb) << 1) :
+        WideW'(9) + WideW'(nsb) + (WideW'(processed_sb) << 1);
   end
 
   logic             stage1_q;
@@ -68,7 +106,7 @@ module alr_md_guard
       stage1_q <= tu_valid_i;
       if (tu_valid_i) begin
         cbf_q <= tu_stat_i.cbf;
-        cycles_q <= regular_d + ((bypass_d + WideW'(3)) >> 2);
+        cycles_q <= regular_d + bypass_d + idle_d;
       end
     end
   end
@@ -78,7 +116,7 @@ module alr_md_guard
   logic [WideW-1:0] after_q;
   logic             fits;
 
-  assign fits = (used_q + cycles_q + after_q + WideW'(GuardReserve)) <= WideW'(GuardBudget);
+  assign fits = (used_q + cycles_q + after_q + WideW'(Reserve)) <= WideW'(GuardBudget);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,8 +132,8 @@ module alr_md_guard
     end else begin
       keep_valid_o <= stage1_q;
       if (cu_start_i) begin
-        used_q  <= used_q + WideW'(GuardCuCycles);
-        after_q <= WideW'(cus_after_i) * WideW'(GuardCuCycles);
+        used_q  <= used_q + WideW'(CuCycles);
+        after_q <= WideW'(cus_after_i) * WideW'(CuCycles);
       end
       if (stage1_q) begin
         keep_o <= cbf_q && fits;
@@ -106,12 +144,12 @@ module alr_md_guard
     end
   end
 
-  assign bound_o = GuardW'(used_q + WideW'(GuardReserve));
+  assign bound_o = GuardW'(used_q + WideW'(Reserve));
 
   logic unused_stat;
   assign unused_stat = ^{tu_stat_i.distortion, tu_stat_i.pzb};
 
   `ALR_ASSERT(guard_no_cu_during_tu, !(cu_start_i && stage1_q))
-  `ALR_ASSERT(guard_used_in_budget, used_q + WideW'(GuardReserve) <= WideW'(GuardBudget))
+  `ALR_ASSERT(guard_used_in_budget, used_q + WideW'(Reserve) <= WideW'(GuardBudget))
 
 endmodule

@@ -37,6 +37,9 @@ module tb_cabac;
   import "DPI-C" function int model_arith_finish();
 
   localparam int unsigned RingSize = 512;
+  localparam int GuardCuCycles = 97;
+  localparam int GuardReserve = 400;
+  localparam int GuardBudget = 2850;
   localparam logic [AxiAddrW-1:0] RingBase = 40'h10_0000;
 
   logic clk = 1'b0;
@@ -551,11 +554,12 @@ module tb_cabac;
     int any;
     int dense;
     any   = 0;
-    dense = (rnd(8) == 0);
+    dense = guard_mode || (rnd(8) == 0);
     for (int y = 0; y < size; y++) begin
       for (int x = 0; x < size; x++) begin
         int v;
         v = (dense ? (rnd(4) != 0) : (rnd(4) == 0)) ? level() : 0;
+        if (guard_mode) v = (rnd(10) != 0) ? (rnd(2) ? -1 : 1) * (1 + rnd(guard_level_max)) : 0;
         if (comp == 0) coef_a[(y0+y)*32+x0+x] = v;
         else coef_a[1024+(comp-1)*256+(y0+y)*16+x0+x] = v;
         any |= (v != 0);
@@ -582,6 +586,66 @@ module tb_cabac;
   endfunction
 
   int qg_done;
+
+  // Worst case for S4: every block of every intra CU coded from noise, then
+  // thinned by the bin guard's rule exactly as alr_md applies it
+  int guard_mode = 0;
+  int guard_log2 = 3;
+  int guard_level_max = 300;
+  int guard_used;
+  int guard_dropped = 0;
+  int guard_kept = 0;
+  int guard_max_cycles = 0;
+
+  task automatic guard_keep(input int comp, input int x0, input int y0, input int log2,
+                            input int cus_after, output bit keep);
+    int cost;
+    cost = guard_block(comp, x0, y0, log2);
+    keep = (guard_used + cost + GuardCuCycles * cus_after + GuardReserve <= GuardBudget);
+    if (keep) begin
+      guard_used += cost;
+      guard_kept++;
+      return;
+    end
+    guard_dropped++;
+    for (int y = y0; y < y0 + (1 << log2); y++) begin
+      for (int x = x0; x < x0 + (1 << log2); x++) begin
+        if (comp == 0) coef_a[y*32+x] = 0;
+        else coef_a[1024+(comp-1)*256+y*16+x] = 0;
+      end
+    end
+  endtask
+
+  // Blocks in coding order: luma, Cb, Cr per unit, and the chroma of a split
+  // 8x8 CU after its last luma block
+  task automatic guard_cu(inout cu_syn_t c, input int n);
+    int x;
+    int y;
+    int log2;
+    int after;
+    bit keep;
+    x = int'(c.x8) * 8;
+    y = int'(c.y8) * 8;
+    log2 = int'(c.log2_size);
+    after = (1 << (2 * (5 - guard_log2))) - 1 - n;
+    if (c.part == PartNxN) begin
+      for (int b = 0; b < 4; b++) begin
+        guard_keep(0, x + (b % 2) * 4, y + (b / 2) * 4, 2, after, keep);
+        c.cbf_luma[b] = keep;
+      end
+      guard_keep(1, x / 2, y / 2, 2, after, keep);
+      c.cbf_cb[0] = keep;
+      guard_keep(2, x / 2, y / 2, 2, after, keep);
+      c.cbf_cr[0] = keep;
+    end else begin
+      guard_keep(0, x, y, log2, after, keep);
+      c.cbf_luma[0] = keep;
+      guard_keep(1, x / 2, y / 2, log2 - 1, after, keep);
+      c.cbf_cb[0] = keep;
+      guard_keep(2, x / 2, y / 2, log2 - 1, after, keep);
+      c.cbf_cr[0] = keep;
+    end
+  endtask
   int child_chroma_blocks = 0;
   cu_syn_t cu_gen[MaxCusPerCtu];
   int num_cu;
@@ -596,12 +660,14 @@ module tb_cabac;
     int qg_log2;
     int qp_range;
     c = '0;
+    if (guard_mode) guard_used += GuardCuCycles;
     size = 1 << log2;
     c.x8 = 2'(x8);
     c.y8 = 2'(y8);
     c.log2_size = 3'(log2);
     if (cfg.slice_type == SliceI) c.pred = PredIntra;
     else c.pred = pred_e'((rnd(10) < 3) ? PredSkip : (rnd(10) < 6) ? PredInter : PredIntra);
+    if (guard_mode) c.pred = PredIntra;
     if (c.pred == PredSkip) begin
       c.merge_flag[0] = 1'b1;
       c.merge_idx[0]  = 3'(rnd(5));
@@ -651,6 +717,11 @@ module tb_cabac;
       end else begin
         for (int b = 0; b < 4; b++) c.cbf_luma[b] = 1'(rnd(2));
       end
+      if (guard_mode) begin
+        c.cbf_luma = split_tu ? 4'hF : 4'h1;
+        c.cbf_cb   = 4'h1;
+        c.cbf_cr   = 4'h1;
+      end
       for (int b = 0; b < 4; b++) begin
         if (c.cbf_luma[b]) begin
           if (split_tu)
@@ -672,6 +743,7 @@ module tb_cabac;
         if (c.cbf_cb[0]) fill_block(1, x8 * 4, y8 * 4, size / 2);
         if (c.cbf_cr[0]) fill_block(2, x8 * 4, y8 * 4, size / 2);
       end
+      if (guard_mode) guard_cu(c, n);
       has_cbf = (c.cbf_luma != '0) || (c.cbf_cb != '0) || (c.cbf_cr != '0);
     end
 
@@ -730,7 +802,7 @@ module tb_cabac;
     size = 1 << log2;
     if (x0 >= int'(cfg.width) || y0 >= int'(cfg.height)) return;
     node_inside = (x0 + size <= int'(cfg.width)) && (y0 + size <= int'(cfg.height));
-    if (log2 == 3 || (node_inside && rnd(3) == 0)) begin
+    if (guard_mode ? (log2 == guard_log2) : (log2 == 3 || (node_inside && rnd(3) == 0))) begin
       gen_cu(num_cu, x8, y8, log2, ctu_x, ctu_y);
       num_cu++;
     end else begin
@@ -870,10 +942,51 @@ module tb_cabac;
     return 0;
   endfunction
 
-  // Bound on the binarizer's idle cycles in a CTU, as given in the entropy coding document
+  // Bin guard charge of one coded block, as the Mode decision document gives it
+  function automatic int guard_block(input int comp, input int x0, input int y0, input int log2);
+    int n;
+    int a;
+    int nsb;
+    int g;
+    int p;
+    int lg;
+    int s;
+    int r;
+    int regular;
+    int bypass;
+    int idle;
+    n = 0;
+    a = 0;
+    for (int y = y0; y < y0 + (1 << log2); y++) begin
+      for (int x = x0; x < x0 + (1 << log2); x++) begin
+        int v;
+        v = (comp == 0) ? coef_a[y*32+x] : coef_a[1024+(comp-1)*256+y*16+x];
+        if (v != 0) n++;
+        a += (v < 0) ? -v : v;
+      end
+    end
+    nsb = 1 << (2 * (log2 - 2));
+    g   = (n < nsb) ? n : nsb;
+    p   = (n + 1 < nsb) ? n + 1 : nsb;
+    lg  = 0;
+    while ((a >> lg) > 0) lg++;
+    s = (a < n * lg) ? a : n * lg;
+    r = ((a > n) ? a - n : 0) + ((n > 8) ? n - 8 : 0);
+    if (r > n) r = n;
+    regular = 2 * (2 * log2 - 1) + ((nsb > 2) ? nsb - 2 : 0) + 16 * p + ((n < 8 * g) ? n : 8 * g) + g;
+    bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + r + (s + r) / 2;
+    idle = (nsb == 1) ? 6 + 2 * p : 9 + nsb + 2 * p;
+    return regular + bypass + idle;
+  endfunction
+
+  // Bound on the binarizer's idle cycles in a CTU, as given in the entropy
+  // coding document, and the bin guard's charge for its blocks
+  int guard_blocks;
+
   function automatic int idle_bound(input int n);
     int bound;
     bound = 1 + (cfg.sao_en ? 19 : 0);
+    guard_blocks = 0;
     for (int i = 0; i < n; i++) begin
       cu_syn_t c;
       int log2;
@@ -903,10 +1016,14 @@ module tb_cabac;
       split = intra ? (c.part == PartNxN) : (c.part != Part2Nx2N);
       if (!split) begin
         bound += 2;
-        if (block_coded(0, x, y, log2)) bound += 2 + block_idle(0, x, y, log2);
+        if (block_coded(0, x, y, log2)) begin
+          bound += 2 + block_idle(0, x, y, log2);
+          guard_blocks += guard_block(0, x, y, log2);
+        end
         for (int comp = 1; comp < 3; comp++) begin
           if (block_coded(comp, x / 2, y / 2, log2 - 1)) begin
             bound += 2 + block_idle(comp, x / 2, y / 2, log2 - 1);
+            guard_blocks += guard_block(comp, x / 2, y / 2, log2 - 1);
           end
         end
       end else begin
@@ -918,12 +1035,17 @@ module tb_cabac;
           tx = x + (t % 2) * h;
           ty = y + (t / 2) * h;
           bound += 1;
-          if (block_coded(0, tx, ty, log2 - 1)) bound += 2 + block_idle(0, tx, ty, log2 - 1);
+          if (block_coded(0, tx, ty, log2 - 1)) begin
+            bound += 2 + block_idle(0, tx, ty, log2 - 1);
+            guard_blocks += guard_block(0, tx, ty, log2 - 1);
+          end
           if (log2 == 3) begin
             if (t == 3) begin
               for (int comp = 1; comp < 3; comp++) begin
-                if (block_coded(comp, x / 2, y / 2, 2))
+                if (block_coded(comp, x / 2, y / 2, 2)) begin
                   bound += 2 + block_idle(comp, x / 2, y / 2, 2);
+                  guard_blocks += guard_block(comp, x / 2, y / 2, 2);
+                end
               end
             end
           end else begin
@@ -931,6 +1053,7 @@ module tb_cabac;
             for (int comp = 1; comp < 3; comp++) begin
               if (block_coded(comp, tx / 2, ty / 2, log2 - 2)) begin
                 bound += 2 + block_idle(comp, tx / 2, ty / 2, log2 - 2);
+                guard_blocks += guard_block(comp, tx / 2, ty / 2, log2 - 2);
               end
             end
           end
@@ -951,6 +1074,9 @@ module tb_cabac;
   int idle_at_start = 0;
   int max_tail = 0;
   int min_idle_slack = 1 << 30;
+  int guard_ctus = 0;
+  int min_guard_slack = 1 << 30;
+  int max_reserve_used = -(1 << 30);
 
   task automatic run_picture(input int idr, input int poc, input int stop_at = -1,
                              input int hard = 0);
@@ -993,6 +1119,7 @@ module tb_cabac;
         foreach (coef_a[i]) coef_a[i] = 0;
         foreach (cus_a[i]) cus_a[i] = 0;
         num_cu = 0;
+        guard_used = 0;
         gen_node(0, 0, 5, x, y);
         gen_sao(x, y, s);
         info_a = '{x, y, num_cu};
@@ -1056,6 +1183,29 @@ module tb_cabac;
           fail($sformatf("CTU %0d,%0d: %0d idle binarizer cycles, bound %0d", x, y, idle, bound));
         end
         if (bound - idle < min_idle_slack) min_idle_slack = bound - idle;
+
+        // With both outputs at full rate the CTU must fit the bin guard's charge
+        if (tready_percent == 100 && ring_reader_percent == 100) begin
+          int charge;
+          charge = GuardCuCycles * num_cu + guard_blocks;
+          guard_ctus++;
+          if (cycles > charge + GuardReserve) begin
+            fail(
+                $sformatf(
+                "CTU %0d,%0d: %0d cycles, bin guard charge %0d", x, y, cycles, charge + GuardReserve
+                ));
+          end
+          if (charge + GuardReserve - cycles < min_guard_slack) begin
+            min_guard_slack = charge + GuardReserve - cycles;
+          end
+          if (cycles - charge > max_reserve_used) max_reserve_used = cycles - charge;
+          if (guard_mode) begin
+            if (cycles > guard_max_cycles) guard_max_cycles = cycles;
+            if (cycles > GuardBudget) begin
+              fail($sformatf("CTU %0d,%0d: %0d cycles after the bin guard", x, y, cycles));
+            end
+          end
+        end
         if (measure_excess && y > 0 && cycles - (coder_cmds - cmds_at_start) - idle > max_tail) begin
           max_tail = cycles - (coder_cmds - cmds_at_start) - idle;
         end
@@ -1353,6 +1503,28 @@ module tb_cabac;
     $display("SAO cases: %0d merge left, %0d merge up, %0d offsets at the largest magnitude",
              sao_seen_merge[0], sao_seen_merge[1], sao_seen_max);
 
+    // Bin guard worst case at full output rate: noise in every block of
+    // sixteen 8x8 CUs, four 16x16 CUs or one 32x32 CU, Main and Main 10
+    tready_percent = 100;
+    ring_reader_percent = 100;
+    guard_mode = 1;
+    for (int m = 0; m < 2; m++) begin
+      set_picture(64, 64, m, 1, 0, 2);
+      cfg.init_qp = 7'(m ? -12 : 0);
+      for (int l = 3; l <= 5; l++) begin
+        guard_log2 = l;
+        guard_level_max = (l == 3) ? 300 : 40;
+        run_picture(1, 0);
+        run_picture(0, 1);
+      end
+    end
+    guard_mode = 0;
+    $display("bin guard test: longest CTU %0d cycles, %0d blocks kept, %0d dropped",
+             guard_max_cycles, guard_kept, guard_dropped);
+    if (guard_dropped == 0) fail("the bin guard worst case dropped no block");
+    tready_percent = 80;
+    ring_reader_percent = 30;
+
     // Outputs at full rate, to see the binarizer's own cycles outside row 0,
     // whose first CTU also initializes the contexts
     set_picture(64, 128, 0, 1, 1, 2);
@@ -1373,6 +1545,11 @@ module tb_cabac;
              max_excess);
     $display("unit test: at most %0d of them beyond the binarizer's idle cycles", max_tail);
     $display("unit test: idle bound met with at least %0d cycles to spare", min_idle_slack);
+    $display("unit test: %0d CTUs at full output rate within the bin guard charge, %0d to spare",
+             guard_ctus, min_guard_slack);
+    $display("unit test: at most %0d cycles of a CTU beyond its CU and block charges",
+             max_reserve_used);
+    if (guard_ctus == 0) fail("no CTU was checked against the bin guard charge");
     $display("unit test: %0d chroma blocks in children of split 16x16 and 32x32 CUs",
              child_chroma_blocks);
     if (child_chroma_blocks == 0) fail("no child chroma block of a split CU was coded");
