@@ -520,7 +520,8 @@ guard's charge is an upper bound and is far from tight on such content, so
 it drops residual that would have fitted.
 
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
-gives 28,650 cells, 5,726 of them registers, and meets the 2,500 ps clock with
-0 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
-so this slack does not measure the margin. The slowest path runs from the
-issue pointer of the ring writer into its free-space register.
+gives 28,723 cells, 5,728 of them registers, and meets the 2,500 ps clock with
+18 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
+so this slack does not measure the margin (by its own guess a build for speed
+would leave about 1,070 ps). The slowest path runs from the issue pointer of
+the ring writer into its free-space register.

@@ -296,6 +296,11 @@ For example, a 4×4 block with N = 16 and A = 30 has P = G = 1, Lg = 5,
 S = 30 and R = 16, so regular = 6 + 0 + 16 + 8 + 1 = 31, bypass = 0 + 4 + 16
 + 23 = 43, idle = 8 and cycles = 82.
 
+The charge is formed in one register stage and compared in the next, so the
+keep decision comes two cycles after the statistics. Synthesized alone at the
+slow corner (``make synth SYN_TOP=alr_md_guard``) the guard has 1,117 cells
+and meets the 2,500 ps clock with 53 ps of slack by the synthesis estimate.
+
 CU syntax record
 ----------------
 
