@@ -496,10 +496,10 @@ blocks coded, each with levels in its single sub-block, has at most
 
 The unit testbench counts the idle cycles of every CTU and fails when a CTU
 exceeds this bound. With seed 1 (``make test-unit-cabac``), both outputs at
-full rate and outside row 0, a CTU took at most 399 cycles beyond its coder
-commands in the simulator (244 under Verilator, whose random draws differ),
+full rate and outside row 0, a CTU took at most 322 cycles beyond its coder
+commands in the simulator (336 under Verilator, whose random draws differ),
 and at most 10 cycles beyond its commands and idle cycles together. The
-tightest CTU met the idle bound exactly under Verilator.
+tightest CTU met the idle bound with 1 cycle to spare under Verilator.
 
 The tail figure is a measurement, not a bound derived from the RTL, and it
 grows when an output holds the coder back. The bypass bins also cost more
@@ -514,8 +514,9 @@ at full rate, and it also runs a worst case: intra CTUs of sixteen 8×8, four
 16×16 or one 32×32 CU in Main at QP 0 and Main 10 at QP −12, every block
 filled with noise and then thinned by the guard's rule. With seed 1 under
 Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,091
-cycles, no CTU took more than its charge, and no CTU took more than 138
-cycles beyond its CU and block charges, against the Reserve of 400. The
+cycles (1,082 in the simulator), no CTU took more than its charge, and no CTU
+took more than 138 cycles beyond its CU and block charges (121 in the
+simulator), against the Reserve of 400. The
 guard's charge is an upper bound and is far from tight on such content, so
 it drops residual that would have fitted.
 

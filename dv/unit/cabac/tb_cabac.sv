@@ -548,6 +548,12 @@ module tb_cabac;
     return rnd(2) ? -v : v;
   endfunction
 
+  // Worst case for S4: every block of every intra CU coded from noise, then
+  // thinned by the bin guard's rule exactly as alr_md applies it
+  int guard_mode = 0;
+  int guard_log2 = 3;
+  int guard_level_max = 300;
+
   // One block in eight is dense, so that sub-blocks with many signs and
   // remaining levels occur
   task automatic fill_block(input int comp, input int x0, input int y0, input int size);
@@ -587,11 +593,6 @@ module tb_cabac;
 
   int qg_done;
 
-  // Worst case for S4: every block of every intra CU coded from noise, then
-  // thinned by the bin guard's rule exactly as alr_md applies it
-  int guard_mode = 0;
-  int guard_log2 = 3;
-  int guard_level_max = 300;
   int guard_used;
   int guard_dropped = 0;
   int guard_kept = 0;
