@@ -37,6 +37,9 @@ module tb_cabac;
   import "DPI-C" function int model_arith_finish();
 
   localparam int unsigned RingSize = 512;
+  localparam int GuardCuCycles = 97;
+  localparam int GuardReserve = 400;
+  localparam int GuardBudget = 2850;
   localparam logic [AxiAddrW-1:0] RingBase = 40'h10_0000;
 
   logic clk = 1'b0;
@@ -349,6 +352,8 @@ module tb_cabac;
   logic                         beat_ready = 1'b0;
   mem_wr_beat_t                 beat;
   logic                         resp_valid = 1'b0;
+  logic                         resp_err = 1'b0;
+  logic                         ring_err;
   logic         [         31:0] rdptr = '0;
   logic         [         31:0] wrptr;
   logic                         bits_valid;
@@ -386,9 +391,10 @@ module tb_cabac;
       .ring_wr_beat_ready_i(beat_ready),
       .ring_wr_beat_o      (beat),
       .ring_wr_resp_valid_i(resp_valid),
-      .ring_wr_resp_err_i  (1'b0),
+      .ring_wr_resp_err_i  (resp_err),
       .ring_rdptr_i        (rdptr),
       .ring_wrptr_o        (wrptr),
+      .ring_err_o          (ring_err),
       .ctu_bits_valid_o    (bits_valid),
       .ctu_bits_o          (bits),
       .row_done_o          (row_done),
@@ -460,6 +466,15 @@ module tb_cabac;
   logic ring_sw_reset = 1'b0;
   int ring_reader_percent = 30;
 
+  // Error injection on one ring write response, and the bytes the write
+  // pointer has passed over since the last reset
+  int resp_count = 0;
+  int fail_resp = -1;
+  int ring_errors = 0;
+  int ring_written = 0;
+  int written_at_error = -1;
+  logic [31:0] wrptr_seen = '0;
+
   always_ff @(posedge clk) begin
     req_ready  <= ($urandom % 4) != 0;
     beat_ready <= ($urandom % 4) != 0;
@@ -482,9 +497,24 @@ module tb_cabac;
       resp_delay.push_back(3 + $urandom % 20);
     end
     foreach (resp_delay[i]) resp_delay[i]--;
+    resp_err <= 1'b0;
     if (resp_delay.size() != 0 && resp_delay[0] <= 0) begin
       resp_valid <= 1'b1;
+      resp_err   <= (resp_count == fail_resp);
+      resp_count++;
       void'(resp_delay.pop_front());
+    end
+    if (ring_err) begin
+      ring_errors++;
+      written_at_error = ring_written;
+      if (!resp_valid || !resp_err) fail("ring error reported without an error response");
+    end
+    if (ring_sw_reset) begin
+      wrptr_seen   <= '0;
+      ring_written <= 0;
+    end else if (wrptr != wrptr_seen) begin
+      wrptr_seen   <= wrptr;
+      ring_written <= ring_written + int'((wrptr - wrptr_seen + RingSize) % RingSize);
     end
     if (ring_sw_reset) begin
       rdptr <= '0;
@@ -518,17 +548,24 @@ module tb_cabac;
     return rnd(2) ? -v : v;
   endfunction
 
+  // Worst case for S4: every block of every intra CU coded from noise, then
+  // thinned by the bin guard's rule exactly as alr_md applies it
+  int guard_mode = 0;
+  int guard_log2 = 3;
+  int guard_level_max = 300;
+
   // One block in eight is dense, so that sub-blocks with many signs and
   // remaining levels occur
   task automatic fill_block(input int comp, input int x0, input int y0, input int size);
     int any;
     int dense;
     any   = 0;
-    dense = (rnd(8) == 0);
+    dense = guard_mode || (rnd(8) == 0);
     for (int y = 0; y < size; y++) begin
       for (int x = 0; x < size; x++) begin
         int v;
         v = (dense ? (rnd(4) != 0) : (rnd(4) == 0)) ? level() : 0;
+        if (guard_mode) v = (rnd(10) != 0) ? (rnd(2) ? -1 : 1) * (1 + rnd(guard_level_max)) : 0;
         if (comp == 0) coef_a[(y0+y)*32+x0+x] = v;
         else coef_a[1024+(comp-1)*256+(y0+y)*16+x0+x] = v;
         any |= (v != 0);
@@ -555,6 +592,62 @@ module tb_cabac;
   endfunction
 
   int qg_done;
+
+  int guard_used;
+  int guard_dropped = 0;
+  int guard_kept = 0;
+  int guard_max_cycles = 0;
+
+  task automatic guard_keep(input int comp, input int x0, input int y0, input int log2,
+                            input int cus_after, output bit keep);
+    int cost;
+    cost = guard_block(comp, x0, y0, log2);
+    keep = (guard_used + cost + GuardCuCycles * cus_after + GuardReserve <= GuardBudget);
+    if (keep) begin
+      guard_used += cost;
+      guard_kept++;
+      return;
+    end
+    guard_dropped++;
+    for (int y = y0; y < y0 + (1 << log2); y++) begin
+      for (int x = x0; x < x0 + (1 << log2); x++) begin
+        if (comp == 0) coef_a[y*32+x] = 0;
+        else coef_a[1024+(comp-1)*256+y*16+x] = 0;
+      end
+    end
+  endtask
+
+  // Blocks in coding order: luma, Cb, Cr per unit, and the chroma of a split
+  // 8x8 CU after its last luma block
+  task automatic guard_cu(inout cu_syn_t c, input int n);
+    int x;
+    int y;
+    int log2;
+    int after;
+    bit keep;
+    x = int'(c.x8) * 8;
+    y = int'(c.y8) * 8;
+    log2 = int'(c.log2_size);
+    after = (1 << (2 * (5 - guard_log2))) - 1 - n;
+    if (c.part == PartNxN) begin
+      for (int b = 0; b < 4; b++) begin
+        guard_keep(0, x + (b % 2) * 4, y + (b / 2) * 4, 2, after, keep);
+        c.cbf_luma[b] = keep;
+      end
+      guard_keep(1, x / 2, y / 2, 2, after, keep);
+      c.cbf_cb[0] = keep;
+      guard_keep(2, x / 2, y / 2, 2, after, keep);
+      c.cbf_cr[0] = keep;
+    end else begin
+      guard_keep(0, x, y, log2, after, keep);
+      c.cbf_luma[0] = keep;
+      guard_keep(1, x / 2, y / 2, log2 - 1, after, keep);
+      c.cbf_cb[0] = keep;
+      guard_keep(2, x / 2, y / 2, log2 - 1, after, keep);
+      c.cbf_cr[0] = keep;
+    end
+  endtask
+  int child_chroma_blocks = 0;
   cu_syn_t cu_gen[MaxCusPerCtu];
   int num_cu;
 
@@ -568,12 +661,14 @@ module tb_cabac;
     int qg_log2;
     int qp_range;
     c = '0;
+    if (guard_mode) guard_used += GuardCuCycles;
     size = 1 << log2;
     c.x8 = 2'(x8);
     c.y8 = 2'(y8);
     c.log2_size = 3'(log2);
     if (cfg.slice_type == SliceI) c.pred = PredIntra;
     else c.pred = pred_e'((rnd(10) < 3) ? PredSkip : (rnd(10) < 6) ? PredInter : PredIntra);
+    if (guard_mode) c.pred = PredIntra;
     if (c.pred == PredSkip) begin
       c.merge_flag[0] = 1'b1;
       c.merge_idx[0]  = 3'(rnd(5));
@@ -607,13 +702,26 @@ module tb_cabac;
     // Residual
     has_cbf  = 0;
     if (c.pred == PredIntra || (c.pred == PredInter && c.rqt_root_cbf)) begin
-      c.cbf_cb = 1'(rnd(3) == 0);
-      c.cbf_cr = 1'(rnd(3) == 0);
+      // A split 16x16 or 32x32 CU has one chroma TU per child, the others one in all
+      if (split_tu && log2 > 3) begin
+        for (int b = 0; b < 4; b++) begin
+          c.cbf_cb[b] = 1'(rnd(3) == 0);
+          c.cbf_cr[b] = 1'(rnd(3) == 0);
+        end
+      end else begin
+        c.cbf_cb[0] = 1'(rnd(3) == 0);
+        c.cbf_cr[0] = 1'(rnd(3) == 0);
+      end
       if (!split_tu) begin
         c.cbf_luma[0] = 1'(rnd(2));
         if (c.pred == PredInter && !c.cbf_cb && !c.cbf_cr) c.cbf_luma[0] = 1'b1;
       end else begin
         for (int b = 0; b < 4; b++) c.cbf_luma[b] = 1'(rnd(2));
+      end
+      if (guard_mode) begin
+        c.cbf_luma = split_tu ? 4'hF : 4'h1;
+        c.cbf_cb   = 4'h1;
+        c.cbf_cr   = 4'h1;
       end
       for (int b = 0; b < 4; b++) begin
         if (c.cbf_luma[b]) begin
@@ -622,9 +730,22 @@ module tb_cabac;
           else fill_block(0, x8 * 8, y8 * 8, size);
         end
       end
-      if (c.cbf_cb) fill_block(1, x8 * 4, y8 * 4, size / 2);
-      if (c.cbf_cr) fill_block(2, x8 * 4, y8 * 4, size / 2);
-      has_cbf = (c.cbf_luma != '0) || c.cbf_cb || c.cbf_cr;
+      if (split_tu && log2 > 3) begin
+        for (int b = 0; b < 4; b++) begin
+          int cx;
+          int cy;
+          cx = x8 * 4 + (b % 2) * size / 4;
+          cy = y8 * 4 + (b / 2) * size / 4;
+          if (c.cbf_cb[b]) fill_block(1, cx, cy, size / 4);
+          if (c.cbf_cr[b]) fill_block(2, cx, cy, size / 4);
+          child_chroma_blocks += int'(c.cbf_cb[b]) + int'(c.cbf_cr[b]);
+        end
+      end else begin
+        if (c.cbf_cb[0]) fill_block(1, x8 * 4, y8 * 4, size / 2);
+        if (c.cbf_cr[0]) fill_block(2, x8 * 4, y8 * 4, size / 2);
+      end
+      if (guard_mode) guard_cu(c, n);
+      has_cbf = (c.cbf_luma != '0) || (c.cbf_cb != '0) || (c.cbf_cr != '0);
     end
 
     // Quantization group and the CU that carries its delta
@@ -682,7 +803,7 @@ module tb_cabac;
     size = 1 << log2;
     if (x0 >= int'(cfg.width) || y0 >= int'(cfg.height)) return;
     node_inside = (x0 + size <= int'(cfg.width)) && (y0 + size <= int'(cfg.height));
-    if (log2 == 3 || (node_inside && rnd(3) == 0)) begin
+    if (guard_mode ? (log2 == guard_log2) : (log2 == 3 || (node_inside && rnd(3) == 0))) begin
       gen_cu(num_cu, x8, y8, log2, ctu_x, ctu_y);
       num_cu++;
     end else begin
@@ -695,27 +816,84 @@ module tb_cabac;
     end
   endtask
 
+  // Directed SAO cases walk every pair of luma and chroma types, every edge
+  // class, both ends of the band position and the largest offsets
+  int sao_directed = 0;
+  int sao_case = 0;
+  int sao_seen_type[3][3];
+  int sao_seen_class[4];
+  int sao_seen_merge[2];
+  int sao_seen_max = 0;
+
+  function automatic int sao_offset(input int k, input int i, input sao_type_e t, input int cmax);
+    int v;
+    if (t == SaoOff) return 0;
+    case ((k + i) % 4)
+      0: v = cmax;
+      1: v = 0;
+      2: v = 1;
+      default: v = cmax - 1 - (k % cmax);
+    endcase
+    if (t == SaoBand) return ((k / 4 + i) % 2 != 0) ? -v : v;
+    return (i >= 2) ? -v : v;
+  endfunction
+
   task automatic gen_sao(input int ctu_x, input int ctu_y, output sao_param_t s);
     int cmax;
+    int k;
     s = '0;
     foreach (sao_a[i]) sao_a[i] = 0;
     if (!cfg.sao_en) return;
     cmax = (cfg.fmt == FmtP010) ? 31 : 7;
-    s.merge_left = (ctu_x > 0) && rnd(4) == 0;
-    s.merge_up = (ctu_y > 0) && rnd(4) == 0;
+    k = sao_case;
+    if (sao_directed) begin
+      sao_case++;
+      s.merge_left = (ctu_x > 0) && (k % 11 == 9);
+      s.merge_up   = (ctu_y > 0) && (k % 11 == 10);
+    end else begin
+      s.merge_left = (ctu_x > 0) && rnd(4) == 0;
+      s.merge_up   = (ctu_y > 0) && rnd(4) == 0;
+    end
     for (int c = 0; c < 3; c++) begin
       sao_type_e t;
-      t = (c == 2) ? s.comp[1].type_idx : sao_type_e'(rnd(3));
+      if (c == 2) t = s.comp[1].type_idx;
+      else if (sao_directed) t = sao_type_e'((c == 0) ? k % 3 : (k / 3) % 3);
+      else t = sao_type_e'(rnd(3));
       s.comp[c].type_idx = t;
-      s.comp[c].band_pos = 5'(rnd(32));
-      s.comp[c].eo_class = 2'(rnd(4));
+      if (sao_directed) begin
+        s.comp[c].band_pos = 5'((k % 2 != 0) ? 31 - c : (k * 5 + c) % 32);
+        s.comp[c].eo_class = 2'((k + c) % 4);
+      end else begin
+        s.comp[c].band_pos = 5'(rnd(32));
+        s.comp[c].eo_class = 2'(rnd(4));
+      end
       for (int i = 0; i < 4; i++) begin
         int v;
-        v = rnd(cmax + 1);
-        if (t == SaoBand) v = rnd(2) ? -v : v;
-        if (t == SaoEdge && i >= 2) v = -v;
-        if (t == SaoOff) v = 0;
+        if (sao_directed) begin
+          v = sao_offset(k + c, i, t, cmax);
+        end else begin
+          v = rnd(cmax + 1);
+          if (t == SaoBand) v = rnd(2) ? -v : v;
+          if (t == SaoEdge && i >= 2) v = -v;
+          if (t == SaoOff) v = 0;
+        end
         s.comp[c].offset[i] = 6'(v);
+      end
+    end
+
+    // What reaches the stream
+    if (s.merge_left) sao_seen_merge[0]++;
+    else if (s.merge_up) sao_seen_merge[1]++;
+    else begin
+      sao_seen_type[s.comp[0].type_idx][s.comp[1].type_idx]++;
+      for (int c = 0; c < 2; c++) begin
+        if (s.comp[c].type_idx == SaoEdge) sao_seen_class[s.comp[c].eo_class]++;
+        for (int i = 0; i < 4; i++) begin
+          if (s.comp[c].type_idx != SaoOff && (s.comp[c].offset[i] == 6'(cmax) ||
+                                               s.comp[c].offset[i] == 6'(-cmax))) begin
+            sao_seen_max++;
+          end
+        end
       end
     end
     sao_a[0] = int'(s.merge_left);
@@ -765,10 +943,51 @@ module tb_cabac;
     return 0;
   endfunction
 
-  // Bound on the binarizer's idle cycles in a CTU, as given in the entropy coding document
+  // Bin guard charge of one coded block, as the Mode decision document gives it
+  function automatic int guard_block(input int comp, input int x0, input int y0, input int log2);
+    int n;
+    int a;
+    int nsb;
+    int g;
+    int p;
+    int lg;
+    int s;
+    int r;
+    int regular;
+    int bypass;
+    int idle;
+    n = 0;
+    a = 0;
+    for (int y = y0; y < y0 + (1 << log2); y++) begin
+      for (int x = x0; x < x0 + (1 << log2); x++) begin
+        int v;
+        v = (comp == 0) ? coef_a[y*32+x] : coef_a[1024+(comp-1)*256+y*16+x];
+        if (v != 0) n++;
+        a += (v < 0) ? -v : v;
+      end
+    end
+    nsb = 1 << (2 * (log2 - 2));
+    g   = (n < nsb) ? n : nsb;
+    p   = (n + 1 < nsb) ? n + 1 : nsb;
+    lg  = 0;
+    while ((a >> lg) > 0) lg++;
+    s = (a < n * lg) ? a : n * lg;
+    r = ((a > n) ? a - n : 0) + ((n > 8) ? n - 8 : 0);
+    if (r > n) r = n;
+    regular = 2 * (2 * log2 - 1) + ((nsb > 2) ? nsb - 2 : 0) + 16 * p + ((n < 8 * g) ? n : 8 * g) + g;
+    bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + r + (s + r) / 2;
+    idle = (nsb == 1) ? 6 + 2 * p : 9 + nsb + 2 * p;
+    return regular + bypass + idle;
+  endfunction
+
+  // Bound on the binarizer's idle cycles in a CTU, as given in the entropy
+  // coding document, and the bin guard's charge for its blocks
+  int guard_blocks;
+
   function automatic int idle_bound(input int n);
     int bound;
     bound = 1 + (cfg.sao_en ? 19 : 0);
+    guard_blocks = 0;
     for (int i = 0; i < n; i++) begin
       cu_syn_t c;
       int log2;
@@ -798,10 +1017,14 @@ module tb_cabac;
       split = intra ? (c.part == PartNxN) : (c.part != Part2Nx2N);
       if (!split) begin
         bound += 2;
-        if (block_coded(0, x, y, log2)) bound += 2 + block_idle(0, x, y, log2);
+        if (block_coded(0, x, y, log2)) begin
+          bound += 2 + block_idle(0, x, y, log2);
+          guard_blocks += guard_block(0, x, y, log2);
+        end
         for (int comp = 1; comp < 3; comp++) begin
           if (block_coded(comp, x / 2, y / 2, log2 - 1)) begin
             bound += 2 + block_idle(comp, x / 2, y / 2, log2 - 1);
+            guard_blocks += guard_block(comp, x / 2, y / 2, log2 - 1);
           end
         end
       end else begin
@@ -813,21 +1036,25 @@ module tb_cabac;
           tx = x + (t % 2) * h;
           ty = y + (t / 2) * h;
           bound += 1;
-          if (block_coded(0, tx, ty, log2 - 1)) bound += 2 + block_idle(0, tx, ty, log2 - 1);
+          if (block_coded(0, tx, ty, log2 - 1)) begin
+            bound += 2 + block_idle(0, tx, ty, log2 - 1);
+            guard_blocks += guard_block(0, tx, ty, log2 - 1);
+          end
           if (log2 == 3) begin
             if (t == 3) begin
               for (int comp = 1; comp < 3; comp++) begin
-                if (block_coded(comp, x / 2, y / 2, 2))
+                if (block_coded(comp, x / 2, y / 2, 2)) begin
                   bound += 2 + block_idle(comp, x / 2, y / 2, 2);
+                  guard_blocks += guard_block(comp, x / 2, y / 2, 2);
+                end
               end
             end
           end else begin
-            int chroma_sbs;
-            chroma_sbs = 1 << (2 * (log2 - 4));
-            bound += 2 * (2 + chroma_sbs + ((chroma_sbs == 1) ? 2 : 3)) + 2;
+            bound += 2;
             for (int comp = 1; comp < 3; comp++) begin
               if (block_coded(comp, tx / 2, ty / 2, log2 - 2)) begin
                 bound += 2 + block_idle(comp, tx / 2, ty / 2, log2 - 2);
+                guard_blocks += guard_block(comp, tx / 2, ty / 2, log2 - 2);
               end
             end
           end
@@ -848,6 +1075,9 @@ module tb_cabac;
   int idle_at_start = 0;
   int max_tail = 0;
   int min_idle_slack = 1 << 30;
+  int guard_ctus = 0;
+  int min_guard_slack = 1 << 30;
+  int max_reserve_used = -(1 << 30);
 
   task automatic run_picture(input int idr, input int poc, input int stop_at = -1,
                              input int hard = 0);
@@ -890,6 +1120,7 @@ module tb_cabac;
         foreach (coef_a[i]) coef_a[i] = 0;
         foreach (cus_a[i]) cus_a[i] = 0;
         num_cu = 0;
+        guard_used = 0;
         gen_node(0, 0, 5, x, y);
         gen_sao(x, y, s);
         info_a = '{x, y, num_cu};
@@ -953,6 +1184,29 @@ module tb_cabac;
           fail($sformatf("CTU %0d,%0d: %0d idle binarizer cycles, bound %0d", x, y, idle, bound));
         end
         if (bound - idle < min_idle_slack) min_idle_slack = bound - idle;
+
+        // With both outputs at full rate the CTU must fit the bin guard's charge
+        if (tready_percent == 100 && ring_reader_percent == 100) begin
+          int charge;
+          charge = GuardCuCycles * num_cu + guard_blocks;
+          guard_ctus++;
+          if (cycles > charge + GuardReserve) begin
+            fail(
+                $sformatf(
+                "CTU %0d,%0d: %0d cycles, bin guard charge %0d", x, y, cycles, charge + GuardReserve
+                ));
+          end
+          if (charge + GuardReserve - cycles < min_guard_slack) begin
+            min_guard_slack = charge + GuardReserve - cycles;
+          end
+          if (cycles - charge > max_reserve_used) max_reserve_used = cycles - charge;
+          if (guard_mode) begin
+            if (cycles > guard_max_cycles) guard_max_cycles = cycles;
+            if (cycles > GuardBudget) begin
+              fail($sformatf("CTU %0d,%0d: %0d cycles after the bin guard", x, y, cycles));
+            end
+          end
+        end
         if (measure_excess && y > 0 && cycles - (coder_cmds - cmds_at_start) - idle > max_tail) begin
           max_tail = cycles - (coder_cmds - cmds_at_start) - idle;
         end
@@ -1006,9 +1260,18 @@ module tb_cabac;
     cfg.ring_size = RingSize;
   endtask
 
-  task automatic check_stream(input int byte_base, input int nal_base, input int au_base);
+  // With ring_cut set, the ring holds the model's bytes up to ring_cut and
+  // then those from the second picture on
+  task automatic check_stream(input int byte_base, input int nal_base, input int au_base,
+                              input int ring_cut = -1);
     int len;
+    byte unsigned ring_expected[$];
     len = model_stream_len();
+    for (int i = 0; i < len; i++) begin
+      if (ring_cut < 0 || i < ring_cut || i >= au_expected[1]) begin
+        ring_expected.push_back(byte'(model_stream_byte(i)));
+      end
+    end
     if (axis_bytes.size() - byte_base != len) begin
       fail($sformatf("stream: %0d bytes, model %0d", axis_bytes.size() - byte_base, len));
     end
@@ -1033,12 +1296,12 @@ module tb_cabac;
         end
       end
     end
-    if (ring_seen.size() != len) begin
-      fail($sformatf("ring reader saw %0d bytes of %0d", ring_seen.size(), len));
+    if (ring_seen.size() != ring_expected.size()) begin
+      fail($sformatf("ring reader saw %0d bytes of %0d", ring_seen.size(), ring_expected.size()));
     end
-    for (int i = 0; i < len && i < ring_seen.size(); i++) begin
-      if (ring_seen[i] != byte'(model_stream_byte(i))) begin
-        fail($sformatf("ring byte %0d is %02x, model %02x", i, ring_seen[i], model_stream_byte(i)));
+    for (int i = 0; i < ring_expected.size() && i < ring_seen.size(); i++) begin
+      if (ring_seen[i] != ring_expected[i]) begin
+        fail($sformatf("ring byte %0d is %02x, expected %02x", i, ring_seen[i], ring_expected[i]));
         break;
       end
     end
@@ -1101,6 +1364,46 @@ module tb_cabac;
     check_stream(byte_base, nal_base, au_index);
     $display("%s reset test: %0d bytes after the reset, %0d closing beats so far",
              hard ? "hard" : "soft", model_stream_len(), close_beats);
+  endtask
+
+  // An error response on one ring line: the write pointer stops before that
+  // line, the rest of the picture is dropped from the ring, and the next
+  // picture, an IDR picture, follows in the ring from there
+  task automatic ring_error_test();
+    int au_index;
+    int byte_base;
+    int nal_base;
+    drain();
+    apply_reset(0);
+    repeat (10) @(posedge clk);
+    au_index  = axis_au_starts.size();
+    byte_base = axis_bytes.size();
+    nal_base  = axis_nal_ends.size();
+    ring_seen.delete();
+    model_reset();
+    au_expected.delete();
+    ring_errors = 0;
+    written_at_error = -1;
+    ring_reader_percent = 30;
+    set_picture(64, 64, 0, 1, 1, 1);
+    fail_resp = resp_count + 8 + rnd(16);
+    run_picture(1, 0);
+    run_picture(1, 0);
+    drain();
+    fail_resp = -1;
+    if (ring_errors != 1)
+      fail($sformatf("%0d ring errors reported for one error response", ring_errors));
+    if (written_at_error < 0 || written_at_error >= au_expected[1]) begin
+      fail($sformatf(
+           "ring write pointer at %0d bytes when the error came, picture 2 at %0d",
+           written_at_error,
+           au_expected[1]
+           ));
+      return;
+    end
+    check_stream(byte_base, nal_base, au_index, written_at_error);
+    $display("ring error test: ring cut after %0d bytes, picture 2 from byte %0d",
+             written_at_error, au_expected[1]);
   endtask
 
   // Decodes the stream with ffmpeg; a missing ffmpeg or directory fails the test
@@ -1178,6 +1481,51 @@ module tb_cabac;
     run_picture(1, 0);
     run_picture(0, 1);
 
+    // Directed SAO cases in 8 and 10 bits, twelve CTUs a picture
+    sao_directed = 1;
+    set_picture(128, 96, 0, 1, 0, 1);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    set_picture(128, 96, 1, 1, 0, 1);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    sao_directed = 0;
+    for (int l = 0; l < 3; l++) begin
+      for (int c = 0; c < 3; c++) begin
+        if (sao_seen_type[l][c] == 0)
+          fail($sformatf("SAO luma type %0d with chroma type %0d unseen", l, c));
+      end
+    end
+    foreach (sao_seen_class[e]) begin
+      if (sao_seen_class[e] == 0) fail($sformatf("SAO edge class %0d unseen", e));
+    end
+    if (sao_seen_merge[0] == 0 || sao_seen_merge[1] == 0) fail("an SAO merge was not coded");
+    if (sao_seen_max == 0) fail("no SAO offset at the largest magnitude");
+    $display("SAO cases: %0d merge left, %0d merge up, %0d offsets at the largest magnitude",
+             sao_seen_merge[0], sao_seen_merge[1], sao_seen_max);
+
+    // Bin guard worst case at full output rate: noise in every block of
+    // sixteen 8x8 CUs, four 16x16 CUs or one 32x32 CU, Main and Main 10
+    tready_percent = 100;
+    ring_reader_percent = 100;
+    guard_mode = 1;
+    for (int m = 0; m < 2; m++) begin
+      set_picture(64, 64, m, 1, 0, 2);
+      cfg.init_qp = 7'(m ? -12 : 0);
+      for (int l = 3; l <= 5; l++) begin
+        guard_log2 = l;
+        guard_level_max = (l == 3) ? 300 : 40;
+        run_picture(1, 0);
+        run_picture(0, 1);
+      end
+    end
+    guard_mode = 0;
+    $display("bin guard test: longest CTU %0d cycles, %0d blocks kept, %0d dropped",
+             guard_max_cycles, guard_kept, guard_dropped);
+    if (guard_dropped == 0) fail("the bin guard worst case dropped no block");
+    tready_percent = 80;
+    ring_reader_percent = 30;
+
     // Outputs at full rate, to see the binarizer's own cycles outside row 0,
     // whose first CTU also initializes the contexts
     set_picture(64, 128, 0, 1, 1, 2);
@@ -1198,11 +1546,20 @@ module tb_cabac;
              max_excess);
     $display("unit test: at most %0d of them beyond the binarizer's idle cycles", max_tail);
     $display("unit test: idle bound met with at least %0d cycles to spare", min_idle_slack);
+    $display("unit test: %0d CTUs at full output rate within the bin guard charge, %0d to spare",
+             guard_ctus, min_guard_slack);
+    $display("unit test: at most %0d cycles of a CTU beyond its CU and block charges",
+             max_reserve_used);
+    if (guard_ctus == 0) fail("no CTU was checked against the bin guard charge");
+    $display("unit test: %0d chroma blocks in children of split 16x16 and 32x32 CUs",
+             child_chroma_blocks);
+    if (child_chroma_blocks == 0) fail("no child chroma block of a split CU was coded");
     decode_check();
 
     // Resets in mid-traffic
     reset_test(0);
     reset_test(1);
+    ring_error_test();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
