@@ -2,25 +2,27 @@ Loop filter
 ===========
 
 alr_lf is stage S3. It deblocks the reconstruction that alr_md leaves in its
-two banks and writes the result to memory in the source format. SAO is not
-applied yet, so the picture in memory is the deblocked reconstruction and the
-SAO parameters handed to alr_cabac are off.
+two banks, collects SAO statistics of the deblocked samples against the
+source, chooses the SAO parameters of the CTU, applies SAO and writes the
+result to memory in the source format. The SAO parameters go to alr_cabac
+through the SAO bank of the token.
 
 Operation
 ---------
 
 For every CTU we build a work array that holds the CTU and the samples it
-needs from its neighbours:
+needs from its neighbours. Luma covers CTU-relative rows and columns −6 to 31
+and chroma covers −4 to 15:
 
 * the CTU itself (32×32 luma, 16×16 for each chroma component), read from the
   reconstruction bank of the token,
-* the four luma lines (two chroma lines) above the CTU from the line buffer,
+* the six luma lines (four chroma lines) above the CTU from the line buffer,
   covering the CTU width plus four luma columns (two chroma columns) to the
   left,
-* the four luma columns (two chroma columns) at the right of the previous CTU,
-  kept in the work array from the previous CTU.
+* the six luma columns (four chroma columns) at the right of the previous CTU,
+  kept in the work array from the previous CTU, including their lines above.
 
-The CTU is then processed in four steps.
+The CTU is then processed in six steps.
 
 1. Load. The 64 reconstruction rows (32 luma, 16 Cb, 16 Cr) are read one per
    cycle, and five line-buffer words are read alongside.
@@ -35,8 +37,13 @@ The CTU is then processed in four steps.
    31, so horizontal filtering of those four columns waits for that CTU. The
    last CTU of a row has no right neighbour and finishes its own columns. The
    edge at y = 0 reaches into the line-buffer lines.
-4. Write-back. The final samples are written to memory, and the line buffer
-   gets the CTU's bottom lines for the row below.
+4. SAO statistics. The source rows of the CTU are read from the source bank
+   and compared with the deblocked work array, eight samples per cycle.
+5. SAO choice. The offsets, types and merge flags are chosen from the
+   statistics and written to the SAO bank of the token.
+6. Write-back. SAO is applied to every sample whose deblocked neighbours are
+   all final, as the rows go out to memory, and the line buffer gets the CTU's
+   bottom lines and SAO parameters for the row below.
 
 A luma edge segment (four lines) or a chroma segment (two lines) enters a
 filter pipeline every cycle, and the vertical phase drains before the
@@ -86,28 +93,226 @@ Q = Clip3(0, 53, QpC + 2), scaled by the bit depth. Only p0 and q0 change.
 QpY may be negative in Main 10 (down to −12). The averages use arithmetic
 shifts and the clips above, so no other rule applies.
 
+After step 3 of the CTU in column n and row r, every deblocked luma sample up
+to column 32n + 27 and row 32r + 27 is final (up to 32n + 31 in the last CTU
+of a row and up to 32r + 31 in the last CTU row), and so is every chroma
+sample up to column 16n + 13 and row 16r + 13 (16n + 15 and 16r + 15 at the
+same edges). Statistics and application below read only final samples.
+
+SAO
+---
+
+SAO follows HEVC (ITU-T H.265, 8.7.3) with one set of parameters per CTU.
+When ``cfg.sao_en`` is set, ``slice_sao_luma_flag`` and
+``slice_sao_chroma_flag`` are both 1 and every CTU codes its SAO syntax. When
+it is clear, every CTU's parameters are all zero (no merge, every component
+off) and no sample is changed. With ``cfg.dbk_en`` clear the rules below apply
+unchanged to the reconstruction, which is then the deblocked picture.
+
+In the rules below, BitDepth is ``cfg.bit_depth`` (8 for NV12, 10 for P010),
+OffsetMax is (1 << (BitDepth − 5)) − 1 (7 in Main, 31 in Main 10) and the band
+shift is BitDepth − 5. Sample values and offsets are used without any further
+scaling, because BitDepth never exceeds 10.
+
+Categories
+~~~~~~~~~~
+
+A sample belongs to band ``v >> (BitDepth − 5)`` (0 to 31), where v is its
+deblocked value.
+
+For edge offset, class e compares the sample with two neighbours a and b:
+
+=====  ============  ==================  ==================
+Class  Direction     a at (dx, dy)       b at (dx, dy)
+=====  ============  ==================  ==================
+0      horizontal    (−1, 0)             (1, 0)
+1      vertical      (0, −1)             (0, 1)
+2      135°          (−1, −1)            (1, 1)
+3      45°           (1, −1)             (−1, 1)
+=====  ============  ==================  ==================
+
+With s = Sign(v − a) + Sign(v − b), the category is 1 for s = −2 (local
+minimum), 2 for s = −1, 0 for s = 0, 3 for s = 1 and 4 for s = 2 (local
+maximum). A sample whose neighbour a or b lies outside the picture has
+category 0 in that class. a and b are deblocked values, never SAO outputs.
+
+Statistics
+~~~~~~~~~~
+
+For each component and each category the unit keeps a count N and a sum
+S = Σ (source − deblocked) over the counted samples: 32 band categories and
+4 edge categories for each of the 4 classes, so 48 pairs per component.
+Category 0 is not kept.
+
+The counted samples of the CTU in column n and row r are its own samples at
+CTU-relative positions (x, y) with
+
+* 0 ≤ x ≤ 26 for luma and 0 ≤ x ≤ 12 for chroma, or up to 31 and 15 in the
+  last CTU of a row,
+* 0 ≤ y ≤ 26 for luma and 0 ≤ y ≤ 12 for chroma, or up to 31 and 15 in the
+  last CTU row,
+* inside the picture (luma x + 32n below ``cfg.width``, y + 32r below
+  ``cfg.height``, chroma at half these sizes).
+
+Every counted sample adds to its band and to one category of each edge class
+(none where its category is 0). These are exactly the samples whose deblocked
+value and 3×3 neighbourhood are final while the CTU is in S3. The samples of
+the CTU beyond these limits get the CTU's SAO applied later like every other
+sample, but they are not counted. For example, in a 1920×1080 Main picture
+CTU 5 of row 10 counts luma columns 160 to 186 of lines 320 to 346, and the
+CTUs of row 33 count lines 1056 to 1079.
+
+Offset of one category
+~~~~~~~~~~~~~~~~~~~~~~
+
+All costs are integers in units of 1/64 of a squared sample error. The
+lambda is λ = ``md_lambda``\ (q) from the Rate control page, the
+mode-decision lambda with six fractional bits, at q = QpY + QpBdOffsetY,
+where QpY is ``qp_y[0]`` of the CTU's edge data (the QpY of the 8×8 block at
+the CTU's top-left corner) and QpBdOffsetY is 0 in Main and 12 in Main 10.
+
+The bins of an offset magnitude m (truncated unary with cMax = OffsetMax) are
+bins(m) = m + 1 for m below OffsetMax and OffsetMax for m = OffsetMax. The
+cost of magnitude m in a category with count N and a non-negative sum T is::
+
+    C(m) = 64·(N·m² − 2·m·T) + λ·bins(m)
+
+and the chosen magnitude is the m in 0 to OffsetMax with the smallest C(m),
+the smallest m on a tie. The sign and T depend on the category:
+
+=====================  ==================  ====================================
+Category               T                   Offset
+=====================  ==================  ====================================
+Edge, category 1 or 2  max(S, 0)           +m
+Edge, category 3 or 4  max(−S, 0)          −m
+Band                   abs(S)              +m when S ≥ 0, −m when S < 0
+=====================  ==================  ====================================
+
+A band offset also carries its sign bin, so its cost is C(m) + λ for m > 0
+and C(0) for m = 0. We call the cost of the chosen magnitude, with the sign
+bin for bands, the category cost. No divide is needed: the hardware walks m
+from 0 to OffsetMax, adding 64·(N·(2m + 1) − 2T) + λ·(bins(m + 1) − bins(m))
+to get the next cost.
+
+Type of each component
+~~~~~~~~~~~~~~~~~~~~~~
+
+The offset cost of a component for each candidate type is:
+
+=============  ==============================================================
+Type           Offset cost
+=============  ==============================================================
+Off            0
+Band           The smallest sum of the four category costs of bands p,
+               (p + 1) & 31, (p + 2) & 31 and (p + 3) & 31 over p = 0 to 31,
+               plus 5·λ for ``sao_band_position``. The band position is the
+               smallest p that gives this sum.
+Edge class e   The sum of the category costs of categories 1 to 4 of class e
+=============  ==============================================================
+
+The type bins are 1 for off, 2 for band and 4 for an edge class (2 for
+``sao_type_idx`` and 2 for ``sao_eo_class``). Luma takes the type with the
+smallest Jy = offset cost(Y) + λ·type bins. Cb and Cr share their type and
+edge class, so chroma takes the type with the smallest
+Jc = offset cost(Cb) + offset cost(Cr) + λ·type bins, with the type bins
+counted once and each chroma component keeping its own band position. Both
+choices go through the candidates in the order off, band, edge class 0, 1, 2,
+3, and a later candidate replaces the one kept only if its cost is strictly
+smaller.
+
+Merge
+~~~~~
+
+The left CTU is available when the CTU is not the first of its row, and the
+up CTU when it is not in row 0 (every row is a dependent slice segment of the
+one slice of the picture, so both are in the slice). Their parameters are the
+ones in effect for them, which for a merged CTU are those it copied. The
+line buffer keeps the parameters of the row above.
+
+With L and U equal to 1 for an available left and up CTU and 0 otherwise,
+there are up to three candidates:
+
+============  ==============================================================
+Candidate     Cost
+============  ==============================================================
+New           Jy + Jc + λ·(L + U)
+Merge left    64·D(left) + λ, only when L = 1
+Merge up      64·D(up) + λ·(L + 1), only when U = 1
+============  ==============================================================
+
+D(P) is the distortion change of applying the parameters P to this CTU's
+statistics, summed over the three components. A component that is off adds
+0. A component with band position p and offsets o0 to o3 adds
+N·oi² − 2·oi·S of band (p + i) & 31 for i = 0 to 3, and one with edge class e
+adds N·oi² − 2·oi·S of category i + 1 of class e, with the offsets signed as
+they are stored. The candidates are taken in the order new, merge left, merge
+up, and a later one replaces the one kept only if its cost is strictly
+smaller.
+
+Every cost fits in 40 bits, signed.
+
+Parameters
+~~~~~~~~~~
+
+The unit writes ``sao_param_t`` into ``sao_param[sao_bank]`` of the token
+before it reports done, and alr_cabac reads it in S4.
+
+=================================  ==============================================
+Field                              Value
+=================================  ==============================================
+``merge_left``, ``merge_up``       1 for the chosen merge candidate, else 0
+``comp[c].type_idx``               ``SaoOff``, ``SaoBand`` or ``SaoEdge``,
+                                   component 0 luma, 1 Cb, 2 Cr
+``comp[c].band_pos``               p for a band, else 0
+``comp[c].eo_class``               e for an edge class, else 0
+``comp[c].offset[i]``              The signed offset of band (p + i) & 31 or of
+                                   edge category i + 1, all 0 for off
+=================================  ==============================================
+
+For a merged CTU the three ``comp`` fields are copies of the merged
+neighbour's, so the record always holds the parameters in effect. Cr always
+has the type and edge class of Cb.
+
+Application
+~~~~~~~~~~~
+
+Every sample of a component with a type other than off gets the offset of its
+band (when its band is one of the four from ``band_pos``) or of its edge
+category in the component's class, and is clipped to 0 to
+(1 << BitDepth) − 1. Edge categories are taken from the deblocked samples
+around it, with category 0 wherever a neighbour lies outside the picture. A
+sample uses the parameters of the CTU that contains it.
+
 Write-back
 ----------
 
 Each sample of the picture is written exactly once, by the CTU whose
-processing makes it final. For the CTU in column n and row r (luma picture
-coordinates):
+processing makes its SAO output final, which needs the sample's deblocked
+3×3 neighbourhood to be final. So the written region is the final deblocked
+region of the CTU (the section on deblocking above) moved up and left by one
+sample. For the CTU in column n and row r (luma picture coordinates):
 
 ==============  ================================================================
 Bound           Luma rows and columns written
 ==============  ================================================================
-First column    from 32n − 4, or from 0 when n = 0
-Last column     up to 32n + 27, or to 32n + 31 for the last CTU of a row
-First row       from 32r − 4, or from 0 when r = 0
-Last row        up to 32r + 27, or to 32r + 31 in the last CTU row
+First column    from 32n − 5, or from 0 when n = 0
+Last column     up to 32n + 26, or to 32n + 31 for the last CTU of a row
+First row       from 32r − 5, or from 0 when r = 0
+Last row        up to 32r + 26, or to 32r + 31 in the last CTU row
 ==============  ================================================================
 
-Chroma follows the same rule at half the size: columns from 16n − 2 to
-16n + 13 and rows from 16r − 2 to 16r + 13, extended to 16n + 15 and 16r + 15
-in the last column and row. Everything is also cut at the picture width and
-height, so nothing outside the picture is written. For example, in a
-1920×1080 picture the CTU at column 5 of row 10 writes luma columns 156 to
-187 of lines 316 to 347, and the CTUs of row 33 write lines 1052 to 1079.
+Chroma follows the same rule with columns from 16n − 3 to 16n + 12 and rows
+from 16r − 3 to 16r + 12, extended to 16n + 15 and 16r + 15 in the last
+column and row. Everything is also cut at the picture width and height, so
+nothing outside the picture is written. For example, in a 1920×1080 picture
+the CTU at column 5 of row 10 writes luma columns 155 to 186 of lines 315 to
+346, and the CTUs of row 33 write lines 1051 to 1079. The same regions are
+written with SAO off.
+
+A written row mixes the parameters of up to two CTUs, because columns left of
+the CTU belong to its left neighbour, and rows above the CTU to the CTUs
+above. The unit keeps the parameters of the left, up and up-left CTUs for
+this.
 
 Within a CTU the luma rows go out top to bottom, then the chroma rows top to
 bottom (Cb and Cr interleaved as in memory). Each row is one INCR burst of
@@ -124,33 +329,33 @@ has returned.
 Line buffer
 -----------
 
-The line buffer holds, for the whole picture width, the four bottom luma
-lines and two bottom chroma lines of the CTU row above in their vertically
-filtered state, and the QpY of the bottom 8×8 blocks. It is one single-port
-RAM of 241 words of 494 bits. Word k covers luma columns 8k − 4 to 8k + 3 (four
-lines), chroma columns 4k − 2 to 4k + 1 of Cb and Cr (two lines), and the QpY
-of its left and right four-column halves. Offsetting the words by four columns
-makes the region that a CTU writes (columns 32n − 4 to 32n + 27) exactly words
-4n to 4n + 3, so no word needs a read-modify-write.
+The line buffer holds, for the whole picture width, the six bottom luma lines
+and four bottom chroma lines of the CTU row above, the QpY of the bottom 8×8
+blocks and the SAO parameters of every CTU of that row. Lines 26 and 27 (chroma
+12 and 13) are stored final, and lines 28 to 31 (chroma 14 and 15) in their
+vertically filtered state. It is one single-port RAM of 241 words of 915
+bits. Word k covers luma columns 8k − 4 to 8k + 3, chroma columns 4k − 2 to
+4k + 1 of Cb and Cr, and the QpY of its left and right four-column halves.
+Word 4n also holds the SAO parameters of CTU n, and the other words hold zero
+there. Offsetting the words by four columns makes the region that a CTU
+finalizes (columns 32n − 4 to 32n + 27) exactly words 4n to 4n + 3, so no
+word needs a read-modify-write.
 
 A CTU reads words 4n to 4n + 4 during its load and writes words 4n to 4n + 3
-after its horizontal edges, plus word 4n + 4 at the end of a row. Word 4n + 4
-still holds the row above when the next CTU reads it as its own word 4(n + 1),
+after its SAO choice, plus word 4n + 4 at the end of a row. Word 4n + 4 still
+holds the row above when the next CTU reads it as its own word 4(n + 1),
 which is how the above-left corner of that CTU is kept before it is
-overwritten.
+overwritten. Columns 32n − 6 and 32n − 5 of the lines above come with the
+previous CTU's columns in the work array.
 
-Soft reset and SAO
-------------------
+Soft reset
+----------
 
 ``clear_i`` stops the CTU in progress, withdraws a pending write request or
 beat and forgets outstanding responses, which the memory port absorbs. The
 work array and line buffer keep stale data that the next picture does not use,
-because its first row and column have no edges to their left and top.
-
-SAO statistics and SAO application will sit between the horizontal edges and
-the write-back, working on the same work array. Until then
-``sao_param_o`` gives ``SaoOff`` for every component with both merge flags 0,
-and the source port is not used.
+because its first row and column have no edges and no merge candidates to
+their left and top.
 
 Budget
 ------
@@ -160,4 +365,5 @@ phase about 45, and the write-back one cycle per beat and request plus the
 handshake with the memory port. ``make test-unit-lf`` measured at most 827
 cycles from the slot pulse to done under Verilator and 849 under the
 simulator (seed 1), with 10 to 60% random backpressure on the write requests
-and beats and response delays of up to 120 cycles.
+and beats and response delays of up to 120 cycles. These figures are for
+deblocking and write-back without the SAO steps.
