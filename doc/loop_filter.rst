@@ -360,10 +360,14 @@ their left and top.
 Budget
 ------
 
-The stage budget is 2,000 cycles per CTU. The load takes 67 cycles, each edge
-phase about 45, and the write-back one cycle per beat and request plus the
-handshake with the memory port. ``make test-unit-lf`` measured at most 827
-cycles from the slot pulse to done under Verilator and 849 under the
-simulator (seed 1), with 10 to 60% random backpressure on the write requests
-and beats and response delays of up to 120 cycles. These figures are for
-deblocking and write-back without the SAO steps.
+The stage budget is 2,000 cycles per CTU. The load takes 67 cycles and each
+edge phase about 45. The statistics take four cycles per step of one luma row
+or one pair of chroma rows, so 160 cycles for 27 luma and 13 chroma steps
+(192 in the last CTU row). The choice takes OffsetMax + 35 cycles per
+component plus 8, which is 134 cycles in Main and 206 in Main 10. The
+write-back takes one cycle per beat and request, one cycle of SAO per row and
+the handshake with the memory port. ``make test-unit-lf`` measured at most
+1,228 cycles from the slot pulse to done under Verilator and 1,251 under the
+simulator (seed 1), with SAO on in all but two of its pictures, 10 to 60%
+random backpressure on the write requests and beats and response delays of up
+to 120 cycles.

@@ -2,5 +2,8 @@ alr_lf_pkg.sv
 alr_lf_luma.sv
 alr_lf_chroma.sv
 alr_lf_work.sv
+alr_lf_sao_stat.sv
+alr_lf_sao_decide.sv
+alr_lf_sao_apply.sv
 alr_lf_wb.sv
 alr_lf.sv

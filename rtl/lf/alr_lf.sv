@@ -1,16 +1,16 @@
 // Loop filter, stage 3. Each CTU is loaded into a work array together with
-// the four luma (two chroma) lines above it from the line buffer and the four
-// luma (two chroma) columns kept from the CTU to its left. All vertical edges
-// are filtered, then all horizontal edges, and the samples whose filtering is
-// final are written to memory in the source format, so writes lag the CTU by
-// four luma columns and four luma lines. SAO is not applied yet: its
-// statistics and its application belong between the horizontal edges and the
-// write-back, and the SAO parameters stay off.
+// the six luma (four chroma) lines above it from the line buffer and the six
+// luma (four chroma) columns kept from the CTU to its left. All vertical edges
+// are filtered, then all horizontal edges. SAO statistics are then collected
+// against the source and the SAO parameters chosen, and the samples whose SAO
+// output is final are written to memory in the source format, so writes lag
+// the CTU by five luma columns and five luma lines.
 `include "alr_assert.svh"
 
 module alr_lf
   import alr_pkg::*;
   import alr_lf_pkg::*;
+  import alr_rc_tables_pkg::MdLambdaTable;
 (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -51,6 +51,8 @@ module alr_lf
     LfLoad,
     LfVert,
     LfHorz,
+    LfStat,
+    LfDecide,
     LfWrite,
     LfFlush
   } lf_state_e;
@@ -70,37 +72,53 @@ module alr_lf
   assign edge_data = dbk_edge_i[tok_q.rec_bank];
 
   // Work array ports
-  pix_t [           3:0][7:0]      lb_luma;
-  pix_t [           1:0][1:0][3:0] lb_chroma;
-  logic                            wb_row_chroma;
-  logic [           5:0]           wb_row_idx;
-  pix_t [  LumaSpan-1:0]           wb_row_luma;
-  pix_t [ChromaSpan-1:0]           wb_row_cb;
-  pix_t [ChromaSpan-1:0]           wb_row_cr;
+  pix_t       [ LumaLines-1:0][            7:0]      lb_luma;
+  pix_t       [           1:0][ChromaLines-1:0][3:0] lb_chroma;
+  logic                                              work_row_chroma;
+  logic       [           5:0]                       work_row_idx;
+  pix_t       [           2:0][   LumaSpan-1:0]      work_rows_luma;
+  pix_t       [           2:0][ ChromaSpan-1:0]      work_rows_cb;
+  pix_t       [           2:0][ ChromaSpan-1:0]      work_rows_cr;
+  logic                                              wb_row_chroma;
+  logic       [           5:0]                       wb_row_idx;
+  logic                                              wb_row_capture;
+  pix_t       [  LumaSpan-1:0]                       wb_row_luma;
+  pix_t       [ChromaSpan-1:0]                       wb_row_cb;
+  pix_t       [ChromaSpan-1:0]                       wb_row_cr;
+  logic                                              stat_row_chroma;
+  logic       [           5:0]                       stat_row_idx;
+
+  // SAO parameters: this CTU, its left, up and up-left neighbours, and the
+  // banks read by alr_cabac
+  sao_param_t                                        own_sao_q;
+  sao_param_t                                        left_sao_q;
+  sao_param_t                                        up_sao_q;
+  sao_comp_t  [           2:0]                       up_left_sao_q;
+  sao_param_t [  SaoBanks-1:0]                       sao_bank_q;
 
   // Left CTU facts, kept for the lagging columns
-  logic [           3:0][1:0]      prev_bs_h7_q;
-  logic [           1:0][1:0]      prev_bs_h6_q;
-  qp_t  [           3:0]           prev_qp_q;
+  logic       [           3:0][            1:0]      prev_bs_h7_q;
+  logic       [           1:0][            1:0]      prev_bs_h6_q;
+  qp_t        [           3:0]                       prev_qp_q;
 
   // QpY of the row above per 4-column half of each line-buffer word, with
   // eight entries so that every index of the word counter is in range
-  qp_t  [           7:0][1:0]      above_qp_q;
+  qp_t        [           7:0][            1:0]      above_qp_q;
 
   // Sequencing counters
-  logic [           6:0]           load_cnt_q;
-  logic [           2:0]           lb_cnt_q;
-  logic [           5:0]           op_cnt_q;
-  logic [           1:0]           hgrp_q;
-  logic [           3:0]           hseg_q;
-  logic [           3:0]           drain_q;
-  logic                            issue_done_q;
-  logic                            wb_started_q;
+  logic       [           6:0]                       load_cnt_q;
+  logic       [           2:0]                       lb_cnt_q;
+  logic       [           5:0]                       op_cnt_q;
+  logic       [           1:0]                       hgrp_q;
+  logic       [           3:0]                       hseg_q;
+  logic       [           3:0]                       drain_q;
+  logic                                              issue_done_q;
+  logic                                              wb_started_q;
 
   // Reconstruction reads, data two cycles later
-  logic                            rd_pend_q     [2];
-  logic [           6:0]           rd_idx_q      [2];
-  logic                            rd_issue;
+  logic                                              rd_pend_q       [2];
+  logic       [           6:0]                       rd_idx_q        [2];
+  logic                                              rd_issue;
 
   assign rd_issue = (state_q == LfLoad) && (load_cnt_q < 7'(LoadReads));
   assign rec_rd_valid_o = rd_issue;
@@ -188,6 +206,7 @@ module alr_lf
     lb_wdata = '0;
     lb_wdata.luma = lb_luma;
     lb_wdata.chroma = lb_chroma;
+    lb_wdata.sao = (lb_cnt_q == '0) ? own_sao_q : '0;
     for (int k = 0; k < WordsPerCtu; k++) begin
       if (lb_cnt_q == 3'(k)) begin
         lb_wdata.qp_left  = (k == 0) ? prev_qp_q[3] : qp_at(edge_data.qp_y, 2'd3, 2'((k + 3) % 4));
@@ -366,6 +385,9 @@ module alr_lf
 
   assign load_start = (state_q == LfLoad) && (load_cnt_q == '0);
 
+  assign work_row_chroma = (state_q == LfStat) ? stat_row_chroma : wb_row_chroma;
+  assign work_row_idx = (state_q == LfStat) ? stat_row_idx : wb_row_idx;
+
   alr_lf_work u_work (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -386,15 +408,113 @@ module alr_lf
       .chroma_valid_i  (chroma_out_valid),
       .chroma_out_op_i (chroma_out_op),
       .chroma_out_blk_i(chroma_out_blk),
-      .row_chroma_i    (wb_row_chroma),
-      .row_idx_i       (wb_row_idx),
-      .row_luma_o      (wb_row_luma),
-      .row_cb_o        (wb_row_cb),
-      .row_cr_o        (wb_row_cr),
+      .row_chroma_i    (work_row_chroma),
+      .row_idx_i       (work_row_idx),
+      .rows_luma_o     (work_rows_luma),
+      .rows_cb_o       (work_rows_cb),
+      .rows_cr_o       (work_rows_cr),
       .line_sel_i      (lb_cnt_q),
       .line_luma_o     (lb_luma),
       .line_chroma_o   (lb_chroma)
   );
+
+  // SAO statistics
+  logic                 stat_start;
+  logic                 stat_done;
+  sao_comp_stat_t [2:0] sao_stat;
+
+  assign stat_start = (state_q == LfHorz) && issue_done_q && (drain_q == 4'd7);
+
+  alr_lf_sao_stat u_sao_stat (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .start_i         (stat_start),
+      .src_bank_i      (tok_q.src_bank),
+      .ctu_px_i        (ctu_px),
+      .ctu_py_i        (ctu_py),
+      .width_i         (cfg_i.width),
+      .height_i        (cfg_i.height),
+      .row_last_i      (tok_q.row_last),
+      .last_row_i      (last_row_q),
+      .ten_bit_i       (ten_bit_q),
+      .done_o          (stat_done),
+      .src_rd_valid_o  (src_rd_valid_o),
+      .src_rd_o        (src_rd_o),
+      .src_data_valid_i(src_data_valid_i),
+      .src_data_i      (src_data_i),
+      .row_chroma_o    (stat_row_chroma),
+      .row_idx_o       (stat_row_idx),
+      .rows_luma_i     (work_rows_luma),
+      .rows_cb_i       (work_rows_cb),
+      .rows_cr_i       (work_rows_cr),
+      .stat_o          (sao_stat)
+  );
+
+  // SAO choice with the mode-decision lambda of the CTU's first 8x8 block
+  logic              decide_done;
+  sao_param_t        decide_param;
+  logic       [23:0] sao_lambda;
+
+  always_comb begin
+    logic signed [7:0] q;
+    q = 8'(edge_data.qp_y[0]) + (ten_bit_q ? 8'sd12 : 8'sd0);
+    if (q < 8'sd0) begin
+      q = '0;
+    end else if (q > 8'sd63) begin
+      q = 8'sd63;
+    end
+    sao_lambda = MdLambdaTable[q[5:0]];
+  end
+
+  alr_lf_sao_decide u_sao_decide (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .start_i     (stat_done),
+      .sao_en_i    (cfg_i.sao_en),
+      .ten_bit_i   (ten_bit_q),
+      .lambda_i    (sao_lambda),
+      .left_avail_i(tok_q.ctu_x != '0),
+      .up_avail_i  (tok_q.ctu_y != '0),
+      .left_i      (left_sao_q),
+      .up_i        (up_sao_q),
+      .stat_i      (sao_stat),
+      .param_o     (decide_param),
+      .done_o      (decide_done)
+  );
+
+  // SAO application on the way to memory
+  pix_t [  LumaSpan-1:0] sao_row_luma;
+  pix_t [ChromaSpan-1:0] sao_row_cb;
+  pix_t [ChromaSpan-1:0] sao_row_cr;
+
+  alr_lf_sao_apply u_sao_apply (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .capture_i   (wb_row_capture),
+      .row_chroma_i(wb_row_chroma),
+      .row_idx_i   (wb_row_idx),
+      .rows_luma_i (work_rows_luma),
+      .rows_cb_i   (work_rows_cb),
+      .rows_cr_i   (work_rows_cr),
+      .own_i       (own_sao_q.comp),
+      .left_i      (left_sao_q.comp),
+      .up_i        (up_sao_q.comp),
+      .up_left_i   (up_left_sao_q),
+      .ctu_px_i    (ctu_px),
+      .ctu_py_i    (ctu_py),
+      .width_i     (cfg_i.width),
+      .height_i    (cfg_i.height),
+      .ten_bit_i   (ten_bit_q),
+      .row_luma_o  (sao_row_luma),
+      .row_cb_o    (sao_row_cb),
+      .row_cr_o    (sao_row_cr)
+  );
+
+  assign wb_row_luma = sao_row_luma;
+  assign wb_row_cb   = sao_row_cb;
+  assign wb_row_cr   = sao_row_cr;
 
   // Write-back
   logic       wb_start;
@@ -423,6 +543,7 @@ module alr_lf
       .busy_o       (wb_busy),
       .row_chroma_o (wb_row_chroma),
       .row_idx_o    (wb_row_idx),
+      .row_capture_o(wb_row_capture),
       .row_luma_i   (wb_row_luma),
       .row_cb_i     (wb_row_cb),
       .row_cr_i     (wb_row_cr),
@@ -461,8 +582,11 @@ module alr_lf
       prev_bs_h6_q <= '0;
       prev_qp_q <= '0;
       above_qp_q <= '0;
-      hgrp_q <= '0;
-      hseg_q <= '0;
+      own_sao_q <= '0;
+      left_sao_q <= '0;
+      up_sao_q <= '0;
+      up_left_sao_q <= '0;
+      sao_bank_q <= '0;
     end else if (clear_i) begin
       state_q <= LfIdle;
       done_q  <= 1'b0;
@@ -490,6 +614,10 @@ module alr_lf
           end
           if (lb_rd_pend_q) begin
             above_qp_q[lb_rd_word_q] <= {lb_rdata.qp_right, lb_rdata.qp_left};
+          end
+          if (lb_rd_pend_q && lb_rd_word_q == '0) begin
+            up_sao_q <= lb_rdata.sao;
+            up_left_sao_q <= up_sao_q.comp;
           end
           if (load_cnt_q == 7'(LoadReads + 2)) begin
             op_cnt_q <= '0;
@@ -524,13 +652,28 @@ module alr_lf
               drain_q <= '0;
               lb_cnt_q <= '0;
               wb_started_q <= 1'b0;
-              state_q <= (state_q == LfVert) ? LfHorz : LfWrite;
+              state_q <= (state_q == LfVert) ? LfHorz : LfStat;
             end
           end
         end
 
-        // SAO statistics and application will sit between the horizontal edges
-        // and this write-back
+        // SAO statistics, then the choice
+        LfStat: begin
+          if (stat_done) begin
+            state_q <= LfDecide;
+          end
+        end
+
+        LfDecide: begin
+          if (decide_done) begin
+            own_sao_q <= decide_param;
+            sao_bank_q[tok_q.sao_bank] <= decide_param;
+            wb_started_q <= 1'b0;
+            lb_cnt_q <= '0;
+            state_q <= LfWrite;
+          end
+        end
+
         LfWrite: begin
           wb_started_q <= 1'b1;
           if (lb_wr_issue) begin
@@ -543,6 +686,7 @@ module alr_lf
             end
             prev_bs_h6_q[0] <= edge_data.bs_h[0][6];
             prev_bs_h6_q[1] <= edge_data.bs_h[2][6];
+            left_sao_q <= own_sao_q;
             if (tok_q.frame_last) begin
               state_q <= LfFlush;
             end else begin
@@ -567,16 +711,12 @@ module alr_lf
 
   assign done_o = done_q;
 
-  // SAO stays off and the source port is not used yet
-  assign sao_param_o = '0;
-  assign src_rd_valid_o = 1'b0;
-  assign src_rd_o = '0;
+  assign sao_param_o = sao_bank_q;
 
   // Error responses are counted by alr_fetch, and only part of the configuration,
   // the tokens and the operation tags is needed here
   logic unused_inputs;
-  assign unused_inputs = ^{src_data_valid_i, src_data_i, rec_wr_resp_err_i, cfg_i, tokens_i,
-                           tok_q, luma_out_op, edge_data};
+  assign unused_inputs = ^{rec_wr_resp_err_i, cfg_i, tokens_i, tok_q, luma_out_op, edge_data};
 
   `ALR_ASSERT(lf_start_when_idle, start_ctu |-> state_q == LfIdle)
   `ALR_ASSERT(lf_outputs_in_phase, luma_out_valid |-> state_q inside {LfVert, LfHorz})

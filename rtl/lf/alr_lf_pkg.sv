@@ -5,25 +5,64 @@ package alr_lf_pkg;
 
   import alr_pkg::*;
 
-  // Work array geometry: the CTU with four luma (two chroma) samples of margin
+  // Work array geometry: the CTU with six luma (four chroma) samples of margin
   // above and to the left
-  localparam int unsigned LumaSpan = 36;
-  localparam int unsigned ChromaSpan = 18;
+  localparam int unsigned LumaMargin = 6;
+  localparam int unsigned ChromaMargin = 4;
+  localparam int unsigned LumaSpan = CtuSize + LumaMargin;
+  localparam int unsigned ChromaSpan = CtuSize / 2 + ChromaMargin;
 
-  // Line buffer word: 8 luma columns of 4 lines, 4 chroma columns of 2 lines
-  // for Cb and Cr, and the QpY of both 4-column halves of the word
+  // Line buffer word: 8 luma columns of 6 lines, 4 chroma columns of 4 lines
+  // for Cb and Cr, the QpY of both 4-column halves of the word, and the SAO
+  // parameters of the CTU in word 4n
   localparam int unsigned LineWords = MaxWidth / 8 + 1;
   localparam int unsigned LineAddrW = $clog2(LineWords);
   localparam int unsigned WordsPerCtu = 5;
+  localparam int unsigned LumaLines = 6;
+  localparam int unsigned ChromaLines = 4;
 
   typedef logic [PixW-1:0] pix_t;
 
   typedef struct packed {
-    qp_t                  qp_right;
-    qp_t                  qp_left;
-    pix_t [1:0][1:0][3:0] chroma;
-    pix_t [3:0][7:0]      luma;
+    sao_param_t                       sao;
+    qp_t                              qp_right;
+    qp_t                              qp_left;
+    pix_t [1:0][ChromaLines-1:0][3:0] chroma;
+    pix_t [LumaLines-1:0][7:0]        luma;
   } line_word_t;
+
+  // SAO statistics: per component 32 bands, then 4 categories of each edge
+  // class at index 32 + 4 * class + category - 1
+  localparam int unsigned SaoBands = 32;
+  localparam int unsigned SaoCats = SaoBands + 16;
+  localparam int unsigned SaoCountW = 11;
+  localparam int unsigned SaoSumW = 22;
+  localparam int unsigned SaoCostW = 40;
+
+  typedef struct packed {
+    logic [SaoCountW-1:0]      count;
+    logic signed [SaoSumW-1:0] total;
+  } sao_stat_t;
+
+  typedef sao_stat_t [SaoCats-1:0] sao_comp_stat_t;
+
+  function automatic logic [4:0] sao_band(input logic [PixW-1:0] value, input logic ten_bit);
+    return ten_bit ? value[9:5] : value[7:3];
+  endfunction
+
+  // Edge category 0 to 4 of a sample against its two neighbours
+  function automatic logic [2:0] edge_category(input logic [PixW-1:0] value,
+                                               input logic [PixW-1:0] a, input logic [PixW-1:0] b);
+    logic [1:0] above;
+    logic [1:0] below;
+    above = 2'(value > a) + 2'(value > b);
+    below = 2'(value < a) + 2'(value < b);
+    if (below == 2'd2) return 3'd1;
+    if (below == 2'd1 && above == 2'd0) return 3'd2;
+    if (above == 2'd1 && below == 2'd0) return 3'd3;
+    if (above == 2'd2) return 3'd4;
+    return 3'd0;
+  endfunction
 
   // Edge operation: one segment of four luma lines or two chroma lines
   typedef struct packed {

@@ -1,7 +1,8 @@
-// Reconstruction write-back of alr_lf. For each CTU it writes the samples that
-// deblocking has made final: luma rows first, then chroma rows, each row one
-// INCR burst of 16-byte beats split at 4 KB boundaries, with byte strobes for
-// the row ends. A row is copied out of the work array before its beats go out.
+// Reconstruction write-back of alr_lf. For each CTU it writes the samples whose
+// SAO output is final: luma rows first, then chroma rows, each row one INCR
+// burst of 16-byte beats split at 4 KB boundaries, with byte strobes for the
+// row ends. A row is selected in the work array, goes through SAO in the next
+// cycle and is copied out before its beats go out.
 `include "alr_assert.svh"
 
 module alr_lf_wb
@@ -28,9 +29,10 @@ module alr_lf_wb
     input  logic [        15:0] stride_i,
     output logic                busy_o,
 
-    // Row of the work array
+    // Row of the work array, after SAO
     output logic                  row_chroma_o,
     output logic [           5:0] row_idx_o,
+    output logic                  row_capture_o,
     input  pix_t [  LumaSpan-1:0] row_luma_i,
     input  pix_t [ChromaSpan-1:0] row_cb_i,
     input  pix_t [ChromaSpan-1:0] row_cr_i,
@@ -49,6 +51,7 @@ module alr_lf_wb
   typedef enum logic [2:0] {
     WbIdle,
     WbRow,
+    WbSao,
     WbReq,
     WbBeat
   } wb_state_e;
@@ -213,36 +216,43 @@ module alr_lf_wb
             ctu_px_q <= ctu_px;
             ctu_cx_q <= ctu_cx;
 
-            // Rows: four luma and two chroma lines of the row above lag behind
-            chroma_lo_q <= (ctu_y_i == '0) ? 6'd2 : 6'd0;
-            luma_hi_q <= last_row_i ? 6'(min13(13'd36, 13'(height_i) - ctu_py + 13'd4)) : 6'd32;
+            // Rows: five luma and three chroma lines of the row above lag
+            // behind, and row_q counts work-array rows
+            chroma_lo_q <= (ctu_y_i == '0) ? 6'(ChromaMargin) : 6'd1;
+            luma_hi_q <= last_row_i ? 6'(min13(
+                13'(LumaSpan), 13'(height_i) - ctu_py + 13'(LumaMargin)
+            )) : 6'd33;
             chroma_hi_q <= last_row_i ? 6'(min13(
-                13'd18, 13'(height_i >> 1) - ctu_cy + 13'd2
-            )) : 6'd16;
-            y_addr_q <= (ctu_y_i == '0) ? y_row0 : y_row0 - (AxiAddrW'(stride_i) << 2);
-            c_addr_q <= (ctu_y_i == '0) ? c_row0 : c_row0 - (AxiAddrW'(stride_i) << 1);
+                13'(ChromaSpan), 13'(height_i >> 1) - ctu_cy + 13'(ChromaMargin)
+            )) : 6'd17;
+            y_addr_q <= (ctu_y_i == '0) ? y_row0 : y_row0 - AxiAddrW'(5 * 32'(stride_i));
+            c_addr_q <= (ctu_y_i == '0) ? c_row0 : c_row0 - AxiAddrW'(3 * 32'(stride_i));
             chroma_q <= 1'b0;
-            row_q <= (ctu_y_i == '0) ? 6'd4 : 6'd0;
+            row_q <= (ctu_y_i == '0) ? 6'(LumaMargin) : 6'd1;
 
-            // Columns: four luma and two chroma columns of the left CTU lag behind
-            luma_x0_q <= (ctu_x_i == '0) ? '0 : ctu_px - 13'd4;
-            chroma_x0_q <= (ctu_x_i == '0) ? '0 : ctu_cx - 13'd2;
-            luma_x1_q <= min13(ctu_px + (row_last_i ? 13'd32 : 13'd28), 13'(width_i));
-            chroma_x1_q <= min13(ctu_cx + (row_last_i ? 13'd16 : 13'd14), 13'(width_i >> 1));
+            // Columns: five luma and three chroma columns of the left CTU lag behind
+            luma_x0_q <= (ctu_x_i == '0) ? '0 : ctu_px - 13'd5;
+            chroma_x0_q <= (ctu_x_i == '0) ? '0 : ctu_cx - 13'd3;
+            luma_x1_q <= min13(ctu_px + (row_last_i ? 13'd32 : 13'd27), 13'(width_i));
+            chroma_x1_q <= min13(ctu_cx + (row_last_i ? 13'd16 : 13'd13), 13'(width_i >> 1));
             state_q <= WbRow;
           end
         end
 
-        // Copy the row out of the work array and set up its bursts
+        // Set up the bursts while the row goes through SAO, then copy it
         WbRow: begin
-          luma_q <= row_luma_i;
-          cb_q <= row_cb_i;
-          cr_q <= row_cr_i;
           beat_addr_q <= row_addr + AxiAddrW'({first_beat, 4'd0});
           byte_lo_q <= byte_lo;
           byte_hi_q <= byte_hi;
           beat_off_q <= {first_beat, 4'd0};
           beats_left_q <= 8'(end_beat - first_beat);
+          state_q <= WbSao;
+        end
+
+        WbSao: begin
+          luma_q  <= row_luma_i;
+          cb_q    <= row_cb_i;
+          cr_q    <= row_cr_i;
           state_q <= WbReq;
         end
 
@@ -328,19 +338,19 @@ module alr_lf_wb
         chroma_q, p010_i
       })
         2'b00: begin
-          idx = offset + 14'd4 - {1'b0, ctu_px_q};
+          idx = offset + 14'(LumaMargin) - {1'b0, ctu_px_q};
           sample = pick_luma(luma_q, idx);
         end
         2'b01: begin
-          idx = (offset >> 1) + 14'd4 - {1'b0, ctu_px_q};
+          idx = (offset >> 1) + 14'(LumaMargin) - {1'b0, ctu_px_q};
           sample = pick_luma(luma_q, idx);
         end
         2'b10: begin
-          idx = (offset >> 1) + 14'd2 - {1'b0, ctu_cx_q};
+          idx = (offset >> 1) + 14'(ChromaMargin) - {1'b0, ctu_cx_q};
           sample = offset[0] ? pick_chroma(cr_q, idx) : pick_chroma(cb_q, idx);
         end
         default: begin
-          idx = (offset >> 2) + 14'd2 - {1'b0, ctu_cx_q};
+          idx = (offset >> 2) + 14'(ChromaMargin) - {1'b0, ctu_cx_q};
           sample = offset[1] ? pick_chroma(cr_q, idx) : pick_chroma(cb_q, idx);
         end
       endcase
@@ -360,6 +370,7 @@ module alr_lf_wb
   assign busy_o = (state_q != WbIdle);
   assign row_chroma_o = chroma_q;
   assign row_idx_o = row_q;
+  assign row_capture_o = (state_q == WbRow);
   assign req_valid_o = (state_q == WbReq);
   assign req_o.addr = beat_addr_q;
   assign req_o.len = 4'(burst_beats - 1'b1);

@@ -1,7 +1,8 @@
-// Work array of alr_lf: the CTU with four luma (two chroma) lines above and
+// Work array of alr_lf: the CTU with six luma (four chroma) lines above and
 // columns to the left, in flops so that a segment across any edge can be read
-// and written back every cycle. Luma is indexed [row][column] from (-4, -4)
-// and chroma from (-2, -2) relative to the CTU.
+// and written back every cycle. Luma is indexed [row][column] from (-6, -6)
+// and chroma from (-4, -4) relative to the CTU. The SAO statistics and the
+// write-back read a row with the rows above and below it through one port.
 `include "alr_assert.svh"
 
 module alr_lf_work
@@ -34,15 +35,16 @@ module alr_lf_work
     input edge_op_t    chroma_out_op_i,
     input chroma_blk_t chroma_out_blk_i,
 
-    // Rows for the write-back and words for the line buffer
-    input  logic                            row_chroma_i,
-    input  logic [           5:0]           row_idx_i,
-    output pix_t [  LumaSpan-1:0]           row_luma_o,
-    output pix_t [ChromaSpan-1:0]           row_cb_o,
-    output pix_t [ChromaSpan-1:0]           row_cr_o,
-    input  logic [           2:0]           line_sel_i,
-    output pix_t [           3:0][7:0]      line_luma_o,
-    output pix_t [           1:0][1:0][3:0] line_chroma_o
+    // Three rows around row_idx_i for the statistics and the write-back, and
+    // words for the line buffer
+    input  logic                                       row_chroma_i,
+    input  logic [          5:0]                       row_idx_i,
+    output pix_t [          2:0][   LumaSpan-1:0]      rows_luma_o,
+    output pix_t [          2:0][ ChromaSpan-1:0]      rows_cb_o,
+    output pix_t [          2:0][ ChromaSpan-1:0]      rows_cr_o,
+    input  logic [          2:0]                       line_sel_i,
+    output pix_t [LumaLines-1:0][            7:0]      line_luma_o,
+    output pix_t [          1:0][ChromaLines-1:0][3:0] line_chroma_o
 );
 
   pix_t wy_q[LumaSpan][LumaSpan];
@@ -56,7 +58,7 @@ module alr_lf_work
         if (luma_op_i.horizontal && int'(luma_op_i.edge_idx) == e && int'(luma_op_i.seg) == g) begin
           for (int l = 0; l < 4; l++) begin
             for (int k = 0; k < 8; k++) begin
-              luma_blk_o[l][k] = wy_q[8*e+k][4*g+l];
+              luma_blk_o[l][k] = wy_q[8*e+k+2][4*g+l+2];
             end
           end
         end
@@ -64,7 +66,7 @@ module alr_lf_work
             g < 8) begin
           for (int l = 0; l < 4; l++) begin
             for (int k = 0; k < 8; k++) begin
-              luma_blk_o[l][k] = wy_q[4*g+4+l][8*e+k];
+              luma_blk_o[l][k] = wy_q[4*g+6+l][8*e+k+2];
             end
           end
         end
@@ -82,9 +84,9 @@ module alr_lf_work
             for (int l = 0; l < 2; l++) begin
               for (int k = 0; k < 4; k++) begin
                 if (chroma_op_i.horizontal) begin
-                  chroma_blk_o[l][k] = wc_q[comp][8*e+k][2*g+l];
+                  chroma_blk_o[l][k] = wc_q[comp][8*e+k+2][2*g+l+2];
                 end else if (g < 8) begin
-                  chroma_blk_o[l][k] = wc_q[comp][2*g+2+l][8*e+k];
+                  chroma_blk_o[l][k] = wc_q[comp][2*g+4+l][8*e+k+2];
                 end
               end
             end
@@ -95,27 +97,34 @@ module alr_lf_work
   end
 
   // Writes: the left columns move in at the start of the load, then come the
-  // reconstruction rows, the line-buffer words and the filtered segments
+  // reconstruction rows, the line-buffer words and the filtered segments. The
+  // filter tags count rows and columns from (-4, -4), so rp and cp are shifted
+  // by two.
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < LumaSpan; r++) begin
       for (int c = 0; c < LumaSpan; c++) begin
-        if (load_start_i && r >= 4 && c < 4) begin
-          wy_q[r][c] <= wy_q[r][c+32];
+        int rp;
+        int cp;
+        rp = r - 2;
+        cp = c - 2;
+        if (load_start_i && c < LumaMargin) begin
+          wy_q[r][c] <= wy_q[r][c+CtuSize];
         end
-        if (rec_valid_i && rec_idx_i < 7'd32 && r >= 4 && c >= 4 && int'(rec_idx_i) == r - 4) begin
-          wy_q[r][c] <= rec_data_i[c-4];
+        if (rec_valid_i && rec_idx_i < 7'd32 && r >= LumaMargin && c >= LumaMargin &&
+            int'(rec_idx_i) == r - LumaMargin) begin
+          wy_q[r][c] <= rec_data_i[c-LumaMargin];
         end
-        if (line_valid_i && r < 4 && int'(line_word_idx_i) == c / 8) begin
-          wy_q[r][c] <= line_word_i.luma[r][c%8];
+        if (line_valid_i && r < LumaLines && c >= 2 && int'(line_word_idx_i) == cp / 8) begin
+          wy_q[r][c] <= line_word_i.luma[r][cp%8];
         end
-        if (luma_valid_i && !luma_out_op_i.horizontal && r >= 4 &&
-            int'(luma_out_op_i.seg) == (r - 4) / 4 && int'(luma_out_op_i.edge_idx) == c / 8 &&
-            c < 32) begin
-          wy_q[r][c] <= luma_out_blk_i[(r-4)%4][c%8];
+        if (luma_valid_i && !luma_out_op_i.horizontal && rp >= 4 && cp >= 0 &&
+            int'(luma_out_op_i.seg) == (rp - 4) / 4 && int'(luma_out_op_i.edge_idx) == cp / 8 &&
+            cp < 32) begin
+          wy_q[r][c] <= luma_out_blk_i[(rp-4)%4][cp%8];
         end
-        if (luma_valid_i && luma_out_op_i.horizontal && r < 32 &&
-            int'(luma_out_op_i.edge_idx) == r / 8 && int'(luma_out_op_i.seg) == c / 4) begin
-          wy_q[r][c] <= luma_out_blk_i[c%4][r%8];
+        if (luma_valid_i && luma_out_op_i.horizontal && rp >= 0 && rp < 32 && cp >= 0 &&
+            int'(luma_out_op_i.edge_idx) == rp / 8 && int'(luma_out_op_i.seg) == cp / 4) begin
+          wy_q[r][c] <= luma_out_blk_i[cp%4][rp%8];
         end
       end
     end
@@ -125,25 +134,29 @@ module alr_lf_work
     for (int comp = 0; comp < 2; comp++) begin
       for (int r = 0; r < ChromaSpan; r++) begin
         for (int c = 0; c < ChromaSpan; c++) begin
-          if (load_start_i && r >= 2 && c < 2) begin
-            wc_q[comp][r][c] <= wc_q[comp][r][c+16];
+          int rp;
+          int cp;
+          rp = r - 2;
+          cp = c - 2;
+          if (load_start_i && c < ChromaMargin) begin
+            wc_q[comp][r][c] <= wc_q[comp][r][c+CtuSize/2];
           end
           if (rec_valid_i && rec_idx_i >= 7'(32 + 16 * comp) && rec_idx_i < 7'(48 + 16 * comp) &&
-              r >= 2 && c >= 2 && int'(rec_idx_i[3:0]) == r - 2) begin
-            wc_q[comp][r][c] <= rec_data_i[c-2];
+              r >= ChromaMargin && c >= ChromaMargin && int'(rec_idx_i[3:0]) == r - ChromaMargin) begin
+            wc_q[comp][r][c] <= rec_data_i[c-ChromaMargin];
           end
-          if (line_valid_i && r < 2 && int'(line_word_idx_i) == c / 4) begin
-            wc_q[comp][r][c] <= line_word_i.chroma[comp][r][c%4];
+          if (line_valid_i && r < ChromaLines && c >= 2 && int'(line_word_idx_i) == cp / 4) begin
+            wc_q[comp][r][c] <= line_word_i.chroma[comp][r][cp%4];
           end
-          if (chroma_valid_i && int'(chroma_out_op_i.comp_cr) == comp) begin
-            if (!chroma_out_op_i.horizontal && r >= 2 &&
-                int'(chroma_out_op_i.seg) == (r - 2) / 2 &&
-                int'(chroma_out_op_i.edge_idx) == c / 8 && c < 16 && c % 8 < 4) begin
-              wc_q[comp][r][c] <= chroma_out_blk_i[(r-2)%2][c%8];
+          if (chroma_valid_i && int'(chroma_out_op_i.comp_cr) == comp && rp >= 0 && cp >= 0) begin
+            if (!chroma_out_op_i.horizontal && rp >= 2 &&
+                int'(chroma_out_op_i.seg) == (rp - 2) / 2 &&
+                int'(chroma_out_op_i.edge_idx) == cp / 8 && cp < 16 && cp % 8 < 4) begin
+              wc_q[comp][r][c] <= chroma_out_blk_i[(rp-2)%2][cp%8];
             end
-            if (chroma_out_op_i.horizontal && r < 16 && int'(chroma_out_op_i.edge_idx) == r / 8 &&
-                r % 8 < 4 && int'(chroma_out_op_i.seg) == c / 2) begin
-              wc_q[comp][r][c] <= chroma_out_blk_i[c%2][r%8];
+            if (chroma_out_op_i.horizontal && rp < 16 && int'(chroma_out_op_i.edge_idx) == rp / 8 &&
+                rp % 8 < 4 && int'(chroma_out_op_i.seg) == cp / 2) begin
+              wc_q[comp][r][c] <= chroma_out_blk_i[cp%2][rp%8];
             end
           end
         end
@@ -151,46 +164,48 @@ module alr_lf_work
     end
   end
 
-  // Row for the write-back
+  // Rows around the selected one, zero past the bottom of the array
   always_comb begin
-    row_luma_o = '0;
-    row_cb_o   = '0;
-    row_cr_o   = '0;
-    for (int r = 0; r < LumaSpan; r++) begin
-      if (!row_chroma_i && int'(row_idx_i) == r) begin
-        for (int c = 0; c < LumaSpan; c++) begin
-          row_luma_o[c] = wy_q[r][c];
+    rows_luma_o = '0;
+    rows_cb_o   = '0;
+    rows_cr_o   = '0;
+    for (int i = 0; i < 3; i++) begin
+      for (int r = 0; r < LumaSpan; r++) begin
+        if (!row_chroma_i && int'(row_idx_i) + i - 1 == r) begin
+          for (int c = 0; c < LumaSpan; c++) begin
+            rows_luma_o[i][c] = wy_q[r][c];
+          end
         end
       end
-    end
-    for (int r = 0; r < ChromaSpan; r++) begin
-      if (row_chroma_i && int'(row_idx_i) == r) begin
-        for (int c = 0; c < ChromaSpan; c++) begin
-          row_cb_o[c] = wc_q[0][r][c];
-          row_cr_o[c] = wc_q[1][r][c];
+      for (int r = 0; r < ChromaSpan; r++) begin
+        if (row_chroma_i && int'(row_idx_i) + i - 1 == r) begin
+          for (int c = 0; c < ChromaSpan; c++) begin
+            rows_cb_o[i][c] = wc_q[0][r][c];
+            rows_cr_o[i][c] = wc_q[1][r][c];
+          end
         end
       end
     end
   end
 
-  // Line-buffer word: the bottom four luma and two chroma lines
+  // Line-buffer word: the bottom six luma and four chroma lines
   always_comb begin
     line_luma_o   = '0;
     line_chroma_o = '0;
     for (int k = 0; k < WordsPerCtu; k++) begin
       if (line_sel_i == 3'(k)) begin
-        for (int l = 0; l < 4; l++) begin
+        for (int l = 0; l < LumaLines; l++) begin
           for (int c = 0; c < 8; c++) begin
-            if (8 * k + c < LumaSpan) begin
-              line_luma_o[l][c] = wy_q[32+l][8*k+c];
+            if (8 * k + c + 2 < LumaSpan) begin
+              line_luma_o[l][c] = wy_q[LumaSpan-LumaLines+l][8*k+c+2];
             end
           end
         end
         for (int comp = 0; comp < 2; comp++) begin
-          for (int l = 0; l < 2; l++) begin
+          for (int l = 0; l < ChromaLines; l++) begin
             for (int c = 0; c < 4; c++) begin
-              if (4 * k + c < ChromaSpan) begin
-                line_chroma_o[comp][l][c] = wc_q[comp][16+l][4*k+c];
+              if (4 * k + c + 2 < ChromaSpan) begin
+                line_chroma_o[comp][l][c] = wc_q[comp][ChromaSpan-ChromaLines+l][4*k+c+2];
               end
             end
           end
@@ -202,7 +217,7 @@ module alr_lf_work
   // The QpY of a line-buffer word and the chroma flag of a luma tag are used
   // elsewhere
   logic unused_fields;
-  assign unused_fields = ^{line_word_i.qp_left, line_word_i.qp_right, luma_op_i.comp_cr,
+  assign unused_fields = ^{line_word_i.qp_left, line_word_i.qp_right, line_word_i.sao, luma_op_i.comp_cr,
                            luma_out_op_i.comp_cr};
 
   // The load and the filters never write in the same cycle

@@ -1,6 +1,7 @@
 +incdir+../../../rtl/common
 -F ../../../rtl/macros_sim.f
 ../../../rtl/pkg/alr_pkg.sv
+../../../rtl/rc/alr_rc_tables_pkg.sv
 ../../../rtl/common/alr_ram_macro.sv
 ../../../rtl/common/alr_ram_sp.sv
 -F ../../../rtl/lf/alr_lf.f

@@ -1,9 +1,10 @@
-// Unit testbench of alr_lf against a picture-level deblocking model
+// Unit testbench of alr_lf against a picture-level deblocking and SAO model
 `timescale 1ns / 1ps
 `include "alr_assert.svh"
 
 module tb_lf;
   import alr_pkg::*;
+  import alr_rc_tables_pkg::MdLambdaTable;
 
   localparam int unsigned BudgetCycles = 2000;
 
@@ -26,6 +27,8 @@ module tb_lf;
   dbk_edge_t    [RecBanks-1:0] dbk_edge = '0;
   logic                        src_rd_valid;
   src_rd_t                     src_rd;
+  logic                        src_data_valid;
+  pix_row_t                    src_data;
   sao_param_t   [SaoBanks-1:0] sao_param;
   logic                        req_valid;
   logic                        req_ready = 1'b0;
@@ -49,8 +52,8 @@ module tb_lf;
       .dbk_edge_i         (dbk_edge),
       .src_rd_valid_o     (src_rd_valid),
       .src_rd_o           (src_rd),
-      .src_data_valid_i   (1'b0),
-      .src_data_i         ('0),
+      .src_data_valid_i   (src_data_valid),
+      .src_data_i         (src_data),
       .sao_param_o        (sao_param),
       .rec_wr_req_valid_o (req_valid),
       .rec_wr_req_ready_i (req_ready),
@@ -75,6 +78,7 @@ module tb_lf;
   int bit_depth;
   bit p010;
   bit dbk_on;
+  bit sao_on;
   int ctu_cols;
   int ctu_rows;
   longint y_base;
@@ -87,6 +91,12 @@ module tb_lf;
   int ref_y[][];
   int ref_cb[][];
   int ref_cr[][];
+  int src_y[][];
+  int src_cb[][];
+  int src_cr[][];
+  int out_y[][];
+  int out_cb[][];
+  int out_cr[][];
   int bs_ver[][];
   int bs_hor[][];
   int qp_map[][];
@@ -158,6 +168,306 @@ module tb_lf;
     foreach (qp_map[i]) begin
       qp_map[i] = new[blocks_x];
       foreach (qp_map[i][j]) qp_map[i][j] = $urandom_range(0, qp_hi - qp_lo) + qp_lo;
+    end
+
+    // Source: the reconstruction with a bias per 16x16 area, a bias on local
+    // extremes and noise, so that band and edge offsets both pay off
+    src_y = new[ctu_rows * 32];
+    foreach (src_y[y]) src_y[y] = new[ctu_cols * 32];
+    src_cb = new[ctu_rows * 16];
+    src_cr = new[ctu_rows * 16];
+    foreach (src_cb[y]) begin
+      src_cb[y] = new[ctu_cols * 16];
+      src_cr[y] = new[ctu_cols * 16];
+    end
+    begin
+      int bias  [][];
+      int scale;
+      scale = 1 << (bit_depth - 8);
+      bias  = new[ctu_rows * 2];
+      foreach (bias[i]) begin
+        bias[i] = new[ctu_cols * 2];
+        foreach (bias[i][j]) bias[i][j] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 16) - 8;
+      end
+      foreach (src_y[y, x]) begin
+        int v;
+        v = rec_y[y][x] + scale * (bias[y/16][x/16] + $urandom_range(0, 4) - 2);
+        if (x > 0 && x + 1 < ctu_cols * 32 && rec_y[y][x] < rec_y[y][x-1] &&
+            rec_y[y][x] < rec_y[y][x+1]) begin
+          v += scale * 3;
+        end
+        src_y[y][x] = clip3(0, (1 << bit_depth) - 1, v);
+      end
+      foreach (src_cb[y, x]) begin
+        src_cb[y][x] = clip3(
+            0,
+            (1 << bit_depth) - 1,
+            rec_cb[y][x] + scale * (bias[y/8][x/8] + $urandom_range(
+                0, 2) - 1)
+        );
+        src_cr[y][x] = clip3(
+            0,
+            (1 << bit_depth) - 1,
+            rec_cr[y][x] - scale * (bias[y/8][x/8] + $urandom_range(
+                0, 2) - 1)
+        );
+      end
+    end
+  endtask
+
+  // SAO model, written from the SAO rules of the Loop filter page
+  sao_param_t model_sao[];
+  int sao_type_stat[3];
+  int sao_merge_stat[3];
+
+  function automatic int plane_value(input int comp, input bit source, input int x, input int y);
+    if (comp == 0) return source ? src_y[y][x] : ref_y[y][x];
+    if (comp == 1) return source ? src_cb[y][x] : ref_cb[y][x];
+    return source ? src_cr[y][x] : ref_cr[y][x];
+  endfunction
+
+  function automatic int edge_cat(input int v, input int a, input int b);
+    int s;
+    s = ((v > a) ? 1 : (v < a) ? -1 : 0) + ((v > b) ? 1 : (v < b) ? -1 : 0);
+    case (s)
+      -2: return 1;
+      -1: return 2;
+      1: return 3;
+      2: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  int eo_dx[4][2] = '{'{-1, 1}, '{0, 0}, '{-1, 1}, '{1, -1}};
+  int eo_dy[4][2] = '{'{0, 0}, '{-1, 1}, '{-1, 1}, '{-1, 1}};
+
+  // Category of sample (x, y) in class e, 0 where a neighbour is outside
+  function automatic int sample_cat(input int comp, input int e, input int x, input int y,
+                                    input int w, input int h);
+    int ax, ay, bx, by;
+    ax = x + eo_dx[e][0];
+    ay = y + eo_dy[e][0];
+    bx = x + eo_dx[e][1];
+    by = y + eo_dy[e][1];
+    if (ax < 0 || ay < 0 || bx < 0 || by < 0 || ax >= w || bx >= w || ay >= h || by >= h) return 0;
+    return edge_cat(
+        plane_value(comp, 0, x, y), plane_value(comp, 0, ax, ay), plane_value(comp, 0, bx, by)
+    );
+  endfunction
+
+  // Magnitude search of one category: kind 0 band, 1 positive edge, 2 negative edge
+  function automatic void category_offset(input longint n, input longint s, input int kind,
+                                          input longint lam, input int om, output longint cost,
+                                          output int offset);
+    longint t;
+    int best_m;
+    t = (kind == 0) ? ((s < 0) ? -s : s) : (kind == 1) ? ((s > 0) ? s : 0) : ((s < 0) ? -s : 0);
+    best_m = 0;
+    cost = 0;
+    for (int m = 0; m <= om; m++) begin
+      longint c;
+      c = 64 * (n * m * m - 2 * m * t) + lam * ((m < om) ? m + 1 : om) +
+          ((kind == 0 && m > 0) ? lam : 0);
+      if (m == 0 || c < cost) begin
+        cost   = c;
+        best_m = m;
+      end
+    end
+    offset = (kind == 2 || (kind == 0 && s < 0)) ? -best_m : best_m;
+  endfunction
+
+  function automatic longint merge_dist(input sao_param_t p, input longint n[3][48],
+                                        input longint s[3][48]);
+    longint d;
+    d = 0;
+    for (int c = 0; c < 3; c++) begin
+      if (p.comp[c].type_idx == SaoOff) continue;
+      for (int i = 0; i < 4; i++) begin
+        int k;
+        longint o;
+        o = longint'($signed(p.comp[c].offset[i]));
+        k = (p.comp[c].type_idx == SaoBand) ? (int'(p.comp[c].band_pos) + i) % 32 :
+            32 + 4 * int'(p.comp[c].eo_class) + i;
+        d += n[c][k] * o * o - 2 * o * s[c][k];
+      end
+    end
+    return d;
+  endfunction
+
+  task automatic sao_model();
+    int om;
+    model_sao = new[ctu_cols * ctu_rows];
+    om = (1 << (bit_depth - 5)) - 1;
+    for (int cy = 0; cy < ctu_rows; cy++) begin
+      for (int cx = 0; cx < ctu_cols; cx++) begin
+        longint n[3][48];
+        longint s[3][48];
+        longint cat_cost[3][48];
+        int cat_off[3][48];
+        longint band_cost[3];
+        int band_pos[3];
+        longint eo_cost[3][4];
+        longint lam;
+        longint jt[2][6];
+        int best_t[2];
+        longint new_cost;
+        sao_param_t p;
+        sao_param_t chosen;
+        int q;
+        bit left_ok;
+        bit up_ok;
+        q = qp_map[4*cy][4*cx] + ((bit_depth == 10) ? 12 : 0);
+        lam = longint'(MdLambdaTable[q]);
+        left_ok = (cx > 0);
+        up_ok = (cy > 0);
+        for (int c = 0; c < 3; c++) begin
+          int size, w, h, xl, yl;
+          size = (c == 0) ? 32 : 16;
+          w = (c == 0) ? width : width / 2;
+          h = (c == 0) ? height : height / 2;
+          xl = (cx == ctu_cols - 1) ? size - 1 : size - 6 + ((c == 0) ? 0 : 2);
+          yl = (cy == ctu_rows - 1) ? size - 1 : size - 6 + ((c == 0) ? 0 : 2);
+          for (int k = 0; k < 48; k++) begin
+            n[c][k] = 0;
+            s[c][k] = 0;
+          end
+          for (int y = 0; y <= yl; y++) begin
+            for (int x = 0; x <= xl; x++) begin
+              int px, py, v, d;
+              px = cx * size + x;
+              py = cy * size + y;
+              if (px >= w || py >= h) continue;
+              v = plane_value(c, 0, px, py);
+              d = plane_value(c, 1, px, py) - v;
+              n[c][v>>(bit_depth-5)]++;
+              s[c][v>>(bit_depth-5)] += d;
+              for (int e = 0; e < 4; e++) begin
+                int cat;
+                cat = sample_cat(c, e, px, py, w, h);
+                if (cat != 0) begin
+                  n[c][32+4*e+cat-1]++;
+                  s[c][32+4*e+cat-1] += d;
+                end
+              end
+            end
+          end
+          for (int k = 0; k < 48; k++) begin
+            int kind;
+            kind = (k < 32) ? 0 : (((k - 32) % 4) < 2) ? 1 : 2;
+            category_offset(n[c][k], s[c][k], kind, lam, om, cat_cost[c][k], cat_off[c][k]);
+          end
+          band_pos[c]  = 0;
+          band_cost[c] = 0;
+          for (int pos = 0; pos < 32; pos++) begin
+            longint w4;
+            w4 = 0;
+            for (int i = 0; i < 4; i++) w4 += cat_cost[c][(pos+i)%32];
+            if (pos == 0 || w4 < band_cost[c]) begin
+              band_cost[c] = w4;
+              band_pos[c]  = pos;
+            end
+          end
+          band_cost[c] += 5 * lam;
+          for (int e = 0; e < 4; e++) begin
+            eo_cost[c][e] = 0;
+            for (int k = 0; k < 4; k++) eo_cost[c][e] += cat_cost[c][32+4*e+k];
+          end
+        end
+
+        // Types: luma, then chroma with Cb and Cr together
+        for (int g = 0; g < 2; g++) begin
+          for (int t = 0; t < 6; t++) begin
+            longint type_bins;
+            type_bins = (t == 0) ? 1 : (t == 1) ? 2 : 4;
+            jt[g][t]  = type_bins * lam;
+            for (int c = (g == 0) ? 0 : 1; c <= ((g == 0) ? 0 : 2); c++) begin
+              if (t == 1) jt[g][t] += band_cost[c];
+              if (t >= 2) jt[g][t] += eo_cost[c][t-2];
+            end
+          end
+          best_t[g] = 0;
+          for (int t = 1; t < 6; t++) if (jt[g][t] < jt[g][best_t[g]]) best_t[g] = t;
+        end
+        new_cost = jt[0][best_t[0]] + jt[1][best_t[1]] + (left_ok ? lam : 0) + (up_ok ? lam : 0);
+        p = '0;
+        for (int c = 0; c < 3; c++) begin
+          int t;
+          t = best_t[(c==0)?0 : 1];
+          if (t == 1) begin
+            p.comp[c].type_idx = SaoBand;
+            p.comp[c].band_pos = 5'(band_pos[c]);
+            for (int i = 0; i < 4; i++) p.comp[c].offset[i] = 6'(cat_off[c][(band_pos[c]+i)%32]);
+          end else if (t >= 2) begin
+            p.comp[c].type_idx = SaoEdge;
+            p.comp[c].eo_class = 2'(t - 2);
+            for (int i = 0; i < 4; i++) p.comp[c].offset[i] = 6'(cat_off[c][32+4*(t-2)+i]);
+          end
+        end
+        chosen = p;
+        sao_merge_stat[0]++;
+        if (left_ok) begin
+          longint jl;
+          jl = 64 * merge_dist(model_sao[cy*ctu_cols+cx-1], n, s) + lam;
+          if (jl < new_cost) begin
+            new_cost = jl;
+            chosen = model_sao[cy*ctu_cols+cx-1];
+            chosen.merge_left = 1'b1;
+            chosen.merge_up = 1'b0;
+          end
+        end
+        if (up_ok) begin
+          longint ju;
+          ju = 64 * merge_dist(model_sao[(cy-1)*ctu_cols+cx], n, s) + lam * (left_ok ? 2 : 1);
+          if (ju < new_cost) begin
+            chosen = model_sao[(cy-1)*ctu_cols+cx];
+            chosen.merge_left = 1'b0;
+            chosen.merge_up = 1'b1;
+          end
+        end
+        if (!sao_on) chosen = '0;
+        if (chosen.merge_left) sao_merge_stat[1]++;
+        if (chosen.merge_up) sao_merge_stat[2]++;
+        for (int c = 0; c < 3; c++) sao_type_stat[int'(chosen.comp[c].type_idx)]++;
+        model_sao[cy*ctu_cols+cx] = chosen;
+      end
+    end
+
+    // Application on the whole picture
+    out_y  = new[height];
+    out_cb = new[height / 2];
+    out_cr = new[height / 2];
+    foreach (out_y[y]) out_y[y] = new[width];
+    foreach (out_cb[y]) begin
+      out_cb[y] = new[width / 2];
+      out_cr[y] = new[width / 2];
+    end
+    for (int c = 0; c < 3; c++) begin
+      int size, w, h;
+      size = (c == 0) ? 32 : 16;
+      w = (c == 0) ? width : width / 2;
+      h = (c == 0) ? height : height / 2;
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          sao_comp_t p;
+          int v, o;
+          p = model_sao[(y/size)*ctu_cols+x/size].comp[c];
+          v = plane_value(c, 0, x, y);
+          o = 0;
+          if (p.type_idx == SaoBand) begin
+            int slot;
+            slot = ((v >> (bit_depth - 5)) - int'(p.band_pos) + 32) % 32;
+            if (slot < 4) o = int'($signed(p.offset[slot]));
+          end else if (p.type_idx == SaoEdge) begin
+            int cat;
+            cat = sample_cat(c, int'(p.eo_class), x, y, w, h);
+            if (cat != 0) o = int'($signed(p.offset[cat-1]));
+          end
+          v = clip3(0, (1 << bit_depth) - 1, v + o);
+          if (c == 0) out_y[y][x] = v;
+          else if (c == 1) out_cb[y][x] = v;
+          else out_cr[y][x] = v;
+        end
+      end
     end
   endtask
 
@@ -497,6 +807,47 @@ module tb_lf;
     end
   end
 
+  // Stage 0 stand-in: source banks, rows two cycles after the request
+  int      src_bank_y    [4] [32][32];
+  int      src_bank_cb   [4] [16][16];
+  int      src_bank_cr   [4] [16][16];
+  src_rd_t src_pipe      [2];
+  logic    src_pipe_valid[2];
+
+  always @(posedge clk_i) begin
+    src_pipe_valid[1] <= src_pipe_valid[0];
+    src_pipe[1] <= src_pipe[0];
+    src_pipe_valid[0] <= src_rd_valid;
+    src_pipe[0] <= src_rd;
+  end
+
+  always_comb begin
+    src_data_valid = src_pipe_valid[1];
+    src_data = 'x;
+    if (src_pipe_valid[1]) begin
+      for (int i = 0; i < 32; i++) begin
+        unique case (src_pipe[1].comp)
+          CompY: src_data[i] = PixW'(src_bank_y[src_pipe[1].bank][src_pipe[1].row][i]);
+          CompCb:
+          src_data[i] = (i < 16) ? PixW'(src_bank_cb[src_pipe[1].bank][src_pipe[1].row][i]) : 'x;
+          default:
+          src_data[i] = (i < 16) ? PixW'(src_bank_cr[src_pipe[1].bank][src_pipe[1].row][i]) : 'x;
+        endcase
+      end
+    end
+  end
+
+  task automatic fill_src_bank(input int bank, input int cx, input int cy);
+    for (int y = 0; y < 32; y++)
+      for (int x = 0; x < 32; x++) src_bank_y[bank][y][x] = src_y[32*cy+y][32*cx+x];
+    for (int y = 0; y < 16; y++) begin
+      for (int x = 0; x < 16; x++) begin
+        src_bank_cb[bank][y][x] = src_cb[16*cy+y][16*cx+x];
+        src_bank_cr[bank][y][x] = src_cr[16*cy+y][16*cx+x];
+      end
+    end
+  endtask
+
   task automatic fill_bank(input int bank, input int cx, input int cy);
     dbk_edge_t edge_data;
     for (int y = 0; y < 32; y++)
@@ -589,7 +940,7 @@ module tb_lf;
         int got;
         a   = y_base + y * stride + x * bps;
         got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
-        if (!writes.exists(a) || got != ref_y[y][x]) begin
+        if (!writes.exists(a) || got != out_y[y][x]) begin
           mism++;
           if (mism < 10)
             fail($sformatf(
@@ -598,7 +949,7 @@ module tb_lf;
                  x,
                  y,
                  got,
-                 ref_y[y][x],
+                 out_y[y][x],
                  writes.exists(
                      a
                  ) ? writes[a] : 0
@@ -615,7 +966,7 @@ module tb_lf;
           int exp;
           a   = c_base + y * stride + (2 * x + c) * bps;
           got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
-          exp = c ? ref_cr[y][x] : ref_cb[y][x];
+          exp = c ? out_cr[y][x] : out_cb[y][x];
           if (!writes.exists(a) || got != exp) begin
             mism++;
             if (mism < 10)
@@ -640,7 +991,7 @@ module tb_lf;
   int unsigned max_ctu_cycles = 0;
 
   task automatic run_picture(input string name, input int w, input int h, input bit is_p010,
-                             input bit dbk, input int qp_lo, input int qp_hi,
+                             input bit dbk, input bit sao, input int qp_lo, input int qp_hi,
                              input int abort_after = -1);
     int idx;
     width = w;
@@ -648,6 +999,7 @@ module tb_lf;
     p010 = is_p010;
     bit_depth = is_p010 ? 10 : 8;
     dbk_on = dbk;
+    sao_on = sao;
     ctu_cols = (w + 31) / 32;
     ctu_rows = (h + 31) / 32;
     stride = ((ctu_cols * 32 * (is_p010 ? 2 : 1)) + 48) & ~15;
@@ -655,6 +1007,7 @@ module tb_lf;
     c_base = y_base + stride * h + 4096;
     make_picture(qp_lo, qp_hi);
     deblock_model();
+    sao_model();
     mem.delete();
     writes.delete();
 
@@ -666,6 +1019,7 @@ module tb_lf;
     cfg.fmt = is_p010 ? FmtP010 : FmtNv12;
     cfg.bit_depth = is_p010 ? 4'd10 : 4'd8;
     cfg.dbk_en = dbk;
+    cfg.sao_en = sao;
     cfg.rec_y_base = AxiAddrW'(y_base);
     cfg.rec_c_base = AxiAddrW'(c_base);
     cfg.rec_stride = 16'(stride);
@@ -686,6 +1040,7 @@ module tb_lf;
           repeat ($urandom_range(1, 5)) @(negedge clk_i);
         end
         fill_bank(idx % 2, cx, cy);
+        fill_src_bank(idx % 4, cx, cy);
         t = '0;
         t.valid = 1'b1;
         t.ctu_x = CtuColW'(cx);
@@ -696,6 +1051,8 @@ module tb_lf;
         t.frame_first = (idx == 0);
         t.frame_last = (cx == ctu_cols - 1 && cy == ctu_rows - 1);
         t.rec_bank = idx[0];
+        t.src_bank = 2'(idx);
+        t.sao_bank = idx[0];
         @(negedge clk_i);
         slot_start = 1'b1;
         tokens = '0;
@@ -721,6 +1078,15 @@ module tb_lf;
           end
         end
         if (cyc - begin_cyc > max_ctu_cycles) max_ctu_cycles = cyc - begin_cyc;
+        if (sao_param[idx%2] !== model_sao[idx]) begin
+          fail($sformatf(
+               "%s: CTU %0d SAO parameters %h, expected %h",
+               name,
+               idx,
+               sao_param[idx%2],
+               model_sao[idx]
+               ));
+        end
         idx++;
       end
     end
@@ -737,17 +1103,19 @@ module tb_lf;
     rst_ni = 1'b1;
     repeat (4) @(negedge clk_i);
 
-    run_picture("nv12_96x64", 96, 64, 0, 1, 24, 45);
-    run_picture("p010_88x72", 88, 72, 1, 1, -12, 51);
-    run_picture("nv12_72x40_off", 72, 40, 0, 0, 20, 40);
+    run_picture("nv12_96x64", 96, 64, 0, 1, 1, 24, 45);
+    run_picture("p010_88x72", 88, 72, 1, 1, 1, -12, 51);
+    run_picture("nv12_72x40_off", 72, 40, 0, 0, 0, 20, 40);
+    run_picture("p010_72x48_sao_nodbk", 72, 48, 1, 0, 1, 20, 40);
     backpressure = 60;
-    run_picture("nv12_136x104", 136, 104, 0, 1, 30, 51);
-    run_picture("p010_abort", 96, 96, 1, 1, 20, 51, 4);
+    run_picture("nv12_136x104", 136, 104, 0, 1, 1, 30, 51);
+    run_picture("p010_abort", 96, 96, 1, 1, 1, 20, 51, 4);
     backpressure = 10;
-    run_picture("p010_128x80", 128, 80, 1, 1, 28, 51);
+    run_picture("p010_128x80", 128, 80, 1, 1, 1, 28, 51);
+    run_picture("nv12_40x56_nosao", 40, 56, 0, 1, 0, 22, 40);
     backpressure = 30;
-    run_picture("nv12_1920x72", 1920, 72, 0, 1, 22, 51);
-    run_picture("p010_96x1080", 96, 1080, 1, 1, 22, 51);
+    run_picture("nv12_1920x72", 1920, 72, 0, 1, 1, 22, 51);
+    run_picture("p010_96x1080", 96, 1080, 1, 1, 1, 22, 51);
 
     $display(
         "lf: longest CTU %0d cycles (budget %0d), strong %0d weak %0d segments, chroma %0d lines",
@@ -755,10 +1123,16 @@ module tb_lf;
         chroma_filtered);
     $display("lf: %0d write requests, %0d of them end at a 4 KB boundary", requests,
              page_end_bursts);
+    $display("lf: SAO components off %0d band %0d edge %0d, CTUs merged left %0d up %0d of %0d",
+             sao_type_stat[0], sao_type_stat[1], sao_type_stat[2], sao_merge_stat[1],
+             sao_merge_stat[2], sao_merge_stat[0]);
     if (max_ctu_cycles > BudgetCycles) fail("CTU budget exceeded");
     if (page_end_bursts == 0) fail("no burst ended at a 4 KB boundary");
     if (strong_or_weak_stat[2] == 0 || strong_or_weak_stat[1] == 0) fail("filters not exercised");
-    if (sao_param != '0) fail("SAO parameters are not off");
+    if (sao_type_stat[1] == 0 || sao_type_stat[2] == 0 || sao_merge_stat[1] == 0 ||
+        sao_merge_stat[2] == 0) begin
+      fail("SAO types or merges not exercised");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
