@@ -47,7 +47,7 @@ package alr_lf_pkg;
   typedef sao_stat_t [SaoCats-1:0] sao_comp_stat_t;
 
   function automatic logic [4:0] sao_band(input logic [PixW-1:0] value, input logic ten_bit);
-    return ten_bit ? value[9:5] : value[7:3];
+    return 5'(value >> (ten_bit ? 5 : 3));
   endfunction
 
   // Edge category 0 to 4 of a sample against its two neighbours
