@@ -181,7 +181,8 @@ module tb_lf;
       src_cr[y] = new[ctu_cols * 16];
     end
     begin
-      int bias  [][];
+      int bias[][];
+      int edge_bias[][];
       int scale;
       scale = 1 << (bit_depth - 8);
       bias  = new[ctu_rows * 2];
@@ -189,12 +190,21 @@ module tb_lf;
         bias[i] = new[ctu_cols * 2];
         foreach (bias[i][j]) bias[i][j] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 16) - 8;
       end
+      edge_bias = new[ctu_rows];
+      foreach (edge_bias[i]) begin
+        edge_bias[i] = new[ctu_cols];
+        foreach (edge_bias[i][j]) edge_bias[i][j] = $urandom_range(0, 1) ? 8 : 2;
+      end
       foreach (src_y[y, x]) begin
         int v;
         v = rec_y[y][x] + scale * (bias[y/16][x/16] + $urandom_range(0, 4) - 2);
         if (x > 0 && x + 1 < ctu_cols * 32 && rec_y[y][x] < rec_y[y][x-1] &&
             rec_y[y][x] < rec_y[y][x+1]) begin
-          v += scale * 3;
+          v += scale * edge_bias[y/32][x/32];
+        end
+        if (y > 0 && y + 1 < ctu_rows * 32 && rec_y[y][x] > rec_y[y-1][x] &&
+            rec_y[y][x] > rec_y[y+1][x]) begin
+          v -= scale * edge_bias[y/32][x/32];
         end
         src_y[y][x] = clip3(0, (1 << bit_depth) - 1, v);
       end
