@@ -52,7 +52,7 @@ typedef struct {
   mv_t mvd[2], mv[2];
   int prev_intra_flag[4], mpm_idx[4], rem_mode[4], luma_mode[4];
   int chroma_pred_mode, chroma_mode;
-  int root_cbf, cbf_luma[4], cbf_cb, cbf_cr;
+  int root_cbf, cbf_luma[4], cbf_cb[4], cbf_cr[4];
   int qpd_coded, qp_delta, qp_y;
   /* coefficients at their place in the CU */
   int16_t coef[3][CTU_SIZE * CTU_SIZE];
@@ -236,6 +236,8 @@ void cu_mark(enc_t *e, cu_t *cu);
 void intra_mpm(enc_t *e, int x, int y, int *cand);
 int chroma_mode_of(int chroma_pred_mode, int luma_mode);
 unsigned rnd(enc_t *e);
+
+int cu_any_cbf(const cu_t *cu);
 
 static inline int clip3(int lo, int hi, int v) { return v < lo ? lo : v > hi ? hi : v; }
 

@@ -160,7 +160,8 @@ void cu_reconstruct(enc_t *e, cu_t *cu, int target_qp) {
 
   memset(cu->coef, 0, sizeof(cu->coef));
   memset(cu->cbf_luma, 0, sizeof(cu->cbf_luma));
-  cu->cbf_cb = cu->cbf_cr = 0;
+  memset(cu->cbf_cb, 0, sizeof(cu->cbf_cb));
+  memset(cu->cbf_cr, 0, sizeof(cu->cbf_cr));
 
   if (intra) {
     int parts = cu->part == PART_NxN ? 4 : 1;
@@ -183,9 +184,9 @@ void cu_reconstruct(enc_t *e, cu_t *cu, int target_qp) {
     int clog2 = cu->log2_size - 1 < 2 ? 2 : cu->log2_size - 1;
     cu->chroma_mode = chroma_mode_of(cu->chroma_pred_mode, cu->luma_mode[0]);
     intra_predict(e, 1, xc, yc, clog2, cu->chroma_mode, pred);
-    cu->cbf_cb = code_block(e, 1, xc, yc, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2);
+    cu->cbf_cb[0] = code_block(e, 1, xc, yc, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2);
     intra_predict(e, 2, xc, yc, clog2, cu->chroma_mode, pred);
-    cu->cbf_cr = code_block(e, 2, xc, yc, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2);
+    cu->cbf_cr[0] = code_block(e, 2, xc, yc, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2);
   } else {
     int pred_y[32 * 32], pred_cb[16 * 16], pred_cr[16 * 16];
     int parts = num_parts(cu->part);
@@ -214,22 +215,21 @@ void cu_reconstruct(enc_t *e, cu_t *cu, int target_qp) {
       for (int t = 0; t < tus; t++) {
         int tx = (t & 1) * tn / 2 * split, ty = (t >> 1) * tn / 2 * split;
         sub_block(pred_cb, n / 2, tx, ty, tn / 2, pred);
-        cu->cbf_cb |= code_block(e, 1, xc + tx, yc + ty, tlog2 - 1, qpc, 0, 0, pred,
+        cu->cbf_cb[t] = code_block(e, 1, xc + tx, yc + ty, tlog2 - 1, qpc, 0, 0, pred,
                                  cu->coef[1] + ty * (n / 2) + tx, n / 2);
         sub_block(pred_cr, n / 2, tx, ty, tn / 2, pred);
-        cu->cbf_cr |= code_block(e, 2, xc + tx, yc + ty, tlog2 - 1, qpc, 0, 0, pred,
+        cu->cbf_cr[t] = code_block(e, 2, xc + tx, yc + ty, tlog2 - 1, qpc, 0, 0, pred,
                                  cu->coef[2] + ty * (n / 2) + tx, n / 2);
       }
     } else {
-      cu->cbf_cb = code_block(e, 1, xc, yc, 2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2);
-      cu->cbf_cr = code_block(e, 2, xc, yc, 2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2);
+      cu->cbf_cb[0] = code_block(e, 1, xc, yc, 2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2);
+      cu->cbf_cr[0] = code_block(e, 2, xc, yc, 2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2);
     }
     e->force_zero = 0;
   }
 
   /* CBF summary and QP */
-  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb |
-            cu->cbf_cr;
+  int any = cu_any_cbf(cu);
   cu->root_cbf = intra ? 0 : any;
   cu->qpd_coded = 0;
   cu->qp_delta = 0;
@@ -247,6 +247,12 @@ void cu_reconstruct(enc_t *e, cu_t *cu, int target_qp) {
   }
   e->qp_prev = cu->qp_y;
   cu_mark(e, cu);
+}
+
+int cu_any_cbf(const cu_t *cu) {
+  int any = 0;
+  for (int t = 0; t < 4; t++) any |= cu->cbf_luma[t] | cu->cbf_cb[t] | cu->cbf_cr[t];
+  return any;
 }
 
 /* Records prediction, edges, QP and coded state of the CU in the block map */

@@ -275,14 +275,19 @@ static void final_inter(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
   }
   if (!split || n == 8) {
     int clog2 = split ? 2 : cu->log2_size - 1;
-    cu->cbf_cb = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2, cus_after);
-    cu->cbf_cr = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2, cus_after);
+    cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2, cus_after);
+    cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2, cus_after);
   } else {
-    /* the four chroma TUs of a split 16x16 or 32x32 CU are left uncoded */
-    copy_pred(e, 1, x0 / 2, y0 / 2, n / 2, n / 2, pred_cb);
-    copy_pred(e, 2, x0 / 2, y0 / 2, n / 2, n / 2, pred_cr);
+    int cn = tn / 2, *cbf[3] = {NULL, cu->cbf_cb, cu->cbf_cr}, *pred_c[3] = {NULL, pred_cb, pred_cr};
+    for (int c = 1; c < 3; c++)
+      for (int t = 0; t < 4; t++) {
+        int tx = (t & 1) * cn, ty = (t >> 1) * cn;
+        sub_block(pred_c[c], n / 2, tx, ty, cn, block_pred);
+        cbf[c][t] = final_block(e, c, x0 / 2 + tx, y0 / 2 + ty, tlog2 - 1, qpc, 0, 0, block_pred,
+                                cu->coef[c] + ty * (n / 2) + tx, n / 2, cus_after);
+      }
   }
-  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb | cu->cbf_cr;
+  int any = cu_any_cbf(cu);
   cu->root_cbf = any;
   if (!any && cu->part == PART_2Nx2N && cu->merge_flag[0]) {
     cu->pred = PRED_SKIP;
@@ -297,9 +302,9 @@ static void final_chroma_intra(enc_t *e, cu_t *cu, int x0, int y0, int qpc, int 
   cu->chroma_pred_mode = 4;
   cu->chroma_mode = cu->luma_mode[0];
   intra_predict(e, 1, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
-  cu->cbf_cb = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2, cus_after);
+  cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2, cus_after);
   intra_predict(e, 2, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
-  cu->cbf_cr = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2, cus_after);
+  cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2, cus_after);
 }
 
 /* Final pass of intra CUs. N x N PUs are refined here one after another, and
@@ -522,7 +527,7 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   }
 
   /* QP delta and QpY */
-  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb | cu->cbf_cr;
+  int any = cu_any_cbf(cu);
   if (any && !e->qg_delta_coded) {
     cu->qpd_coded = 1;
     cu->qp_delta = qp - e->qg_pred;

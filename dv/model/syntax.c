@@ -254,13 +254,6 @@ static int scan_index(const cu_t *cu, int log2, int comp, int mode) {
   return 0;
 }
 
-static int any_nonzero(const int16_t *c, int stride, int n) {
-  for (int j = 0; j < n; j++)
-    for (int i = 0; i < n; i++)
-      if (c[j * stride + i]) return 1;
-  return 0;
-}
-
 static void code_qp_delta(enc_t *e, const cu_t *cu) {
   int a = abs(cu->qp_delta);
   int prefix = a < 5 ? a : 5;
@@ -276,7 +269,8 @@ static void code_transform_tree(enc_t *e, const cu_t *cu) {
   int intra = cu->pred == PRED_INTRA;
   int split = (intra && cu->part == PART_NxN) || (!intra && cu->part != PART_2Nx2N);
   int log2 = cu->log2_size;
-  int cb = cu->cbf_cb, cr = cu->cbf_cr;
+  int cb = cu->cbf_cb[0] | cu->cbf_cb[1] | cu->cbf_cb[2] | cu->cbf_cb[3];
+  int cr = cu->cbf_cr[0] | cu->cbf_cr[1] | cu->cbf_cr[2] | cu->cbf_cr[3];
 
   /* depth 0 chroma flags */
   BIN(CTX_CBF_CHROMA + 0, cb);
@@ -289,8 +283,8 @@ static void code_transform_tree(enc_t *e, const cu_t *cu) {
     int tx = split ? (t & 1) * tn : 0, ty = split ? (t >> 1) * tn : 0;
     int tcb = cb, tcr = cr;
     if (split && tlog2 > 2) {
-      tcb = cb && any_nonzero(cu->coef[1] + (ty / 2) * (n / 2) + tx / 2, n / 2, tn / 2);
-      tcr = cr && any_nonzero(cu->coef[2] + (ty / 2) * (n / 2) + tx / 2, n / 2, tn / 2);
+      tcb = cu->cbf_cb[t];
+      tcr = cu->cbf_cr[t];
       if (cb) BIN(CTX_CBF_CHROMA + 1, tcb);
       if (cr) BIN(CTX_CBF_CHROMA + 1, tcr);
     }
