@@ -12,9 +12,12 @@ The model is transaction level. It walks the pictures in coding order and the
 CTUs in raster order, and for each CTU it runs the work of the pipeline stages
 in turn: rate control, window placement, integer search and rough intra
 search (S1), mode decision with the bin guard and reconstruction (S2), SAO
-parameters (S3) and entropy coding (S4). Deblocking and SAO are applied to the
-whole picture once its last CTU is coded, which gives the same samples as the
-hardware's CTU-by-CTU filter. There is no notion of cycles, memory latency or
+parameters (S3) and entropy coding (S4). For the SAO statistics of a CTU the
+model deblocks a copy of the reconstruction around it and reads only the
+samples that the Loop filter page counts, whose values cannot change once the
+CTU is in S3. Deblocking and SAO are applied to the whole picture once its
+last CTU is coded, which gives the same samples as the hardware's CTU-by-CTU
+filter. There is no notion of cycles, memory latency or
 backpressure, because no decision depends on them.
 
 Running it
@@ -69,6 +72,10 @@ the comparison itself::
      - Uniform noise at the lowest QP, where the bin guard drops residuals
    * - ``mandel_p010``, ``testsrc_idr``
      - Longer runs with QP groups of 8, AMP off, an IDR period and no TMVP
+   * - ``sao_nodbk``, ``sao_p010``
+     - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
+       and in Main 10 with QP groups of 8 and a cropped width (every case
+       without ``sao = 0`` also chooses SAO)
 
 Every case passed when ``make model-check`` was last run on this model.
 
@@ -91,9 +98,6 @@ Interpolation and SATD, Transform and quantization, and Loop filter pages.
 What it leaves out
 ------------------
 
-* SAO is coded with every type off and no merge, as the Loop filter page
-  states for the current hardware. The SAO application itself is in place
-  and checked by the random cases.
 * CBR, capped VBR and adaptive quantization are not built in the hardware,
   and the model runs every ``rc_mode`` as fixed QP. ``aq`` has no effect, and
   ``roi`` uses an all-zero map.

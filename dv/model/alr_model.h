@@ -159,6 +159,7 @@ typedef struct {
   int idr, slice_p, poc, slice_qp;
   int tmvp_on;
   picture_t src, rec, ref;
+  picture_t dbk_work; /* deblocked neighbourhood of the CTU for SAO */
   blk_t *blk;
   int blk_stride;
   col_t *col; /* motion of the reference picture, per 16x16 */
@@ -204,6 +205,7 @@ void amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int
 
 /* loopfilter.c */
 void deblock_picture(enc_t *e, picture_t *pic);
+void deblock_window(enc_t *e, picture_t *work, int x0, int y0);
 void sao_picture(enc_t *e, const picture_t *in, picture_t *out);
 
 /* syntax.c */
@@ -212,6 +214,7 @@ void code_ctu(enc_t *e);
 
 /* search.c */
 void rc_ctu(enc_t *e);
+int md_lambda_of(int q);
 void window_ctu(enc_t *e);
 void ime_ctu(enc_t *e);
 void intra_rough_ctu(enc_t *e);
@@ -224,6 +227,9 @@ void md_ctu(enc_t *e);
 /* decide.c */
 void decide_ctu(enc_t *e);
 void decide_sao(enc_t *e);
+
+/* sao.c */
+void sao_ctu(enc_t *e);
 
 /* encode.c */
 blk_t *blk_at(enc_t *e, int x, int y);

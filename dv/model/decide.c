@@ -171,7 +171,11 @@ void decide_ctu(enc_t *e) {
 void decide_sao(enc_t *e) {
   sao_t *s = &e->ctu.sao;
   memset(s, 0, sizeof(*s));
-  if (!e->cfg->sao || !e->cfg->random_decisions) return;
+  if (!e->cfg->sao) return;
+  if (!e->cfg->random_decisions) {
+    sao_ctu(e);
+    return;
+  }
   int cmax = (1 << ((e->bit_depth < 10 ? e->bit_depth : 10) - 5)) - 1;
   if (e->ctu_x > 0 && rnd(e) % 4 == 0) {
     *s = e->sao_map[e->ctu_idx - 1];

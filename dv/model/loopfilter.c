@@ -89,14 +89,19 @@ static void chroma_segment(uint16_t *s, int step, int along, int qp_c, int bd) {
   }
 }
 
-static void deblock_direction(enc_t *e, picture_t *pic, int vertical) {
+/* Filters the edges of one direction whose segments start inside [x_lo, x_hi) x [y_lo, y_hi) */
+static void deblock_direction(enc_t *e, picture_t *pic, int vertical, int x_lo, int y_lo, int x_hi,
+                              int y_hi) {
   int w = pic->width, h = pic->height, bd = e->bit_depth;
   uint8_t *bs_map = calloc((size_t)(w / 4 + 1) * (h / 4 + 1), 1);
   int bs_stride = w / 4 + 1;
 
+  if (x_hi > w) x_hi = w;
+  if (y_hi > h) y_hi = h;
+
   /* strengths on the 8x8 grid, per 4-sample segment */
-  for (int y = 0; y < h; y += 4)
-    for (int x = 0; x < w; x += 4) {
+  for (int y = y_lo; y < y_hi; y += 4)
+    for (int x = x_lo; x < x_hi; x += 4) {
       int edge_pos = vertical ? x : y;
       if (edge_pos == 0 || edge_pos % 8) continue;
       blk_t *q = blk_at(e, x, y);
@@ -109,8 +114,8 @@ static void deblock_direction(enc_t *e, picture_t *pic, int vertical) {
 
   /* luma */
   int ls = pic->stride[0];
-  for (int y = 0; y < h; y += 4)
-    for (int x = 0; x < w; x += 4) {
+  for (int y = y_lo; y < y_hi; y += 4)
+    for (int x = x_lo; x < x_hi; x += 4) {
       int bs = bs_map[(y / 4) * bs_stride + x / 4];
       if (!bs) continue;
       blk_t *q = blk_at(e, x, y);
@@ -123,8 +128,8 @@ static void deblock_direction(enc_t *e, picture_t *pic, int vertical) {
   /* chroma edges on the 8x8 chroma grid with bS 2 */
   for (int c = 1; c < 3; c++) {
     int cs = pic->stride[c];
-    for (int y = 0; y < h / 2; y += 4)
-      for (int x = 0; x < w / 2; x += 4) {
+    for (int y = y_lo / 2; y < y_hi / 2; y += 4)
+      for (int x = x_lo / 2; x < x_hi / 2; x += 4) {
         int edge_pos = vertical ? x : y;
         if (edge_pos == 0 || edge_pos % 8) continue;
         int lx = x * 2, ly = y * 2;
@@ -142,8 +147,30 @@ static void deblock_direction(enc_t *e, picture_t *pic, int vertical) {
 }
 
 void deblock_picture(enc_t *e, picture_t *pic) {
-  deblock_direction(e, pic, 1);
-  deblock_direction(e, pic, 0);
+  deblock_direction(e, pic, 1, 0, 0, pic->width, pic->height);
+  deblock_direction(e, pic, 0, 0, 0, pic->width, pic->height);
+}
+
+/* Deblocks the neighbourhood of the CTU at luma (x0, y0) from the reconstruction
+   into work. Samples that still wait for the next CTU or row come out wrong and
+   must not be read. */
+void deblock_window(enc_t *e, picture_t *work, int x0, int y0) {
+  int xa = x0 - 16 > 0 ? x0 - 16 : 0, ya = y0 - 16 > 0 ? y0 - 16 : 0;
+  int xb = x0 + 48 < e->rec.width ? x0 + 48 : e->rec.width;
+  int yb = y0 + 48 < e->rec.height ? y0 + 48 : e->rec.height;
+  for (int c = 0; c < 3; c++) {
+    int sh = c ? 1 : 0, stride = e->rec.stride[c];
+    for (int y = ya >> sh; y < yb >> sh; y++)
+      memcpy(work->plane[c] + y * stride + (xa >> sh), e->rec.plane[c] + y * stride + (xa >> sh),
+             sizeof(uint16_t) * ((xb - xa) >> sh));
+  }
+  if (!e->cfg->dbk) return;
+
+  /* edges whose taps stay inside the copy */
+  int ex = xa > 0 ? xa + 8 : 0, ey = ya > 0 ? ya + 8 : 0;
+  int fx = xb < e->rec.width ? xb - 8 : xb, fy = yb < e->rec.height ? yb - 8 : yb;
+  deblock_direction(e, work, 1, ex, ya, fx, yb);
+  deblock_direction(e, work, 0, ex, ey, fx, fy);
 }
 
 /* SAO of every CTU from the deblocked picture in into out */

@@ -314,6 +314,7 @@ int main(int argc, char **argv) {
   alloc_picture(&e.src, cfg.width, cfg.height);
   alloc_picture(&e.rec, cfg.width, cfg.height);
   alloc_picture(&e.ref, cfg.width, cfg.height);
+  alloc_picture(&e.dbk_work, cfg.width, cfg.height);
   e.blk_stride = (cfg.width + 3) / 4 + 1;
   e.blk = calloc((size_t)e.blk_stride * ((cfg.height + 3) / 4 + 1), sizeof(blk_t));
   e.col = calloc((size_t)((cfg.width + 15) / 16) * ((cfg.height + 15) / 16), sizeof(col_t));

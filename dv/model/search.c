@@ -19,6 +19,8 @@ static const int ime_lambda_table[64] = {
     128, 136, 160, 160, 192, 192, 256, 272, 320, 320,  384,  384,  512,  544,  640,  640,
     768, 768, 1024, 1088, 1280, 1280, 1536, 1536, 2048, 2176, 2560, 2560, 3072, 3072, 4096, 4352};
 
+int md_lambda_of(int q) { return md_lambda_table[clip3(0, 63, q)]; }
+
 void rc_ctu(enc_t *e) {
   const config_t *c = e->cfg;
   int qp = c->qp;

@@ -30,6 +30,8 @@ cases=(
   "noise_p010     64   32 p010 2 noise      0 qp=-12:min_qp=-12"
   "mandel_p010   128   96 p010 3 mandelbrot 0 qp=27:qg_depth=2:amp=0"
   "testsrc_idr   160   64 nv12 4 testsrc2   0 qp=37:idr_period=3:tmvp=0"
+  "sao_nodbk      96   64 nv12 3 mandelbrot 0 dbk=0:qp=37"
+  "sao_p010       72   40 p010 3 testsrc2   0 qp=30:qg_depth=2:conf_right=2"
 )
 
 for entry in "${cases[@]}"; do
