@@ -94,6 +94,11 @@ rows, deblocking and SAO.
 The decision rules are those of the Rate control (fixed QP), Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
+That includes the fractional refinement, the cycle guard with the level it
+gives each CU (the last field of the ``cu`` trace line), the chroma TUs of
+split inter CUs and the SAO choice. The refinement is costed point by point
+as the Mode decision page states, so the model does not depend on the order
+or timing in which alr_fme returns the points.
 
 What it leaves out
 ------------------

@@ -132,6 +132,45 @@ static int mode_bits(enc_t *e, int x, int y, int mode) {
 
 static long bitcost(enc_t *e, int bits) { return ((long)e->rc.ime_lambda * bits) >> 4; }
 
+/* Rate of a PU coded with vector mv: lowest matching merge index, else the cheaper predictor */
+static int pu_rate(const mv_t *mlist, const mv_t *amvp, mv_t mv, int *merge_idx, int *mvp) {
+  for (int k = 0; k < MAX_MERGE; k++)
+    if (mlist[k].x == mv.x && mlist[k].y == mv.y) {
+      *merge_idx = k;
+      return 1 + index_bits(k);
+    }
+  int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
+  int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
+  *merge_idx = -1;
+  *mvp = b1 < b0;
+  return 2 + (b1 < b0 ? b1 : b0);
+}
+
+/* Half step, then quarter step, around the IME vector of one PU */
+static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const mv_t *mlist,
+                      const mv_t *amvp, int level) {
+  static const int order[9] = {4, 0, 1, 2, 3, 5, 6, 7, 8};
+  int pred[32 * 32];
+  for (int step = 2; step >= 1; step--) {
+    if (level >= (step == 2 ? 4 : 3)) break;
+    mv_t best_mv = center;
+    long best = -1;
+    for (int i = 0; i < 9; i++) {
+      int k = order[i], m, f;
+      mv_t v = {center.x + step * (k % 3 - 1), center.y + step * (k / 3 - 1)};
+      if (!luma_in_window(e, x, y, w, h, v)) continue;
+      inter_predict(e, 0, x, y, w, h, v, pred);
+      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(mlist, amvp, v, &m, &f));
+      if (best < 0 || cost < best) {
+        best = cost;
+        best_mv = v;
+      }
+    }
+    center = best_mv;
+  }
+  return center;
+}
+
 /* Bin guard of the S4 slot */
 static int tu_cycles(int log2, const tq_stat_t *s) {
   int nsb = 1 << (2 * log2 - 4);
@@ -205,8 +244,9 @@ static void mark_intra_pu(enc_t *e, int x, int y, int n, int mode) {
 }
 
 /* Best of three intra candidates by SATD and mode bits */
-static int refine_intra(enc_t *e, int x, int y, int log2, const int *cand) {
+static int refine_intra(enc_t *e, int x, int y, int log2, const int *cand, int level) {
   int n = 1 << log2, pred[32 * 32];
+  if (level >= 2) return cand[0];
   long best = -1;
   int best_mode = cand[0];
   for (int k = 0; k < 3; k++) {
@@ -314,11 +354,11 @@ static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
   int n = 1 << cu->log2_size, pred[32 * 32];
   int q = qp + e->qp_bd_offset, qpc = chroma_qp(qp, e->qp_bd_offset) + e->qp_bd_offset;
   if (cu->part == PART_NxN) {
-    cu->luma_mode[0] = refine_intra(e, x0, y0, 2, cand4[0]);
+    cu->luma_mode[0] = refine_intra(e, x0, y0, 2, cand4[0], 0);
     final_chroma_intra(e, cu, x0, y0, qpc, cus_after);
     for (int p = 0; p < 4; p++) {
       int px = x0 + (p & 1) * 4, py = y0 + (p >> 1) * 4;
-      if (p) cu->luma_mode[p] = refine_intra(e, px, py, 2, cand4[p]);
+      if (p) cu->luma_mode[p] = refine_intra(e, px, py, 2, cand4[p], 0);
       set_intra_syntax(e, cu, p, px, py);
       intra_predict(e, 0, px, py, 2, cu->luma_mode[p], pred);
       cu->cbf_luma[p] = final_block(e, 0, px, py, 2, q, 1, 1, pred,
@@ -326,7 +366,7 @@ static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
       mark_intra_pu(e, px, py, 4, cu->luma_mode[p]);
     }
   } else {
-    if (cand) cu->luma_mode[0] = refine_intra(e, x0, y0, cu->log2_size, cand);
+    if (cand) cu->luma_mode[0] = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
     set_intra_syntax(e, cu, 0, x0, y0);
     intra_predict(e, 0, x0, y0, cu->log2_size, cu->luma_mode[0], pred);
     cu->cbf_luma[0] = final_block(e, 0, x0, y0, cu->log2_size, q, 1, 0, pred, cu->coef[0], n, cus_after);
@@ -349,7 +389,7 @@ static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
 static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
 static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
 
-static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
+static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int n = 1 << cu->log2_size;
   int rx = cu->x8 * 8, ry = cu->y8 * 8;
   int x0 = e->ctu_x * CTU_SIZE + rx, y0 = e->ctu_y * CTU_SIZE + ry;
@@ -368,11 +408,12 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, e->rc.ctu_qp);
   int q = qp + off;
   long long lambda = e->rc.md_lambda;
+  int azb_skip = 0;
   e->bin_used += CU_CYCLES;
 
   if (intra_only) {
     cu->pred = PRED_INTRA;
-    cu->part = (n == 8 && e->intra.nxn[node - 5]) ? PART_NxN : PART_2Nx2N;
+    cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
     int cand4[4][3];
     if (cu->part == PART_NxN)
       for (int p = 0; p < 4; p++) memcpy(cand4[p], e->intra.cand4[zindex4(rx + (p & 1) * 4, ry + (p >> 1) * 4)], sizeof(cand4[p]));
@@ -404,6 +445,7 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     if (m_best >= 0) {
       if (satd_best < (long)azb_threshold(q) * (n / 8) * (n / 8)) {
         early_skip = 1;
+        azb_skip = 1;
       } else {
         inter_predict(e, 0, x0, y0, n, n, list[m_best], pred);
         long long d_skip = 0;
@@ -439,25 +481,20 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
         int px, py, pw, ph;
         mv_t mlist[MAX_MERGE], amvp[2];
         part_geometry(inter.part, n, p, &px, &py, &pw, &ph);
-        mv_t mv = e->ime.pu_mv[node][p];
         merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, mlist);
         amvp_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, p, amvp);
+        mv_t mv = refine_pu(e, x0 + px, y0 + py, pw, ph, e->ime.pu_mv[node][p], mlist, amvp,
+                            cu->guard_level);
+        int m, f;
         inter.mv[p] = mv;
-        int m = -1;
-        for (int k = MAX_MERGE - 1; k >= 0; k--)
-          if (mlist[k].x == mv.x && mlist[k].y == mv.y) m = k;
+        pu_bits += pu_rate(mlist, amvp, mv, &m, &f);
         if (m >= 0) {
           inter.merge_flag[p] = 1;
           inter.merge_idx[p] = m;
-          pu_bits += 1 + index_bits(m);
         } else {
-          int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
-          int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
-          int f = b1 < b0;
           inter.mvp_flag[p] = f;
           inter.mvd[p].x = mv.x - amvp[f].x;
           inter.mvd[p].y = mv.y - amvp[f].y;
-          pu_bits += 2 + (f ? b1 : b0);
         }
         if (!luma_in_window(e, x0 + px, y0 + py, pw, ph, mv)) usable = 0;
         store_pu(e, x0 + px, y0 + py, pw, ph, mv);
@@ -488,7 +525,7 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       }
 
       /* intra 2Nx2N */
-      int mode = refine_intra(e, x0, y0, cu->log2_size, cand);
+      int mode = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
       intra_predict(e, 0, x0, y0, cu->log2_size, mode, pred);
       for (int j = 0; j < n; j++)
         for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
@@ -537,6 +574,34 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   cu->qp_y = e->qg_delta_coded ? e->qg_qp : e->qg_pred;
   e->qp_prev = cu->qp_y;
   cu_mark(e, cu);
+  return azb_skip;
+}
+
+/* Cycle guard charges by log2 size 3, 4, 5 */
+enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 4, LOOP4 = 32, FINAL_NXN = 20, S2_BUDGET = 2850 };
+static const int skip_charge[3] = {36, 46, 116};
+static const int residual_charge[3] = {20, 26, 50};
+static const int cand3_charge[3] = {24, 42, 114};
+static const int final_charge[3] = {30, 50, 130};
+
+static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 20; }
+
+/* Worst charge of a CU at a guard level */
+static int cu_charge(enc_t *e, int node, int log2, int level) {
+  int s = log2 - 3;
+  int intra_only = !e->slice_p || e->info.in_band;
+  if (intra_only) {
+    if (log2 == 3 && e->intra.nxn[node - 5] && level == 0) return CU_BASE + 4 * LOOP4 + FINAL_NXN;
+    return CU_BASE + (level < 2) * cand3_charge[s] + final_charge[s];
+  }
+  int part = e->ime.part[node], n = 1 << log2;
+  int w = CU_BASE + skip_charge[s] + 3 * residual_charge[s] + (level < 2) * cand3_charge[s] + final_charge[s];
+  for (int p = 0; p < num_parts(part); p++) {
+    int px, py, pw, ph;
+    part_geometry(part, n, p, &px, &py, &pw, &ph);
+    w += LISTS + ((level < 4) + (level < 3)) * refine_charge(pw, ph);
+  }
+  return w;
 }
 
 void md_ctu(enc_t *e) {
@@ -574,14 +639,28 @@ void md_ctu(enc_t *e) {
 
   t->num_cu = count;
   e->bin_used = 0;
+  int log2[16], floor_after = 0, used = CTU_CHARGE;
   for (int i = 0; i < count; i++) {
     int nx, ny, size;
     node_geometry(nodes[i], &nx, &ny, &size);
+    log2[i] = size == 32 ? 5 : size == 16 ? 4 : 3;
+    floor_after += cu_charge(e, nodes[i], log2[i], 4);
+  }
+  for (int i = 0; i < count; i++) {
+    int nx, ny, size, level;
+    node_geometry(nodes[i], &nx, &ny, &size);
+    floor_after -= cu_charge(e, nodes[i], log2[i], 4);
+    for (level = 0; level < 4; level++)
+      if (used + cu_charge(e, nodes[i], log2[i], level) + floor_after <= S2_BUDGET) break;
     cu_t *cu = &t->cu[i];
     memset(cu, 0, sizeof(*cu));
     cu->x8 = nx / 8;
     cu->y8 = ny / 8;
-    cu->log2_size = size == 32 ? 5 : size == 16 ? 4 : 3;
-    md_cu(e, cu, nodes[i], count - 1 - i);
+    cu->log2_size = log2[i];
+    cu->guard_level = level;
+    if (md_cu(e, cu, nodes[i], count - 1 - i))
+      used += CU_BASE + skip_charge[log2[i] - 3] + final_charge[log2[i] - 3];
+    else
+      used += cu_charge(e, nodes[i], log2[i], level);
   }
 }
