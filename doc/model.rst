@@ -72,6 +72,10 @@ the comparison itself::
      - Uniform noise at the lowest QP, where the bin guard drops residuals
    * - ``mandel_p010``, ``testsrc_idr``
      - Longer runs with QP groups of 8, AMP off, an IDR period and no TMVP
+   * - ``aq_fixed``, ``cbr_cut``, ``cbr_aq_p010``, ``vbr_aq``
+     - Adaptive quantization at fixed QP, CBR with a cut from ``testsrc2``
+       to black after four pictures, CBR and capped VBR with adaptive
+       quantization in groups of 8 and 16
    * - ``sao_nodbk``, ``sao_p010``
      - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
        and in Main 10 with QP groups of 8 and a cropped width (every case
@@ -91,26 +95,29 @@ intra prediction with strong smoothing, luma and chroma interpolation, merge
 and AMVP lists with the temporal candidate, QpY prediction across CTUs and
 rows, deblocking and SAO.
 
-The decision rules are those of the Rate control (fixed QP), Search window,
+The decision rules are those of the Rate control, Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
 That includes the fractional refinement, the cycle guard with the level it
 gives each CU (the last field of the ``cu`` trace line), the chroma TUs of
 split inter CUs and the SAO choice. The refinement is costed point by point
 as the Mode decision page states, so the model does not depend on the order
-or timing in which alr_fme returns the points.
+or timing in which alr_fme returns the points. Rate control takes the bits of
+each CTU as the Entropy coding page counts them, from the renormalization
+shifts of the model's own coder and the header bytes, and the model stops
+with an internal error when the CTU counts of a picture do not add up to
+eight times its bytes without emulation prevention.
 
 What it leaves out
 ------------------
 
-* CBR, capped VBR and adaptive quantization are not built in the hardware,
-  and the model runs every ``rc_mode`` as fixed QP. ``aq`` has no effect, and
-  ``roi`` uses an all-zero map.
+* The model computes ``bit_allow`` for every CTU, but its mode decision
+  does not yet act on it, because the Mode decision page does not give the
+  running bit estimate or where it is checked. ``roi`` uses an all-zero map.
 * The refresh band and the refresh limit are not applied, as the Search
   window page states, so ``refresh_width`` has no effect.
-* The per-CTU bit count of the Entropy coding page, the motion field in
-  memory and the stream ring are not modelled, because no output of the model
-  depends on them.
+* The motion field in memory and the stream ring are not modelled, because
+  no output of the model depends on them.
 * Frames with an AXI error response are encoded from the clean source. The
   runner leaves such frames out of the comparisons, and the frame after them
   is made IDR through ``force_idr``.

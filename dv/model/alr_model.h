@@ -122,6 +122,7 @@ typedef struct {
   int outstanding, first;
   ctx_set_t ctx;
   long bins;
+  long shifts; /* renormalization shifts of the range, for the CTU bit count */
 } cabac_t;
 
 void cabac_init_contexts(ctx_set_t *c, int slice_p, int qp);
@@ -144,7 +145,18 @@ typedef struct {
 
 typedef struct {
   int ctu_qp, md_lambda, ime_lambda;
+  int qg_qp[16]; /* quantizer target per 8x8 in z-order */
+  long long bit_allow;
 } rc_res_t;
+
+/* Rate-control state across CTUs and pictures */
+#define MAX_CTUS 2048
+typedef struct {
+  long long qf, v0, v0_next;
+  int have_previous, detect, changed, cut, q_prev;
+  long m32[MAX_CTUS];
+  long long bits[MAX_CTUS], allow[MAX_CTUS];
+} rc_state_t;
 
 typedef struct {
   int win_x, win_y;
@@ -180,6 +192,7 @@ typedef struct {
   ime_res_t ime;
   intra_res_t intra;
   rc_res_t rc;
+  rc_state_t rcs;
   ctu_info_t info;
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
   int bin_used;
@@ -213,9 +226,13 @@ void sao_picture(enc_t *e, const picture_t *in, picture_t *out);
 void code_sao(enc_t *e, const sao_t *s, int rx, int ry);
 void code_ctu(enc_t *e);
 
-/* search.c */
+/* rc.c */
+void rc_frame_start(enc_t *e);
+void rc_frame_close(enc_t *e);
 void rc_ctu(enc_t *e);
 int md_lambda_of(int q);
+
+/* search.c */
 void window_ctu(enc_t *e);
 void ime_ctu(enc_t *e);
 void intra_rough_ctu(enc_t *e);

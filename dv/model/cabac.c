@@ -167,6 +167,7 @@ static void renorm(cabac_t *e) {
     }
     e->range <<= 1;
     e->low <<= 1;
+    e->shifts++;
   }
 }
 
@@ -189,6 +190,7 @@ void cabac_bin(cabac_t *e, int ctx, int bin) {
 
 void cabac_bypass(cabac_t *e, int bin) {
   e->bins++;
+  e->shifts++;
   e->low <<= 1;
   if (bin) e->low += e->range;
   if (e->low >= 1024) {

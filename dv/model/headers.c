@@ -161,19 +161,22 @@ void write_slice_header(bitbuf_t *b, const enc_t *e, int row) {
 }
 
 /* Annex B: start code, NAL header and emulation prevention */
-void write_nal(FILE *out, int type, const bitbuf_t *rbsp) {
+long write_nal(FILE *out, int type, const bitbuf_t *rbsp) {
   static const uint8_t start[4] = {0, 0, 0, 1};
   uint8_t header[2] = {(uint8_t)(type << 1), 1};
   fwrite(start, 1, 4, out);
   fwrite(header, 1, 2, out);
   int zeros = 0;
+  long size = 6;
   for (size_t i = 0; i < rbsp->len; i++) {
     uint8_t v = rbsp->buf[i];
     if (zeros == 2 && v <= 3) {
       fputc(3, out);
       zeros = 0;
     }
+    size++;
     fputc(v, out);
     zeros = v == 0 ? zeros + 1 : 0;
   }
+  return size;
 }

@@ -10,6 +10,7 @@ void write_vps(bitbuf_t *b, const enc_t *e);
 void write_sps(bitbuf_t *b, const enc_t *e);
 void write_pps(bitbuf_t *b, const enc_t *e);
 void write_slice_header(bitbuf_t *b, const enc_t *e, int row);
-void write_nal(FILE *out, int type, const bitbuf_t *rbsp);
+/* Returns the bytes of the NAL unit without emulation prevention */
+long write_nal(FILE *out, int type, const bitbuf_t *rbsp);
 
 #endif

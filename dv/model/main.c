@@ -206,20 +206,23 @@ static void encode_frame(enc_t *e, FILE *stream) {
   bitbuf_t b;
   ctx_set_t saved;
 
+  long long params_bytes = 0, picture_bytes = 0;
   if (e->idr) {
     bb_init(&b);
     write_vps(&b, e);
-    write_nal(stream, NAL_VPS, &b);
+    params_bytes += write_nal(stream, NAL_VPS, &b);
     bb_free(&b);
     bb_init(&b);
     write_sps(&b, e);
-    write_nal(stream, NAL_SPS, &b);
+    params_bytes += write_nal(stream, NAL_SPS, &b);
     bb_free(&b);
     bb_init(&b);
     write_pps(&b, e);
-    write_nal(stream, NAL_PPS, &b);
+    params_bytes += write_nal(stream, NAL_PPS, &b);
     bb_free(&b);
   }
+  picture_bytes = params_bytes;
+  rc_frame_start(e);
 
   memset(e->blk, 0, sizeof(blk_t) * (size_t)e->blk_stride * ((e->src.height + 3) / 4 + 1));
   e->qp_prev = e->slice_qp;
@@ -231,6 +234,8 @@ static void encode_frame(enc_t *e, FILE *stream) {
       cabac_init_contexts(&e->cabac.ctx, e->slice_p, e->slice_qp);
     else
       e->cabac.ctx = saved;
+    long long header_bits = 8 * (params_bytes + 6 + (long long)b.len);
+    params_bytes = 0;
     for (int col = 0; col < e->ctu_cols; col++) {
       e->ctu_x = col;
       e->ctu_y = row;
@@ -239,16 +244,28 @@ static void encode_frame(enc_t *e, FILE *stream) {
       decide_ctu(e);
       decide_sao(e);
       e->sao_map[e->ctu_idx] = e->ctu.sao;
+      e->cabac.shifts = 0;
       code_ctu(e);
       cabac_terminate(&e->cabac, col == e->ctu_cols - 1);
+      e->rcs.bits[e->ctu_idx] = e->cabac.shifts + (col == 0 ? header_bits : 0);
       write_trace(e);
     }
     cabac_finish(&e->cabac);
+    e->rcs.bits[e->ctu_idx] += 2 + (8 - b.nbits) % 8;
     bb_align_zero(&b);
     saved = e->cabac.ctx;
-    write_nal(stream, e->idr ? NAL_IDR_W_RADL : NAL_TRAIL_R, &b);
+    picture_bytes += write_nal(stream, e->idr ? NAL_IDR_W_RADL : NAL_TRAIL_R, &b);
     bb_free(&b);
   }
+
+  long long counted = 0;
+  for (int n = 0; n < e->ctu_cols * e->ctu_rows; n++) counted += e->rcs.bits[n];
+  if (counted != 8 * picture_bytes) {
+    fprintf(stderr, "internal error: CTU bits add up to %lld, the picture has %lld\n", counted,
+            8 * picture_bytes);
+    exit(2);
+  }
+  rc_frame_close(e);
 
   /* loop filters, then the picture becomes the next reference */
   if (c->dbk) deblock_picture(e, &e->rec);

@@ -405,7 +405,8 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     e->qg_delta_coded = 0;
     e->qg_qp = e->qg_pred;
   }
-  int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, e->rc.ctu_qp);
+  int target = e->rc.qg_qp[zindex8(rx & -e->qg_size, ry & -e->qg_size)];
+  int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, target);
   int q = qp + off;
   long long lambda = e->rc.md_lambda;
   int azb_skip = 0;

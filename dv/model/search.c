@@ -1,36 +1,8 @@
-/* Stage S1 of one CTU: QP and lambdas, window, integer search, rough intra search */
+/* Stage S1 of one CTU: window, integer search, rough intra search */
 #include <stdlib.h>
 #include <string.h>
 
 #include "alr_model.h"
-
-/* Lambdas by q = QP + QpBdOffsetY */
-static const int md_lambda_table[64] = {
-    2,      3,      4,      5,      6,      7,      9,      11,     14,     18,     23,
-    29,     36,     46,     58,     73,     92,     116,    146,    184,    232,    292,
-    368,    463,    584,    735,    927,    1167,   1471,   1853,   2335,   2942,   3706,
-    4669,   5883,   7412,   9339,   11766,  14825,  18678,  23533,  29649,  37356,  47065,
-    59298,  74711,  94130,  118596, 149422, 188260, 237193, 298844, 376520, 474386, 597688,
-    753040, 948771, 1195377, 1506080, 1897542, 2390753, 3012160, 3795084, 4781507};
-
-static const int ime_lambda_table[64] = {
-    3,   3,   4,   4,   5,   5,   6,   6,   8,   9,    10,   10,   12,   12,   16,   17,
-    20,  20,  24,  24,  32,  34,  40,  40,  48,  48,   64,   68,   80,   80,   96,   96,
-    128, 136, 160, 160, 192, 192, 256, 272, 320, 320,  384,  384,  512,  544,  640,  640,
-    768, 768, 1024, 1088, 1280, 1280, 1536, 1536, 2048, 2176, 2560, 2560, 3072, 3072, 4096, 4352};
-
-int md_lambda_of(int q) { return md_lambda_table[clip3(0, 63, q)]; }
-
-void rc_ctu(enc_t *e) {
-  const config_t *c = e->cfg;
-  int qp = c->qp;
-  qp = clip3(c->min_qp, c->max_qp, qp);
-  if (c->min_qp > c->max_qp) qp = c->min_qp;
-  qp = clip3(-e->qp_bd_offset, 51, qp);
-  e->rc.ctu_qp = qp;
-  e->rc.md_lambda = md_lambda_table[qp + e->qp_bd_offset];
-  e->rc.ime_lambda = ime_lambda_table[qp + e->qp_bd_offset];
-}
 
 /* Predictor and window of the CTU */
 static int median3(int a, int b, int c) {

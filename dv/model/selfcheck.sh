@@ -32,6 +32,10 @@ cases=(
   "testsrc_idr   160   64 nv12 4 testsrc2   0 qp=37:idr_period=3:tmvp=0"
   "sao_nodbk      96   64 nv12 3 mandelbrot 0 dbk=0:qp=37"
   "sao_p010       72   40 p010 3 testsrc2   0 qp=30:qg_depth=2:conf_right=2"
+  "aq_fixed       64   64 nv12 3 testsrc2   0 aq=1:qg_depth=2:qp=27"
+  "cbr_cut       128   96 nv12 8 cut        0 rc_mode=cbr:rc_frame_bits=4000:rc_ctu_bits=333:qp=30:min_qp=20"
+  "cbr_aq_p010    96   64 p010 5 mandelbrot 0 rc_mode=cbr:rc_frame_bits=1500:rc_ctu_bits=250:qp=36:aq=1:qg_depth=2"
+  "vbr_aq        128   64 nv12 5 testsrc2   0 rc_mode=vbr:rc_frame_bits=3000:rc_ctu_bits=375:rc_peak_bits=6000:aq=1:qg_depth=1"
 )
 
 for entry in "${cases[@]}"; do
@@ -53,6 +57,10 @@ for entry in "${cases[@]}"; do
   graph="$source=size=${width}x${height}:rate=25"
   if [ "$source" = noise ]; then
     graph="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u"
+  fi
+  if [ "$source" = cut ]; then
+    graph="testsrc2=size=${width}x${height}:rate=25:duration=0.16[a];"
+    graph+="color=c=black:size=${width}x${height}:rate=25[b];[a][b]concat=n=2:v=1:a=0"
   fi
   if ! ffmpeg -nostdin -v error -y -f lavfi -i "$graph" \
       -frames:v "$frames" -pix_fmt "$pix" -f rawvideo "$dir/source.yuv" 2> "$dir/source.log"; then

@@ -1,0 +1,167 @@
+/* Stage S1 rate control: CTU QP, quantizer targets, lambdas and the frame-bit allowance */
+#include <stdlib.h>
+#include <string.h>
+
+#include "alr_model.h"
+
+/* Lambdas by q = QP + QpBdOffsetY */
+static const int md_lambda_table[64] = {
+    2,      3,      4,      5,      6,      7,      9,      11,     14,     18,     23,
+    29,     36,     46,     58,     73,     92,     116,    146,    184,    232,    292,
+    368,    463,    584,    735,    927,    1167,   1471,   1853,   2335,   2942,   3706,
+    4669,   5883,   7412,   9339,   11766,  14825,  18678,  23533,  29649,  37356,  47065,
+    59298,  74711,  94130,  118596, 149422, 188260, 237193, 298844, 376520, 474386, 597688,
+    753040, 948771, 1195377, 1506080, 1897542, 2390753, 3012160, 3795084, 4781507};
+
+static const int ime_lambda_table[64] = {
+    3,   3,   4,   4,   5,   5,   6,   6,   8,   9,    10,   10,   12,   12,   16,   17,
+    20,  20,  24,  24,  32,  34,  40,  40,  48,  48,   64,   68,   80,   80,   96,   96,
+    128, 136, 160, 160, 192, 192, 256, 272, 320, 320,  384,  384,  512,  544,  640,  640,
+    768, 768, 1024, 1088, 1280, 1280, 1536, 1536, 2048, 2176, 2560, 2560, 3072, 3072, 4096, 4352};
+
+int md_lambda_of(int q) { return md_lambda_table[clip3(0, 63, q)]; }
+
+static long long clip_low_wins(long long x, long long lo, long long hi) {
+  x = x < hi ? x : hi;
+  return x > lo ? x : lo;
+}
+
+static int legal(enc_t *e, long long qp) {
+  const config_t *c = e->cfg;
+  return (int)clip_low_wins(clip_low_wins(qp, c->min_qp, c->max_qp), -e->qp_bd_offset, 51);
+}
+
+/* Steps of unit u that x has reached, at most j */
+static int level(long long x, long long u, int j) {
+  int l = 0;
+  for (int k = 1; k <= j; k++) l += x >= k * u;
+  return l;
+}
+
+static int msb(long v) {
+  int m = 0;
+  while (v >> (m + 1)) m++;
+  return m;
+}
+
+static int ctu_count(enc_t *e) { return e->ctu_cols * e->ctu_rows; }
+
+void rc_frame_start(enc_t *e) {
+  rc_state_t *r = &e->rcs;
+  const config_t *c = e->cfg;
+  if (e->idr || c->rc_mode == RC_FIXED) {
+    r->qf = c->qp;
+    r->v0 = 0;
+  } else {
+    r->v0 = r->v0_next;
+  }
+  r->detect = !e->idr && c->rc_mode != RC_FIXED && r->have_previous;
+  r->changed = 0;
+  r->cut = 0;
+  memset(r->bits, 0, sizeof(long long) * ctu_count(e));
+}
+
+void rc_frame_close(enc_t *e) {
+  rc_state_t *r = &e->rcs;
+  const config_t *c = e->cfg;
+  static const int frame_step[9] = {-1, 0, 0, 1, 1, 2, 2, 3, 4};
+  long long total = 0, f = c->rc_frame_bits, unit = c->rc_mode == RC_VBR ? f : f >> 3;
+  for (int n = 0; n < ctu_count(e); n++) total += r->bits[n];
+  long long v1 = clip_low_wins(r->v0 + total - (c->rc_ctu_bits & 0xFFFFFF) * ctu_count(e), 0,
+                               0xFFFFFFFFLL);
+  r->qf = legal(e, r->qf + frame_step[level(v1, unit, 8)]);
+  r->v0_next = (e->idr || c->rc_mode == RC_FIXED) ? 0 : v1;
+  r->have_previous = 1;
+}
+
+/* Activity of the 8x8 blocks on the padded source, in z-order */
+static void block_activity(enc_t *e, long act[16]) {
+  int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE;
+  int w = e->src.width, h = e->src.height, stride = e->src.stride[0];
+  const uint16_t *s = e->src.plane[0];
+#define SRC(x, y) ((int)s[clip3(0, h - 1, (y)) * stride + clip3(0, w - 1, (x))])
+  for (int b = 0; b < 16; b++) {
+    int bx = x0 + (b >> 2 & 1) * 16 + (b & 1) * 8, by = y0 + (b >> 3) * 16 + (b >> 1 & 1) * 8;
+    long sum = 0;
+    for (int y = 0; y < 8; y++)
+      for (int x = 0; x < 8; x++) {
+        if (x < 7) sum += abs(SRC(bx + x + 1, by + y) - SRC(bx + x, by + y));
+        if (y < 7) sum += abs(SRC(bx + x, by + y + 1) - SRC(bx + x, by + y));
+      }
+    act[b] = sum >> (e->bit_depth - 8);
+  }
+#undef SRC
+}
+
+void rc_ctu(enc_t *e) {
+  rc_state_t *r = &e->rcs;
+  const config_t *c = e->cfg;
+  static const int cbr_step[9] = {-1, 0, 0, 1, 2, 3, 4, 5, 6};
+  static const int vbr_step[5] = {0, 1, 2, 3, 5};
+  int n = e->ctu_idx, total = ctu_count(e);
+  long long f = c->rc_frame_bits, ctu_bits = c->rc_ctu_bits & 0xFFFFFF, peak = c->rc_peak_bits;
+  long long spent = 0;
+  for (int m = 0; m <= n - 4; m++) spent += r->bits[m];
+
+  /* scene cut from the CTUs before this one */
+  if (r->detect && n > 0 && r->changed >= 2 && 4 * r->changed >= 3 * n) r->cut = 1;
+
+  /* rate-control QP */
+  int q;
+  if (c->rc_mode == RC_FIXED) {
+    q = c->qp;
+  } else {
+    long long over = spent - ctu_bits * (n - 3 > 0 ? n - 3 : 0);
+    long long target;
+    if (c->rc_mode == RC_CBR) {
+      target = r->qf + cbr_step[level(r->v0 + over, f >> 3, 8)];
+    } else {
+      long long headroom = peak > f ? (peak - f) >> 2 : 0;
+      target = r->qf + vbr_step[level(over, headroom, 4)];
+    }
+    if (r->cut) target += 6;
+    if (n == 0) {
+      q = legal(e, target);
+    } else {
+      int step = e->ctu_x == 0 ? 2 : 1;
+      long long hi = r->cut ? 51 : r->q_prev + step;
+      q = legal(e, clip_low_wins(target, r->q_prev - step, hi));
+    }
+  }
+  r->q_prev = q;
+
+  /* adaptive offsets and the activity table */
+  long act[16], m16[4], m32 = 0;
+  block_activity(e, act);
+  for (int i = 0; i < 4; i++) {
+    m16[i] = (act[4 * i] + act[4 * i + 1] + act[4 * i + 2] + act[4 * i + 3]) >> 2;
+    m32 += act[4 * i] + act[4 * i + 1] + act[4 * i + 2] + act[4 * i + 3];
+  }
+  m32 >>= 4;
+  for (int b = 0; b < 16; b++) {
+    long mean = c->qg_depth == 0 ? m32 : c->qg_depth == 1 ? m16[b >> 2] : act[b];
+    int aq = c->aq ? clip3(-3, 3, msb(mean) - 8) : 0;
+    e->rc.qg_qp[b] = legal(e, (long long)q + aq);
+  }
+  long previous = r->m32[n];
+  r->m32[n] = m32;
+  if (r->detect && (m32 >= 2 * previous + 64 || previous >= 2 * m32 + 64)) r->changed++;
+
+  e->rc.ctu_qp = legal(e, q);
+  e->rc.md_lambda = md_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
+  e->rc.ime_lambda = ime_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
+
+  /* frame-bit allowance */
+  if (c->rc_mode == RC_FIXED) {
+    r->allow[n] = 0xFFFFFFFFLL;
+  } else {
+    long long cap = c->rc_mode == RC_CBR ? f + (f >> 2) : peak;
+    long long reserve = 8LL * (total - n) + 80LL * (e->ctu_rows - 1 - e->ctu_y);
+    long long free_bits = cap - spent - reserve;
+    for (int m = n - 3; m < n; m++)
+      if (m >= 0) free_bits -= r->allow[m];
+    long long a = 8 + ((free_bits > 0 ? free_bits : 0) >> 2);
+    r->allow[n] = a < 0xFFFFFFFFLL ? a : 0xFFFFFFFFLL;
+  }
+  e->rc.bit_allow = r->allow[n];
+}
