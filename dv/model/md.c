@@ -5,7 +5,7 @@
 
 #include "alr_model.h"
 
-#define CU_CYCLES 80
+#define CU_CYCLES 97
 #define BIN_RESERVE 400
 #define BIN_BUDGET 2850
 
@@ -174,16 +174,17 @@ static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const m
 /* Bin guard of the S4 slot */
 static int tu_cycles(int log2, const tq_stat_t *s) {
   int nsb = 1 << (2 * log2 - 4);
-  if (nsb < 1) nsb = 1;
   int n = s->num_nz;
   int g = nsb < n ? nsb : n;
+  int coded = nsb < n + 1 ? nsb : n + 1;
   long a = s->abs_sum;
   int lg = 0;
   while ((a >> lg) > 0) lg++;
-  long regular = 2 * (2 * log2 - 1) + nsb + 16 * g + n + g + 2;
   long capped = a < (long)n * lg ? a : (long)n * lg;
-  long bypass = 2 * (log2 - 2) + 15L * n + 2 * capped;
-  return (int)(regular + (bypass + 3) / 4);
+  long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + n + g;
+  long bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + 2 * n + (capped + n) / 2;
+  long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
+  return (int)(regular + bypass + idle);
 }
 
 static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
