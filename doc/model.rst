@@ -137,3 +137,7 @@ reads it another way.
    AMVP predictor is chosen with the vector-difference bits of the Mode
    decision page, not those of the Integer search page.
 #. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.
+#. When a fixed-QP picture is closed, its frame step reads the fullness in
+   units of ``rc_frame_bits`` >> 3, as in CBR, because the Rate control page
+   gives the unit for CBR and capped VBR only. This moves the frame QP that a
+   CBR or VBR picture after it starts from.
