@@ -586,7 +586,7 @@ static const int residual_charge[3] = {20, 26, 50};
 static const int cand3_charge[3] = {24, 42, 114};
 static const int final_charge[3] = {30, 50, 130};
 
-static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 20; }
+static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 28; }
 
 /* Worst charge of a CU at a guard level */
 static int cu_charge(enc_t *e, int node, int log2, int level) {
