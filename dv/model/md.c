@@ -181,8 +181,11 @@ static int tu_cycles(int log2, const tq_stat_t *s) {
   int lg = 0;
   while ((a >> lg) > 0) lg++;
   long capped = a < (long)n * lg ? a : (long)n * lg;
-  long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + n + g;
-  long bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + 2 * n + (capped + n) / 2;
+  long remaining = (a > n ? a - n : 0) + (n > 8 ? n - 8 : 0);
+  if (remaining > n) remaining = n;
+  long flags = n < 8 * g ? n : 8 * g;
+  long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + flags + g;
+  long bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + remaining + (capped + remaining) / 2;
   long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
   return (int)(regular + bypass + idle);
 }
