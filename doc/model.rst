@@ -111,9 +111,11 @@ eight times its bytes without emulation prevention.
 What it leaves out
 ------------------
 
-* The model computes ``bit_allow`` for every CTU, but its mode decision
-  does not yet act on it, because the Mode decision page does not give the
-  running bit estimate or where it is checked. ``roi`` uses an all-zero map.
+* The model computes ``bit_allow`` for every CTU, and like alr_md its mode
+  decision does not act on it yet. The Mode decision page will give the
+  running bit estimate and where it is checked once the frame-bit guard is
+  built, so until then a CBR or capped VBR picture can exceed its cap on hard
+  content. ``roi`` uses an all-zero map.
 * The refresh band and the refresh limit are not applied, as the Search
   window page states, so ``refresh_width`` has no effect.
 * The motion field in memory and the stream ring are not modelled, because
@@ -132,10 +134,6 @@ reads it another way.
 #. ``split`` in the trace holds the split as coded. A 16×16 digit is 0 when
    the 32×32 node is not split or the 16×16 node lies outside the picture.
 #. The ``sao`` line is written for every CTU, all zero when SAO is off.
-#. In step 4 of the mode decision, a PU vector is matched against all five
-   merge entries, including zero fill and entries outside the window, and the
-   AMVP predictor is chosen with the vector-difference bits of the Mode
-   decision page, not those of the Integer search page.
 #. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.
 #. When a fixed-QP picture is closed, its frame step reads the fullness in
    units of ``rc_frame_bits`` >> 3, as in CBR, because the Rate control page
