@@ -135,7 +135,3 @@ reads it another way.
    the 32×32 node is not split or the 16×16 node lies outside the picture.
 #. The ``sao`` line is written for every CTU, all zero when SAO is off.
 #. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.
-#. When a fixed-QP picture is closed, its frame step reads the fullness in
-   units of ``rc_frame_bits`` >> 3, as in CBR, because the Rate control page
-   gives the unit for CBR and capped VBR only. This moves the frame QP that a
-   CBR or VBR picture after it starts from.

@@ -64,14 +64,27 @@ void rc_frame_start(enc_t *e) {
 void rc_frame_close(enc_t *e) {
   rc_state_t *r = &e->rcs;
   const config_t *c = e->cfg;
-  static const int frame_step[9] = {-1, 0, 0, 1, 1, 2, 2, 3, 4};
-  long long total = 0, f = c->rc_frame_bits, unit = c->rc_mode == RC_VBR ? f : f >> 3;
+  static const int frame_step[9] = {-3, -1, 0, 1, 2, 3, 4, 5, 6};
+  static const int eighths[8] = {4, 6, 9, 11, 16, 24, 32, 48};
+  long long total = 0, f = c->rc_frame_bits;
   for (int n = 0; n < ctu_count(e); n++) total += r->bits[n];
   long long v1 = clip_low_wins(r->v0 + total - (c->rc_ctu_bits & 0xFFFFFF) * ctu_count(e), 0,
                                0xFFFFFFFFLL);
-  r->qf = legal(e, r->qf + frame_step[level(v1, unit, 8)]);
-  r->v0_next = (e->idr || c->rc_mode == RC_FIXED) ? 0 : v1;
   r->have_previous = 1;
+  if (c->rc_mode == RC_FIXED) {
+    r->v0_next = 0;
+    return;
+  }
+
+  /* frame step from the bits against the next picture's aim */
+  long long aim = f - (c->rc_mode == RC_CBR ? v1 >> 1 : v1 >> 3);
+  int ratio = 8;
+  if (aim > 0) {
+    ratio = 0;
+    for (int k = 0; k < 8; k++) ratio += 8 * total >= eighths[k] * aim;
+  }
+  r->qf = legal(e, r->qf + frame_step[ratio]);
+  r->v0_next = e->idr ? 0 : v1;
 }
 
 /* Activity of the 8x8 blocks on the padded source, in z-order */
@@ -114,7 +127,7 @@ void rc_ctu(enc_t *e) {
     long long over = spent - ctu_bits * (n - 3 > 0 ? n - 3 : 0);
     long long target;
     if (c->rc_mode == RC_CBR) {
-      target = r->qf + cbr_step[level(r->v0 + over, f >> 3, 8)];
+      target = r->qf + cbr_step[level(over + 2 * (f >> 3), f >> 3, 8)];
     } else {
       long long headroom = peak > f ? (peak - f) >> 2 : 0;
       target = r->qf + vbr_step[level(over, headroom, 4)];
