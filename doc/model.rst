@@ -12,9 +12,12 @@ The model is transaction level. It walks the pictures in coding order and the
 CTUs in raster order, and for each CTU it runs the work of the pipeline stages
 in turn: rate control, window placement, integer search and rough intra
 search (S1), mode decision with the bin guard and reconstruction (S2), SAO
-parameters (S3) and entropy coding (S4). Deblocking and SAO are applied to the
-whole picture once its last CTU is coded, which gives the same samples as the
-hardware's CTU-by-CTU filter. There is no notion of cycles, memory latency or
+parameters (S3) and entropy coding (S4). For the SAO statistics of a CTU the
+model deblocks a copy of the reconstruction around it and reads only the
+samples that the Loop filter page counts, whose values cannot change once the
+CTU is in S3. Deblocking and SAO are applied to the whole picture once its
+last CTU is coded, which gives the same samples as the hardware's CTU-by-CTU
+filter. There is no notion of cycles, memory latency or
 backpressure, because no decision depends on them.
 
 Running it
@@ -69,6 +72,14 @@ the comparison itself::
      - Uniform noise at the lowest QP, where the bin guard drops residuals
    * - ``mandel_p010``, ``testsrc_idr``
      - Longer runs with QP groups of 8, AMP off, an IDR period and no TMVP
+   * - ``aq_fixed``, ``cbr_cut``, ``cbr_aq_p010``, ``vbr_aq``
+     - Adaptive quantization at fixed QP, CBR with a cut from ``testsrc2``
+       to black after four pictures, CBR and capped VBR with adaptive
+       quantization in groups of 8 and 16
+   * - ``sao_nodbk``, ``sao_p010``
+     - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
+       and in Main 10 with QP groups of 8 and a cropped width (every case
+       without ``sao = 0`` also chooses SAO)
 
 Every case passed when ``make model-check`` was last run on this model.
 
@@ -84,24 +95,31 @@ intra prediction with strong smoothing, luma and chroma interpolation, merge
 and AMVP lists with the temporal candidate, QpY prediction across CTUs and
 rows, deblocking and SAO.
 
-The decision rules are those of the Rate control (fixed QP), Search window,
+The decision rules are those of the Rate control, Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
+That includes the fractional refinement, the cycle guard with the level it
+gives each CU (the last field of the ``cu`` trace line), the chroma TUs of
+split inter CUs and the SAO choice. The refinement is costed point by point
+as the Mode decision page states, so the model does not depend on the order
+or timing in which alr_fme returns the points. Rate control takes the bits of
+each CTU as the Entropy coding page counts them, from the renormalization
+shifts of the model's own coder and the header bytes, and the model stops
+with an internal error when the CTU counts of a picture do not add up to
+eight times its bytes without emulation prevention.
 
 What it leaves out
 ------------------
 
-* SAO is coded with every type off and no merge, as the Loop filter page
-  states for the current hardware. The SAO application itself is in place
-  and checked by the random cases.
-* CBR, capped VBR and adaptive quantization are not built in the hardware,
-  and the model runs every ``rc_mode`` as fixed QP. ``aq`` has no effect, and
-  ``roi`` uses an all-zero map.
+* The model computes ``bit_allow`` for every CTU, and like alr_md its mode
+  decision does not act on it yet. The Mode decision page will give the
+  running bit estimate and where it is checked once the frame-bit guard is
+  built, so until then a CBR or capped VBR picture can exceed its cap on hard
+  content. ``roi`` uses an all-zero map.
 * The refresh band and the refresh limit are not applied, as the Search
   window page states, so ``refresh_width`` has no effect.
-* The per-CTU bit count of the Entropy coding page, the motion field in
-  memory and the stream ring are not modelled, because no output of the model
-  depends on them.
+* The motion field in memory and the stream ring are not modelled, because
+  no output of the model depends on them.
 * Frames with an AXI error response are encoded from the clean source. The
   runner leaves such frames out of the comparisons, and the frame after them
   is made IDR through ``force_idr``.
@@ -116,8 +134,4 @@ reads it another way.
 #. ``split`` in the trace holds the split as coded. A 16×16 digit is 0 when
    the 32×32 node is not split or the 16×16 node lies outside the picture.
 #. The ``sao`` line is written for every CTU, all zero when SAO is off.
-#. In step 4 of the mode decision, a PU vector is matched against all five
-   merge entries, including zero fill and entries outside the window, and the
-   AMVP predictor is chosen with the vector-difference bits of the Mode
-   decision page, not those of the Integer search page.
 #. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.

@@ -52,8 +52,9 @@ typedef struct {
   mv_t mvd[2], mv[2];
   int prev_intra_flag[4], mpm_idx[4], rem_mode[4], luma_mode[4];
   int chroma_pred_mode, chroma_mode;
-  int root_cbf, cbf_luma[4], cbf_cb, cbf_cr;
+  int root_cbf, cbf_luma[4], cbf_cb[4], cbf_cr[4];
   int qpd_coded, qp_delta, qp_y;
+  int guard_level;
   /* coefficients at their place in the CU */
   int16_t coef[3][CTU_SIZE * CTU_SIZE];
 } cu_t;
@@ -121,6 +122,7 @@ typedef struct {
   int outstanding, first;
   ctx_set_t ctx;
   long bins;
+  long shifts; /* renormalization shifts of the range, for the CTU bit count */
 } cabac_t;
 
 void cabac_init_contexts(ctx_set_t *c, int slice_p, int qp);
@@ -143,7 +145,18 @@ typedef struct {
 
 typedef struct {
   int ctu_qp, md_lambda, ime_lambda;
+  int qg_qp[16]; /* quantizer target per 8x8 in z-order */
+  long long bit_allow;
 } rc_res_t;
+
+/* Rate-control state across CTUs and pictures */
+#define MAX_CTUS 2048
+typedef struct {
+  long long qf, v0, v0_next;
+  int have_previous, detect, changed, cut, q_prev;
+  long m32[MAX_CTUS];
+  long long bits[MAX_CTUS], allow[MAX_CTUS];
+} rc_state_t;
 
 typedef struct {
   int win_x, win_y;
@@ -159,6 +172,7 @@ typedef struct {
   int idr, slice_p, poc, slice_qp;
   int tmvp_on;
   picture_t src, rec, ref;
+  picture_t dbk_work; /* deblocked neighbourhood of the CTU for SAO */
   blk_t *blk;
   int blk_stride;
   col_t *col; /* motion of the reference picture, per 16x16 */
@@ -178,6 +192,7 @@ typedef struct {
   ime_res_t ime;
   intra_res_t intra;
   rc_res_t rc;
+  rc_state_t rcs;
   ctu_info_t info;
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
   int bin_used;
@@ -204,14 +219,20 @@ void amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int
 
 /* loopfilter.c */
 void deblock_picture(enc_t *e, picture_t *pic);
+void deblock_window(enc_t *e, picture_t *work, int x0, int y0);
 void sao_picture(enc_t *e, const picture_t *in, picture_t *out);
 
 /* syntax.c */
 void code_sao(enc_t *e, const sao_t *s, int rx, int ry);
 void code_ctu(enc_t *e);
 
-/* search.c */
+/* rc.c */
+void rc_frame_start(enc_t *e);
+void rc_frame_close(enc_t *e);
 void rc_ctu(enc_t *e);
+int md_lambda_of(int q);
+
+/* search.c */
 void window_ctu(enc_t *e);
 void ime_ctu(enc_t *e);
 void intra_rough_ctu(enc_t *e);
@@ -225,6 +246,9 @@ void md_ctu(enc_t *e);
 void decide_ctu(enc_t *e);
 void decide_sao(enc_t *e);
 
+/* sao.c */
+void sao_ctu(enc_t *e);
+
 /* encode.c */
 blk_t *blk_at(enc_t *e, int x, int y);
 int in_picture(enc_t *e, int x, int y);
@@ -236,6 +260,8 @@ void cu_mark(enc_t *e, cu_t *cu);
 void intra_mpm(enc_t *e, int x, int y, int *cand);
 int chroma_mode_of(int chroma_pred_mode, int luma_mode);
 unsigned rnd(enc_t *e);
+
+int cu_any_cbf(const cu_t *cu);
 
 static inline int clip3(int lo, int hi, int v) { return v < lo ? lo : v > hi ? hi : v; }
 

@@ -18,7 +18,8 @@ static int is_testbench_key(const char *k) {
   static const char *keys[] = {"source",   "read_latency_max", "resp_delay_max", "error_ranges",
                                "axis_backpressure", "row_sync", "row_pacing", "stream",
                                "ring",     "ring_size",        "ring_poll",      "soft_reset",
-                               "hard_reset", "sim",            "max_cycles"};
+                               "hard_reset", "sim",            "max_cycles",     "progress",
+                               "report_s2", "true_vector",     "sao_used",       "draw"};
   for (size_t i = 0; i < sizeof(keys) / sizeof(keys[0]); i++)
     if (!strcmp(k, keys[i])) return 1;
   return 0;
@@ -174,7 +175,7 @@ static void write_trace(enc_t *e) {
             "cu %d %d %d pred %d part %d merge %d %d %d %d mvp %d %d mvd %d %d %d %d "
             "mv %d %d %d %d intra_flag %d %d %d %d mpm %d %d %d %d rem %d %d %d %d "
             "luma %d %d %d %d chroma_syntax %d chroma_mode %d root_cbf %d "
-            "cbf_luma %d %d %d %d cbf_cb %d 0 0 0 cbf_cr %d 0 0 0 qpd_coded %d qpd %d qp %d\n",
+            "cbf_luma %d %d %d %d cbf_cb %d %d %d %d cbf_cr %d %d %d %d qpd_coded %d qpd %d qp %d guard %d\n",
             c->x8, c->y8, c->log2_size, c->pred, c->part, c->merge_flag[0], c->merge_flag[1],
             c->merge_idx[0], c->merge_idx[1], c->mvp_flag[0], c->mvp_flag[1], c->mvd[0].x,
             c->mvd[0].y, c->mvd[1].x, c->mvd[1].y, c->mv[0].x, c->mv[0].y, c->mv[1].x, c->mv[1].y,
@@ -183,7 +184,8 @@ static void write_trace(enc_t *e) {
             c->rem_mode[0], c->rem_mode[1], c->rem_mode[2], c->rem_mode[3], c->luma_mode[0],
             c->luma_mode[1], c->luma_mode[2], c->luma_mode[3], c->chroma_pred_mode,
             c->chroma_mode, c->root_cbf, c->cbf_luma[0], c->cbf_luma[1], c->cbf_luma[2],
-            c->cbf_luma[3], c->cbf_cb, c->cbf_cr, c->qpd_coded, c->qp_delta, c->qp_y);
+            c->cbf_luma[3], c->cbf_cb[0], c->cbf_cb[1], c->cbf_cb[2], c->cbf_cb[3], c->cbf_cr[0],
+            c->cbf_cr[1], c->cbf_cr[2], c->cbf_cr[3], c->qpd_coded, c->qp_delta, c->qp_y, c->guard_level);
   }
   const sao_t *s = &t->sao;
   fprintf(f, "sao %d %d", s->merge_left, s->merge_up);
@@ -205,20 +207,23 @@ static void encode_frame(enc_t *e, FILE *stream) {
   bitbuf_t b;
   ctx_set_t saved;
 
+  long long params_bytes = 0, picture_bytes = 0;
   if (e->idr) {
     bb_init(&b);
     write_vps(&b, e);
-    write_nal(stream, NAL_VPS, &b);
+    params_bytes += write_nal(stream, NAL_VPS, &b);
     bb_free(&b);
     bb_init(&b);
     write_sps(&b, e);
-    write_nal(stream, NAL_SPS, &b);
+    params_bytes += write_nal(stream, NAL_SPS, &b);
     bb_free(&b);
     bb_init(&b);
     write_pps(&b, e);
-    write_nal(stream, NAL_PPS, &b);
+    params_bytes += write_nal(stream, NAL_PPS, &b);
     bb_free(&b);
   }
+  picture_bytes = params_bytes;
+  rc_frame_start(e);
 
   memset(e->blk, 0, sizeof(blk_t) * (size_t)e->blk_stride * ((e->src.height + 3) / 4 + 1));
   e->qp_prev = e->slice_qp;
@@ -230,6 +235,8 @@ static void encode_frame(enc_t *e, FILE *stream) {
       cabac_init_contexts(&e->cabac.ctx, e->slice_p, e->slice_qp);
     else
       e->cabac.ctx = saved;
+    long long header_bits = 8 * (params_bytes + 6 + (long long)b.len);
+    params_bytes = 0;
     for (int col = 0; col < e->ctu_cols; col++) {
       e->ctu_x = col;
       e->ctu_y = row;
@@ -238,16 +245,28 @@ static void encode_frame(enc_t *e, FILE *stream) {
       decide_ctu(e);
       decide_sao(e);
       e->sao_map[e->ctu_idx] = e->ctu.sao;
+      e->cabac.shifts = 0;
       code_ctu(e);
       cabac_terminate(&e->cabac, col == e->ctu_cols - 1);
+      e->rcs.bits[e->ctu_idx] = e->cabac.shifts + (col == 0 ? header_bits : 0);
       write_trace(e);
     }
     cabac_finish(&e->cabac);
+    e->rcs.bits[e->ctu_idx] += 2 + (8 - b.nbits) % 8;
     bb_align_zero(&b);
     saved = e->cabac.ctx;
-    write_nal(stream, e->idr ? NAL_IDR_W_RADL : NAL_TRAIL_R, &b);
+    picture_bytes += write_nal(stream, e->idr ? NAL_IDR_W_RADL : NAL_TRAIL_R, &b);
     bb_free(&b);
   }
+
+  long long counted = 0;
+  for (int n = 0; n < e->ctu_cols * e->ctu_rows; n++) counted += e->rcs.bits[n];
+  if (counted != 8 * picture_bytes) {
+    fprintf(stderr, "internal error: CTU bits add up to %lld, the picture has %lld\n", counted,
+            8 * picture_bytes);
+    exit(2);
+  }
+  rc_frame_close(e);
 
   /* loop filters, then the picture becomes the next reference */
   if (c->dbk) deblock_picture(e, &e->rec);
@@ -313,6 +332,7 @@ int main(int argc, char **argv) {
   alloc_picture(&e.src, cfg.width, cfg.height);
   alloc_picture(&e.rec, cfg.width, cfg.height);
   alloc_picture(&e.ref, cfg.width, cfg.height);
+  alloc_picture(&e.dbk_work, cfg.width, cfg.height);
   e.blk_stride = (cfg.width + 3) / 4 + 1;
   e.blk = calloc((size_t)e.blk_stride * ((cfg.height + 3) / 4 + 1), sizeof(blk_t));
   e.col = calloc((size_t)((cfg.width + 15) / 16) * ((cfg.height + 15) / 16), sizeof(col_t));

@@ -5,7 +5,7 @@
 
 #include "alr_model.h"
 
-#define CU_CYCLES 80
+#define CU_CYCLES 97
 #define BIN_RESERVE 400
 #define BIN_BUDGET 2850
 
@@ -132,19 +132,62 @@ static int mode_bits(enc_t *e, int x, int y, int mode) {
 
 static long bitcost(enc_t *e, int bits) { return ((long)e->rc.ime_lambda * bits) >> 4; }
 
+/* Rate of a PU coded with vector mv: lowest matching merge index, else the cheaper predictor */
+static int pu_rate(const mv_t *mlist, const mv_t *amvp, mv_t mv, int *merge_idx, int *mvp) {
+  for (int k = 0; k < MAX_MERGE; k++)
+    if (mlist[k].x == mv.x && mlist[k].y == mv.y) {
+      *merge_idx = k;
+      return 1 + index_bits(k);
+    }
+  int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
+  int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
+  *merge_idx = -1;
+  *mvp = b1 < b0;
+  return 2 + (b1 < b0 ? b1 : b0);
+}
+
+/* Half step, then quarter step, around the IME vector of one PU */
+static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const mv_t *mlist,
+                      const mv_t *amvp, int level) {
+  static const int order[9] = {4, 0, 1, 2, 3, 5, 6, 7, 8};
+  int pred[32 * 32];
+  for (int step = 2; step >= 1; step--) {
+    if (level >= (step == 2 ? 4 : 3)) break;
+    mv_t best_mv = center;
+    long best = -1;
+    for (int i = 0; i < 9; i++) {
+      int k = order[i], m, f;
+      mv_t v = {center.x + step * (k % 3 - 1), center.y + step * (k / 3 - 1)};
+      if (!luma_in_window(e, x, y, w, h, v)) continue;
+      inter_predict(e, 0, x, y, w, h, v, pred);
+      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(mlist, amvp, v, &m, &f));
+      if (best < 0 || cost < best) {
+        best = cost;
+        best_mv = v;
+      }
+    }
+    center = best_mv;
+  }
+  return center;
+}
+
 /* Bin guard of the S4 slot */
 static int tu_cycles(int log2, const tq_stat_t *s) {
   int nsb = 1 << (2 * log2 - 4);
-  if (nsb < 1) nsb = 1;
   int n = s->num_nz;
   int g = nsb < n ? nsb : n;
+  int coded = nsb < n + 1 ? nsb : n + 1;
   long a = s->abs_sum;
   int lg = 0;
   while ((a >> lg) > 0) lg++;
-  long regular = 2 * (2 * log2 - 1) + nsb + 16 * g + n + g + 2;
   long capped = a < (long)n * lg ? a : (long)n * lg;
-  long bypass = 2 * (log2 - 2) + 15L * n + 2 * capped;
-  return (int)(regular + (bypass + 3) / 4);
+  long remaining = (a > n ? a - n : 0) + (n > 8 ? n - 8 : 0);
+  if (remaining > n) remaining = n;
+  long flags = n < 8 * g ? n : 8 * g;
+  long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + flags + g;
+  long bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + remaining + (capped + remaining) / 2;
+  long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
+  return (int)(regular + bypass + idle);
 }
 
 static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
@@ -205,8 +248,9 @@ static void mark_intra_pu(enc_t *e, int x, int y, int n, int mode) {
 }
 
 /* Best of three intra candidates by SATD and mode bits */
-static int refine_intra(enc_t *e, int x, int y, int log2, const int *cand) {
+static int refine_intra(enc_t *e, int x, int y, int log2, const int *cand, int level) {
   int n = 1 << log2, pred[32 * 32];
+  if (level >= 2) return cand[0];
   long best = -1;
   int best_mode = cand[0];
   for (int k = 0; k < 3; k++) {
@@ -275,14 +319,19 @@ static void final_inter(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
   }
   if (!split || n == 8) {
     int clog2 = split ? 2 : cu->log2_size - 1;
-    cu->cbf_cb = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2, cus_after);
-    cu->cbf_cr = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2, cus_after);
+    cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2, cus_after);
+    cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2, cus_after);
   } else {
-    /* the four chroma TUs of a split 16x16 or 32x32 CU are left uncoded */
-    copy_pred(e, 1, x0 / 2, y0 / 2, n / 2, n / 2, pred_cb);
-    copy_pred(e, 2, x0 / 2, y0 / 2, n / 2, n / 2, pred_cr);
+    int cn = tn / 2, *cbf[3] = {NULL, cu->cbf_cb, cu->cbf_cr}, *pred_c[3] = {NULL, pred_cb, pred_cr};
+    for (int c = 1; c < 3; c++)
+      for (int t = 0; t < 4; t++) {
+        int tx = (t & 1) * cn, ty = (t >> 1) * cn;
+        sub_block(pred_c[c], n / 2, tx, ty, cn, block_pred);
+        cbf[c][t] = final_block(e, c, x0 / 2 + tx, y0 / 2 + ty, tlog2 - 1, qpc, 0, 0, block_pred,
+                                cu->coef[c] + ty * (n / 2) + tx, n / 2, cus_after);
+      }
   }
-  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb | cu->cbf_cr;
+  int any = cu_any_cbf(cu);
   cu->root_cbf = any;
   if (!any && cu->part == PART_2Nx2N && cu->merge_flag[0]) {
     cu->pred = PRED_SKIP;
@@ -297,9 +346,9 @@ static void final_chroma_intra(enc_t *e, cu_t *cu, int x0, int y0, int qpc, int 
   cu->chroma_pred_mode = 4;
   cu->chroma_mode = cu->luma_mode[0];
   intra_predict(e, 1, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
-  cu->cbf_cb = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2, cus_after);
+  cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2, cus_after);
   intra_predict(e, 2, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
-  cu->cbf_cr = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2, cus_after);
+  cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2, cus_after);
 }
 
 /* Final pass of intra CUs. N x N PUs are refined here one after another, and
@@ -309,11 +358,11 @@ static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
   int n = 1 << cu->log2_size, pred[32 * 32];
   int q = qp + e->qp_bd_offset, qpc = chroma_qp(qp, e->qp_bd_offset) + e->qp_bd_offset;
   if (cu->part == PART_NxN) {
-    cu->luma_mode[0] = refine_intra(e, x0, y0, 2, cand4[0]);
+    cu->luma_mode[0] = refine_intra(e, x0, y0, 2, cand4[0], 0);
     final_chroma_intra(e, cu, x0, y0, qpc, cus_after);
     for (int p = 0; p < 4; p++) {
       int px = x0 + (p & 1) * 4, py = y0 + (p >> 1) * 4;
-      if (p) cu->luma_mode[p] = refine_intra(e, px, py, 2, cand4[p]);
+      if (p) cu->luma_mode[p] = refine_intra(e, px, py, 2, cand4[p], 0);
       set_intra_syntax(e, cu, p, px, py);
       intra_predict(e, 0, px, py, 2, cu->luma_mode[p], pred);
       cu->cbf_luma[p] = final_block(e, 0, px, py, 2, q, 1, 1, pred,
@@ -321,7 +370,7 @@ static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
       mark_intra_pu(e, px, py, 4, cu->luma_mode[p]);
     }
   } else {
-    if (cand) cu->luma_mode[0] = refine_intra(e, x0, y0, cu->log2_size, cand);
+    if (cand) cu->luma_mode[0] = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
     set_intra_syntax(e, cu, 0, x0, y0);
     intra_predict(e, 0, x0, y0, cu->log2_size, cu->luma_mode[0], pred);
     cu->cbf_luma[0] = final_block(e, 0, x0, y0, cu->log2_size, q, 1, 0, pred, cu->coef[0], n, cus_after);
@@ -344,7 +393,7 @@ static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
 static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
 static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
 
-static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
+static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int n = 1 << cu->log2_size;
   int rx = cu->x8 * 8, ry = cu->y8 * 8;
   int x0 = e->ctu_x * CTU_SIZE + rx, y0 = e->ctu_y * CTU_SIZE + ry;
@@ -360,14 +409,16 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     e->qg_delta_coded = 0;
     e->qg_qp = e->qg_pred;
   }
-  int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, e->rc.ctu_qp);
+  int target = e->rc.qg_qp[zindex8(rx & -e->qg_size, ry & -e->qg_size)];
+  int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, target);
   int q = qp + off;
   long long lambda = e->rc.md_lambda;
+  int azb_skip = 0;
   e->bin_used += CU_CYCLES;
 
   if (intra_only) {
     cu->pred = PRED_INTRA;
-    cu->part = (n == 8 && e->intra.nxn[node - 5]) ? PART_NxN : PART_2Nx2N;
+    cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
     int cand4[4][3];
     if (cu->part == PART_NxN)
       for (int p = 0; p < 4; p++) memcpy(cand4[p], e->intra.cand4[zindex4(rx + (p & 1) * 4, ry + (p >> 1) * 4)], sizeof(cand4[p]));
@@ -399,6 +450,7 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     if (m_best >= 0) {
       if (satd_best < (long)azb_threshold(q) * (n / 8) * (n / 8)) {
         early_skip = 1;
+        azb_skip = 1;
       } else {
         inter_predict(e, 0, x0, y0, n, n, list[m_best], pred);
         long long d_skip = 0;
@@ -434,25 +486,20 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
         int px, py, pw, ph;
         mv_t mlist[MAX_MERGE], amvp[2];
         part_geometry(inter.part, n, p, &px, &py, &pw, &ph);
-        mv_t mv = e->ime.pu_mv[node][p];
         merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, mlist);
         amvp_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, p, amvp);
+        mv_t mv = refine_pu(e, x0 + px, y0 + py, pw, ph, e->ime.pu_mv[node][p], mlist, amvp,
+                            cu->guard_level);
+        int m, f;
         inter.mv[p] = mv;
-        int m = -1;
-        for (int k = MAX_MERGE - 1; k >= 0; k--)
-          if (mlist[k].x == mv.x && mlist[k].y == mv.y) m = k;
+        pu_bits += pu_rate(mlist, amvp, mv, &m, &f);
         if (m >= 0) {
           inter.merge_flag[p] = 1;
           inter.merge_idx[p] = m;
-          pu_bits += 1 + index_bits(m);
         } else {
-          int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
-          int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
-          int f = b1 < b0;
           inter.mvp_flag[p] = f;
           inter.mvd[p].x = mv.x - amvp[f].x;
           inter.mvd[p].y = mv.y - amvp[f].y;
-          pu_bits += 2 + (f ? b1 : b0);
         }
         if (!luma_in_window(e, x0 + px, y0 + py, pw, ph, mv)) usable = 0;
         store_pu(e, x0 + px, y0 + py, pw, ph, mv);
@@ -483,7 +530,7 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       }
 
       /* intra 2Nx2N */
-      int mode = refine_intra(e, x0, y0, cu->log2_size, cand);
+      int mode = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
       intra_predict(e, 0, x0, y0, cu->log2_size, mode, pred);
       for (int j = 0; j < n; j++)
         for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
@@ -522,7 +569,7 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   }
 
   /* QP delta and QpY */
-  int any = cu->cbf_luma[0] | cu->cbf_luma[1] | cu->cbf_luma[2] | cu->cbf_luma[3] | cu->cbf_cb | cu->cbf_cr;
+  int any = cu_any_cbf(cu);
   if (any && !e->qg_delta_coded) {
     cu->qpd_coded = 1;
     cu->qp_delta = qp - e->qg_pred;
@@ -532,6 +579,34 @@ static void md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   cu->qp_y = e->qg_delta_coded ? e->qg_qp : e->qg_pred;
   e->qp_prev = cu->qp_y;
   cu_mark(e, cu);
+  return azb_skip;
+}
+
+/* Cycle guard charges by log2 size 3, 4, 5 */
+enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 4, LOOP4 = 32, FINAL_NXN = 20, S2_BUDGET = 2850 };
+static const int skip_charge[3] = {36, 46, 116};
+static const int residual_charge[3] = {20, 26, 50};
+static const int cand3_charge[3] = {24, 42, 114};
+static const int final_charge[3] = {30, 50, 130};
+
+static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 28; }
+
+/* Worst charge of a CU at a guard level */
+static int cu_charge(enc_t *e, int node, int log2, int level) {
+  int s = log2 - 3;
+  int intra_only = !e->slice_p || e->info.in_band;
+  if (intra_only) {
+    if (log2 == 3 && e->intra.nxn[node - 5] && level == 0) return CU_BASE + 4 * LOOP4 + FINAL_NXN;
+    return CU_BASE + (level < 2) * cand3_charge[s] + final_charge[s];
+  }
+  int part = e->ime.part[node], n = 1 << log2;
+  int w = CU_BASE + skip_charge[s] + 3 * residual_charge[s] + (level < 2) * cand3_charge[s] + final_charge[s];
+  for (int p = 0; p < num_parts(part); p++) {
+    int px, py, pw, ph;
+    part_geometry(part, n, p, &px, &py, &pw, &ph);
+    w += LISTS + ((level < 4) + (level < 3)) * refine_charge(pw, ph);
+  }
+  return w;
 }
 
 void md_ctu(enc_t *e) {
@@ -569,14 +644,28 @@ void md_ctu(enc_t *e) {
 
   t->num_cu = count;
   e->bin_used = 0;
+  int log2[16], floor_after = 0, used = CTU_CHARGE;
   for (int i = 0; i < count; i++) {
     int nx, ny, size;
     node_geometry(nodes[i], &nx, &ny, &size);
+    log2[i] = size == 32 ? 5 : size == 16 ? 4 : 3;
+    floor_after += cu_charge(e, nodes[i], log2[i], 4);
+  }
+  for (int i = 0; i < count; i++) {
+    int nx, ny, size, level;
+    node_geometry(nodes[i], &nx, &ny, &size);
+    floor_after -= cu_charge(e, nodes[i], log2[i], 4);
+    for (level = 0; level < 4; level++)
+      if (used + cu_charge(e, nodes[i], log2[i], level) + floor_after <= S2_BUDGET) break;
     cu_t *cu = &t->cu[i];
     memset(cu, 0, sizeof(*cu));
     cu->x8 = nx / 8;
     cu->y8 = ny / 8;
-    cu->log2_size = size == 32 ? 5 : size == 16 ? 4 : 3;
-    md_cu(e, cu, nodes[i], count - 1 - i);
+    cu->log2_size = log2[i];
+    cu->guard_level = level;
+    if (md_cu(e, cu, nodes[i], count - 1 - i))
+      used += CU_BASE + skip_charge[log2[i] - 3] + final_charge[log2[i] - 3];
+    else
+      used += cu_charge(e, nodes[i], log2[i], level);
   }
 }
