@@ -109,9 +109,9 @@ module alr_lf_sao_apply
     e = param.eo_class;
     category = edge_category(value, nbr[e][0], nbr[e][1]);
     if (param.type_idx == SaoBand && slot < 5'd4) begin
-      offset = 7'($signed(param.offset[slot[1:0]]));
+      offset = {param.offset[slot[1:0]][5], param.offset[slot[1:0]]};
     end else if (param.type_idx == SaoEdge && nbr_ok[e] && category != '0) begin
-      offset = 7'($signed(param.offset[2'(category-3'd1)]));
+      offset = {param.offset[2'(category-3'd1)][5], param.offset[2'(category-3'd1)]};
     end
     return offset;
   endfunction
@@ -136,6 +136,7 @@ module alr_lf_sao_apply
       logic [3:0] nbr_ok;
       sao_comp_t [2:0] param;
       logic signed [11:0] result;
+      logic signed [6:0] offset_ext;
       logic signed [11:0] max_value;
 
       if (chroma_q) begin
@@ -184,8 +185,10 @@ module alr_lf_sao_apply
 
       param = (rel_x < 14'sd0) ? left_param : right_param;
       max_value = ten_bit_i ? 12'sd1023 : 12'sd255;
-      result = $signed({2'b0, win[1][1]}) +
-          12'(sample_offset(param[comp], win[1][1], nbr, nbr_ok, ten_bit_i));
+      // Sign extended by hand, because a size cast of the signed offset was
+      // seen to zero-extend in one of the two simulators
+      offset_ext = sample_offset(param[comp], win[1][1], nbr, nbr_ok, ten_bit_i);
+      result = $signed({2'b0, win[1][1]}) + $signed({{5{offset_ext[6]}}, offset_ext});
       if (result < 12'sd0) begin
         out[j] = '0;
       end else if (result > max_value) begin
