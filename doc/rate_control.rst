@@ -1,33 +1,294 @@
 Rate control
 ============
 
-alr_rc sets the QP of every CTU in S1, together with the quantizer target of
-each quantization group and the two lambdas that the searches and mode
-decision use. alr_ime and alr_intra wait for its record, and alr_md stores it
-with theirs. Only the fixed-QP mode is built. CBR, capped VBR and adaptive
-quantization are later work, and the rules they must follow are at the end of
-this page.
+alr_rc sets the QP of every CTU in S1, the quantizer target of each
+quantization group and the two lambdas that the searches and mode decision
+use. In CBR and capped VBR the CTU QP follows a virtual buffer that is fed
+with the coded bits that alr_cabac reports per CTU. Adaptive quantization
+moves each quantization group away from the CTU QP according to the source
+activity that alr_rc measures on the S1 source broadcast, and the same
+activity, compared with the previous picture, detects scene cuts. Every rule
+below uses integer arithmetic on the coding index, the source and the active
+configuration only, so it never depends on memory latency or backpressure.
+Software writes both a frame and a CTU bit target, so no rule divides.
 
-Fixed QP
+The record
+----------
+
+alr_rc gives one ``rc_res_t`` per CTU in S1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``ctu_qp``
+     - The CTU QP with the ROI offset, see QP of a CTU
+   * - ``qg_qp[g]``
+     - Quantizer target of the 8×8 block g (z-order in the CTU), the same
+       for every block of one quantization group
+   * - ``md_lambda``, ``ime_lambda``
+     - Looked up from ``ctu_qp``, see Lambdas
+   * - ``bit_allow``
+     - Frame-bit allowance of the CTU, see Frame-bit guard
+
+``res_valid`` pulses when ``ctu_qp`` and the lambdas are valid, five cycles
+after the slot pulse. ``qg_valid`` and ``done`` pulse together when the whole
+record is valid, three cycles after the last luma row of the source broadcast
+(about 40 cycles after the slot pulse). The record holds until the next slot.
+
+All quantities on this page are exact integers. ``>>`` is an arithmetic shift
+right, ``clip(x, lo, hi)`` is ``max(lo, min(x, hi))`` applied in that order
+(so ``lo`` wins when the bounds cross), and QpBdOffsetY is
+6 × (``bit_depth`` − 8). ``F``, ``C`` and ``P`` are ``rc_frame_bits``,
+``rc_ctu_bits`` and ``rc_peak_bits`` of the picture named in the rule, ``N``
+is ``ctu_cols`` × ``ctu_rows``, and n is the coding index of a CTU in its
+picture (0 to N − 1, raster order).
+
+QP of a CTU
+-----------
+
+Every mode first forms the rate-control QP ``Q(n)`` of the CTU. In fixed-QP
+mode ``Q(n)`` is ``init_qp``. CBR and capped VBR are given below. ROI and
+adaptive quantization are then added, and the clamps of the frame
+configuration and the legal range are applied last::
+
+    legal(x)  = clip(clip(x, min_qp, max_qp), -QpBdOffsetY, 51)
+    ctu_qp    = legal(Q(n) + roi)
+    qg_qp[g]  = legal(Q(n) + roi + aq[g])
+
+``roi`` is the CTU's ``roi_offset`` from ``ctu_info_t`` when ``roi_en`` is set
+(already clamped to −51..51 by alr_fetch) and 0 otherwise. ``aq[g]`` is the
+adaptive offset of the quantization group that holds block g when ``aq_en``
+is set, and 0 otherwise. The legal range wins when software programs a
+``min_qp``..``max_qp`` window outside it. For example, in Main with
+``init_qp`` 30, ROI −40 and ``min_qp`` −10, ``ctu_qp`` is −10 and a group
+with AQ offset −3 stays at −10.
+
+These values are quantizer targets only. alr_md derives the actual QpY of
+each CU in decoding order, as the Mode decision document describes under QP
+derivation, so a group without coded residual takes the predicted QP and a
+target that a single delta cannot reach from the predictor is clamped there.
+
+Virtual buffer
+--------------
+
+CBR and capped VBR share one virtual buffer with a fullness ``V`` in bits. It
+fills with the bits that alr_cabac reports for each CTU and drains by ``C``
+per CTU. Because CTU n is in S1 while CTUs n − 1 to n − 3 are still in S2 to
+S4, the QP of CTU n uses the bits of CTUs 0 to n − 4 of its own picture only.
+With ``V0`` the fullness at the start of the picture::
+
+    E(n)  = sum of bits(m) for m = 0 .. n-4  -  C * max(0, n - 3)
+    VE(n) = V0 + E(n)
+
+``E(n)`` is how far the picture has run over its plan so far (negative when
+under) and ``VE(n)`` is the fullness that CTU n sees. Both are signed.
+
+Fullness is read as a level, the number of steps of a unit ``U`` that a value
+has reached::
+
+    level(x, U, J) = number of j in 1 .. J with x >= j * U
+
+A negative value is at level 0, and with ``U`` = 0 every value of 0 or more is
+at level J.
+
+When the last CTU of a picture has reported its bits, the picture is closed
+with its own configuration. With ``B`` the sum of the bits of all its CTUs::
+
+    V1 = clip(V0 + B - C * N, 0, 2^32 - 1)
+    Qf = clip(clip(Qf + I[level(V1, Uf, 8)], min_qp, max_qp), -QpBdOffsetY, 51)
+
+``Qf`` is the frame QP, the base from which the CTU QPs of the next picture
+start. The buffer overflows when ``V1`` exceeds ``F``, and the rate
+requirement is that in CBR this never happens after the first picture and
+that no picture after the first spends more than ``F + (F >> 2)`` bits. ``Uf`` is ``F >> 3`` in CBR and ``F`` in capped VBR, so the CBR buffer
+spans one frame and the VBR buffer eight. The frame step ``I`` is:
+
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+level  0     1     2     3     4     5     6     7     8
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+I      −1    0     0     +1    +1    +2    +2    +3    +4
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+A picture is closed in every mode, including fixed QP, so the first CBR
+picture after a fixed-QP picture starts from that picture's ``init_qp`` and
+its bits. The next picture starts with ``V0`` = ``V1``, except that after an
+IDR picture or a fixed-QP picture it starts with ``V0`` = 0. Such a picture
+moves ``Qf`` with its bits but leaves nothing in the buffer.
+
+CBR
+---
+
+In CBR the CTU target is the frame QP plus an offset from the fullness that
+the CTU sees, in eighths of the frame budget::
+
+    T(n) = Qf + Tc[level(VE(n), F >> 3, 8)] + (cut(n) ? 6 : 0)
+
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+level  0     1     2     3     4     5     6     7     8
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+Tc     −1    0     0     +1    +2    +3    +4    +5    +6
+=====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+The buffer therefore settles between one eighth and three eighths of a frame,
+which leaves room for a scene cut. ``cut(n)`` is given under Scene cuts.
+
+``Q(n)`` follows the target in limited steps. The first CTU of a picture takes
+its target, clamped as below without the step limit. Every later CTU moves at most 1 from the previous CTU of the
+picture, or 2 when it starts a CTU row, and during a scene cut there is no
+upper limit::
+
+    s    = (n is the first CTU of a row) ? 2 : 1
+    hi   = cut(n) ? 51 : Q(n-1) + s
+    Q(n) = clip(clip(T(n), Q(n-1) - s, hi), min_qp, max_qp)
+    Q(n) = clip(Q(n), -QpBdOffsetY, 51)
+
+For example, with ``Qf`` 34 and a picture that has spent three eighths of a
+frame more than planned by CTU 100 (``VE`` at level 4), the target is 36, and
+CTU 100 gets 35 if CTU 99 had 34.
+
+Capped VBR
+----------
+
+Capped VBR aims at ``F`` bits per picture on average and at most ``P`` bits in
+any picture. The frame step uses a buffer of eight frames (``Uf`` = ``F``), so
+the QP follows the long-run average slowly. Within a picture the offset comes
+from the picture's own overrun measured against the headroom ``P − F``, in
+quarters::
+
+    H    = (P > F) ? (P - F) >> 2 : 0
+    T(n) = Qf + Tv[level(E(n), H, 4)] + (cut(n) ? 6 : 0)
+
+=====  ====  ====  ====  ====  ====
+level  0     1     2     3     4
+=====  ====  ====  ====  ====  ====
+Tv     0     +1    +2    +3    +5
+=====  ====  ====  ====  ====  ====
+
+The step limits and clamps are those of CBR. Software must program ``P``
+above ``F``. With ``P`` ≤ ``F`` the headroom is 0 and every CTU that has not
+run under its plan takes the offset +5.
+
+Picture start and the IDR rule
+------------------------------
+
+At the first CTU of a picture:
+
+* an IDR picture and a fixed-QP picture set ``Qf`` to ``init_qp`` and ``V0`` to
+  0, whatever came before;
+* any other picture takes ``Qf`` and ``V0`` from the close of the picture before
+  it.
+
+So the first picture after either reset is coded from ``init_qp`` with an
+empty buffer, and with CBR it runs the CBR rules against its own ``F`` and
+``C``. Software can give an IDR picture a larger budget by writing larger
+targets for it, since the targets are shadow registers. The IDR picture's
+overrun raises the first P picture's ``Qf`` through the frame step, but does
+not stay in the buffer, because the requirement on the buffer starts after the
+first picture. The same rule applies to every later IDR picture.
+
+A soft reset returns every state of this page to its reset value: ``V0`` 0,
+``Qf`` 0, no picture to close and no previous picture for scene cuts. The
+abandoned picture is never closed, and the next picture is IDR.
+
+Activity
 --------
 
-For the CTU in S1 the unit computes::
+alr_rc measures the luma activity of each 8×8 block from the source
+broadcast, on the samples as broadcast (padded samples included). For block b
+with samples s(x, y), x and y from 0 to 7 inside the block::
 
-    QpBdOffsetY = 6 * (bit_depth - 8)
-    qp  = init_qp + (roi_en ? roi_offset : 0)
-    qp  = clip(qp, min_qp, max_qp)
-    qp  = clip(qp, -QpBdOffsetY, 51)
+    act(b) = ( sum |s(x+1, y) - s(x, y)|  for x = 0..6, y = 0..7
+             + sum |s(x, y+1) - s(x, y)|  for x = 0..7, y = 0..6 ) >> (bit_depth - 8)
 
-``init_qp``, ``min_qp``, ``max_qp``, ``roi_en`` and ``bit_depth`` come from the
-active frame configuration and ``roi_offset`` from the CTU's ``ctu_info_t``
-(already clamped to −51..51 by alr_fetch, zero when ROI is off). The second
-clip is applied last, so the legal range wins if software programs a
-min_qp..max_qp window outside it, and min_qp wins over max_qp if they cross.
+Differences never cross a block edge. The mean block activity of a group of
+blocks is its sum shifted by the base-2 logarithm of its block count:
+``M32`` = (sum of the 16 blocks of the CTU) >> 4, ``M16`` = (sum of the four
+blocks of a 16×16) >> 2, and ``M8`` = act(b). All means are below 2^15.
 
-``ctu_qp`` is this qp and every entry of ``qg_qp`` (one per 8×8 in z-order)
-equals it. These are quantizer targets only. alr_md derives the actual QpY of
-each CU in decoding order, so a group with no coded residual takes the
-predicted QP as the decoder does.
+Adaptive quantization
+---------------------
+
+With ``aq_en`` set, each quantization group gets an offset from its mean
+activity M (``M32`` for ``qg_depth`` 0, ``M16`` of its 16×16 for 1, ``M8`` of
+its block for 2)::
+
+    aq = clip(msb(M) - 8, -3, 3)
+
+where msb(M) is the position of the highest set bit (floor(log2(M))) and
+msb(0) counts as 0. A flat group therefore gets up to 3 below the CTU QP and a
+busy one up to 3 above:
+
+========  =====  ======  =======  =======  ========  =========  =======
+M         < 64   64–127  128–255  256–511  512–1023  1024–2047  ≥ 2048
+========  =====  ======  =======  =======  ========  =========  =======
+aq        −3     −2      −1       0        +1        +2         +3
+========  =====  ======  =======  =======  ========  =========  =======
+
+The offsets are not centred on the picture's mean, so AQ shifts the average
+QP a little. In CBR and VBR the buffer absorbs this, because ``Q(n)`` is formed
+before the offsets are added.
+
+Scene cuts
+----------
+
+alr_rc keeps ``M32`` of every CTU in a table of 2,048 entries indexed by the
+coding index, written for every CTU in every mode. A CTU has changed when its
+activity differs from the co-located CTU of the previous picture by more than
+a factor of two::
+
+    changed(n) = (M32 >= 2 * Mprev + 64) or (Mprev >= 2 * M32 + 64)
+
+where ``Mprev`` is the table entry of index n before this picture wrote it.
+Detection is active in a picture that is not IDR, is coded in CBR or VBR, and
+has the same ``ctu_cols`` and ``ctu_rows`` as the picture before it since the
+last reset. With c(n) the number of changed CTUs among CTUs 0 to n − 1 of the
+picture::
+
+    cut(n) = cut(n-1) or (c(n) >= 2 and 4 * c(n) >= 3 * n)
+
+with cut(0) false, and cut is false throughout a picture where detection is
+not active. A cut therefore needs at least two changed CTUs that are three
+quarters or more of the CTUs so far, and it lasts to the end of the picture.
+Only CTUs before n count, because the activity of CTU n is measured after its
+QP is due.
+
+During a cut each CTU target is 6 higher and ``Q(n)`` may rise without a step
+limit, so the picture that follows the cut, which is mostly coded against an
+unrelated reference, spends about half as much as it would at the old QP. Its
+overrun then stays in the buffer and raises ``Qf`` for the pictures after it.
+
+Frame-bit guard
+---------------
+
+CBR has no hard bit limit, so the 1.25× frame cap cannot be guaranteed by the
+virtual buffer alone. At 4 Mbit/s and 60 frames/s a random mosaic of black and
+white 8×8 squares needs about 196,000 bits per frame at QP 51, against a cap
+of 83,333. alr_rc therefore gives every CTU an allowance, and alr_md keeps the
+CTU within it.
+
+The cap is ``F + (F >> 2)`` in CBR and ``P`` in capped VBR. In fixed-QP mode
+``bit_allow`` is all ones and the guard never acts. Otherwise, with ``a(m)``
+the ``bit_allow`` given to CTU m of the same picture (0 for m < 0)::
+
+    R(n)     = 8 * (N - n) + 80 * (ctu_rows - 1 - row(n))
+    free(n)  = cap - sum of bits(m) for m = 0 .. n-4 - (a(n-1) + a(n-2) + a(n-3)) - R(n)
+    a(n)     = min(8 + (max(0, free(n)) >> 2), 2^32 - 1)
+
+``R(n)`` keeps 8 bits for this CTU and each later one and 80 bits for the
+slice segment header of each later row. Each CTU may spend a quarter of what
+is free after the CTUs whose bits are not yet known have been given their full
+allowance. If every CTU spends at most its allowance, ``free`` never goes
+negative, so the picture stays within the cap as long as a CTU coded as skip
+costs at most 8 bits and a row header at most 80.
+
+alr_md keeps a running estimate of the CTU's coded bits as it decides its CUs.
+Once the next CU would take the estimate past ``bit_allow``, that CU and every
+later CU of the CTU are coded as skip (as intra without residual where inter
+is not allowed). The Mode decision document gives its estimate and where it
+checks.
 
 Lambdas
 -------
@@ -247,40 +508,31 @@ built by the generator script kept next to the RTL and are these values:
      - 4781507
      - 4352
 
+
 Timing
 ------
 
-On a slot pulse whose S1 token is valid the unit registers the QP, looks up
-the tables in the next cycle and pulses ``res_valid`` and ``done`` together
-two cycles after the pulse, well inside the 8 cycles that the S1 readers
-allow. The record holds until the next slot. The ``ctu_bits`` reports of
-alr_cabac and the source broadcast are wired to the unit but not used by the
-fixed-QP mode.
+The slot pulse starts a five-cycle pipeline: the bits of CTU n − 4 are added
+(cycle 1), the fullness is compared with its thresholds (cycle 2), ``Q(n)`` is
+formed (cycle 3), ROI and the clamps give ``ctu_qp`` (cycle 4), and the tables
+are read (cycle 5, ``res_valid``). ``bit_allow`` follows in cycles 2 and 3.
+The activity of each 8×8 block is summed as the luma rows stream past, and
+the AQ offsets and the scene-cut test follow the last luma row. The close of a
+picture takes four cycles after its last ``ctu_bits`` report, and the next
+picture cannot reach S1 in that time.
 
-Frame-bit guard for CBR
------------------------
+The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4
+reads them. alr_cabac reports CTU m after CTU m + 3 has entered S1 at the
+earliest, and CTU m + 4 reaches S1 only after the report, so a slot is never
+read early or overwritten unread.
 
-CBR has no hard bit limit, so the 1.25× frame cap cannot be guaranteed by the
-virtual buffer alone. At 4 Mbit/s and 60 frames/s a random mosaic of black and
-white 8×8 squares needs about 196,000 bits per frame at QP 51, against a cap
-of 83,333. We therefore require a frame-bit guard for the CBR and VBR work,
-and it is a test-plan entry (a mosaic source at 4 Mbit/s, every frame's bits
-read back against 1.25 times its budget).
+Register settings for CBR
+-------------------------
 
-The guard works like the S4 bin guard, on bits instead of cycles. alr_rc adds
-a frame-bit allowance to its record for CTU n::
-
-    allowance(n) = cap - spent(n) - reserve * inflight(n) - minbits * remaining(n)
-
-``cap`` is 1.25 times the frame budget (``rc_frame_bits`` + ``rc_frame_bits``/4,
-taken once per frame). ``spent(n)`` is the sum of ``ctu_bits`` reported for
-CTUs with coding index up to n − 4, the same CTUs the virtual buffer uses, so
-the value depends on the coding index and never on timing. ``inflight(n)`` is
-3, the CTUs n − 3 to n − 1 whose bits are not yet known, and ``reserve`` is
-the largest number of bits that the bin guard lets one CTU spend. ``minbits``
-is the syntax of a 32×32 skip CU with its SAO parameters and ``remaining(n)``
-counts the CTUs after n in the frame. alr_md reads the allowance and, once
-its running bit estimate for the CTU would exceed it, codes every remaining CU
-as skip (or as residual-free intra where inter is not allowed), so the frame
-stays below the cap whatever the content. The allowance is the 32-bit
-unsigned ``bit_allow`` of ``rc_res_t``. In fixed-QP mode the allowance is the all-ones value and the guard never acts.
+Software writes ``F`` and ``C`` so that ``C`` × ``N`` is close to ``F``. For
+4 Mbit/s at 1920×1080 and 60 frames/s, ``F`` is 66,667 and ``C`` is 32
+(2,040 CTUs). A small test picture at the same bits per sample takes
+``F`` = 0.0322 × width × height plus 80 bits per CTU row for its slice
+segment headers, which a 1080-line picture pays from the same budget
+(2,720 of 66,667 bits), and ``C`` = ``F`` / ``N`` rounded down. For
+256×128 (32 CTUs in 4 rows) this gives ``F`` = 1,375 and ``C`` = 42.
