@@ -33,10 +33,10 @@ alr_rc gives one ``rc_res_t`` per CTU in S1:
    * - ``bit_allow``
      - Frame-bit allowance of the CTU, see Frame-bit guard
 
-``res_valid`` pulses when ``ctu_qp`` and the lambdas are valid, five cycles
+``res_valid`` pulses when ``ctu_qp`` and the lambdas are valid, six cycles
 after the slot pulse. ``qg_valid`` and ``done`` pulse together when the whole
-record is valid, three cycles after the last luma row of the source broadcast
-(about 40 cycles after the slot pulse). The record holds until the next slot.
+record is valid, eight cycles after the last luma row of the source broadcast
+(about 45 cycles after the slot pulse). The record holds until the next slot.
 
 All quantities on this page are exact integers. ``>>`` is an arithmetic shift
 right, ``clip(x, lo, hi)`` is ``max(lo, min(x, hi))`` applied in that order
@@ -512,14 +512,15 @@ built by the generator script kept next to the RTL and are these values:
 Timing
 ------
 
-The slot pulse starts a five-cycle pipeline: the bits of CTU n − 4 are added
-(cycle 1), the fullness is compared with its thresholds (cycle 2), ``Q(n)`` is
-formed (cycle 3), ROI and the clamps give ``ctu_qp`` (cycle 4), and the tables
-are read (cycle 5, ``res_valid``). ``bit_allow`` follows in cycles 2 and 3.
-The activity of each 8×8 block is summed as the luma rows stream past, and
-the AQ offsets and the scene-cut test follow the last luma row. The close of a
-picture takes four cycles after its last ``ctu_bits`` report, and the next
-picture cannot reach S1 in that time.
+The slot pulse starts a six-cycle pipeline. The bits of CTU n − 4 are added
+to the fullness (cycle 1), the fullness is compared with its thresholds
+(cycle 2), the target and the step window are formed (cycle 3), then
+``Q(n)`` (cycle 4), ROI and the clamps give ``ctu_qp`` (cycle 5), and the
+lambda tables are read (cycle 6, ``res_valid``). ``bit_allow`` is ready in
+cycle 4. The activity of each 8×8 block is summed as the luma rows stream
+past, and the means, the AQ offsets and the scene-cut test follow the last
+luma row. The close of a picture takes four cycles after its last
+``ctu_bits`` report, and the next picture cannot reach S1 in that time.
 
 The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4
 reads them. alr_cabac reports CTU m after CTU m + 3 has entered S1 at the
