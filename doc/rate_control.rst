@@ -112,11 +112,13 @@ level  0     1     2     3     4     5     6     7     8
 I      −1    0     0     +1    +1    +2    +2    +3    +4
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
-A picture is closed in every mode, including fixed QP, so the first CBR
-picture after a fixed-QP picture starts from that picture's ``init_qp`` and
-its bits. The next picture starts with ``V0`` = ``V1``, except that after an
-IDR picture or a fixed-QP picture it starts with ``V0`` = 0. Such a picture
-moves ``Qf`` with its bits but leaves nothing in the buffer.
+The next picture starts with ``V0`` = ``V1``. An IDR picture in CBR or VBR
+moves ``Qf`` with its bits like any other, but the next picture starts with
+``V0`` = 0, so its overrun does not stay in the buffer. A fixed-QP picture is
+closed without the frame step: ``Qf`` stays at its ``init_qp`` and the next
+picture starts with ``V0`` = 0. The first CBR or VBR picture after a fixed-QP
+picture therefore starts from that picture's ``init_qp`` with an empty
+buffer.
 
 CBR
 ---

@@ -139,9 +139,13 @@ module alr_rc
   assign write_slot = ctu_bits_i.ctu_idx[1:0];
   assign old_bits   = bits_q[read_slot];
 
+  // The difference to the CTU target is formed on arrival to keep one adder in stage 1
+  sum_t [3:0] step_q;
+
   always_ff @(posedge clk_i) begin
     if (ctu_bits_valid_i) begin
       bits_q[write_slot] <= ctu_bits_i.bits;
+      step_q[write_slot] <= sum_t'(ctu_bits_i.bits) - ctu_bits;
     end
   end
 
@@ -184,7 +188,7 @@ module alr_rc
   logic row_first_q;
   sum_t bits_step;
 
-  assign bits_step = use_bits ? sum_t'(old_bits) - ctu_bits : '0;
+  assign bits_step = use_bits ? step_q[read_slot] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -309,6 +313,7 @@ module alr_rc
   logic [3:1] close_q;
   sum_t close_unit_q;
   logic close_restart_q;
+  logic close_fixed_q;
   rc_qp_t close_min_q;
   rc_qp_t close_max_q;
   rc_qp_t close_bd_q;
@@ -322,6 +327,7 @@ module alr_rc
     if (close_start) begin
       close_unit_q <= vbr_mode ? frame_bits : (frame_bits >>> 3);
       close_restart_q <= restart;
+      close_fixed_q <= fixed_mode;
       close_min_q <= min_qp;
       close_max_q <= max_qp;
       close_bd_q <= bd_offset;
@@ -353,7 +359,7 @@ module alr_rc
     end else begin
       close_q <= {close_q[2:1], close_start};
       if (close_q[3]) begin
-        next_qp_q <= legal(
+        next_qp_q <= close_fixed_q ? frame_qp_q : legal(
             frame_qp_q + FrameStep[level_of(close_above_q)], close_min_q, close_max_q, close_bd_q
         );
         next_fill_q <= close_restart_q ? '0 : close_fill_q;

@@ -93,10 +93,21 @@ module alr_rc_guard
   end
 
   // Stage 4: allowance, and the shift of the in-flight allowances
+  logic [31:0] allow;
   logic [31:0] allow_q;
-  sum_t share;
+  logic saturate;
 
-  assign share = sum_t'(CtuReserve) + ((free_q < 0) ? '0 : (free_q >>> 2));
+  assign saturate = (free_q >= 0) && ((free_q >>> 2) >= sum_t'(32'hFFFF_FFF8));
+
+  always_comb begin
+    if (fixed_mode || saturate) begin
+      allow = '1;
+    end else if (free_q < 0) begin
+      allow = 32'(CtuReserve);
+    end else begin
+      allow = free_q[33:2] + 32'(CtuReserve);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,17 +124,8 @@ module alr_rc_guard
         inflight_q <= '0;
       end
       if (stage_q[2]) begin
-        if (fixed_mode) begin
-          allow_q <= '1;
-        end else if (share > sum_t'(32'hFFFF_FFFF)) begin
-          allow_q <= '1;
-        end else begin
-          allow_q <= share[31:0];
-        end
-        inflight_q <= {
-          inflight_q[1:0],
-          (fixed_mode || (share > sum_t'(32'hFFFF_FFFF))) ? 32'hFFFF_FFFF : share[31:0]
-        };
+        allow_q <= allow;
+        inflight_q <= {inflight_q[1:0], allow};
       end
     end
   end

@@ -186,7 +186,7 @@ module tb_rc;
     for (int m = 0; m < n; m++) v1 += ref_bits[m];
     v1 = clip_long(v1, 0, 64'hFFFF_FFFF);
     unit = (p.mode == RcVbr) ? p.frame_bits : (p.frame_bits >> 3);
-    ref_next_qf = legal(p, ref_qf + frame_step[level(v1, unit, 8)]);
+    ref_next_qf = (p.mode == RcFixed) ? ref_qf : legal(p, ref_qf + frame_step[level(v1, unit, 8)]);
     ref_next_v0 = (p.idr || p.mode == RcFixed) ? 0 : v1;
     ref_closed = 1;
   endfunction
