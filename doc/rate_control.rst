@@ -101,10 +101,11 @@ with its own configuration. With ``B`` the sum of the bits of all its CTUs::
     Qf = clip(clip(Qf + I[level(V1, Uf, 8)], min_qp, max_qp), -QpBdOffsetY, 51)
 
 ``Qf`` is the frame QP, the base from which the CTU QPs of the next picture
-start. The buffer overflows when ``V1`` exceeds ``F``, and the rate
-requirement is that in CBR this never happens after the first picture and
-that no picture after the first spends more than ``F + (F >> 2)`` bits. ``Uf`` is ``F >> 3`` in CBR and ``F`` in capped VBR, so the CBR buffer
-spans one frame and the VBR buffer eight. The frame step ``I`` is:
+start. ``Uf`` is ``F >> 3`` in CBR and ``F`` in capped VBR, so the CBR buffer
+spans one frame and the VBR buffer eight. The buffer overflows when ``V1``
+exceeds ``F``. The rate requirement is that in CBR this never happens after
+the first picture and that no picture after the first spends more than
+``F + (F >> 2)`` bits. The frame step ``I`` is:
 
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 level  0     1     2     3     4     5     6     7     8
@@ -137,19 +138,20 @@ Tc     −1    0     0     +1    +2    +3    +4    +5    +6
 The buffer therefore settles between one eighth and three eighths of a frame,
 which leaves room for a scene cut. ``cut(n)`` is given under Scene cuts.
 
-``Q(n)`` follows the target in limited steps. The first CTU of a picture takes
-its target, clamped as below without the step limit. Every later CTU moves at most 1 from the previous CTU of the
-picture, or 2 when it starts a CTU row, and during a scene cut there is no
-upper limit::
+``Q(n)`` follows the target in limited steps. The first CTU of a picture
+takes its target, clamped as below without the step limit. Every later CTU
+moves at most 1 from the previous CTU of the picture, or 2 when it starts a
+CTU row, and during a scene cut there is no upper limit::
 
     s    = (n is the first CTU of a row) ? 2 : 1
     hi   = cut(n) ? 51 : Q(n-1) + s
     Q(n) = clip(clip(T(n), Q(n-1) - s, hi), min_qp, max_qp)
     Q(n) = clip(Q(n), -QpBdOffsetY, 51)
 
-For example, with ``Qf`` 34 and a picture that has spent three eighths of a
-frame more than planned by CTU 100 (``VE`` at level 4), the target is 36, and
-CTU 100 gets 35 if CTU 99 had 34.
+For example, take ``Qf`` 34 and ``V0`` at one eighth of a frame. If by CTU
+100 the picture has spent three eighths of a frame more than planned,
+``VE(100)`` is at level 4, the target is 36, and CTU 100 gets 35 if CTU 99
+had 34.
 
 Capped VBR
 ----------
