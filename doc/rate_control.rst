@@ -291,8 +291,9 @@ costs at most 8 bits and a row header at most 80.
 alr_md keeps a running estimate of the CTU's coded bits as it decides its CUs.
 Once the next CU would take the estimate past ``bit_allow``, that CU and every
 later CU of the CTU are coded as skip (as intra without residual where inter
-is not allowed). The Mode decision document gives its estimate and where it
-checks.
+is not allowed). That side of the guard is not built yet. alr_md stores
+``bit_allow`` with the record and does not act on it, so today the allowance
+has no effect on the stream and the cap is not guaranteed.
 
 Lambdas
 -------
