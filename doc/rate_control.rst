@@ -78,40 +78,52 @@ CBR and capped VBR share one virtual buffer with a fullness ``V`` in bits. It
 fills with the bits that alr_cabac reports for each CTU and drains by ``C``
 per CTU. Because CTU n is in S1 while CTUs n − 1 to n − 3 are still in S2 to
 S4, the QP of CTU n uses the bits of CTUs 0 to n − 4 of its own picture only.
-With ``V0`` the fullness at the start of the picture::
+How far the picture has run over its plan when CTU n is due is::
 
-    E(n)  = sum of bits(m) for m = 0 .. n-4  -  C * max(0, n - 3)
-    VE(n) = V0 + E(n)
+    E(n) = sum of bits(m) for m = 0 .. n-4  -  C * max(0, n - 3)
 
-``E(n)`` is how far the picture has run over its plan so far (negative when
-under) and ``VE(n)`` is the fullness that CTU n sees. Both are signed.
-
-Fullness is read as a level, the number of steps of a unit ``U`` that a value
-has reached::
+which is negative when the picture runs under its plan. Values are read as
+levels, the number of steps of a unit ``U`` that a value has reached::
 
     level(x, U, J) = number of j in 1 .. J with x >= j * U
 
 A negative value is at level 0, and with ``U`` = 0 every value of 0 or more is
 at level J.
 
-When the last CTU of a picture has reported its bits, the picture is closed
-with its own configuration. With ``B`` the sum of the bits of all its CTUs::
+The buffer itself moves once per picture. With ``V0`` the fullness at the
+start of the picture and ``B`` the sum of the bits of all its CTUs, the
+picture is closed, with its own configuration, when its last CTU has
+reported its bits::
 
-    V1 = clip(V0 + B - C * N, 0, 2^32 - 1)
-    Qf = clip(clip(Qf + I[level(V1, Uf, 8)], min_qp, max_qp), -QpBdOffsetY, 51)
+    V1  = clip(V0 + B - C * N, 0, 2^32 - 1)
+    A   = F - (V1 >> 1)                         in CBR
+    A   = F - (V1 >> 3)                         in capped VBR
+    r   = 8 if A <= 0, otherwise the number of k in {4, 6, 9, 11, 16, 24, 32, 48}
+          with 8 * B >= k * A
+    Qf  = clip(clip(Qf + I[r], min_qp, max_qp), -QpBdOffsetY, 51)
 
-``Qf`` is the frame QP, the base from which the CTU QPs of the next picture
-start. ``Uf`` is ``F >> 3`` in CBR and ``F`` in capped VBR, so the CBR buffer
-spans one frame and the VBR buffer eight. The buffer overflows when ``V1``
-exceeds ``F``. The rate requirement is that in CBR this never happens after
-the first picture and that no picture after the first spends more than
-``F + (F >> 2)`` bits. The frame step ``I`` is:
+``A`` is what the next picture should spend so that it drains half of the
+buffer in CBR, or an eighth in VBR, where the buffer is meant to carry the
+average over several pictures. ``r`` measures this picture's bits against
+that aim in eighths (below a half, three quarters, nine eighths and so on),
+and the frame step ``I`` moves the frame QP ``Qf`` by about the QP change that
+would bring the bits onto the aim:
 
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
-level  0     1     2     3     4     5     6     7     8
+r      0     1     2     3     4     5     6     7     8
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
-I      −1    0     0     +1    +1    +2    +2    +3    +4
+I      −3    −1    0     +1    +2    +3    +4    +5    +6
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+For example, a CBR picture of 32 CTUs with ``F`` 1,375 and ``C`` 42 that
+starts empty and spends 2,024 bits leaves ``V1`` = 2,024 − 1,344 = 680, so
+``A`` is 1,035. 8 × 2,024 = 16,192 reaches 11 × 1,035 but not 16 × 1,035, so
+r is 4 and the next picture starts 2 QP higher.
+
+``Qf`` is the base from which the CTU QPs of the next picture start. The
+buffer overflows when ``V1`` exceeds ``F``. The rate requirement is that in
+CBR this never happens after the first picture and that no picture after the
+first spends more than ``F + (F >> 2)`` bits.
 
 The next picture starts with ``V0`` = ``V1``. An IDR picture in CBR or VBR
 moves ``Qf`` with its bits like any other, but the next picture starts with
@@ -124,10 +136,11 @@ buffer.
 CBR
 ---
 
-In CBR the CTU target is the frame QP plus an offset from the fullness that
-the CTU sees, in eighths of the frame budget::
+Within a picture the CTU target is the frame QP plus an offset from the
+picture's own overrun, in eighths of the frame budget::
 
-    T(n) = Qf + Tc[level(VE(n), F >> 3, 8)] + (cut(n) ? 6 : 0)
+    U    = F >> 3
+    T(n) = Qf + Tc[level(E(n) + 2 * U, U, 8)] + (cut(n) ? 6 : 0)
 
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 level  0     1     2     3     4     5     6     7     8
@@ -135,8 +148,8 @@ level  0     1     2     3     4     5     6     7     8
 Tc     −1    0     0     +1    +2    +3    +4    +5    +6
 =====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
-The buffer therefore settles between one eighth and three eighths of a frame,
-which leaves room for a scene cut. ``cut(n)`` is given under Scene cuts.
+A picture on its plan (``E`` from −U to just under U) keeps the frame QP.
+``cut(n)`` is given under Scene cuts.
 
 ``Q(n)`` follows the target in limited steps. The first CTU of a picture
 takes its target, clamped as below without the step limit. Every later CTU
@@ -148,10 +161,9 @@ CTU row, and during a scene cut there is no upper limit::
     Q(n) = clip(clip(T(n), Q(n-1) - s, hi), min_qp, max_qp)
     Q(n) = clip(Q(n), -QpBdOffsetY, 51)
 
-For example, take ``Qf`` 34 and ``V0`` at one eighth of a frame. If by CTU
-100 the picture has spent three eighths of a frame more than planned,
-``VE(100)`` is at level 4, the target is 36, and CTU 100 gets 35 if CTU 99
-had 34.
+For example, take ``Qf`` 34. If by CTU 100 the picture has spent three
+eighths of a frame more than planned, ``E(100) + 2U`` is at level 5, the
+target is 37, and CTU 100 gets 35 if CTU 99 had 34.
 
 Capped VBR
 ----------
@@ -518,13 +530,13 @@ Timing
 ------
 
 The slot pulse starts a six-cycle pipeline. The bits of CTU n − 4 are added
-to the fullness (cycle 1), the fullness is compared with its thresholds
+to the overrun (cycle 1), the overrun is compared with its thresholds
 (cycle 2), the target and the step window are formed (cycle 3), then
 ``Q(n)`` (cycle 4), ROI and the clamps give ``ctu_qp`` (cycle 5), and the
 lambda tables are read (cycle 6, ``res_valid``). ``bit_allow`` is ready in
 cycle 4. The activity of each 8×8 block is summed as the luma rows stream
 past, and the means, the AQ offsets and the scene-cut test follow the last
-luma row. The close of a picture takes four cycles after its last
+luma row. The close of a picture takes six cycles after its last
 ``ctu_bits`` report, and the next picture cannot reach S1 in that time.
 
 The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4

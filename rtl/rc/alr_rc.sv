@@ -43,7 +43,8 @@ module alr_rc
   // Offsets by fullness level, frame steps and the cut offset
   localparam rc_qp_t CbrOffset[Levels+1] = '{-1, 0, 0, 1, 2, 3, 4, 5, 6};
   localparam rc_qp_t VbrOffset[PeakLevels+1] = '{0, 1, 2, 3, 5};
-  localparam rc_qp_t FrameStep[Levels+1] = '{-1, 0, 0, 1, 1, 2, 2, 3, 4};
+  localparam rc_qp_t FrameStep[Levels+1] = '{-3, -1, 0, 1, 2, 3, 4, 5, 6};
+  localparam int unsigned RatioEighths[Levels] = '{4, 6, 9, 11, 16, 24, 32, 48};
   localparam rc_qp_t CutOffset = 9'sd6;
   localparam rc_qp_t MaxQp = 9'sd51;
   localparam sum_t BufferMax = sum_t'(32'hFFFF_FFFF);
@@ -116,7 +117,7 @@ module alr_rc
 
   always_ff @(posedge clk_i) begin
     for (int j = 1; j <= Levels; j++) begin
-      full_thr_q[j] <= sum_t'(j) * (frame_bits >>> 3);
+      full_thr_q[j] <= sum_t'(j - 2) * (frame_bits >>> 3);
     end
     headroom_q <= (cfg_i.rc_peak_bits > cfg_i.rc_frame_bits) ?
                   (sum_t'(cfg_i.rc_peak_bits) - frame_bits) >>> 2 : '0;
@@ -180,10 +181,10 @@ module alr_rc
   assign frame_qp_new   = !first ? frame_qp_q : restart ? init_qp : next_qp_q;
   assign start_fill_new = !first ? start_fill_q : restart ? '0 : next_fill_q;
 
-  // Stage 1: bits of CTU n-4 into the fullness
+  // Stage 1: bits of CTU n-4 into the overrun
   logic [6:1] stage_q;
-  sum_t fill_q;
   sum_t overrun_q;
+  sum_t picture_bits_q;
   logic first_q;
   logic row_first_q;
   sum_t bits_step;
@@ -194,25 +195,26 @@ module alr_rc
     if (!rst_ni) begin
       frame_qp_q <= '0;
       start_fill_q <= '0;
-      fill_q <= '0;
       overrun_q <= '0;
       close_sum_q <= '0;
+      picture_bits_q <= '0;
     end else if (clear_i) begin
       frame_qp_q <= '0;
       start_fill_q <= '0;
-      fill_q <= '0;
       overrun_q <= '0;
       close_sum_q <= '0;
+      picture_bits_q <= '0;
     end else begin
       if (start) begin
         frame_qp_q <= frame_qp_new;
         start_fill_q <= start_fill_new;
-        fill_q <= (first ? start_fill_new : fill_q) + bits_step;
         overrun_q <= (first ? '0 : overrun_q) + bits_step;
       end
       close_sum_q <= ((start && first) ? start_fill_new : close_sum_q) -
                      (start ? ctu_bits : '0) +
                      (ctu_bits_valid_i ? sum_t'(ctu_bits_i.bits) : '0);
+      picture_bits_q <= ((start && first) ? '0 : picture_bits_q) +
+                        (ctu_bits_valid_i ? sum_t'(ctu_bits_i.bits) : '0);
     end
   end
 
@@ -223,7 +225,7 @@ module alr_rc
     end
   end
 
-  // Stage 2: fullness levels
+  // Stage 2: overrun levels
   logic [Levels-1:0] full_above_q;
   logic [PeakLevels-1:0] peak_above_q;
   logic cut;
@@ -231,7 +233,7 @@ module alr_rc
   always_ff @(posedge clk_i) begin
     if (stage_q[1]) begin
       for (int j = 1; j <= Levels; j++) begin
-        full_above_q[j-1] <= (fill_q >= full_thr_q[j]);
+        full_above_q[j-1] <= (overrun_q >= full_thr_q[j]);
       end
       for (int j = 1; j <= PeakLevels; j++) begin
         peak_above_q[j-1] <= (overrun_q >= peak_thr_q[j]);
@@ -310,14 +312,17 @@ module alr_rc
 
   // Picture close after the last CTU's bits
   logic close_start;
-  logic [3:1] close_q;
-  sum_t close_unit_q;
+  logic [5:1] close_q;
+  sum_t close_budget_q;
+  logic close_vbr_q;
   logic close_restart_q;
   logic close_fixed_q;
   rc_qp_t close_min_q;
   rc_qp_t close_max_q;
   rc_qp_t close_bd_q;
   sum_t close_fill_q;
+  sum_t close_bits_q;
+  sum_t close_aim_q;
   sum_t [Levels:1] close_thr_q;
   logic [Levels-1:0] close_above_q;
 
@@ -325,7 +330,8 @@ module alr_rc
 
   always_ff @(posedge clk_i) begin
     if (close_start) begin
-      close_unit_q <= vbr_mode ? frame_bits : (frame_bits >>> 3);
+      close_budget_q <= frame_bits;
+      close_vbr_q <= vbr_mode;
       close_restart_q <= restart;
       close_fixed_q <= fixed_mode;
       close_min_q <= min_qp;
@@ -334,13 +340,19 @@ module alr_rc
     end
     if (close_q[1]) begin
       close_fill_q <= (close_sum_q < 0) ? '0 : (close_sum_q > BufferMax) ? BufferMax : close_sum_q;
-      for (int j = 1; j <= Levels; j++) begin
-        close_thr_q[j] <= sum_t'(j) * close_unit_q;
-      end
+      close_bits_q <= picture_bits_q <<< 3;
     end
     if (close_q[2]) begin
+      close_aim_q <= close_budget_q - (close_vbr_q ? (close_fill_q >>> 3) : (close_fill_q >>> 1));
+    end
+    if (close_q[3]) begin
       for (int j = 1; j <= Levels; j++) begin
-        close_above_q[j-1] <= (close_fill_q >= close_thr_q[j]);
+        close_thr_q[j] <= sum_t'(RatioEighths[j-1]) * close_aim_q;
+      end
+    end
+    if (close_q[4]) begin
+      for (int j = 1; j <= Levels; j++) begin
+        close_above_q[j-1] <= (close_aim_q <= 0) || (close_bits_q >= close_thr_q[j]);
       end
     end
   end
@@ -357,11 +369,11 @@ module alr_rc
       next_qp_q <= '0;
       next_fill_q <= '0;
     end else begin
-      close_q <= {close_q[2:1], close_start};
-      if (close_q[3]) begin
-        next_qp_q <= close_fixed_q ? frame_qp_q : legal(
-            frame_qp_q + FrameStep[level_of(close_above_q)], close_min_q, close_max_q, close_bd_q
-        );
+      close_q <= {close_q[4:1], close_start};
+      if (close_q[5]) begin
+        next_qp_q <= close_fixed_q ? frame_qp_q :
+                     legal(frame_qp_q + FrameStep[level_of(close_above_q)], close_min_q,
+                           close_max_q, close_bd_q);
         next_fill_q <= close_restart_q ? '0 : close_fill_q;
         closed_q <= 1'b1;
       end else if (start && first) begin

@@ -91,6 +91,7 @@ module tb_rc;
   int     seen_roi_high = 0;
   int     seen_clamped_allow = 0;
   int     seen_step_limited = 0;
+  int     seen_ratio             [   9];
   int     seen_soft_resets = 0;
   int     record_delay = -1;
   int     group_delay = -1;
@@ -163,7 +164,7 @@ module tb_rc;
   // Tables of the rules
   int cbr_offset[9] = '{-1, 0, 0, 1, 2, 3, 4, 5, 6};
   int vbr_offset[5] = '{0, 1, 2, 3, 5};
-  int frame_step[9] = '{-1, 0, 0, 1, 1, 2, 2, 3, 4};
+  int frame_step[9] = '{-3, -1, 0, 1, 2, 3, 4, 5, 6};
 
   function automatic void ref_reset();
     ref_v0 = 0;
@@ -179,16 +180,22 @@ module tb_rc;
   // Close of a picture once its last CTU has reported
   function automatic void ref_close(input pic_t p);
     longint v1;
-    longint unit;
+    longint b;
+    longint aim;
+    int r;
+    int eighths[8] = '{4, 6, 9, 11, 16, 24, 32, 48};
     int n;
-    n  = ctus_of(p);
-    v1 = ref_v0 - p.ctu_bits * n;
-    for (int m = 0; m < n; m++) v1 += ref_bits[m];
-    v1 = clip_long(v1, 0, 64'hFFFF_FFFF);
-    unit = (p.mode == RcVbr) ? p.frame_bits : (p.frame_bits >> 3);
-    ref_next_qf = (p.mode == RcFixed) ? ref_qf : legal(p, ref_qf + frame_step[level(v1, unit, 8)]);
+    n = ctus_of(p);
+    b = 0;
+    for (int m = 0; m < n; m++) b += ref_bits[m];
+    v1  = clip_long(ref_v0 + b - p.ctu_bits * n, 0, 64'hFFFF_FFFF);
+    aim = p.frame_bits - ((p.mode == RcVbr) ? (v1 >> 3) : (v1 >> 1));
+    r   = 0;
+    for (int j = 0; j < 8; j++) if (aim <= 0 || 8 * b >= eighths[j] * aim) r++;
+    seen_ratio[r]++;
+    ref_next_qf = (p.mode == RcFixed) ? ref_qf : legal(p, ref_qf + frame_step[r]);
     ref_next_v0 = (p.idr || p.mode == RcFixed) ? 0 : v1;
-    ref_closed = 1;
+    ref_closed  = 1;
   endfunction
 
   // Activity of the 8x8 blocks in z-order
@@ -230,7 +237,6 @@ module tb_rc;
     int q;
     int roi_used;
     longint overrun;
-    longint fill;
     longint act[16];
     longint m16[4];
     longint m32;
@@ -275,7 +281,6 @@ module tb_rc;
     spent = 0;
     for (int m = 0; m <= n - 4; m++) spent += ref_bits[m];
     overrun = spent - p.ctu_bits * ((n > 3) ? n - 3 : 0);
-    fill = ref_v0 + overrun;
 
     // Scene cut
     if (n > 0) ref_cut = ref_active && (ref_cut || (ref_count >= 2 && 4 * ref_count >= 3 * n));
@@ -286,7 +291,7 @@ module tb_rc;
     end else begin
       if (p.mode == RcCbr) begin
         int l;
-        l = level(fill, p.frame_bits >> 3, 8);
+        l = level(overrun + 2 * (p.frame_bits >> 3), p.frame_bits >> 3, 8);
         offset = cbr_offset[l];
         seen_level[l]++;
       end else begin
@@ -715,10 +720,11 @@ module tb_rc;
     end
 
     // CBR, 6x3 CTUs: steady, cheap, dear, then a scene cut and recovery
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 18; i++) begin
       int permille;
-      permille = (i < 4) ? 1000 : (i < 6) ? 300 : (i < 8) ? 2500 : (i == 9) ? 6000 : 1100;
-      p = pic(RcCbr, 192, 96, 0, i == 0, (i < 9) ? 1 : 4, permille);
+      permille = (i < 4) ? 1000 : (i < 6) ? 300 : (i < 8) ? 2500 : (i == 9) ? 6000 :
+          (i == 15) ? 650 : (i == 16) ? 1900 : 1100;
+      p = pic(RcCbr, 192, 96, 0, i == 0 || i == 14, (i < 9) ? 1 : 4, permille);
       p.ctu_bits = 200;
       p.frame_bits = 200 * 18;
       p.qg_depth = i % 3;
@@ -785,6 +791,9 @@ module tb_rc;
     $display("CTUs per CBR level 0..8: %0d %0d %0d %0d %0d %0d %0d %0d %0d", seen_level[0],
              seen_level[1], seen_level[2], seen_level[3], seen_level[4], seen_level[5],
              seen_level[6], seen_level[7], seen_level[8]);
+    $display("pictures per frame step level 0..8: %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+             seen_ratio[0], seen_ratio[1], seen_ratio[2], seen_ratio[3], seen_ratio[4],
+             seen_ratio[5], seen_ratio[6], seen_ratio[7], seen_ratio[8]);
     $display("CTUs per VBR level 0..4: %0d %0d %0d %0d %0d", seen_peak_level[0],
              seen_peak_level[1], seen_peak_level[2], seen_peak_level[3], seen_peak_level[4]);
     $display("groups per AQ offset -3..3: %0d %0d %0d %0d %0d %0d %0d", seen_aq[0], seen_aq[1],
@@ -803,6 +812,8 @@ module tb_rc;
     if (seen_peak_level[l] == 0) fail($sformatf("VBR level %0d not reached", l));
     for (int a = 0; a < 7; a++)
     if (seen_aq[a] == 0) fail($sformatf("AQ offset %0d not reached", a - 3));
+    for (int r = 0; r < 9; r++)
+    if (seen_ratio[r] == 0) fail($sformatf("frame step level %0d not reached", r));
     if (seen_cut_ctus == 0) fail("no scene cut detected");
     if (seen_step_limited == 0) fail("no step limit applied");
     if (seen_clamped_allow == 0) fail("no allowance at its floor");
