@@ -76,6 +76,7 @@ module tb_rc;
     int       scene;
     int       bits_permille;
     int       clear_at;
+    bit       exact_bits;
   } pic_t;
 
   pic_t   pics                   [   $];
@@ -473,7 +474,8 @@ module tb_rc;
       tokens[4].valid = 1'b1;
       tokens[4].ctu_idx = CtuIdxW'(s4_ctu);
       report_bits = (p4.ctu_bits * p4.bits_permille * (p4.idr ? 6 : 1)) / 1000;
-      report_bits = report_bits / 2 + longint'($urandom_range(0, 32'(report_bits)));
+      if (!p4.exact_bits)
+        report_bits = report_bits / 2 + longint'($urandom_range(0, 32'(report_bits)));
     end
 
     // Slot pulse
@@ -686,6 +688,7 @@ module tb_rc;
     p.scene = scene;
     p.bits_permille = bits_permille;
     p.clear_at = -1;
+    p.exact_bits = 0;
     n = ((width + 31) / 32) * ((height + 31) / 32);
     p.ctu_bits = 40 + int'($urandom_range(0, 400));
     p.frame_bits = p.ctu_bits * n + int'($urandom_range(0, 31));
@@ -719,16 +722,20 @@ module tb_rc;
       pics.push_back(p);
     end
 
-    // CBR, 6x3 CTUs: steady, cheap, dear, then a scene cut and recovery
-    for (int i = 0; i < 18; i++) begin
+    // CBR, 6x3 CTUs: steady, cheap, dear, then a scene cut and recovery. Pictures
+    // 15, 16, 18 and 20 report exact bits from an empty buffer, so that the frame
+    // steps of levels 1, 6, 7 and 5 are reached whatever the seed
+    for (int i = 0; i < 22; i++) begin
       int permille;
       permille = (i < 4) ? 1000 : (i < 6) ? 300 : (i < 8) ? 2500 : (i == 9) ? 6000 :
-          (i == 15) ? 650 : (i == 16) ? 1900 : 1100;
-      p = pic(RcCbr, 192, 96, 0, i == 0 || i == 14, (i < 9) ? 1 : 4, permille);
+          (i == 15) ? 650 : (i == 16) ? 1900 : (i == 18) ? 2100 : (i == 20) ? 1650 : 1100;
+      p = pic(RcCbr, 192, 96, 0, i == 0 || i == 14 || i == 17 || i == 19, (i < 9) ? 1 : 4,
+              permille);
       p.ctu_bits = 200;
       p.frame_bits = 200 * 18;
       p.qg_depth = i % 3;
       p.roi_en = (i % 4) == 3;
+      p.exact_bits = (i == 15 || i == 16 || i == 18 || i == 20);
       pics.push_back(p);
     end
 
@@ -740,6 +747,7 @@ module tb_rc;
       p.peak_bits = (i == 8) ? p.frame_bits - 100 : p.frame_bits * 3 / 2;
       p.qg_depth = 2;
       p.roi_en = 1;
+      p.exact_bits = (i == 3);
       pics.push_back(p);
     end
 
