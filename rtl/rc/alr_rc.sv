@@ -117,7 +117,7 @@ module alr_rc
 
   always_ff @(posedge clk_i) begin
     for (int j = 1; j <= Levels; j++) begin
-      full_thr_q[j] <= sum_t'(j - 2) * (frame_bits >>> 3);
+      full_thr_q[j] <= (sum_t'(j) - sum_t'(2)) * (frame_bits >>> 3);
     end
     headroom_q <= (cfg_i.rc_peak_bits > cfg_i.rc_frame_bits) ?
                   (sum_t'(cfg_i.rc_peak_bits) - frame_bits) >>> 2 : '0;
@@ -297,16 +297,25 @@ module alr_rc
     end
   end
 
-  // Stage 6: lambdas
-  rc_res_t res_q;
+  // Stage 6: lambdas. The record is kept in whole registers, one per field
+  // group, because some simulators lose field writes to a struct register
+  // that several processes share.
+  logic [ 6:0] out_ctu_qp_q;
+  logic [23:0] out_md_lambda_q;
+  logic [15:0] out_ime_lambda_q;
+  logic [ 5:0] lambda_index;
 
-  always_ff @(posedge clk_i) begin
-    if (stage_q[5]) begin
-      logic [5:0] index;
-      index = 6'(ctu_qp_q + bd_offset);
-      res_q.ctu_qp <= 7'(ctu_qp_q);
-      res_q.md_lambda <= MdLambdaTable[index];
-      res_q.ime_lambda <= ImeLambdaTable[index];
+  assign lambda_index = 6'(ctu_qp_q + bd_offset);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ctu_qp_q <= '0;
+      out_md_lambda_q <= '0;
+      out_ime_lambda_q <= '0;
+    end else if (stage_q[5]) begin
+      out_ctu_qp_q <= 7'(ctu_qp_q);
+      out_md_lambda_q <= MdLambdaTable[lambda_index];
+      out_ime_lambda_q <= ImeLambdaTable[lambda_index];
     end
   end
 
@@ -371,9 +380,9 @@ module alr_rc
     end else begin
       close_q <= {close_q[4:1], close_start};
       if (close_q[5]) begin
-        next_qp_q <= close_fixed_q ? frame_qp_q :
-                     legal(frame_qp_q + FrameStep[level_of(close_above_q)], close_min_q,
-                           close_max_q, close_bd_q);
+        next_qp_q <= close_fixed_q ? frame_qp_q : legal(
+            frame_qp_q + FrameStep[level_of(close_above_q)], close_min_q, close_max_q, close_bd_q
+        );
         next_fill_q <= close_restart_q ? '0 : close_fill_q;
         closed_q <= 1'b1;
       end else if (start && first) begin
@@ -456,11 +465,20 @@ module alr_rc
       end
       roi_q <= roi;
     end
-    if (aq_valid_q) begin
+  end
+
+  qp_t [NumQg-1:0] out_qg_qp_q;
+  logic [31:0] out_allow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_qg_qp_q <= '0;
+      out_allow_q <= '0;
+    end else if (aq_valid_q) begin
       for (int g = 0; g < NumQg; g++) begin
-        res_q.qg_qp[g] <= 7'(legal(rc_qp_q + roi_q + aq_q[g], min_qp, max_qp, bd_offset));
+        out_qg_qp_q[g] <= 7'(legal(rc_qp_q + roi_q + aq_q[g], min_qp, max_qp, bd_offset));
       end
-      res_q.bit_allow <= allow;
+      out_allow_q <= allow;
     end
   end
 
@@ -481,7 +499,14 @@ module alr_rc
     end
   end
 
-  assign res_o = res_q;
+  always_comb begin
+    res_o = '0;
+    res_o.ctu_qp = out_ctu_qp_q;
+    res_o.qg_qp = out_qg_qp_q;
+    res_o.md_lambda = out_md_lambda_q;
+    res_o.ime_lambda = out_ime_lambda_q;
+    res_o.bit_allow = out_allow_q;
+  end
   assign res_valid_o = stage_q[6];
   assign qg_valid_o = qg_valid_q;
   assign done_o = qg_valid_q;
