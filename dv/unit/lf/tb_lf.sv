@@ -230,6 +230,12 @@ module tb_lf;
   int sao_type_stat[3];
   int sao_merge_stat[3];
 
+  // Offset of the record as a signed value, taken apart by hand because a cast
+  // of a signed element select was seen to zero-extend in one simulator
+  function automatic int offset_value(input logic [5:0] raw);
+    return raw[5] ? int'(raw) - 64 : int'(raw);
+  endfunction
+
   function automatic int plane_value(input int comp, input bit source, input int x, input int y);
     if (comp == 0) return source ? src_y[y][x] : ref_y[y][x];
     if (comp == 1) return source ? src_cb[y][x] : ref_cb[y][x];
@@ -295,7 +301,7 @@ module tb_lf;
       for (int i = 0; i < 4; i++) begin
         int k;
         longint o;
-        o = longint'($signed(p.comp[c].offset[i]));
+        o = longint'(offset_value(p.comp[c].offset[i]));
         k = (p.comp[c].type_idx == SaoBand) ? (int'(p.comp[c].band_pos) + i) % 32 :
             32 + 4 * int'(p.comp[c].eo_class) + i;
         d += n[c][k] * o * o - 2 * o * s[c][k];
@@ -466,11 +472,11 @@ module tb_lf;
           if (p.type_idx == SaoBand) begin
             int slot;
             slot = ((v >> (bit_depth - 5)) - int'(p.band_pos) + 32) % 32;
-            if (slot < 4) o = int'($signed(p.offset[slot]));
+            if (slot < 4) o = offset_value(p.offset[slot]);
           end else if (p.type_idx == SaoEdge) begin
             int cat;
             cat = sample_cat(c, int'(p.eo_class), x, y, w, h);
-            if (cat != 0) o = int'($signed(p.offset[cat-1]));
+            if (cat != 0) o = offset_value(p.offset[cat-1]);
           end
           v = clip3(0, (1 << bit_depth) - 1, v + o);
           if (c == 0) out_y[y][x] = v;
