@@ -265,6 +265,37 @@ module tb_top;
     end
   end
 
+  // Frame in flight, for the progress notes
+  int                  frame_first_nal = 0;
+  int                  frame_camera = 0;
+  int                  frame_index = 0;
+  int                  progress_nals = 0;
+
+  // With +progress=1, one note per slice segment as it leaves, so a long run that is stopped
+  // early still shows its row latencies and slots
+  always @(posedge clk) begin
+    if (cfg != null && cfg.progress && nals.size() > progress_nals) begin
+      for (int i = progress_nals; i < nals.size(); i++) begin
+        int row = 0;
+        longint latency = -1;
+        if (nals[i].cut || (nals[i].nal_type != 1 && nals[i].nal_type != 19)) continue;
+        for (int k = frame_first_nal; k < i; k++)
+        if (!nals[k].cut && (nals[k].nal_type == 1 || nals[k].nal_type == 19)) row++;
+        if (cfg.row_pacing > 0 && row_pulse_cycle.exists(frame_camera * 64 + row))
+          latency = nals[i].end_cycle - row_pulse_cycle[frame_camera*64+row];
+        tb_note($sformatf(
+                "progress: frame %0d row %0d out, latency %0d, %0d slots, longest slot %0d",
+                frame_index,
+                row,
+                latency,
+                slot_count,
+                tb_max_slot
+                ));
+      end
+      progress_nals = nals.size();
+    end
+  end
+
   // Run state, reported by the watchdog
   string               waiting_for = "reset";
   int                  frames_done = 0;
@@ -771,6 +802,9 @@ module tb_top;
       end
 
       // Doorbell
+      frame_first_nal = nal_mark;
+      frame_camera = camera;
+      frame_index = frame;
       clear_reconstruction(rec_select);
       memory.current_frame = frame;
       reg_write_addr(RegSrcYLo, region_base((camera % 2) ? RegionSrc1Y : RegionSrc0Y));

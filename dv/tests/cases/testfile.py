@@ -12,7 +12,7 @@ DEFAULTS = {
     "read_latency_max": "20", "resp_delay_max": "4", "error_ranges": "",
     "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
-    "hard_reset": "", "sim": "verilator", "max_cycles": "2000000",
+    "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0",
 }
 
 ENCODER_KEYS = [
@@ -88,7 +88,8 @@ def plusargs(keys, source, out):
                 "max_qp", "qg_depth", "rc_frame_bits", "rc_ctu_bits", "rc_peak_bits", "aq",
                 "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "seed",
                 "read_latency_max", "resp_delay_max", "axis_backpressure", "row_sync",
-                "row_pacing", "stream", "ring", "ring_size", "ring_poll", "max_cycles"):
+                "row_pacing", "stream", "ring", "ring_size", "ring_poll", "max_cycles",
+                "progress"):
         args.append(f"+{key}={int(keys[key], 0)}")
     args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
     args.append(f"+rc_mode={RC_MODES[keys['rc_mode']]}")
