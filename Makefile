@@ -14,21 +14,41 @@ TOP_TESTS := $(filter-out long_%,$(ALL_TOP_TESTS))
 LONG_TESTS := $(filter long_%,$(ALL_TOP_TESTS))
 MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique
+
+# Unit testbenches build side by side, two compile jobs each
+UNIT_JOBS ?= 2
+
+# Compiler cache for the Verilator builds. A mutant copy differs from the tree in one line, so
+# it reuses the objects of every unchanged module. Paths are taken relative to the tree, and
+# the precompiled header's macros and times are not hashed, so copies in other folders hit.
+OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all ci lint elab test test-units test-top test-model test-long mutants clean
 .PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix test-top-,$(ALL_TOP_TESTS))
 
 all: lint elab test
 
-# What CI runs: the design read twice, then every test and the mutants of
-# the units whose own tests pass, with one summary at the end
-ci: lint elab
+# What CI runs: lint and elaboration beside every test, then the mutants of
+# the units whose own tests pass, with one summary at the end. Lint and
+# elaboration go into the results, so a failure there fails the run.
+ci:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) test-units test-top test-model
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) check-lint check-elab test-units test-top test-model
 	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
+
+.PHONY: check-lint check-elab
+check-lint check-elab: check-%:
+	@mkdir -p $(BUILD)
+	@if $(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1; \
+	  then echo "PASS $*" >> $(BUILD)/results.txt; \
+	  else echo "FAIL $*" >> $(BUILD)/results.txt; fi
 
 lint:
 	verilator --lint-only -Wall -F $(MACRO_F) -F $(RTL_F) --top-module alr_venc
@@ -51,7 +71,7 @@ test-top: $(addprefix test-top-,$(TOP_TESTS))
 UNIT_SIM ?= 1
 $(addprefix test-unit-,$(UNITS)): test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@if verilator $(VERILATOR_FLAGS) -F dv/unit/$*/tb.f --top-module tb_$* \
+	@if verilator $(VERILATOR_FLAGS) -j $(UNIT_JOBS) -F dv/unit/$*/tb.f --top-module tb_$* \
 	      -Mdir $(BUILD)/unit/$*/vl > $(BUILD)/unit/$*/vl-build.log 2>&1 && \
 	    $(BUILD)/unit/$*/vl/Vtb_$* +seed=$(SEED) +verilator+seed+$(SEED) \
 	      > $(BUILD)/unit/$*/vl-run.log 2>&1 && \

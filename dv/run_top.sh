@@ -24,6 +24,8 @@ if ! command -v ffmpeg > /dev/null; then
 fi
 key() { python3 "$cases/testfile.py" get "$test_file" "$1"; }
 sim=$(key sim) || exit 1
+# Mutant runs take Verilator alone
+[ -n "${TOP_SIM:-}" ] && sim=$TOP_SIM
 seed=$(key seed)
 # Wall-clock guard behind the testbench's own cycle watchdog, allowing 1,000 cycles a second
 max_cycles=$(key max_cycles)
@@ -81,9 +83,11 @@ run_verilator() {
     -newer "$build_dir/Vtb_top" | head -1)" ]; then
     stale=no
   fi
-  if [ $stale = yes ] && ! verilator --binary --timing --assert -j "$jobs" \
+  # Built from the top of the tree with relative names, so a mutant copy elsewhere produces the
+  # same C++ for every unchanged module and the compiler cache can reuse it
+  if [ $stale = yes ] && ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" \
     -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${TB_VERILATOR_FLAGS:-} \
-    -F "$root/dv/tb/tb.f" --top-module tb_top -Mdir "$build_dir" \
+    -F dv/tb/tb.f --top-module tb_top -Mdir "$build_dir") \
     > "$outdir/tb-build.log" 2>&1; then
     flock -u 9
     echo "%Error: the testbench did not build (tb-build.log)" > "$outdir/rtl.log"
