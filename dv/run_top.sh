@@ -9,6 +9,10 @@ fi
 name=$1
 root=$(cd "$(dirname "$0")/.." && pwd)
 test_file=$root/dv/tests/$name.test
+# A test file outside the suite (the random seeds of make test-random) is given by its path
+if [ -f "$name" ]; then
+  test_file=$(cd "$(dirname "$name")" && pwd)/$(basename "$name")
+fi
 cases=$root/dv/tests/cases
 mkdir -p "$2"
 outdir=$(cd "$2" && pwd)
@@ -100,7 +104,8 @@ run_verilator() {
   # Failed assertions are logged and the run goes on, as in the event simulator,
   # so the outputs show what follows the first failure; the tb check still fails.
   # shellcheck disable=SC2086
-  (cd "$outdir" && timeout "$wall_limit" "$build_dir/Vtb_top" $plusargs \
+  # Line-buffered, so the log of a long run can be read while it runs
+  (cd "$outdir" && timeout "$wall_limit" stdbuf -oL "$build_dir/Vtb_top" $plusargs \
     +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000000 \
     > rtl.log 2>&1)
   finish_run $? "$outdir"

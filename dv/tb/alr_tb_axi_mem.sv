@@ -71,7 +71,7 @@ module alr_tb_axi_mem
   int read_beat;
   int read_gap;
   int write_beat;
-  bit write_failed;
+  logic [1:0] write_response;
   int ar_delay;
   int aw_delay;
   int w_delay;
@@ -137,7 +137,7 @@ module alr_tb_axi_mem
       read_beat = 0;
       read_gap = 0;
       write_beat = 0;
-      write_failed = 0;
+      write_response = AxiRespOkay;
       ar_delay = 0;
       aw_delay = 0;
       w_delay = 0;
@@ -194,12 +194,13 @@ module alr_tb_axi_mem
       if (!(rvalid_o && !rready_i)) begin
         if (reads.size() != 0 && reads[0].due <= cycle && read_gap == 0) begin
           automatic longint unsigned line = reads[0].line + longint'(read_beat);
-          automatic bit error = memory.is_error(line, 1'b0);
+          automatic logic [1:0] response = memory.error_response(line, 1'b0);
           rvalid_o <= 1'b1;
           rid_o    <= reads[0].id;
           rlast_o  <= (read_beat == reads[0].beats - 1);
-          rresp_o  <= error ? AxiRespSlvErr : AxiRespOkay;
-          rdata_o  <= error ? {$urandom, $urandom, $urandom, $urandom} : memory.read_line(line);
+          rresp_o  <= response;
+          rdata_o  <= (response != AxiRespOkay) ? {$urandom, $urandom, $urandom, $urandom} :
+              memory.read_line(line);
         end else begin
           rvalid_o <= 1'b0;
           rlast_o  <= 1'b0;
@@ -239,7 +240,7 @@ module alr_tb_axi_mem
       while (writes.size() != 0 && wbeats.size() != 0) begin
         automatic wbeat_t beat = wbeats.pop_front();
         automatic longint unsigned line = writes[0].line + longint'(write_beat);
-        automatic bit error = memory.is_error(line, 1'b1);
+        automatic logic [1:0] response = memory.error_response(line, 1'b1);
         automatic bit last = (write_beat == writes[0].beats - 1);
         bit [15:0] outside;
         if (beat.last != last)
@@ -259,17 +260,17 @@ module alr_tb_axi_mem
                    ));
           outside_reported++;
         end
-        if (error) write_failed = 1;
+        if (response != AxiRespOkay) write_response = response;
         else memory.write_line(line, beat.data, beat.strb);
         write_beat++;
 
-        // One response per burst, SLVERR when any of its beats hit an error range
+        // One response per burst, the error of the last beat that hit an error range
         if (last) begin
-          bresps.push_back('{id: writes[0].id, resp: write_failed ? AxiRespSlvErr : AxiRespOkay,
+          bresps.push_back('{id: writes[0].id, resp: write_response,
                            due: cycle + 1 + longint'(random_delay())});
           void'(writes.pop_front());
-          write_beat   = 0;
-          write_failed = 0;
+          write_beat     = 0;
+          write_response = AxiRespOkay;
         end
       end
 

@@ -160,6 +160,7 @@ package alr_tb_pkg;
     longint unsigned err_end[$];
     bit err_read[$];
     bit err_write[$];
+    bit err_decode[$];
     int err_frame[$];
     int err_hits_read[int];
     int err_hits_write[int];
@@ -231,16 +232,17 @@ package alr_tb_pkg;
     endfunction
 
     function void add_error(longint unsigned start, longint unsigned length, bit rd, bit wr,
-                            int frame);
+                            bit decode, int frame);
       err_start.push_back(start);
       err_end.push_back(start + length);
       err_read.push_back(rd);
       err_write.push_back(wr);
+      err_decode.push_back(decode);
       err_frame.push_back(frame);
     endfunction
 
-    // True when any byte of the 16-byte line lies in an active error range
-    function bit is_error(longint unsigned line, bit wr);
+    // Response of a 16-byte line: SLVERR or DECERR when any byte lies in an active error range
+    function logic [1:0] error_response(longint unsigned line, bit wr);
       longint unsigned first = line << 4;
       for (int i = 0; i < err_start.size(); i++) begin
         if (err_frame[i] >= 0 && err_frame[i] != current_frame) continue;
@@ -248,10 +250,10 @@ package alr_tb_pkg;
         if (first < err_end[i] && first + 16 > err_start[i]) begin
           if (wr) err_hits_write[current_frame]++;
           else err_hits_read[current_frame]++;
-          return 1;
+          return err_decode[i] ? AxiRespDecErr : AxiRespSlvErr;
         end
       end
-      return 0;
+      return AxiRespOkay;
     endfunction
 
     function void add_window(longint unsigned base, longint unsigned stride,

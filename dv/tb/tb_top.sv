@@ -446,7 +446,8 @@ module tb_top;
     for (int x = 0; x < roi_stride; x++)
     memory.write_byte(region_base(RegionRoi) + y * roi_stride + x, 8'h00);
 
-    // Error ranges from the runner: START:LENGTH:KIND:FRAME, hex, hex, 1 read 2 write 3 both
+    // Error ranges from the runner: START:LENGTH:KIND:FRAME, hex, hex, 1 read 2 write 3 both,
+    // plus 4 for DECERR in place of SLVERR
     for (int i = 0; i < MaxErrorRanges; i++) begin
       longint unsigned start;
       longint unsigned length;
@@ -457,7 +458,7 @@ module tb_top;
         tb_error($sformatf("error range %0d '%s' not understood", i, text));
         continue;
       end
-      memory.add_error(start, length, kind[0], kind[1], frame);
+      memory.add_error(start, length, kind[0], kind[1], kind[2], frame);
       tb_note($sformatf("error range 0x%010h + 0x%0h kind %0d frame %0d", start, length, kind, frame
               ));
     end
@@ -593,7 +594,8 @@ module tb_top;
         end
       end
     end
-    if (missing != 0)
+    // A write answered with an error leaves memory as it was
+    if (missing != 0 && !memory.err_hits_write.exists(memory.current_frame))
       tb_error($sformatf(
                "frame %0d: %0d reconstruction bytes were never written", frames_done, missing));
   endfunction
@@ -620,7 +622,7 @@ module tb_top;
         if (flags[0]) inter++;
       end
     end
-    if (missing != 0)
+    if (missing != 0 && !memory.err_hits_write.exists(memory.current_frame))
       tb_error($sformatf(
                "frame %0d: %0d motion-field entries were not written whole", frames_done, missing));
     if (reserved != 0)
@@ -687,6 +689,7 @@ module tb_top;
 
   // A soft or hard reset in the middle of the chosen frame
   task automatic mid_frame_reset(input int first_nal);
+    logic [31:0] value;
     repeat (reset_cycles) @(posedge clk);
     if (frames_done != reset_frame) begin
       tb_error($sformatf(
@@ -709,6 +712,11 @@ module tb_top;
     end else begin
       reg_write(RegCmd, 32'h4);
       void'(u_sink.mark_cut());
+
+      // The next access follows in the first cycle after the reset and must complete normally
+      reg_read(RegCtrl, value);
+      if (value !== (32'h1 | (32'(cfg.row_sync) << 1)))
+        tb_error($sformatf("CTRL reads 0x%08h right after the soft reset", value));
     end
     u_trace.discard();
   endtask
