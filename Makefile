@@ -91,6 +91,32 @@ test-long:
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-top-,$(LONG_TESTS))
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
+# Figures of the pans and the CBR tests, printed after their runs
+MOTION_TESTS := pan_whole_128x64 pan_quarter_128x64
+RATE_TESTS := $(filter rc_%,$(TOP_TESTS))
+.PHONY: test-motion test-rate
+test-motion test-rate: test-%:
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addprefix test-top-,$(if $(filter motion,$*),$(MOTION_TESTS),$(RATE_TESTS)))
+	@python3 dv/tests/cases/measure.py $* $(foreach test,$(if $(filter motion,$*),$(MOTION_TESTS),$(RATE_TESTS)),$(BUILD)/top/$(test) dv/tests/$(test).test)
+
+# Random top-level tests outside CI, one per seed: make test-random SEEDS="101 102 103"
+SEEDS ?= $(shell seq 101 110)
+.PHONY: test-random
+test-random:
+	@mkdir -p $(BUILD)/random && rm -f $(BUILD)/results.txt
+	@for seed in $(SEEDS); do printf 'draw = 1\nseed = %s\n' $$seed > $(BUILD)/random/random_$$seed.test; done
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix random-seed-,$(SEEDS))
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
+
+# Under top/, so the seeds share the top-level testbench build
+random-seed-%:
+	@mkdir -p $(BUILD)/top/random-$*
+	@if bash dv/run_top.sh $(BUILD)/random/random_$*.test $(BUILD)/top/random-$* > $(BUILD)/top/random-$*/run.log 2>&1; \
+	  then echo "PASS random-$*" >> $(BUILD)/results.txt; \
+	  else echo "FAIL random-$*" >> $(BUILD)/results.txt; fi
+
 # One-line RTL mutants (deliberate test bugs) against their catching tests
 mutants:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt

@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 sys.dont_write_bytecode = True
+import measure  # noqa: E402
 import testfile  # noqa: E402
 
 SLOT_LIMIT = 3200
@@ -244,6 +245,34 @@ def main():
         checks.verdict("latency", 0 <= worst <= bound and status.get("latency_failures") == "0",
                        f"worst row {worst} cycles, bound {bound}" if worst >= 0
                        else "no row latency measured")
+    # Feature figures asked for by the test file
+    target = int(keys["true_vector"])
+    if target:
+        vector = measure.pan_vector(keys)
+        hits, total = measure.motion(rtl_trace, vector) if vector else (0, 0)
+        share = 100 * hits / total if total else 0.0
+        checks.verdict("true_vector", total > 0 and share >= target,
+                       f"{hits} of {total} inter PUs carry {vector} ({share:.1f}%), "
+                       f"target {target}%" if vector else "the source is not a pan")
+    if int(keys["sao_used"]):
+        count = measure.sao_on(rtl_trace)
+        checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")
+    if int(keys["report_s2"]):
+        longest = measure.s2_cycles(log)
+        checks.verdict("s2_reported", longest is not None,
+                       f"longest S2 {longest[0]} cycles at CTU {longest[1]}, MAX_SLOT {max_slot}"
+                       if longest else "no md_cycles lines in rtl.log")
+    if keys["rc_mode"] == "cbr":
+        figures = measure.rate(keys, log)
+        if figures is None:
+            checks.verdict("rate", False, "no picture finished")
+        else:
+            worst, worst_frame, fullest, fullest_frame, _ = figures
+            checks.verdict("rate", worst <= 1.0 and fullest <= 1.0,
+                           f"largest picture after the first {100 * worst:.0f}% of 1.25 F "
+                           f"(frame {worst_frame}), fullest buffer {100 * fullest:.0f}% of F "
+                           f"(frame {fullest_frame})")
+
     if skip:
         missing = sorted(skip - set(error_frames))
         checks.verdict("error_reported", not missing,

@@ -61,11 +61,50 @@ def pan(params, width, height, frames, p010, rng):
     return bytes(out)
 
 
-def noise(width, height, frames, p010, rng):
+def noise(params, width, height, frames, p010, rng):
+    """Uniform noise, new every frame, from frame `cut` on; testsrc2 before it."""
+    cut = int(params.get("cut", 0))
     out = bytearray()
-    for _ in range(frames):
+    if cut > 0:
+        out += lavfi("testsrc2", width, height, cut, p010)
+    for _ in range(max(frames - cut, 0)):
         out += pack(rng.random((height, width)), rng.random((height // 2, width // 2)),
                     rng.random((height // 2, width // 2)), p010)
+    return bytes(out)
+
+
+def blocks(params, width, height, frames, p010, rng):
+    """Blocks of `size` samples cut in two parts that move apart, each with its own whole-sample
+    vector. With split=half the parts are the top and bottom halves, so an 8x8 CU wants two
+    PUs. With split=quarter the top part is a quarter of the block, so a CU wants 2NxnU."""
+    size = int(params.get("size", 8))
+    top = size // 4 if params.get("split", "half") == "quarter" else size // 2
+    margin = 8 * frames + 8
+    planes = [smooth_texture(rng, height + 2 * margin, width + 2 * margin, 2) for _ in range(3)]
+    parts = []
+    for y in range(0, height, size):
+        for x in range(0, width, size):
+            for first, rows in ((y, top), (y + top, size - top)):
+                if first >= height:
+                    continue
+                vector = (2 * rng.integers(-3, 4), 2 * rng.integers(-3, 4))
+                parts.append((x, first, rows, vector))
+    out = bytearray()
+    for frame in range(frames):
+        luma = np.zeros((height, width))
+        cb = np.zeros((height // 2, width // 2))
+        cr = np.zeros((height // 2, width // 2))
+        for x, y, rows, (vx, vy) in parts:
+            sy, sx = margin + y + vy * frame, margin + x + vx * frame
+            luma[y:y + rows, x:x + size] = planes[0][sy:sy + rows, sx:sx + size][:height - y,
+                                                                                  :width - x]
+            cy, cx, crows, csize = y // 2, x // 2, max(rows // 2, 1), size // 2
+            csy, csx = margin // 2 + cy + vy * frame // 2, margin // 2 + cx + vx * frame // 2
+            cb[cy:cy + crows, cx:cx + csize] = planes[1][csy:csy + crows, csx:csx + csize][
+                :height // 2 - cy, :width // 2 - cx]
+            cr[cy:cy + crows, cx:cx + csize] = planes[2][csy:csy + crows, csx:csx + csize][
+                :height // 2 - cy, :width // 2 - cx]
+        out += pack(luma, 0.25 + 0.5 * cb, 0.25 + 0.5 * cr, p010)
     return bytes(out)
 
 
@@ -95,7 +134,9 @@ def main():
     elif name == "pan":
         data = pan(params, width, height, frames, p010, rng)
     elif name == "noise":
-        data = noise(width, height, frames, p010, rng)
+        data = noise(params, width, height, frames, p010, rng)
+    elif name == "blocks":
+        data = blocks(params, width, height, frames, p010, rng)
     elif name == "mosaic":
         data = mosaic(params, width, height, frames, p010)
     else:

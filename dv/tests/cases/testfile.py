@@ -2,6 +2,9 @@
 """Reads a top-level test file and turns it into testbench and model settings."""
 import sys
 
+sys.dont_write_bytecode = True
+import draw  # noqa: E402
+
 DEFAULTS = {
     "width": "64", "height": "64", "conf_right": "0", "conf_bottom": "0",
     "format": "nv12", "frames": "2", "qp": "32", "min_qp": "0", "max_qp": "51",
@@ -12,7 +15,8 @@ DEFAULTS = {
     "read_latency_max": "20", "resp_delay_max": "4", "error_ranges": "",
     "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
-    "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0",
+    "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
+    "true_vector": "0", "sao_used": "0", "report_s2": "0",
 }
 
 ENCODER_KEYS = [
@@ -27,11 +31,12 @@ REGIONS = ["src0_y", "src0_c", "src1_y", "src1_c", "rec0_y", "rec0_c", "rec1_y",
            "mv0", "mv1", "roi", "ring"]
 MAP_BASE = 0x10_0000_0000
 RC_MODES = {"fixed": 0, "cbr": 1, "vbr": 2}
-ERROR_KINDS = {"r": 1, "w": 2, "rw": 3}
+ERROR_KINDS = {"r": 1, "w": 2, "rw": 3, "dr": 5, "dw": 6, "drw": 7}
 
 
 def load(path):
-    keys = dict(DEFAULTS)
+    """The keys of a test file. With draw = 1 the seed draws every key the file leaves out."""
+    given = {}
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.split("#", 1)[0].strip()
@@ -42,7 +47,15 @@ def load(path):
             key, value = (part.strip() for part in line.split("=", 1))
             if key not in DEFAULTS:
                 raise ValueError(f"{path}:{number}: unknown key '{key}'")
-            keys[key] = value
+            given[key] = value
+    keys = dict(DEFAULTS)
+    if given.get("draw", "0") == "1":
+        drawn = draw.config(int(given.get("seed", DEFAULTS["seed"]), 0))
+        unknown = set(drawn) - set(DEFAULTS)
+        if unknown:
+            raise ValueError(f"the draw made unknown keys {sorted(unknown)}")
+        keys.update(drawn)
+    keys.update(given)
     return keys
 
 
@@ -92,6 +105,8 @@ def plusargs(keys, source, out):
                 "progress"):
         args.append(f"+{key}={int(keys[key], 0)}")
     args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
+    if int(keys["report_s2"]):
+        args.append("+md_cycles")
     args.append(f"+rc_mode={RC_MODES[keys['rc_mode']]}")
     if keys["force_idr"]:
         args.append("+force_idr=" + ",".join(str(f) for f in frame_list(keys["force_idr"])))
@@ -120,6 +135,9 @@ def main():
         print(" ".join(plusargs(keys, sys.argv[3], sys.argv[4])))
     elif command == "model-config":
         sys.stdout.write(model_config(keys))
+    elif command == "show":
+        for key in sorted(keys):
+            print(f"{key} = {keys[key]}")
     elif command == "get":
         print(keys[sys.argv[3]])
     else:

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Figures read from a top-level run: true vectors, SAO use, S2 cycles and rate.
+
+Run as a script, it prints the figures of finished runs:
+measure.py motion|rate OUTDIR TEST_FILE [OUTDIR TEST_FILE ...]
+"""
+import os
+import re
+import sys
+
+sys.dont_write_bytecode = True
+import testfile  # noqa: E402
+
+PRED_INTRA = 2
+PART_2NX2N = 0
+
+
+def fields(line):
+    """The named fields of a trace line: name -> list of the integers after it."""
+    result = {}
+    name = None
+    for token in line.split()[1:]:
+        if re.fullmatch(r"-?\d+", token):
+            if name is not None:
+                result[name].append(int(token))
+        else:
+            name = token
+            result[name] = []
+    return result
+
+
+def pan_vector(keys):
+    """The true vector of a pan source in quarter samples, or None for another source."""
+    name, *rest = keys["source"].split(":")
+    if name != "pan":
+        return None
+    params = dict(item.split("=", 1) for item in rest)
+    return int(params.get("dx", 4)), int(params.get("dy", 0))
+
+
+def motion(trace_lines, vector):
+    """(inter PUs carrying the vector, all inter PUs), over every picture of the trace."""
+    hits = total = 0
+    for line in trace_lines:
+        if not line.startswith("cu ") or line.startswith("cu missing"):
+            continue
+        cu = fields(line)
+        if cu["pred"][0] == PRED_INTRA:
+            continue
+        mv = cu["mv"]
+        for pu in range(1 if cu["part"][0] == PART_2NX2N else 2):
+            total += 1
+            if (mv[2 * pu], mv[2 * pu + 1]) == vector:
+                hits += 1
+    return hits, total
+
+
+def sao_on(trace_lines):
+    """CTUs whose SAO parameters turn SAO on for any component."""
+    count = 0
+    for line in trace_lines:
+        if line.startswith("sao "):
+            values = [int(v) for v in line.split()[1:]]
+            if any(values[2 + 7 * c] != 0 for c in range(3) if 2 + 7 * c < len(values)):
+                count += 1
+    return count
+
+
+def s2_cycles(log_text):
+    """(longest S2 in cycles, its CTU) from the +md_cycles lines, or None."""
+    best = None
+    for match in re.finditer(r"md_cycles ctu (\d+) cycles (\d+)", log_text):
+        ctu, cycles = int(match.group(1)), int(match.group(2))
+        if best is None or cycles > best[0]:
+            best = (cycles, ctu)
+    return best
+
+
+def frames_done(log_text):
+    """(frame, coded bits from LAST_FRAME_BITS, stream bytes) of every picture done."""
+    return [(int(m.group(1)), int(m.group(2)), int(m.group(3))) for m in re.finditer(
+        r"frame (\d+) done at cycle \d+: FRAME_COUNT \d+ POC 0x[0-9a-f]+ bits (\d+) "
+        r"stream bytes (\d+)", log_text)]
+
+
+def rate(keys, log_text):
+    """Largest picture after the first against F + F/4 and fullest virtual buffer against F.
+
+    Returns (worst frame bits / cap, its frame, fullest V1 / F, its frame, pictures) or None
+    when no picture finished. The frame size is its stream bytes, the buffer follows the
+    Rate control document with the bits that the entropy coder reported.
+    """
+    done = frames_done(log_text)
+    if not done:
+        return None
+    frame_bits, ctu_bits = int(keys["rc_frame_bits"], 0), int(keys["rc_ctu_bits"], 0)
+    width, height = int(keys["width"]), int(keys["height"])
+    ctus = -(-width // 32) * -(-height // 32)
+    idr = set(testfile.model_idr_frames(keys)) | {0}
+    period = int(keys["idr_period"])
+    cap = frame_bits + (frame_bits >> 2)
+    worst = (0.0, -1)
+    fullest = (0.0, -1)
+    level = 0
+    previous_idr = True
+    for frame, bits, stream_bytes in done:
+        is_idr = frame in idr or bool(period and frame % period == 0)
+        start = 0 if is_idr or previous_idr else level
+        level = min(max(start + bits - ctu_bits * ctus, 0), 2 ** 32 - 1)
+        previous_idr = is_idr
+        if frame == 0:
+            continue
+        if cap and 8 * stream_bytes / cap > worst[0]:
+            worst = (8 * stream_bytes / cap, frame)
+        if frame_bits and level / frame_bits > fullest[0]:
+            fullest = (level / frame_bits, frame)
+    return worst[0], worst[1], fullest[0], fullest[1], len(done)
+
+
+MOTION_TARGET = 95
+
+
+def report(kind, outdir, test_path):
+    """Prints one line of figures; False when a figure is missing or misses its target."""
+    keys = testfile.load(test_path)
+    name = os.path.basename(test_path).rsplit(".", 1)[0]
+    log_path = os.path.join(outdir, "rtl.log")
+    if kind == "motion":
+        vector = pan_vector(keys)
+        line = f"{name}: true vector {vector}"
+        met = False
+        for side in ("rtl", "model"):
+            path = os.path.join(outdir, f"{side}.trace")
+            if not os.path.exists(path):
+                line += f", {side} trace missing"
+                continue
+            hits, total = motion(open(path).read().splitlines(), vector)
+            share = 100 * hits / total if total else 0.0
+            line += f", {side} {hits} of {total} inter PUs ({share:.1f}%)"
+            if side == "rtl":
+                met = total > 0 and share >= MOTION_TARGET
+        print(f"{line}, target {MOTION_TARGET}% {'met' if met else 'missed'}")
+        return met
+    if not os.path.exists(log_path):
+        print(f"{name}: no rtl.log")
+        return False
+    figures = rate(keys, open(log_path, errors="replace").read())
+    if figures is None:
+        print(f"{name}: no picture finished")
+        return False
+    worst, worst_frame, fullest, fullest_frame, count = figures
+    met = worst <= 1.0 and fullest <= 1.0
+    print(f"{name}: {count} pictures, largest after the first {100 * worst:.0f}% of "
+          f"1.25 F (frame {worst_frame}), fullest buffer {100 * fullest:.0f}% of F "
+          f"(frame {fullest_frame}), {'met' if met else 'missed'}")
+    return met
+
+
+def main():
+    kind, pairs = sys.argv[1], sys.argv[2:]
+    ok = True
+    for index in range(0, len(pairs), 2):
+        ok &= bool(report(kind, pairs[index], pairs[index + 1]))
+    sys.exit(0 if ok else 1)
+
+
+if __name__ == "__main__":
+    main()
