@@ -141,7 +141,23 @@ Check                     Passes when
                           ``error_ranges`` (only with ``error_ranges``)
 ``simulator_*``           the event simulator's run passed and its outputs
                           equal Verilator's (only with ``sim = both``)
+``true_vector``           at least ``true_vector`` percent of the inter PUs
+                          in ``rtl.trace`` carry the pan's true vector (only
+                          with ``true_vector`` above 0)
+``sao_used``              at least one CTU of ``rtl.trace`` turns SAO on
+                          (only with ``sao_used = 1``)
+``s2_reported``           the longest S2 of the run was printed (only with
+                          ``report_s2 = 1``), reported with ``MAX_SLOT``
+``rate``                  no picture after the first is over 1.25 times
+                          ``rc_frame_bits`` and the virtual buffer never
+                          exceeds ``rc_frame_bits`` (only in CBR)
 ========================  ===================================================
+
+For the ``rate`` check a picture's size is its bytes on the stream, and the
+virtual buffer is followed as the Rate control document gives it, from the
+``LAST_FRAME_BITS`` of each picture. The ``true_vector`` check counts one PU
+for a 2N×2N CU and two for any other inter partition, and takes the vector of
+each PU from the ``mv`` field.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -295,13 +311,25 @@ Key                    Default     Meaning
                                    which also resets the memory model
 ``sim``                verilator   ``verilator``, ``simulator`` or ``both``
 ``max_cycles``         2000000     Watchdog for the whole run
+``progress``           0           1 prints a note as each slice segment leaves,
+                                   with its row latency and the longest slot so
+                                   far
+``report_s2``          0           1 passes ``+md_cycles``, so alr_md prints the
+                                   S2 cycles of every CTU
+``true_vector``        0           Percent of inter PUs that must carry the pan's
+                                   true vector, 0 for no check
+``sao_used``           0           1 requires SAO to be on in some CTU
+``draw``               0           1 draws every key the file leaves out from
+                                   ``seed`` (see Random tests)
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
 below, ``OFFSET`` and ``LENGTH`` are bytes (decimal or ``0x`` hex), ``KIND``
-is ``r``, ``w`` or ``rw`` and ``FRAME`` is the frame during whose encoding
-the errors are given. A read with an error returns random data. A write with
-an error leaves memory unchanged. For example, ``src1_y+0x0:0x400:r@1``
+is ``r``, ``w`` or ``rw`` for ``SLVERR`` (``dr``, ``dw`` or ``drw`` for
+``DECERR``) and ``FRAME`` is the frame during whose encoding the errors are
+given. A read with an error returns random data. A write with an error leaves
+memory unchanged, so in that frame the testbench does not require every byte
+of the reconstruction and motion field to be written. For example, ``src1_y+0x0:0x400:r@1``
 answers reads of the first 1,024 bytes of the second luma source buffer with
 ``SLVERR`` while frame 1 is encoded.
 
@@ -335,15 +363,62 @@ Generator         Content
 ``smptehdbars``   ffmpeg's lavfi colour bars, static
 ``pan``           A textured still picture moved by ``dx`` and ``dy``
                   quarter samples per frame (``pan:dx=8:dy=-3``)
-``noise``         Uniform random samples, new every frame
+``noise``         Uniform random samples, new every frame, from frame
+                  ``cut`` on (default 0), ``testsrc2`` before it
 ``mosaic``        Black and white squares of ``size`` samples from frame
                   ``cut`` on, ``testsrc2`` before it
+``blocks``        Blocks of ``size`` samples, each cut into a top and a
+                  bottom part that move with their own whole-sample vectors
+                  (``split=half``, or ``split=quarter`` for a top part of a
+                  quarter of the block), so ``blocks:size=8:split=half``
+                  asks for 8×8 CUs with two inter PUs and
+                  ``blocks:size=32:split=quarter`` for 2N×nU
 ================  ===========================================================
 
 The pan picture is made at four times the size and box-filtered down, so
 every quarter-sample shift is a true sub-sample motion (the true vector of
 frame n against frame n − 1 is (``dx``, ``dy``) in quarter samples). Sources
 are made at test time and never committed.
+
+Random tests
+~~~~~~~~~~~~
+
+A test file with ``draw = 1`` takes every key that it leaves out from
+``dv/tests/cases/draw.py``, which draws them from ``seed``:
+
+* a picture size in multiples of 8 up to 256×192, at most one CTU wide or
+  tall a quarter of the time in each direction, and a conformance window in
+  three draws of ten,
+* NV12 or P010 and a QP anywhere in the legal range, down to −12 in Main 10,
+* deblocking, AMP, TMVP, ROI (with the all-zero map) and ``qg_depth`` 0 to 2,
+* an IDR period of 1 to 3 and a forced IDR, each in one draw of five,
+* a read latency of up to 150 cycles, ready and response delays of up to 8,
+  up to 30% backpressure, and row sync with or without pacing,
+* at most one of: an error response (``SLVERR`` or ``DECERR`` on a source read,
+  or on a reconstruction or motion-field write, placed where the frame is sure
+  to touch it), a soft or hard reset at a random cycle of a random frame, or
+  the stream ring with or without the stream port.
+
+SAO, adaptive quantization, CBR, capped VBR and intra refresh stay off in the
+draw because they are not built yet, so the comparison would only show their
+absence. Each is turned on by adding it to ``BUILT`` in the script once it
+lands. Every drawn run is checked like any other test, so it is compared with
+the model and decoded by ffmpeg.
+
+Every reset is followed at once by a register access. After ``rst_ni`` the
+first reset-value read is presented in the first cycle after the release, and
+after a soft reset the testbench reads ``CTRL`` in the cycle after the
+response of the ``CMD`` write.
+
+The suite runs four seeds, chosen for what they draw: ``random_6`` (a soft
+reset in a picture one CTU tall, QP 0), ``random_14`` (the ring alone, one CTU
+wide, Main 10 at QP −3), ``random_19`` (``DECERR`` on reconstruction writes)
+and ``random_69`` (``DECERR`` on source reads, a 24-line last CTU row). More
+seeds run
+outside CI with ``make test-random SEEDS="101 102 103"`` (101 to 110 by
+default), which writes the drawn files to ``build/random/``. ``python3
+dv/tests/cases/testfile.py show FILE`` prints the keys of any test file,
+drawn ones included.
 
 Memory map
 ----------
@@ -384,8 +459,8 @@ Vectors pointing past the picture      ``edge_72x40``,           written, not
 edges                                  ``pan_96x64``             counted
 Intra refresh while motion comes from  refresh test on a pan     not written
 the unrefreshed area                   toward the band
-CABAC carries through long             noise and flat sources    not written
-outstanding-bit runs                   at the lowest QP
+CABAC carries through long             ``bins_noise_p010_64x64`` noise written,
+outstanding-bit runs                   (noise at QP −12)         flat not
 Reset in mid frame, encoding resuming  ``soft_reset``,           written
 on the next IDR                        ``soft_reset_stream``,
                                        ``hard_reset``
@@ -424,20 +499,57 @@ Test                          What it covers
                               and fills, 20% backpressure
 ``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
                               latency bound
+``sao_nv12_40x1080``          SAO and deblocking, 1080 lines, a width that is
+                              not a multiple of 32, Main
+``sao_p010_40x1080``          The same in Main 10
+``sao_no_dbk_64x64``          SAO with deblocking disabled
+``dbk_no_sao_64x64``          Deblocking with SAO disabled, Main 10
+``pan_whole_128x64``          Whole-sample pan, 95% of inter PUs with the true
+                              vector
+``pan_quarter_128x64``        Quarter-sample pan (5, −3), the same target
+``s2_intra_nxn_64x64``        Two I pictures of noise at QP 12, where CUs are
+                              8×8 with N×N PUs, longest S2 reported
+``s2_inter_8x8_64x64``        ``blocks`` source asking for 8×8 CUs with two
+                              inter PUs, longest S2 reported
+``s2_amp_128x64``             ``blocks`` source asking for 2N×nU, longest S2
+                              reported
+``bins_noise_p010_64x64``     Noise at QP −12 in Main 10, the most bins per CTU
+``rc_cbr_static_20m``         CBR on a static picture at the per-CTU rate of
+                              20 Mbit/s at 1080p60 (163 bits a CTU)
+``rc_cbr_pan_10m``            CBR on a pan at the rate of 10 Mbit/s (82 bits)
+``rc_cbr_noise_cut_4m``       CBR at the rate of 4 Mbit/s (33 bits), cut to
+                              noise at frame 3
+``rc_cbr_mosaic_cut_4m``      CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
+``rc_cbr_mosaic_cut_10m``     The same cut at 10 Mbit/s
+``random_6``, ``random_14``,  Drawn configurations (see Random tests)
+``random_19``, ``random_69``
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside
                               CI)
+``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
+                              with every row ready, for the longest slot
+                              (outside CI)
 ``long_pan_p010_256x128``     Eight Main 10 pictures of a pan (outside CI)
 ============================  ================================================
 
+The CBR tests code 256×64 pictures (16 CTUs), six of them, and give each CTU
+the bits that a 1920×1080 picture gets per CTU at the named rate and 60
+frames/s. The slice segment header of each row therefore weighs more than at
+full size. ``make test-rate`` runs them and prints, per test, the largest
+picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
+virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the two
+pans and prints the share of inter PUs that carry the true vector, in the RTL
+and in the model. Both fail when a figure misses its target.
+
+The SAO tests require SAO to be on in some CTU, so they stand for the feature
+and fail until it is built, and the CBR tests fail on the ``rate`` check until
+CBR is built. The model's own decisions cap the residual of noise at low QP
+through the S4 bin guard, so no test reaches a residual in every CU. In the
+model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
+
 These tests are still to be written, each when its feature exists:
 
-* The motion target: pans with whole- and quarter-sample shifts, where at
-  least 95% of inter PUs must carry the true vector, read from the trace.
-* Rate control: CBR after the first frame with no frame over 1.25 times its
-  budget and no virtual buffer overflow, including a scene cut to a black
-  and white 8×8 mosaic at 4 Mbit/s (``source = mosaic:size=8:cut=N``), whose
-  first frame after the cut exceeds the 1.25 times cap unless rate control
-  reacts within the frame.
+* An address-alignment test, once the rule for unaligned bases and strides
+  is given.
 * ROI with extreme offsets in Main and Main 10, and an error response on the
   ROI read.
 * AQ with 16×16 and 8×8 quantization groups on content with many skips.
@@ -455,3 +567,40 @@ These tests are still to be written, each when its feature exists:
   at the lowest QP.
 * A reset while a register access is in flight, and a soft reset with the
   ring enabled.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists one-line RTL mutants, which are deliberate
+test bugs drawn by ``dv/mutants/draw.py``. The table is never redrawn. Each
+row keeps the test it was drawn against and gains a catching test after a
+comma once one is found. ``dv/mutants/run.py`` copies the tree, applies one
+mutant to the copy and runs the last test of the row under Verilator alone,
+either a unit test (``unit-NAME``) or a top-level test (``top-NAME``). The
+mutant is killed when that test fails. A build error or the wall-clock limit
+(30 minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the
+testbench's own cycle watchdog is one. The catching test must also pass on the
+unchanged tree in the same run, and a mutant whose test does not is reported
+as failed with no verdict. Only rows whose test is listed in
+``dv/mutants/enabled.txt`` run, which are the tests of the units whose own
+tests pass and the top-level tests that pass. ``make mutants`` runs them
+alone, and ``make ci`` after the tests.
+
+Continuous integration
+----------------------
+
+``make ci`` runs lint, the elaboration check and every unit and top-level test
+of the suite at once (``make -j`` with one job per core), then the mutants,
+and prints one summary. Lint and the elaboration check write a result line
+like the tests, so a failure there fails the run. Each unit testbench is built
+with two compile jobs, because eleven of them build side by side. The
+top-level testbench is built once with one job per core and every top-level
+test runs on that build.
+
+Every Verilator build goes through ccache when it is installed (``.ci/run``
+installs it). The cache lives in ``build/ccache`` and is keyed without the
+folder, so the copy of the tree that a mutant runs in recompiles only the C++
+that its changed line touches. The top-level testbench is built from the top
+of the tree with relative names for the same reason. For example, a mutant of
+alr_fme rebuilt the fme unit testbench in 30 seconds against 3 minutes 12
+seconds without the cache, on a loaded machine with two compile jobs.
