@@ -10,7 +10,11 @@ RTL_F := rtl/alr_venc.f
 MACRO_F := rtl/macros_sim.f
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 ALL_TOP_TESTS := $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
-TOP_TESTS := $(filter-out long_%,$(ALL_TOP_TESTS))
+# The longest tests start first, so they do not finish last
+LONGEST_TESTS := sao_nv12_40x1080 sao_p010_40x1080 tall_64x1080 tall_32x1088_p010 \
+                 $(filter rc_%,$(ALL_TOP_TESTS)) latency_64x256
+TOP_TESTS := $(filter $(ALL_TOP_TESTS),$(LONGEST_TESTS)) \
+             $(filter-out long_% $(LONGEST_TESTS),$(ALL_TOP_TESTS))
 LONG_TESTS := $(filter long_%,$(ALL_TOP_TESTS))
 MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
@@ -39,7 +43,8 @@ all: lint elab test
 # elaboration go into the results, so a failure there fails the run.
 ci:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) check-lint check-elab test-units test-top test-model
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) top-build test-units test-top test-model \
+	  check-lint check-elab
 	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
@@ -59,7 +64,7 @@ elab:
 
 test:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) test-units test-top test-model
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) top-build test-units test-top test-model
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
 test-units: $(addprefix test-unit-,$(UNITS))
@@ -111,7 +116,7 @@ test-random:
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
 # Under top/, so the seeds share the top-level testbench build
-random-seed-%:
+random-seed-%: top-build
 	@mkdir -p $(BUILD)/top/random-$*
 	@if bash dv/run_top.sh $(BUILD)/random/random_$*.test $(BUILD)/top/random-$* > $(BUILD)/top/random-$*/run.log 2>&1; \
 	  then echo "PASS random-$*" >> $(BUILD)/results.txt; \
@@ -123,8 +128,16 @@ mutants:
 	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
 
+# The top-level testbench, built once with every core before the top-level tests start.
+# A failed build is a result of its own, and each test then fails on it too.
+.PHONY: top-build
+top-build:
+	@mkdir -p $(BUILD)/top
+	@if ! bash dv/run_top.sh --build $(BUILD)/top; then \
+	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi
+
 # Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
-$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%:
+$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%: top-build
 	@mkdir -p $(BUILD)/top/$*
 	@if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
 	  then echo "PASS top-$*" >> $(BUILD)/results.txt; \

@@ -3,11 +3,46 @@
 set -u
 
 if [ $# -ne 2 ]; then
-  echo "usage: $0 NAME OUTDIR" >&2
+  echo "usage: $0 NAME OUTDIR, or $0 --build PARENT to build the testbench of PARENT/*" >&2
   exit 2
 fi
 name=$1
 root=$(cd "$(dirname "$0")/.." && pwd)
+jobs=${JOBS:-$(nproc)}
+
+# The Verilator build is shared by every test folder under one parent. Extra Verilator
+# options (coverage, for example) get a build folder of their own. A build happens only when
+# a source is newer than the binary, one at a time.
+build_testbench() {
+  local build_dir=$1/tb-verilator log=$2 stale=yes
+  [ -n "${TB_VERILATOR_FLAGS:-}" ] && build_dir=$build_dir-$(echo "$TB_VERILATOR_FLAGS" | md5sum | cut -c1-8)
+  mkdir -p "$build_dir"
+  testbench=$build_dir/Vtb_top
+  exec 9> "$build_dir.lock"
+  flock 9
+  if [ -x "$testbench" ] && [ -z "$(find "$root/rtl" "$root/dv/tb" -type f \
+    -newer "$testbench" | head -1)" ]; then
+    stale=no
+  fi
+  # Built from the top of the tree with relative names, so a mutant copy elsewhere produces the
+  # same C++ for every unchanged module and the compiler cache can reuse it
+  if [ $stale = yes ] && ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${TB_VERILATOR_FLAGS:-} \
+    -F dv/tb/tb.f --top-module tb_top -Mdir "$build_dir") > "$log" 2>&1; then
+    flock -u 9
+    return 1
+  fi
+  [ $stale = yes ] && touch "$testbench"
+  flock -u 9
+  return 0
+}
+
+if [ "$name" = --build ]; then
+  mkdir -p "$2"
+  parent=$(cd "$2" && pwd)
+  build_testbench "$parent" "$parent/tb-build.log"
+  exit
+fi
 test_file=$root/dv/tests/$name.test
 # A test file outside the suite (the random seeds of make test-random) is given by its path
 if [ -f "$name" ]; then
@@ -16,7 +51,6 @@ fi
 cases=$root/dv/tests/cases
 mkdir -p "$2"
 outdir=$(cd "$2" && pwd)
-jobs=${JOBS:-$(nproc)}
 
 if [ ! -f "$test_file" ]; then
   echo "no test $test_file" >&2
@@ -71,41 +105,19 @@ finish_run() {
   return 0
 }
 
-# The Verilator build is shared by every test of the build folder
 run_verilator() {
-  local build_dir stale
-  # Extra Verilator options (coverage, for example) get a build folder of their own
-  build_dir=$(dirname "$outdir")/tb-verilator
-  [ -n "${TB_VERILATOR_FLAGS:-}" ] && build_dir=$build_dir-$(echo "$TB_VERILATOR_FLAGS" | md5sum | cut -c1-8)
-  mkdir -p "$build_dir"
   echo "== verilator build"
-  # Rebuild only when a source is newer than the binary, one test at a time
-  exec 9> "$build_dir.lock"
-  flock 9
-  stale=yes
-  if [ -x "$build_dir/Vtb_top" ] && [ -z "$(find "$root/rtl" "$root/dv/tb" -type f \
-    -newer "$build_dir/Vtb_top" | head -1)" ]; then
-    stale=no
-  fi
-  # Built from the top of the tree with relative names, so a mutant copy elsewhere produces the
-  # same C++ for every unchanged module and the compiler cache can reuse it
-  if [ $stale = yes ] && ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" \
-    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${TB_VERILATOR_FLAGS:-} \
-    -F dv/tb/tb.f --top-module tb_top -Mdir "$build_dir") \
-    > "$outdir/tb-build.log" 2>&1; then
-    flock -u 9
+  if ! build_testbench "$(dirname "$outdir")" "$outdir/tb-build.log"; then
     echo "%Error: the testbench did not build (tb-build.log)" > "$outdir/rtl.log"
     echo 1 > "$outdir/rtl.exit"
     return 1
   fi
-  [ $stale = yes ] && touch "$build_dir/Vtb_top"
-  flock -u 9
   echo "== verilator run"
   # Failed assertions are logged and the run goes on, as in the event simulator,
   # so the outputs show what follows the first failure; the tb check still fails.
   # shellcheck disable=SC2086
   # Line-buffered, so the log of a long run can be read while it runs
-  (cd "$outdir" && timeout "$wall_limit" stdbuf -oL "$build_dir/Vtb_top" $plusargs \
+  (cd "$outdir" && timeout "$wall_limit" stdbuf -oL "$testbench" $plusargs \
     +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000000 \
     > rtl.log 2>&1)
   finish_run $? "$outdir"
