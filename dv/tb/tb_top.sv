@@ -276,8 +276,8 @@ module tb_top;
   always @(posedge clk) begin
     if (cfg != null && cfg.progress && nals.size() > progress_nals) begin
       for (int i = progress_nals; i < nals.size(); i++) begin
-        int row = 0;
-        longint latency = -1;
+        automatic int row = 0;
+        automatic longint latency = -1;
         if (nals[i].cut || (nals[i].nal_type != 1 && nals[i].nal_type != 19)) continue;
         for (int k = frame_first_nal; k < i; k++)
         if (!nals[k].cut && (nals[k].nal_type == 1 || nals[k].nal_type == 19)) row++;
