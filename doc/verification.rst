@@ -499,6 +499,7 @@ Test                          What it covers
                               and fills, 20% backpressure
 ``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
                               latency bound
+``bottom_64x80``              A last CTU row of 16 lines
 ``sao_nv12_40x1080``          SAO and deblocking, 1080 lines, a width that is
                               not a multiple of 32, Main
 ``sao_p010_40x1080``          The same in Main 10
@@ -541,8 +542,10 @@ pans and prints the share of inter PUs that carry the true vector, in the RTL
 and in the model. Both fail when a figure misses its target.
 
 The SAO tests require SAO to be on in some CTU, so they stand for the feature
-and fail until it is built, and the CBR tests fail on the ``rate`` check until
-CBR is built. The model's own decisions cap the residual of noise at low QP
+and fail until it is built. The CBR tests fail on the ``rate`` check until CBR
+is built, except ``rc_cbr_static_20m``, whose P pictures stay far inside the
+budget at the fixed QP of 32 as well (208 bits against a cap of 3,260 in the
+model's stream). The model's own decisions cap the residual of noise at low QP
 through the S4 bin guard, so no test reaches a residual in every CU. In the
 model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
