@@ -175,10 +175,11 @@ The suite and the long runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every ``dv/tests/*.test`` whose name does not start with ``long_`` belongs to
-the suite that ``make test`` and CI run. Each holds a few small pictures, so
-the suite is meant to take about six minutes of Verilator time on 8 cores.
-That time has not yet been measured on a quiet machine. Tests named
-``long_*`` (the full-size latency run and longer sequences) are left out of
+the suite that ``make test`` and CI run. Most hold a few small pictures and
+run in a few minutes of Verilator time. On a busy machine,
+``make test-top-main_nv12_64x64`` (four 64×64 pictures, 57,000 cycles)
+simulated at about 1,000 cycles a second. The suite has not yet been timed on a quiet machine. Tests named
+``long_*`` (the full-size runs and longer sequences) are left out of
 CI and run with ``make test-long``.
 
 File formats
