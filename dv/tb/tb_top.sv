@@ -265,6 +265,37 @@ module tb_top;
     end
   end
 
+  // Frame in flight, for the progress notes
+  int                  frame_first_nal = 0;
+  int                  frame_camera = 0;
+  int                  frame_index = 0;
+  int                  progress_nals = 0;
+
+  // With +progress=1, one note per slice segment as it leaves, so a long run that is stopped
+  // early still shows its row latencies and slots
+  always @(posedge clk) begin
+    if (cfg != null && cfg.progress && nals.size() > progress_nals) begin
+      for (int i = progress_nals; i < nals.size(); i++) begin
+        automatic int row = 0;
+        automatic longint latency = -1;
+        if (nals[i].cut || (nals[i].nal_type != 1 && nals[i].nal_type != 19)) continue;
+        for (int k = frame_first_nal; k < i; k++)
+        if (!nals[k].cut && (nals[k].nal_type == 1 || nals[k].nal_type == 19)) row++;
+        if (cfg.row_pacing > 0 && row_pulse_cycle.exists(frame_camera * 64 + row))
+          latency = nals[i].end_cycle - row_pulse_cycle[frame_camera*64+row];
+        tb_note($sformatf(
+                "progress: frame %0d row %0d out, latency %0d, %0d slots, longest slot %0d",
+                frame_index,
+                row,
+                latency,
+                slot_count,
+                tb_max_slot
+                ));
+      end
+      progress_nals = nals.size();
+    end
+  end
+
   // Run state, reported by the watchdog
   string               waiting_for = "reset";
   int                  frames_done = 0;
@@ -415,7 +446,8 @@ module tb_top;
     for (int x = 0; x < roi_stride; x++)
     memory.write_byte(region_base(RegionRoi) + y * roi_stride + x, 8'h00);
 
-    // Error ranges from the runner: START:LENGTH:KIND:FRAME, hex, hex, 1 read 2 write 3 both
+    // Error ranges from the runner: START:LENGTH:KIND:FRAME, hex, hex, 1 read 2 write 3 both,
+    // plus 4 for DECERR in place of SLVERR
     for (int i = 0; i < MaxErrorRanges; i++) begin
       longint unsigned start;
       longint unsigned length;
@@ -426,7 +458,7 @@ module tb_top;
         tb_error($sformatf("error range %0d '%s' not understood", i, text));
         continue;
       end
-      memory.add_error(start, length, kind[0], kind[1], frame);
+      memory.add_error(start, length, kind[0], kind[1], kind[2], frame);
       tb_note($sformatf("error range 0x%010h + 0x%0h kind %0d frame %0d", start, length, kind, frame
               ));
     end
@@ -562,7 +594,8 @@ module tb_top;
         end
       end
     end
-    if (missing != 0)
+    // A write answered with an error leaves memory as it was
+    if (missing != 0 && !memory.err_hits_write.exists(memory.current_frame))
       tb_error($sformatf(
                "frame %0d: %0d reconstruction bytes were never written", frames_done, missing));
   endfunction
@@ -589,7 +622,7 @@ module tb_top;
         if (flags[0]) inter++;
       end
     end
-    if (missing != 0)
+    if (missing != 0 && !memory.err_hits_write.exists(memory.current_frame))
       tb_error($sformatf(
                "frame %0d: %0d motion-field entries were not written whole", frames_done, missing));
     if (reserved != 0)
@@ -656,6 +689,7 @@ module tb_top;
 
   // A soft or hard reset in the middle of the chosen frame
   task automatic mid_frame_reset(input int first_nal);
+    logic [31:0] value;
     repeat (reset_cycles) @(posedge clk);
     if (frames_done != reset_frame) begin
       tb_error($sformatf(
@@ -678,6 +712,11 @@ module tb_top;
     end else begin
       reg_write(RegCmd, 32'h4);
       void'(u_sink.mark_cut());
+
+      // The next access follows in the first cycle after the reset and must complete normally
+      reg_read(RegCtrl, value);
+      if (value !== (32'h1 | (32'(cfg.row_sync) << 1)))
+        tb_error($sformatf("CTRL reads 0x%08h right after the soft reset", value));
     end
     u_trace.discard();
   endtask
@@ -771,6 +810,9 @@ module tb_top;
       end
 
       // Doorbell
+      frame_first_nal = nal_mark;
+      frame_camera = camera;
+      frame_index = frame;
       clear_reconstruction(rec_select);
       memory.current_frame = frame;
       reg_write_addr(RegSrcYLo, region_base((camera % 2) ? RegionSrc1Y : RegionSrc0Y));
