@@ -134,7 +134,14 @@ module alr_tb_trace
     line = {line, " ", join_fields("qpd_coded", '{int'(cu.qp_delta_coded)})};
     line = {line, " ", join_fields("qpd", '{int'(cu.qp_delta)})};
     line = {line, " ", join_fields("qp", '{int'(cu.qp_y)})};
+    line = {line, " ", join_fields("guard", '{int'(cu.guard_level)})};
     return line;
+  endfunction
+
+  // Taken apart by hand, because a cast of a signed element select was seen
+  // to zero-extend in one simulator
+  function automatic int signed_offset(logic [5:0] raw);
+    return raw[5] ? int'(raw) - 64 : int'(raw);
   endfunction
 
   function automatic string format_sao(sao_param_t sao);
@@ -148,10 +155,10 @@ module alr_tb_trace
                 int'(sao.comp[c].type_idx),
                 int'(sao.comp[c].band_pos),
                 int'(sao.comp[c].eo_class),
-                int'(sao.comp[c].offset[0]),
-                int'(sao.comp[c].offset[1]),
-                int'(sao.comp[c].offset[2]),
-                int'(sao.comp[c].offset[3])
+                signed_offset(sao.comp[c].offset[0]),
+                signed_offset(sao.comp[c].offset[1]),
+                signed_offset(sao.comp[c].offset[2]),
+                signed_offset(sao.comp[c].offset[3])
             }
         )
       };
