@@ -94,7 +94,8 @@ def main():
         with open(args.table) as handle:
             rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
     taken = {f"{row[2]}:{row[3]}" for row in rows}
-    next_id = len(rows) + 1
+    # Rows whose line is gone leave the table, so new ids continue after the highest one
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     control, data = candidate_lines(".")
     control = [e for e in shuf(control, args.seed + "-control") if e not in taken]
