@@ -237,7 +237,7 @@ module alr_lf_sao_decide
       logic signed [12:0] square;
       logic signed [25:0] count_term;
       logic signed [28:0] sum_term;
-      o = 13'($signed(param.offset[i]));
+      o = {{7{param.offset[i][5]}}, param.offset[i]};
       square = o * o;
       if (param.type_idx == SaoBand) begin
         cat = int'(5'(param.band_pos + 5'(i)));

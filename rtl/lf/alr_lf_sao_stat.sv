@@ -280,7 +280,7 @@ module alr_lf_sao_stat
           end
           if (s1_use_q[k] && hit) begin
             count = count + 1'b1;
-            sum   = sum + (PixW + 4)'($signed(s1_diff_q[k]));
+            sum   = sum + {{3{s1_diff_q[k][PixW]}}, s1_diff_q[k]};
           end
         end
         s2_count_q[cat] <= count;
@@ -302,7 +302,8 @@ module alr_lf_sao_stat
         if (int'(s2_comp_q) == comp) begin
           for (int cat = 0; cat < SaoCats; cat++) begin
             stat_q[comp][cat].count <= stat_q[comp][cat].count + SaoCountW'(s2_count_q[cat]);
-            stat_q[comp][cat].total <= stat_q[comp][cat].total + SaoSumW'($signed(s2_sum_q[cat]));
+            stat_q[comp][cat].total <= stat_q[comp][cat].total +
+                $signed({{(SaoSumW - PixW - 4){s2_sum_q[cat][PixW+3]}}, s2_sum_q[cat]});
           end
         end
       end
