@@ -60,6 +60,8 @@ def run_unit(work, name):
 
 
 def run_top(work, name):
+    # The runner starts in the copy, so every path handed to it must be absolute
+    work = os.path.abspath(work)
     outdir = os.path.join(work, "build", "top", name)
     env = dict(os.environ, JOBS=MUTANT_JOBS, TOP_SIM="verilator",
                TOP_WALL_LIMIT=os.environ.get("MUTANT_WALL_LIMIT", TOP_WALL_LIMIT))
