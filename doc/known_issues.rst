@@ -4,7 +4,8 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built
 and weaknesses found by probes or by reasoning. Each line gives the reason.
 Tests named here stay in the suite and are listed in ``dv/known_failures.txt``
-so that the run reports them without failing.
+so that the run reports them without failing. The results below come from one
+``make ci`` run in a fresh clone of the design as it stands.
 
 Failing tests
 -------------
@@ -15,131 +16,193 @@ Failing tests
 
    * - Test
      - Reason
-   * - top-edge_72x40
-     - The trace and the stream differ from the model at trace line 4 (CTU 0
-       of the IDR picture, CU at (0,8) coded 2N×2N where the model chose N×N).
-       The SADs agree, but the rough intra search applied an IME lambda of
-       171 instead of alr_rc's 96 for the first CTUs. The cause is not found.
-       ffmpeg decodes the stream to exactly the reconstruction in memory.
-   * - top-latency_64x256
-     - The trace differs from the model at line 21, an N×N intra PU of an
-       early CTU coded with mode 10 where the model chose 11. It may share its
-       cause with edge_72x40, since the rough search supplies the candidates.
-       The stream decodes to exactly the reconstruction, the longest slot is
-       2,618 cycles and the worst row latency 11,097 cycles against a bound
-       of 32,000.
-   * - mutant-M04, M13, M16, M17, M22, M23, M28
-     - These alr_md mutants survive alr_md's unit test, which checks the
-       structure of the records but not the motion field writes, the QP
-       prediction or the values against the standard. No catching test has
-       been written yet. The top-level tests would be the natural catching
-       tests but are not yet used for mutants.
+   * - top-bins_noise_p010_64x64, top-s2_inter_8x8_64x64,
+       top-s2_intra_nxn_64x64, top-s2_amp_128x64
+     - MAX_SLOT 3,771, 3,732, 3,222 and 3,224 against 3,200. S2 takes up to
+       3,770 cycles, because the charges of the S2 cycle guard (Mode decision
+       document, Cycle guard) are not upper bounds of what the engines take.
+       An I CTU of sixteen N×N CUs is charged 2,680 and takes 3,221, since
+       the speculative 4×4 intra loop that the charge assumes is not built,
+       and a P CTU of 8×8 two-PU CUs takes 3,731. Stream, trace and decode
+       equal the model in all four.
+   * - top-ring_wrap, top-read_error, top-edge_72x40, top-sao_p010_40x1080,
+       top-random_6, top-random_19, top-random_69
+     - MAX_SLOT between 3,222 and 3,431 against 3,200, for the same S2 cause.
+       These tests closed every slot within 3,200 before fractional
+       refinement and the longer alr_tq paths. Stream, trace and decode
+       equal the model.
+   * - top-pan_whole_128x64, top-pan_quarter_128x64
+     - Motion target missed: 84.6% and 80.0% of the inter PUs carry the true
+       vector against 95% (``make test-motion``). The model gives the same
+       vectors. pan_whole_128x64 also reaches MAX_SLOT 3,285.
+   * - top-rc_cbr_pan_10m, top-rc_cbr_noise_cut_4m,
+       top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m
+     - Rate target missed (``make test-rate``): the largest picture after the
+       first reaches 118%, 2,165%, 850% and 350% of 1.25 times its budget,
+       because alr_md does not yet act on the frame-bit allowance, and the
+       frame step of at most six QP per picture cannot follow a cut. The two
+       mosaic tests also reach MAX_SLOT 3,448 and 3,607. Stream, trace and
+       decode equal the model.
+   * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
+     - The testbench trace prints wrong CTU positions for the CTUs of the
+       first picture (for example x 56 where the model has 0), while every
+       CU line, the stream and the decode equal the model. The position is
+       taken from the S4 token through a hierarchical reference. The cause is
+       not found.
+   * - mutant-M13, M16, M18, M23, M30
+     - Survive their catching tests. M13 (QP prediction) cannot show at fixed
+       QP with an all-zero ROI map, so it needs an AQ or ROI top-level test.
+       The test written for M18 (bottom_64x80) fails on the unchanged design.
+   * - mutant-M31, M32, M33, M34
+     - Drawn this round in place of M01, M03, M25 and M29, whose lines are
+       gone. They survive the unit tests of alr_mrg (through alr_md's
+       testbench), alr_lf, alr_rc and alr_md. No catching test yet.
    * - mutant-M06, M20
-     - A pipeline valid slice in alr_fme and a metadata slice in alr_tq
-       widened past the register. Verilator builds them with a warning and
-       the unit tests pass. They are to be shown equivalent or caught.
-   * - mutant-M18, M30
-     - The picture-edge row limit of the rough intra decision and the column
-       loop of the SATD core survive their unit tests. No catching test yet.
+     - Equivalent to the design: the widened select is cut back to the same
+       bits on assignment, and Yosys elaborates the original and the mutant
+       (alr_fme_filter, and alr_tq_stage for its four parameter sets) to
+       identical netlists. The equivalence checker and eqy did not finish on
+       them.
    * - mutant-M27
-     - Waived: the line belongs to a simulation-only byte checker of the NAL
+     - Waived: the line is in a simulation-only byte checker of the NAL
        packer, so the mutant leaves the design unchanged.
 
 Features not built yet
 ----------------------
 
-- Half- and quarter-sample motion refinement in alr_fme. Every inter vector is
-  whole-sample, so the motion target (95% of inter PUs with the true vector on
-  quarter-sample pans) is not met, and the requirement that a fractional point
-  matching a merge candidate is costed as merge is not exercised.
-- SAO statistics, choice and application in alr_lf. SAO parameters are sent
-  as off for every CTU.
-- CBR, capped VBR and adaptive quantization in alr_rc. Only fixed QP (with ROI
-  offsets) is built, and the frame-bit guard from the Rate control document is
-  a written rule only.
-- Column intra refresh. alr_fetch never sets the refresh limit, so refresh-band
-  CTUs, the vector limit and the rule against temporal candidates from
-  unrefreshed motion (Merge document) are not in effect.
-- Chroma residual of 16×16 and 32×32 inter CUs that take the inferred TU split
-  is never coded, because the CU record has one chroma cbf per CU. The stream
-  stays legal, only quality is lost.
+- alr_cabac codes one regular bin or up to four bypass bins per cycle, not
+  one regular bin plus four bypass bins. Building it needs the binarizer to
+  emit a regular bin and the first bypass group in one cycle, and a coder
+  output path wider than one byte per cycle.
+- The speculative 4×4 intra loop (three candidates through alr_tq's short
+  path back to back) and the overlap of the next CU's skip check with the
+  current CU's final pass. Without them I CTUs take more than their cycle
+  guard charge, so S2 passes 2,850 cycles.
+- alr_md's side of the frame-bit guard. alr_rc gives every CTU its allowance
+  (``bit_allow``, Rate control document), but neither alr_md nor the model
+  acts on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
+  guaranteed.
+- Column intra refresh. alr_fetch never sets the refresh limit, so
+  refresh-band CTUs, the vector limit and the rule against temporal
+  candidates from unrefreshed motion are not in effect.
+- alr_fme costs the nine points of a refinement step one after another, each
+  with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
+  for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
+  it into the half- or quarter-sample grid is not built.
 - In P pictures, intra is evaluated as 2N×2N only.
-- alr_cabac codes one regular bin or up to four bypass bins per cycle, not one
-  regular bin plus four bypass bins as the requirements ask.
+- A stream-ring write error has no ERR_STATUS bit of its own. alr_cabac's
+  ``ring_err`` output is not used by alr_ctl, so the error shows only as
+  AXI_WRITE.
 
 Targets and budgets
 -------------------
 
-- Synthesis of the whole design at the slow corner (``make synth``) misses the
-  2,500 ps clock by 137 ps by synthesis's own layout estimate. The worst path
-  runs from alr_md's transform job register through the command interface
-  into the first stage of alr_tq's 4×4 path, with no register at the unit
-  boundary. The design has 3.76 million cells, 458,000 of them registers, and
-  an area of 682,544 µm². No place and route, equivalence check or gate-level
-  simulation has been run.
-- S2 misses its 2,850-cycle budget. ``make test-unit-md`` measures up to
-  3,187 cycles per CTU (Verilator) for I pictures of sixteen N×N CUs with
-  alr_md's own engine models, and the top-level test ring_wrap measured 3,037
-  with the real engines. Predicting chroma after the luma mode of an
-  intra-only CU is chosen added about 20 cycles per CU. Every top-level test
-  still closes every slot within 3,200 cycles (longest 3,038, MAX_SLOT read
-  by ``make test``), but the budget that protects the latency of the partial
-  last row of a 1080-line picture is not met, so that latency is at risk.
-- The S4 bin guard in alr_md counts regular bins plus a quarter of the bypass
-  bins and a fixed reserve, while alr_cabac's binarizer adds idle cycles that
-  the Entropy coding document bounds exactly. Until the guard adds that bound,
-  a worst-case CTU can exceed 2,850 cycles in S4.
+- S2 misses its 2,850-cycle budget and, through it, the 3,200-cycle slot on
+  the tests above. ``make test-unit-md`` measures 3,204 cycles for an I CTU
+  of sixteen N×N CUs against a charge of 2,680, and the top-level tests up to
+  3,770. P CTUs of the md unit test stay within their charge (2,802 against
+  2,848), but the top-level test s2_inter_8x8_64x64 does not.
+- The S4 bin guard charges 97 cycles per CU and a per-block bound on
+  commands and idle cycles (Mode decision document, Bin guard). It is far
+  from tight. Noise CTUs thinned by it took at most 1,091 of 2,850 cycles
+  (``make test-unit-cabac``), and it drops residual on ordinary content: in
+  the model's i64_nv12 self-check case (testsrc2, QP 32) 4 of 39 coded luma
+  TUs lose their residual. The guard sees only that a CU starts, not its
+  kind. The 2,850-cycle budget holds only while both outputs keep up.
+- Synthesis of the whole design was not run on this state. Unit by unit at
+  the slow corner (``make synth SYN_TOP=NAME``, synthesis's own layout
+  estimate): alr_fme meets 2,500 ps by 17 ps (322,657 cells, 43,538
+  registers), alr_fetch by 0 ps (100,862 cells, 64 macros), alr_intra_rough
+  by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps and
+  alr_md_guard by 53 ps. The synthesis of alr_tq with its registered inputs
+  did not finish, so the 137 ps miss on the path from alr_md's transform job
+  register into alr_tq's 4×4 first stage is not re-measured.
+- Full-size runs (``make test-long``) were made on the design before
+  fractional refinement, SAO and rate control were merged.
+  long_latency_1080p finished its first picture with a worst row latency of
+  127,073 cycles against (60 + 8) × 3,200 = 217,600, the partial last row
+  included, and a longest slot of 2,723. long_throughput_1080p (noise at QP
+  4) closed its first picture in 6,183,619 cycles with a longest slot of
+  3,143, and then reached 3,284 in its second picture, over 3,200. Neither
+  ran to its end, and neither has been run on the current design.
+- ``make ci`` took 37 minutes on 8 cores in a fresh clone, against the
+  half-hour aim, with ccache empty. Most of it is the Verilator build of the
+  top-level testbench for each of the eight mutants caught at the top level.
+  In that run the mutant runner looked for the top-level build in the wrong
+  folder and reported those eight as build errors. Their logs show M04, M17,
+  M22 and M28 caught and M13, M16, M23 and M30 surviving. The runner is
+  fixed, and its next run decides them itself.
+- alr_ime's unit testbench still checked alr_rc's fixed-QP record in that
+  run, so it failed, and M24 had no verdict. The testbench now checks only
+  the early lambdas, with the crossed QP window of the Rate control page.
 
 Area
 ----
 
-- alr_lf keeps its working CTU in about 19,000 flops, and alr_tq's four
-  transpose buffers are 131,000 bits of flops, because no ASAP7 macro allows
-  the column write with row read they need.
-- alr_md_store holds about a quarter of the design's gates (source and
-  reconstruction copies with wide gather multiplexers).
-- The rough intra search runs four engines in parallel and finishes in 573
-  cycles where S1 allows 2,300. One shared engine would save most of its
-  393,000 cells.
-- The RAM wrapper chooses a macro by depth alone, so alr_fetch uses 112
-  macros, many of them partly filled.
+- alr_lf keeps its working CTU in 22,440 flops (a 38×38 luma and two 20×20
+  chroma arrays, grown for the SAO window). ``make synth SYN_TOP=alr_lf``
+  gives 43,087 registers and 256,958 cells, against 24,354 and 104,751
+  before SAO. The edge filters read and write a segment every cycle and the
+  statistics and write-back read three whole rows, which single-port macros
+  without write masks do not serve at that rate.
+- alr_tq's transpose buffers are 256 single-port banks of 32 entries by 16
+  bits behind the RAM wrapper. The wrapper builds arrays of up to 4,096 bits
+  from flops, so they are still about 131,000 bits of flops.
+- alr_md_store holds the source and reconstruction copies in flops with wide
+  gather multiplexers.
+- The rough intra search runs four engines and finishes in 573 cycles where
+  S1 allows 2,300. One engine is estimated at about 2,105 cycles, which has
+  not been measured.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
-- alr_fetch reads the reference picture for IDR pictures too. The data is
-  unused, so only bandwidth is lost.
-- Base addresses and strides must be 16-byte aligned. Nothing checks this.
-- alr_cabac does not report a write error on the stream ring itself (alr_fetch
-  raises the error bit), and the ring write pointer moves past the failed line.
-- The unit testbenches of alr_md and alr_cabac use reference models written by
-  the designer of the same unit, so a shared misreading of the standard would
-  not show there. The top-level comparison against the independent C model
-  and the ffmpeg decode cover this only as far as the top-level tests pass.
-- The handshake assertion macro fires when ``clear_i`` withdraws an offer,
-  which a soft reset does by design.
-- alr_fetch allocates a window that exactly fills a ring while the ring
-  asserts that it is never full. At full size this cannot happen (two windows
-  of 14 groups in 32, three in 48), but the two rules disagree.
-- alr_cabac's arithmetic coder drops the low update of up to two commands that
-  follow the terminating bin. This is safe because the binarizer always sends
-  the segment start next, but no assertion checks that order.
-- alr_md_seq is about 1,150 lines, above the 600-line split the house rules ask
-  for.
-- Line and branch coverage is measured per unit by hand only, not yet in CI.
-- ``make ci`` took 18 minutes 41 seconds on 8 cores in a fresh clone, over the
-  ten-minute aim. Most of it is Verilator building the unit testbenches, the
-  top-level testbench and one copy per mutant.
-- The long top-level tests (``make test-long``, a full 1920×1080 latency run
-  and a 256×128 Main 10 pan) have not been run.
-- The motion target has no test yet, and cannot be met until fractional
-  refinement exists.
-- alr_md relies on alr_tq's long path returning its first residual beat later
-  than the bin guard's keep decision for blocks of 8×8 and up. This holds in
-  every run (5 cycles against 15) but is not part of alr_tq's contract. An
-  assertion in alr_md catches a violation.
-- In alr_md, FME and intra prediction beats share one write port. They are
-  never issued together today, and an assertion checks it.
-- The proof of token order with the whole alr_ctl is bounded at 24 cycles;
-  the unbounded proofs cover the scheduler alone (Formal proofs
-  document).
+- Verilator was seen to zero-extend a size cast of a signed element select of
+  a signed packed array inside a packed struct, where the event simulator
+  sign-extends. alr_lf and the testbenches now extend SAO offsets by hand.
+  Other units use the same idiom on plain packed arrays, where both
+  simulators agree in every test run, but no lint rule catches the case.
+- With some Verilator random start states, alr_rc's record was random for
+  the first CTUs of a run. alr_rc now keeps its record in whole registers
+  with a reset, and edge_72x40 and latency_64x256 decide as the model does,
+  but the three trace-position failures above show that some value seen by
+  the testbench in the first picture still depends on the start state.
+- The cycle guard's charges are upper bounds only for P CTUs in the md unit
+  test, and no assertion compares measured and charged cycles.
+- alr_md_seq is 1,246 lines, above the 600-line split.
+- Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
+  alr_md_record, alr_md_seq, alr_md_store and alr_md_sres can pass the end
+  of their arrays. Their indices are in range by construction but not
+  provably.
+- The four-entry buffer for intra beats at alr_md's store port relies on the
+  sequencer not overlapping FME and intra work. An assertion checks it.
+- The SAO statistics of a CTU leave out its last five luma columns and rows
+  (three chroma), except at the right and bottom picture edges, because
+  those samples are not final while the CTU is in S3.
+- The bin guard's CTU reserve of 400 cycles covers SAO, split flags, the
+  segment end, context initialization, headers and the tail. The share of
+  headers and tail is measured (at most 138 cycles beyond the charges in
+  ``make test-unit-cabac``), not derived from the RTL.
+- alr_cabac's arithmetic coder drops the low update of up to two commands
+  that follow the terminating bin. The binarizer always sends the segment
+  start next, and an assertion checks this order in simulation.
+- The allowance of alr_rc reserves 8 bits for each later CTU and 80 bits for
+  each later row header. These are typical costs, not bounds.
+- Scene cuts are detected only from a change of luma activity against the
+  co-located CTU of the previous picture, so a cut between scenes of similar
+  texture is missed. The AQ offsets use fixed activity thresholds, not the
+  picture's mean.
+- The ring proof's environment and alr_fetch's allocation both leave one
+  ring slot free, so the exact-fill case is neither allowed nor proved.
+- The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
+  models written by the designer of the same unit. The top-level comparison
+  against the independent C model covers them as far as the top-level tests
+  pass.
+- The random top-level test keeps SAO, AQ, CBR, VBR and refresh off in its
+  draw, never combines an error with a reset, and never puts an error on the
+  ROI read or the ring.
+- No top-level test checks the address-alignment rule (the low four bits of
+  base and stride registers read as zero). The alr_ctl testbench does.
+- ``make formal`` was not run on this state. The ring allocation rule and
+  the assertion macros changed since its last run.
+- Line and branch coverage is not yet measured in CI.

@@ -41,43 +41,56 @@ What the RTL does today:
   cycle, 145 PU costs, CU split and PartMode with AMP (alr_ime).
 - Rough intra search over all 35 modes with three candidates per PU, and the
   intra prediction engine for all modes and sizes (alr_intra).
-- Fixed-QP rate control with lambda tables and ROI offsets (alr_rc).
+- Rate control in fixed QP, CBR and capped VBR from a virtual buffer with a
+  four-CTU lag, with an IDR rule, scene-cut detection, adaptive quantization
+  per quantization group, ROI offsets and the frame-bit allowance (alr_rc).
 - Forward and inverse transforms 4×4 to 32×32 with the 4×4 DST, flat
-  quantization, distortion and PZB statistics (alr_tq).
-- 8-tap luma and 4-tap chroma interpolation and the 8×8 SATD engine
-  (alr_fme); merge and AMVP lists with the temporal candidate and the skip
-  check (alr_mrg); the S2 sequencer with RD choice, reconstruction, QpY
-  derivation and the bin guard (alr_md).
-- Deblocking with write-back of the reconstruction (alr_lf).
+  quantization, distortion and PZB statistics, banked transpose buffers and a
+  release handshake for the inverse path (alr_tq).
+- 8-tap luma and 4-tap chroma interpolation, the 8×8 SATD engine and the
+  nine-point refinement command (alr_fme); merge and AMVP lists with the
+  temporal candidate and the skip check (alr_mrg); the S2 sequencer with
+  half- and quarter-sample refinement, RD choice, chroma residual of split
+  inter CUs, reconstruction, QpY derivation, the S2 cycle guard and the S4
+  bin guard (alr_md).
+- Deblocking, SAO statistics, choice and application, and write-back of the
+  reconstruction (alr_lf).
 - CABAC with all syntax the encoder produces, parameter sets, dependent slice
-  segments, NAL packing, the AXI4-Stream output and the stream ring
-  (alr_cabac).
+  segments, NAL packing, the AXI4-Stream output and the stream ring with its
+  write-error rule (alr_cabac).
 
-At fixed QP the encoder runs end to end. In ten of the twelve top-level tests
-(NV12 and P010, widths that are not multiples of 32, 1080- and 1088-line
-pictures, soft and hard reset in mid-frame, read errors, a wrapping stream
-ring) the stream equals the C reference model's byte for byte with the same
-decision trace, and ffmpeg decodes it to exactly the reconstruction in
-memory. The two other tests decode exactly but differ from the model in a
-few decisions. The open items, including the features not yet built
-(fractional motion refinement, SAO, CBR and VBR, adaptive QP, intra refresh),
-are in the Known issues document.
+The encoder runs end to end with SAO, fractional refinement and every
+rate-control mode. The C reference model is written from the same
+specification, including the S2 cycle guard and the S4 bin guard, and the
+top-level tests compare the stream byte for byte, the decision trace and
+ffmpeg's decode of the stream against the reconstruction in memory. Which
+tests pass today, and what is not built yet (one regular plus four bypass
+bins per cycle in alr_cabac, the speculative 4×4 intra loop, alr_md's side
+of the frame-bit guard, column intra refresh), is in the Known issues
+document.
 
 ## Measured results
 
+Figures from one `make ci` run in a fresh clone unless the make target says
+otherwise. Misses are explained in the Known issues document.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,950 | `make test-unit-fetch` |
+| S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 573 | `make test-unit-intra_rough` |
-| S3 deblocking and write-back cycles per CTU | 2,000 | 849 | `make test-unit-lf` |
-| S2 cycles per CTU, worst top-level test | 2,850 | 3,037 (missed) | `make test` (ring_wrap) |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,038 | `make test` |
-| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 11,097 | `make test-top-latency_64x256` |
-| Top-level tests equal to the model and to ffmpeg's decode | 12 | 10 | `make test` |
-| Formal proofs passing | 14 | 14 | `make formal` |
-| Mutants killed | 30 | 18 (one waived) | `make mutants` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | misses by 137 ps, 3.76 M cells | `make synth` |
+| S2 cycles per CTU, worst top-level test | 2,850 | 3,770 (missed) | `make test-top-bins_noise_p010_64x64` |
+| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
+| S4 cycles per CTU, longest in the unit test | 2,850 | 2,421 | `make test-unit-cabac` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,771 (missed) | `make test` |
+| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
+| Worst row latency, 1920×1080 at camera pace, first picture, before this round's S2 work | 217,600 | 127,073 | `make test-long` |
+| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
+| Formal proofs passing | 14 | not run on this state | `make formal` |
+| Mutants killed (two shown equivalent, one waived) | 30 | 17, read from the run's logs | `make mutants` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
 
 ## Building and testing
 
@@ -92,11 +105,14 @@ by synthesis with no latch, loop, undriven or multiply driven net), every unit
 and top-level test under Verilator and the simulator, the model's own decode
 check, and the mutants of the units whose tests pass. It ends with a line
 `N passed, N failed, N skipped`, where skipped counts the tests listed in
-`dv/known_failures.txt`. `.ci/run` installs ffmpeg if needed and calls it.
+`dv/known_failures.txt`. `.ci/run` installs ffmpeg and ccache if needed and
+calls it.
 
 Other targets: `make test-unit-NAME`, `make test-top-NAME`, `make test-long`
-(full-size runs, outside CI), `make model`, `make model-check`, `make formal`,
-and `make synth SYN_TOP=NAME`.
+(full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
+random top-level test), `make test-motion` and `make test-rate` (the motion and
+rate targets), `make model`, `make model-check`, `make formal`, and
+`make synth SYN_TOP=NAME`.
 
 The proprietary tools are named only in `tools/`, whose README gives their
 versions and the step each one runs.
