@@ -134,7 +134,8 @@ Targets and budgets
   fixed, and its next run decides them itself.
 - alr_ime's unit testbench still checked alr_rc's fixed-QP record in that
   run, so it failed, and M24 had no verdict. The testbench now checks only
-  the early lambdas, with the crossed QP window of the Rate control page.
+  the early lambdas, with the crossed QP window of the Rate control page, and
+  M24 run alone against it is caught.
 
 Area
 ----

@@ -89,7 +89,7 @@ otherwise. Misses are explained in the Known issues document.
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
 | Formal proofs passing | 14 | not run on this state | `make formal` |
-| Mutants killed (two shown equivalent, one waived) | 30 | 17, read from the run's logs | `make mutants` |
+| Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
 
 ## Building and testing
