@@ -529,6 +529,9 @@ Every field that does not apply to the CU is zero.
      - per chroma TU in z-order (bit 0 only for one chroma TU per component)
    * - ``guard_level``
      - the cycle guard's level of the CU, 0 to 4 (see Cycle guard)
+   * - ``frame_guard``
+     - 1 when the frame-bit guard of the Rate control page forced the CU to
+       skip, or to intra without residual where inter is not allowed
    * - ``qp_delta_coded``, ``qp_delta``
      - set on the CU that codes the QG's delta, with its value
    * - ``qp_y``

@@ -212,7 +212,7 @@ coding order, all frames in one file, one record a line:
     mvd X0 Y0 X1 Y1 mv X0 Y0 X1 Y1 intra_flag F0 F1 F2 F3
     mpm M0 M1 M2 M3 rem R0 R1 R2 R3 luma L0 L1 L2 L3
     chroma_syntax C chroma_mode CM root_cbf R cbf_luma B0 B1 B2 B3
-    cbf_cb CB cbf_cr CR qpd_coded Q qpd D qp Y
+    cbf_cb CB cbf_cr CR qpd_coded Q qpd D qp Y guard L frame G
 
   (one line in the file). Index 0 of a pair or quadruple comes first.
 * ``sao ML MU`` followed by three groups ``T BP EO O0 O1 O2 O3`` for Y, Cb

@@ -55,6 +55,7 @@ typedef struct {
   int root_cbf, cbf_luma[4], cbf_cb[4], cbf_cr[4];
   int qpd_coded, qp_delta, qp_y;
   int guard_level;
+  int frame_guard;
   /* coefficients at their place in the CU */
   int16_t coef[3][CTU_SIZE * CTU_SIZE];
 } cu_t;

@@ -175,7 +175,7 @@ static void write_trace(enc_t *e) {
             "cu %d %d %d pred %d part %d merge %d %d %d %d mvp %d %d mvd %d %d %d %d "
             "mv %d %d %d %d intra_flag %d %d %d %d mpm %d %d %d %d rem %d %d %d %d "
             "luma %d %d %d %d chroma_syntax %d chroma_mode %d root_cbf %d "
-            "cbf_luma %d %d %d %d cbf_cb %d %d %d %d cbf_cr %d %d %d %d qpd_coded %d qpd %d qp %d guard %d\n",
+            "cbf_luma %d %d %d %d cbf_cb %d %d %d %d cbf_cr %d %d %d %d qpd_coded %d qpd %d qp %d guard %d frame %d\n",
             c->x8, c->y8, c->log2_size, c->pred, c->part, c->merge_flag[0], c->merge_flag[1],
             c->merge_idx[0], c->merge_idx[1], c->mvp_flag[0], c->mvp_flag[1], c->mvd[0].x,
             c->mvd[0].y, c->mvd[1].x, c->mvd[1].y, c->mv[0].x, c->mv[0].y, c->mv[1].x, c->mv[1].y,
@@ -185,7 +185,7 @@ static void write_trace(enc_t *e) {
             c->luma_mode[1], c->luma_mode[2], c->luma_mode[3], c->chroma_pred_mode,
             c->chroma_mode, c->root_cbf, c->cbf_luma[0], c->cbf_luma[1], c->cbf_luma[2],
             c->cbf_luma[3], c->cbf_cb[0], c->cbf_cb[1], c->cbf_cb[2], c->cbf_cb[3], c->cbf_cr[0],
-            c->cbf_cr[1], c->cbf_cr[2], c->cbf_cr[3], c->qpd_coded, c->qp_delta, c->qp_y, c->guard_level);
+            c->cbf_cr[1], c->cbf_cr[2], c->cbf_cr[3], c->qpd_coded, c->qp_delta, c->qp_y, c->guard_level, c->frame_guard);
   }
   const sao_t *s = &t->sao;
   fprintf(f, "sao %d %d", s->merge_left, s->merge_up);

@@ -135,6 +135,7 @@ module alr_tb_trace
     line = {line, " ", join_fields("qpd", '{int'(cu.qp_delta)})};
     line = {line, " ", join_fields("qp", '{int'(cu.qp_y)})};
     line = {line, " ", join_fields("guard", '{int'(cu.guard_level)})};
+    line = {line, " ", join_fields("frame", '{int'(cu.frame_guard)})};
     return line;
   endfunction
 

@@ -449,6 +449,9 @@ package alr_pkg;
     logic signed [6:0]   qp_y;
     // Level of the S2 cycle guard, 0 to 4, for the decision trace only
     logic [2:0]          guard_level;
+    // Set when the frame-bit guard forced the CU to skip, or to intra without
+    // residual where inter is not allowed
+    logic                frame_guard;
   } cu_syn_t;
 
   typedef struct packed {
