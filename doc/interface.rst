@@ -57,9 +57,10 @@ An error response (``SLVERR`` or ``DECERR``) never stops the block. Read data
 that comes with an error is used as returned, and every value read from memory
 that reaches the stream syntax is clamped to its legal range, so the stream
 stays decodable. The error sets a sticky bit in ``ERR_STATUS`` (``AXI_READ`` or
-``AXI_WRITE``) and the ``ERROR`` interrupt, the picture runs to its end, and the
-next picture is IDR. The picture in which the error happened is not expected to
-match a decoder's output.
+``AXI_WRITE``, and also ``RING_WRITE`` for a stream ring line) and the
+``ERROR`` interrupt, the picture runs to its end, and the next picture is
+IDR. The picture in which the error happened is not expected to match a
+decoder's output.
 
 Stream output
 ~~~~~~~~~~~~~
@@ -211,6 +212,7 @@ ERR_STATUS
 1       ``AXI_WRITE``      A write response carried an error
 2       ``SRC_OVERRUN``    A source frame was dropped because three were open
 3       ``DOORBELL``       A doorbell was written while another was still pending
+4       ``RING_WRITE``     A stream ring line's write response carried an error
 POC
 --------------------------------------------------------------------------------------------
 15:0    ``POC``            Picture order count of the current or last picture
@@ -327,10 +329,11 @@ stalls the pipeline until software moves ``RING_RDPTR``. Both pointers return to
 The ring is written in 16-byte lines, and ``RING_WRPTR`` moves past a line's
 bytes only when the line's write response has returned without an error. An
 error response on a ring line sets ``ERR_STATUS.AXI_WRITE`` as every write
-error does. ``RING_WRPTR`` then stays at the first byte of the failed line,
-and the rest of that picture is left out of the ring while the AXI4-Stream
-output carries it in full, so a full ring cannot stall the pipeline from then
-on. The next picture, which is IDR because of the error, is written from
+error does, and ``ERR_STATUS.RING_WRITE`` as well, so software can tell that
+the ring lost bytes. ``RING_WRPTR`` then stays at the first byte of the failed
+line, and the rest of that picture is left out of the ring while the
+AXI4-Stream output carries it in full, so a full ring cannot stall the
+pipeline from then on. The next picture, which is IDR because of the error, is written from
 ``RING_WRPTR`` on. Software therefore finds in the ring a stream that ends
 before the failed line and continues with a complete IDR access unit. Lines
 that were already issued after the failed one may have been written to

@@ -178,5 +178,5 @@ alr_fetch pulses ``rd_err`` and ``wr_err`` for every error response, and holds
 ``ctu_bits_valid`` with the bits of each CTU, pulses ``row_done`` when the
 last byte of a row's slice segment has left on every enabled output, pulses
 ``ring_err`` for every stream-ring line whose write response carries an
-error, and holds ``out_idle`` high while its output FIFO and ring writer are
+error (alr_ctl records it as ``ERR_STATUS.RING_WRITE``), and holds ``out_idle`` high while its output FIFO and ring writer are
 empty. The same error response also gives a ``wr_err`` pulse from alr_fetch.

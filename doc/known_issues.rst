@@ -90,9 +90,6 @@ Features not built yet
   for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
   it into the half- or quarter-sample grid is not built.
 - In P pictures, intra is evaluated as 2N×2N only.
-- A stream-ring write error has no ERR_STATUS bit of its own. alr_cabac's
-  ``ring_err`` output is not used by alr_ctl, so the error shows only as
-  AXI_WRITE.
 
 Targets and budgets
 -------------------

@@ -85,6 +85,7 @@
 #define ALR_ERR_AXI_WRITE       (1u << 1)
 #define ALR_ERR_SRC_OVERRUN     (1u << 2)
 #define ALR_ERR_DOORBELL        (1u << 3)
+#define ALR_ERR_RING_WRITE      (1u << 4)
 
 /* POC */
 #define ALR_POC_VALUE(v)        ((uint32_t)(v) & 0xFFFFu)

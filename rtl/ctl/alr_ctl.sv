@@ -57,6 +57,7 @@ module alr_ctl
     input  logic             wr_idle_i,
     input  logic             rd_err_i,
     input  logic             wr_err_i,
+    input  logic             ring_err_i,
     input  logic             out_idle_i,
     input  logic             row_done_i,
     input  logic             ctu_bits_valid_i,
@@ -187,7 +188,7 @@ module alr_ctl
         RegStatus: reg_view[w] = status_word;
         RegIrqStatus: reg_view[w] = {29'd0, irq_status_q};
         RegIrqEnable: reg_view[w] = {29'd0, irq_enable_q};
-        RegErrStatus: reg_view[w] = {28'd0, err_status_q};
+        RegErrStatus: reg_view[w] = {27'd0, err_status_q};
         RegFrameCount: reg_view[w] = frame_count_q;
         RegLastFrameBits: reg_view[w] = last_bits_q;
         RegMaxSlot: reg_view[w] = {8'd0, max_slot_q};
@@ -459,7 +460,7 @@ module alr_ctl
   logic              doorbell_err;
 
   assign doorbell_err = cmd_start && !soft_reset && pending_q && !start;
-  assign err_event = {doorbell_err, overrun, wr_err_i, rd_err_i};
+  assign err_event = {ring_err_i, doorbell_err, overrun, wr_err_i, rd_err_i};
   assign irq_event = {|err_event, row_done_i, frame_done};
   assign irq_w1c = (reg_wr && wr_word == RegIrqStatus) ? wr_ones[NumIrq-1:0] : '0;
   assign err_w1c = (reg_wr && wr_word == RegErrStatus) ? wr_ones[NumErr-1:0] : '0;
@@ -527,7 +528,7 @@ module alr_ctl
         pending_q   <= (pending_q && !start) || cmd_start;
         force_idr_q <= (force_idr_q && !start) || cmd_force_idr;
       end
-      err_idr_q <= (err_idr_q && !start) || rd_err_i || wr_err_i;
+      err_idr_q <= (err_idr_q && !start) || rd_err_i || wr_err_i || ring_err_i;
 
       if (pipe_clear) begin
         first_q <= 1'b1;

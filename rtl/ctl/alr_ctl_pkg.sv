@@ -16,9 +16,9 @@ package alr_ctl_pkg;
   localparam int unsigned CmdSoftResetBit = 2;
 
   // Interrupts are frame done, row done, error (bits 0 to 2), and errors are
-  // AXI read, AXI write, source overrun, doorbell (bits 0 to 3)
+  // AXI read, AXI write, source overrun, doorbell, stream ring write (bits 0 to 4)
   localparam int unsigned NumIrq = 3;
-  localparam int unsigned NumErr = 4;
+  localparam int unsigned NumErr = 5;
 
   // Reset values of the shadow registers
   localparam logic [10:0] PicWidthReset = 11'd1920;

@@ -109,10 +109,7 @@ module alr_venc
   logic        wr_err;
   logic        out_idle;
   logic        row_done;
-  // A ring write error also reaches ERR_STATUS through alr_fetch's wr_err
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        ring_err;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        ctu_bits_valid;
   ctu_bits_t   ctu_bits;
   logic [31:0] ring_rdptr;
@@ -281,6 +278,7 @@ module alr_venc
       .wr_idle_i         (wr_idle),
       .rd_err_i          (rd_err),
       .wr_err_i          (wr_err),
+      .ring_err_i        (ring_err),
       .out_idle_i        (out_idle),
       .row_done_i        (row_done),
       .ctu_bits_valid_i  (ctu_bits_valid),

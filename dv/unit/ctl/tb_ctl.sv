@@ -95,6 +95,7 @@ module tb_ctl;
   logic                       wr_idle = 1'b1;
   logic                       rd_err = 1'b0;
   logic                       wr_err = 1'b0;
+  logic                       ring_err = 1'b0;
   logic                       out_idle = 1'b1;
   logic                       stub_row_done = 1'b0;
   logic                       manual_row_done = 1'b0;
@@ -147,6 +148,7 @@ module tb_ctl;
       .wr_idle_i        (wr_idle),
       .rd_err_i         (rd_err),
       .wr_err_i         (wr_err),
+      .ring_err_i       (ring_err),
       .out_idle_i       (out_idle),
       .row_done_i       (row_done),
       .ctu_bits_valid_i (ctu_bits_valid),
@@ -948,6 +950,27 @@ module tb_ctl;
     wait_frame_done();
     check_eq("IDR after an error", exp_idr, 1);
     axil_write(RegErrStatus, 32'hF);
+    axil_write(RegIrqStatus, 32'h7);
+    expect_reg(RegErrStatus, 0);
+
+    // Stream ring write error has its own bit and also forces IDR
+    step("Stream ring write error has its own bit and also forces IDR");
+    doorbell();
+    wait_frame_done();
+    check_eq("P picture before the ring error", exp_idr, 0);
+    @(negedge clk_i);
+    ring_err = 1'b1;
+    @(negedge clk_i);
+    ring_err = 1'b0;
+    sm.err_idr = 1;
+    expect_reg(RegErrStatus, 32'h10);
+    expect_reg(RegIrqStatus, 32'h4, 32'h4);
+    axil_write(RegErrStatus, 32'hF);
+    expect_reg(RegErrStatus, 32'h10);
+    doorbell();
+    wait_frame_done();
+    check_eq("IDR after a ring error", exp_idr, 1);
+    axil_write(RegErrStatus, 32'h10);
     axil_write(RegIrqStatus, 32'h7);
     expect_reg(RegErrStatus, 0);
 
