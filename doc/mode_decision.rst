@@ -325,9 +325,11 @@ Bin guard
 The guard keeps the S4 slot within 2,850 cycles on any content. alr_cabac
 spends one cycle per coder command and, in the cycles in which its binarizer
 has no command ready, the idle cycles that the Entropy coding document bounds
-(Cycle costs). The guard charges every CU a fixed amount for its syntax
-without residual, every kept transform block an upper bound on the commands
-and idle cycles of its ``residual_coding``, and every CTU a reserve.
+(Cycle costs). A command carries one regular bin followed by up to four
+bypass bins, one group of up to four bypass bins, or one terminating bin. The
+guard charges every CU a fixed amount for its syntax without residual, every
+kept transform block an upper bound on the commands and idle cycles of its
+``residual_coding``, and every CTU a reserve.
 
 For a block of log2 size L (2 to 5, luma or chroma) with statistics N =
 ``num_nz`` and A = ``abs_sum``, in integers with ``/`` rounding down::
@@ -339,29 +341,43 @@ For a block of log2 size L (2 to 5, luma or chroma) with statistics N =
     S       = min(A, N * Lg)
     R       = min(N, max(A - N, 0) + max(N - 8, 0))
     regular = 2(2L - 1) + max(NSB - 2, 0) + 16P + min(N, 8G) + G
-    bypass  = (L - 1)/2 + (N + 3G)/4 + R + (S + R)/2
+    bypass  = [L = 5] + max(N - 1, 0)/4 + R + (S + R)/2
     idle    = 6 + 2P                     when NSB = 1
               9 + NSB + 2P               when NSB > 1
     cycles  = regular + bypass + idle
 
-The regular term counts the last-position prefixes, the coded sub-block
-flags, the significance flags, and the greater-1 and greater-2 flags. The
-bypass term counts commands, not bins, because alr_cabac sends each bypass
-string in groups of up to four. (L - 1)/2 covers the last-position suffix,
-(N + 3G)/4 the sign strings (one per sub-block), and R + (S + R)/2 the
-strings of ``coeff_abs_level_remaining``. R bounds the number of those
-strings, because only a level above 1 or a level past the eighth of its
-sub-block codes one, and a level of B bits needs at most 1 + ceil(B/2)
-commands for it. The idle term is the coded-block row of the idle table in
-the Entropy coding document.
+where [L = 5] is 1 for a 32×32 block and 0 otherwise. The regular term
+counts the last-position prefixes, the coded sub-block flags, the
+significance flags, and the greater-1 and greater-2 flags. The bypass term
+counts the commands that carry only bypass bins. The last-position suffix
+(at most six bins) travels in the command of the last prefix bin, so only a
+32×32 block can need one more command for it. Every sub-block with a level
+sends its first group of signs with its last greater-1 or greater-2 flag, so
+a sub-block with n levels needs (n - 1)/4 sign commands of its own, and the
+whole block at most (N - 1)/4. R + (S + R)/2 counts the strings of
+``coeff_abs_level_remaining``: R bounds the number of those strings, because
+only a level above 1 or a level past the eighth of its sub-block codes one,
+and a level of B bits needs at most 1 + ceil(B/2) commands for it. The idle
+term is the coded-block row of the idle table in the Entropy coding
+document.
 
-Each CU counts CuCycles = 97, the largest residual-free CU: a 32×32 AMP CU
-with two AMVP PUs whose MVD components each take 8 commands, its split
-transform tree with every chroma flag, and the largest QP delta, which gives
-73 commands and 24 idle cycles. The CTU counts a Reserve of 400 for SAO
-syntax (at most 111 commands and 20 idle cycles), the split flags, the
-segment end, the context initialization of row 0, the headers at the start
-of a row and the tail from the last command to ``done_o``.
+Each CU counts CuCycles, the largest residual-free CU that the picture can
+hold:
+
+* P pictures, CuCycles = 93: a 32×32 AMP CU with two AMVP PUs whose MVD
+  components take 31 bypass bins each, its split transform tree with every
+  chroma flag, and the largest QP delta. That is 69 commands (skip flag,
+  prediction mode, three part-mode commands, 21 per PU, ``rqt_root_cbf``,
+  14 chroma and luma flags and 7 for the QP delta) and 24 idle cycles.
+* I pictures, CuCycles = 38: an 8×8 N×N CU with the same QP delta. That is
+  26 commands (part mode, four ``prev_intra_luma_pred_flag``, one more for
+  the first mode, two for each other mode, one for the chroma mode, six cbf
+  flags and 7 for the QP delta) and 12 idle cycles.
+
+The CTU counts a Reserve of 400 for SAO syntax (at most 111 commands and 20
+idle cycles), the split flags, the segment end, the context initialization of
+row 0, the headers at the start of a row and the tail from the last command
+to ``done_o``.
 
 When a CU starts, ``used`` grows by CuCycles. A block with ``cbf`` set keeps
 its residual when::
@@ -370,11 +386,14 @@ its residual when::
 
 and ``used`` then grows by cycles. Otherwise the block is coded with cbf
 clear. ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen
-CUs and no residual the bound is 1,952, so the guard can always be met.
+CUs and no residual the bound is 1,888 in P pictures and 1,008 in I pictures,
+so the guard can always be met.
 
 For example, a 4×4 block with N = 16 and A = 30 has P = G = 1, Lg = 5,
-S = 30 and R = 16, so regular = 6 + 0 + 16 + 8 + 1 = 31, bypass = 0 + 4 + 16
-+ 23 = 43, idle = 8 and cycles = 82.
+S = 30 and R = 16, so regular = 6 + 0 + 16 + 8 + 1 = 31, bypass = 0 + 3 + 16
++ 23 = 42, idle = 8 and cycles = 81. An 8×8 block with N = 4 and A = 4 has
+NSB = 4, P = G = 4, Lg = 3, S = 4 and R = 0, so regular = 10 + 2 + 64 + 4 + 4
+= 84, bypass = 0 + 0 + 0 + 2 = 2, idle = 21 and cycles = 107.
 
 The charge is formed in one register stage and compared in the next, so the
 keep decision comes two cycles after the statistics. Synthesized alone at the
