@@ -334,29 +334,42 @@ Binarization
 
 The binarizations and ``ctxInc`` rules are those of HEVC, and the context
 initialization values are those of its tables for initType 0 (I) and 1 (P).
-The grouping of bypass bins does not change the stream, only the cycle count.
-A coder cycle takes one regular bin, one terminate bin, or one to four bypass
-bins. Bypass bins are sent in groups of four from the strings below, and a
-string's last group may be shorter:
+The grouping of bins into commands does not change the stream, only the cycle
+count. A command holds one regular bin followed by up to four bypass bins, one
+to four bypass bins, or one terminating bin. Bypass bins are sent in groups of
+four from the strings below, and a string's last group may be shorter. Where
+a regular bin comes right before a string, its command also carries the
+string's first group:
 
-========================================  ==============================================
-String                                    Contents
-========================================  ==============================================
-SAO type                                  the bypass bin of ``sao_type_idx``
-SAO offset (one per offset)               ``sao_offset_abs`` in truncated unary
-SAO band tail                             the signs of the non-zero offsets, then
-                                          ``sao_band_position``
-SAO EO class                              ``sao_eo_class`` (luma and Cb)
-Merge index                               the bypass bins of ``merge_idx``
-Intra mode (one per PU)                   ``mpm_idx`` or ``rem_intra_luma_pred_mode``
-Chroma mode                               the two bypass bins of ``intra_chroma_pred_mode``
-MVD (one per component)                   ``abs_mvd_minus2`` (EG1) and ``mvd_sign_flag``
-QP delta                                  the EG0 suffix of ``cu_qp_delta_abs`` and
-                                          ``cu_qp_delta_sign_flag``
-Last position                             the x suffix, then the y suffix
-Signs (one per sub-block)                 ``coeff_sign_flag`` of every level
-Remaining level (one per level)           ``coeff_abs_level_remaining``
-========================================  ==============================================
+=================================  ==========================================  ==================================
+String                             Contents                                    First group carried by
+=================================  ==========================================  ==================================
+SAO type                           the bypass bin of ``sao_type_idx``          the regular bin of
+                                                                               ``sao_type_idx``
+SAO offset (one per offset)        ``sao_offset_abs`` in truncated unary       none
+SAO band tail                      the signs of the non-zero offsets, then     none
+                                   ``sao_band_position``
+SAO EO class                       ``sao_eo_class`` (luma and Cb)              none
+Part mode                          the AMP position bin of ``part_mode``       the third bin of ``part_mode``
+Merge index                        the bypass bins of ``merge_idx``            the first bin of ``merge_idx``
+Intra mode (one per PU)            ``mpm_idx`` or                              PU 0: the last
+                                   ``rem_intra_luma_pred_mode``                ``prev_intra_luma_pred_flag``
+Chroma mode                        the two bypass bins of                      the first bin of
+                                   ``intra_chroma_pred_mode``                  ``intra_chroma_pred_mode``
+MVD (one per component)            ``abs_mvd_minus2`` (EG1) and                the first non-zero component:
+                                   ``mvd_sign_flag``                           the last
+                                                                               ``abs_mvd_greater1_flag``
+QP delta                           the EG0 suffix of ``cu_qp_delta_abs`` and   the last prefix bin of
+                                   ``cu_qp_delta_sign_flag``                   ``cu_qp_delta_abs``
+Last position                      the x suffix, then the y suffix             the last bin of the y prefix
+Signs (one per sub-block)          ``coeff_sign_flag`` of every level          the last greater-1 or greater-2
+                                                                               flag of the sub-block
+Remaining level (one per level)    ``coeff_abs_level_remaining``               none
+=================================  ==========================================  ==================================
+
+For example, a sub-block with six levels whose greater-1 flags are 1, 0, 0,
+0, 0, 0 sends its greater-2 flag with the first four signs, then the last two
+signs in a command of their own, then the remaining level of its first level.
 
 ``coeff_abs_level_remaining`` with Rice parameter k is written as the prefix
 ``min(4, v >> k)`` in unary (ones, then a zero when it is below 4), then k bits
@@ -365,13 +378,23 @@ of v when the prefix is below 4, or else the EGk+1 code of v − (4 << k).
 Arithmetic coder
 ----------------
 
-The coder codes one regular bin, one terminate bin or a group of one to four
-bypass bins per cycle. Range and low follow the HEVC encoding process. The
-outgoing bits are collected into bytes, and a byte equal to ``FF`` is held back
-together with every ``FF`` after it, because a later carry turns that run into
-``00`` bytes and increments the byte before it. The run is counted, so its
-length is bounded only by the 20-bit counter (one mebibyte), more than a slice
-segment can hold.
+The coder takes one command per cycle. Range and low follow the HEVC encoding
+process, with the bypass bins of a command coded after its regular bin at the
+range that the regular bin left. A command moves low by at most eleven bits
+(seven for a regular or terminating bin, four for the bypass bins), so the
+coder takes out one byte when eight bits are pending and two when sixteen
+are, and at most 18 bits ever wait in low. The outgoing bytes are collected, and a byte equal to ``FF``
+is held back together with every ``FF`` after it, because a later carry turns
+that run into ``00`` bytes and increments the byte before it. The run is
+counted, so its length is bounded only by the 20-bit counter (one mebibyte),
+more than a slice segment can hold.
+
+The coder hands the bytes on as events of a byte, a run of equal bytes and,
+when two bytes left low in one cycle, a tail byte. The NAL path expands one
+byte per cycle, so a two-byte event takes it two cycles. The coder stalls
+only when its four-entry event FIFO is full, that is when bytes arrive faster
+than one a cycle for a while (commands of more than eight bits each, or a
+long run released at once) or when an output holds the NAL path back.
 
 CTU bits
 --------
@@ -463,7 +486,9 @@ Cycle costs
 -----------
 
 The coder takes one cycle per command, so a CTU costs at least its regular
-and terminate bins plus its bypass groups. The binarizer feeds a 32-entry
+and terminate bins plus the bypass groups that no regular bin carries. The
+binarizer sends at most one command a cycle too, so it would gain nothing if
+the coder paired bins on its own. The binarizer feeds a 32-entry
 FIFO and also has cycles in which it offers no command (idle cycles). The
 FIFO hides them only while it holds commands, so the bin guard of alr_md must
 count them. A CTU then takes at most its coder commands, plus its idle
@@ -494,31 +519,39 @@ For example, an 8×8 intra N×N CU with all four luma blocks and both chroma
 blocks coded, each with levels in its single sub-block, has at most
 2 + 4 + 2 + 4 × 1 + 6 × (6 + 2) = 60 idle cycles.
 
+The table was written before a regular bin could carry bypass bins, and it
+was not tightened since. Pairing only removed idle cycles: the cycle after a
+last position without suffix, the bubble before the first remaining level of
+a sub-block (its codewords now fill during the greater-1 flags), and the
+cycles that loaded the first intra mode, the first MVD string and the SAO
+type string.
+
 The unit testbench counts the idle cycles of every CTU and fails when a CTU
 exceeds this bound. With seed 1 (``make test-unit-cabac``), both outputs at
-full rate and outside row 0, a CTU took at most 322 cycles beyond its coder
-commands in the simulator (336 under Verilator, whose random draws differ),
-and at most 10 cycles beyond its commands and idle cycles together. The
-tightest CTU met the idle bound with 1 cycle to spare under Verilator.
+full rate and outside row 0, a CTU took at most 208 cycles beyond its coder
+commands under Verilator (247 in the simulator, whose random draws differ),
+and at most 10 cycles beyond its commands and idle cycles together (15 in
+the simulator). The tightest CTU met the idle bound with 2 cycles to spare
+under Verilator (1 in the simulator).
 
 The tail figure is a measurement, not a bound derived from the RTL, and it
 grows when an output holds the coder back. The bypass bins also cost more
 than a quarter cycle each, because every bypass string of the table under
-Binarization takes one command per group of up to four, so a string of n bins
-takes ceil(n / 4) commands. The bin guard of alr_md charges all of this, per
-CU, per coded block and per CTU (Mode decision document, Bin guard), so the
-S4 budget of 2,850 cycles holds while both outputs keep up.
+Binarization takes one command per group of up to four, less the first group
+when a regular bin carries it. The bin guard of alr_md charges all of this,
+per CU, per coded block and per CTU (Mode decision document, Bin guard), so
+the S4 budget of 2,850 cycles holds while both outputs keep up.
 
 The unit testbench checks that charge on every CTU it runs with both outputs
 at full rate, and it also runs a worst case: intra CTUs of sixteen 8×8, four
 16×16 or one 32×32 CU in Main at QP 0 and Main 10 at QP −12, every block
 filled with noise and then thinned by the guard's rule. With seed 1 under
-Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,091
-cycles (1,082 in the simulator), no CTU took more than its charge, and no CTU
-took more than 138 cycles beyond its CU and block charges (121 in the
-simulator), against the Reserve of 400. The
-guard's charge is an upper bound and is far from tight on such content, so
-it drops residual that would have fitted.
+Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,653
+cycles (1,553 in the simulator), no CTU took more than its charge, and no CTU
+took more than 181 cycles beyond its CU and block charges (138 in the
+simulator), against the Reserve of 400. The guard's charge is an upper bound
+and is still far from tight on such content, so it drops residual that would
+have fitted.
 
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
 gives 28,723 cells, 5,728 of them registers, and meets the 2,500 ps clock with

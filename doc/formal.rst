@@ -124,7 +124,7 @@ seconds.
      - 24
      - PASS
    * - formal-arith-range
-     - The range stays within 256 to 510 and at most 14 bits wait in low
+     - The range stays within 256 to 510 and at most 18 bits wait in low
      - full coder, 139 contexts
      - smtbmc yices
      - k-induction, 4
@@ -136,8 +136,8 @@ seconds.
      - k-induction, 4
      - PASS
    * - formal-arith-run
-     - The held FF run never exceeds the segment's commands plus two, and the
-       first byte of a segment never takes a carry
+     - The held FF run never exceeds twice the segment's commands plus two,
+       and the first byte of a segment never takes a carry
      - full coder
      - smtbmc bitwuzla
      - k-induction, 4
@@ -243,7 +243,8 @@ Arithmetic coder
 
 The harness sends free bin commands with the binarizer's limits: a context
 index below 139, at most four bypass bins right-aligned in
-``bypass_value``, and ``row_end`` only on a terminating bin of value 1. The
+``bypass_value`` and only on bypass and regular commands, and ``row_end``
+only on a terminating bin of value 1. The
 event output has free backpressure, so the coder can stall at any point. The
 range and low proofs need nothing else.
 
@@ -255,16 +256,17 @@ the flush states (the pad leaves ``pend`` a multiple of 8 and the bits under
 the stop bit clear, and the drain starts with ``low`` and ``pend`` at zero),
 which k-induction needs because a stall can last longer than its depth.
 
-The outstanding bits of this coder are the bits waiting in low (at most 14)
+The outstanding bits of this coder are the bits waiting in low (at most 18)
 and the run of FF bytes held behind the last byte (``held_count_q``, 20
 bits). The checker counts commands, coded bits and extracted bytes since the
 segment start or the last drain, and proves that every bit is either in low
-or has left as a byte, that a command codes at most seven bits and the flush
-nine, and that the held run never exceeds the commands plus two. The run
-counter therefore cannot wrap in a segment of fewer than 2^20 - 4 commands,
-which is the one assumption of ``formal-arith-run``. The coder takes at most
-one command a cycle, so a CTU row of 60 CTUs brings at most 192,000 commands
-at the 3,200-cycle slot, far below that limit.
+or has left as a byte, that a command codes at most eleven bits (a regular
+bin and four bypass bins) and the flush nine, and that the held run never
+exceeds twice the commands plus two. The run counter therefore cannot wrap
+in a segment of fewer than 2^19 - 4 commands, which is the one assumption of
+``formal-arith-run``. The coder takes at most one command a cycle, so a CTU
+row of 60 CTUs brings at most 192,000 commands at the 3,200-cycle slot,
+below that limit.
 
 NAL writer
 ----------

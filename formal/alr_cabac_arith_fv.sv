@@ -48,28 +48,32 @@ module alr_cabac_arith_fv
   end
 
   // Commands as the binarizer sends them: a known context, at most four bypass
-  // bins held right-aligned, and the row end only on a terminating one
+  // bins held right-aligned, on bypass and regular commands only, and the row
+  // end only on a terminating one
   always_comb begin
     if (rst_ni && cmd_valid_i) begin
       assume (cmd_i.ctx < CtxW'(NumCtx));
       assume (cmd_i.count <= 3'd4);
       assume ((cmd_i.bypass_value >> cmd_i.count) == '0);
+      if (cmd_i.count != '0) assume (cmd_i.kind == CmdRegular || cmd_i.kind == CmdBypass);
       if (cmd_i.row_end) assume (cmd_i.kind == CmdTerm && cmd_i.bin);
     end
   end
 
-  // A segment (one CTU row) has fewer commands than the FF run counter can count,
-  // because the S4 budget of every CTU bounds them
+  // A segment (one CTU row) has fewer than half as many commands as the FF run
+  // counter can count, because the S4 budget of every CTU bounds them
   always_comb begin
-    if (rst_ni) segment_length : assume (u_dut.u_arith_sva.cmd_count_q < 32'((1 << RunW) - 4));
+    if (rst_ni)
+      segment_length : assume (u_dut.u_arith_sva.cmd_count_q < 32'((1 << (RunW - 1)) - 4));
   end
 
   // The same holds for the command waiting in stage A, which induction cannot
   // see arrive when the coder has stalled for longer than its depth
   always_comb begin
-    if (rst_ni && u_dut.a_valid_q && (u_dut.a_cmd_q.kind == CmdBypass)) begin
-      assert (u_dut.a_cmd_q.count <= 3'd4);
-      assert ((u_dut.a_cmd_q.bypass_value >> u_dut.a_cmd_q.count) == '0);
+    if (rst_ni && u_dut.a_valid_q &&
+        ((u_dut.a_cmd_q.kind == CmdBypass) || (u_dut.a_cmd_q.kind == CmdRegular))) begin
+      a_cmd_count : assert (u_dut.a_cmd_q.count <= 3'd4);
+      a_cmd_value : assert ((u_dut.a_cmd_q.bypass_value >> u_dut.a_cmd_q.count) == '0);
     end
   end
 

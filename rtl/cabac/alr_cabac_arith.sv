@@ -1,10 +1,11 @@
 // Context store and binary arithmetic coder of alr_cabac.
 // A bin command reads its context in stage A, stage B updates range and
-// context and turns the bin into a shift and an addend for low, stage C
-// applies them to low and takes out a byte whenever eight bits are pending,
-// and stage D resolves carries by holding back the last byte and counting the
-// FF bytes behind it. All four stages move together, so the coder stalls as a
-// whole when its event FIFO is full.
+// context and turns the regular bin and the bypass bins that follow it into
+// one shift and one addend for low, stage C applies them to low and takes out
+// one or two bytes whenever eight or sixteen bits are pending, and stage D
+// resolves carries by holding back the last byte and counting the FF bytes
+// behind it. All four stages move together, so the coder stalls as a whole
+// only when its event FIFO is full.
 `include "alr_assert.svh"
 
 module alr_cabac_arith
@@ -29,8 +30,14 @@ module alr_cabac_arith
     output logic        idle_o
 );
 
-  localparam int unsigned LowW = 24;
-  localparam int unsigned PendW = 4;
+  localparam int unsigned LowW = 28;
+  localparam int unsigned PendW = 5;
+  localparam int unsigned ShiftW = 4;
+  localparam int unsigned AddendW = 20;
+  // A regular bin shifts by at most 7 and four bypass bins by 4
+  localparam int unsigned MaxShift = 11;
+  // At most 7 bits stay after a take-out, so 7 + MaxShift are ever pending
+  localparam int unsigned MaxPend = 18;
   localparam int unsigned EvtDepth = 4;
 
   typedef enum logic [2:0] {
@@ -57,14 +64,14 @@ module alr_cabac_arith
   logic         [                  23:0] ctu_shift_q;
   logic                                  b_ctx_we;
   logic         [                   6:0] b_state_new;
-  logic         [                   2:0] b_shift;
-  logic         [                  15:0] b_addend;
+  logic         [            ShiftW-1:0] b_shift;
+  logic         [           AddendW-1:0] b_addend;
   logic         [                   8:0] b_range_new;
 
   // Stage C
   logic                                  c_valid_q;
-  logic         [                   2:0] c_shift_q;
-  logic         [                  15:0] c_addend_q;
+  logic         [            ShiftW-1:0] c_shift_q;
+  logic         [           AddendW-1:0] c_addend_q;
   logic                                  c_row_end_q;
   logic         [              LowW-1:0] low_q;
   logic         [             PendW-1:0] pend_q;
@@ -74,6 +81,8 @@ module alr_cabac_arith
   // Stage D
   logic                                  d_valid_q;
   logic         [                   8:0] d_lead_q;
+  logic                                  d_two_q;
+  logic         [                   7:0] d_second_q;
   logic                                  d_drain_q;
   logic         [                   7:0] held_byte_q;
   logic         [              RunW-1:0] held_count_q;
@@ -160,11 +169,20 @@ module alr_cabac_arith
     else b_lps_shift = 3'd7;
   end
 
+  // The bypass bins of a command go after its regular bin, at the new range
+  logic [        8:0] b_bypass_range;
+  logic [       12:0] b_bypass_addend;
+  logic [ ShiftW-1:0] b_first_shift;
+  logic [AddendW-1:0] b_first_addend;
+
+  assign b_bypass_range  = (a_cmd_q.kind == CmdRegular) ? b_range_new : range_q;
+  assign b_bypass_addend = 13'(b_bypass_range * a_cmd_q.bypass_value);
+
   always_comb begin
     b_ctx_we = 1'b0;
     b_state_new = a_state_q;
-    b_shift = '0;
-    b_addend = '0;
+    b_first_shift = '0;
+    b_first_addend = '0;
     b_range_new = range_q;
     if (a_valid_q) begin
       case (a_cmd_q.kind)
@@ -175,34 +193,40 @@ module alr_cabac_arith
             if (b_rmps[8]) begin
               b_range_new = b_rmps;
             end else begin
-              b_shift = 3'd1;
-              b_range_new = {b_rmps[7:0], 1'b0};
+              b_first_shift = ShiftW'(1);
+              b_range_new   = {b_rmps[7:0], 1'b0};
             end
           end else begin
             b_state_new = {(b_pstate == 6'd0) ? !b_mps : b_mps, TransLps[b_pstate]};
-            b_shift = b_lps_shift;
+            b_first_shift = ShiftW'(b_lps_shift);
             b_range_new = 9'({b_lps, 1'b0} << (b_lps_shift - 3'd1));
-            b_addend = 16'({7'd0, b_rmps} << b_lps_shift);
+            b_first_addend = AddendW'({7'd0, b_rmps} << b_lps_shift);
           end
-        end
-        CmdBypass: begin
-          b_shift  = a_cmd_q.count;
-          b_addend = 16'(range_q * a_cmd_q.bypass_value);
         end
         CmdTerm: begin
           if (a_cmd_q.bin) begin
-            b_shift = 3'd7;
-            b_addend = 16'({7'd0, b_rterm} << 7);
+            b_first_shift = ShiftW'(7);
+            b_first_addend = AddendW'({7'd0, b_rterm} << 7);
             b_range_new = 9'd256;
           end else if (b_rterm[8]) begin
             b_range_new = b_rterm;
           end else begin
-            b_shift = 3'd1;
-            b_range_new = {b_rterm[7:0], 1'b0};
+            b_first_shift = ShiftW'(1);
+            b_range_new   = {b_rterm[7:0], 1'b0};
           end
         end
         default: ;
       endcase
+    end
+  end
+
+  // Bypass commands and the bypass bins of regular commands
+  always_comb begin
+    b_shift  = b_first_shift;
+    b_addend = b_first_addend;
+    if (a_valid_q && ((a_cmd_q.kind == CmdRegular) || (a_cmd_q.kind == CmdBypass))) begin
+      b_shift  = b_first_shift + ShiftW'(a_cmd_q.count);
+      b_addend = (b_first_addend << a_cmd_q.count) + AddendW'(b_bypass_addend);
     end
   end
 
@@ -261,20 +285,27 @@ module alr_cabac_arith
   assign ctu_bits_o = ctu_done_b ? ctu_bits_b : flush_bits_q;
 
   // Stage C: byte extraction, then the low update
-  logic             c_extract;
-  logic [      8:0] c_lead;
-  logic [ LowW-1:0] c_low_kept;
-  logic [PendW-1:0] c_pend_kept;
-  logic [ LowW-1:0] c_low_pre;
-  logic [      2:0] c_op_shift;
-  logic [     15:0] c_op_addend;
-  logic [ LowW-1:0] c_low_new;
-  logic [PendW-1:0] c_pend_new;
+  logic               c_extract;
+  logic               c_extract_two;
+  logic [        8:0] c_lead;
+  logic [       16:0] c_lead_two;
+  logic [  PendW-1:0] c_pend_kept;
+  logic [   LowW-1:0] c_low_kept;
+  logic [   LowW-1:0] c_low_pre;
+  logic [ ShiftW-1:0] c_op_shift;
+  logic [AddendW-1:0] c_op_addend;
+  logic [   LowW-1:0] c_low_new;
+  logic [  PendW-1:0] c_pend_new;
 
+  // Sixteen pending bits leave as two bytes at once, so low never falls behind
   assign c_extract = (pend_q >= PendW'(8));
+  assign c_extract_two = (pend_q >= PendW'(16));
   assign c_lead = 9'(low_q >> (pend_q + PendW'(1)));
-  assign c_low_kept = c_extract ? (low_q & ((LowW'(1) << (pend_q + PendW'(1))) - LowW'(1))) : low_q;
-  assign c_pend_kept = c_extract ? pend_q - PendW'(8) : pend_q;
+  assign c_lead_two = 17'(low_q >> (pend_q - PendW'(7)));
+  assign c_pend_kept = c_extract_two ? pend_q - PendW'(16) :
+                       c_extract ? pend_q - PendW'(8) : pend_q;
+  assign c_low_kept = c_extract ? (low_q & ((LowW'(1) << (c_pend_kept + PendW'(9))) - LowW'(1))) :
+                      low_q;
   assign c_pad = 3'(4'd8 - {1'b0, c_pend_kept[2:0]});
 
   always_comb begin
@@ -291,11 +322,11 @@ module alr_cabac_arith
       // Bit 8 of low is the last coded bit and the stop bit follows it
       FlushStop: begin
         c_low_pre  = {c_low_kept[LowW-1:9], c_low_kept[8], 1'b1, 7'd0};
-        c_op_shift = 3'd2;
+        c_op_shift = ShiftW'(2);
       end
       FlushPad: begin
         c_low_pre  = {c_low_kept[LowW-1:9], 9'd0};
-        c_op_shift = c_pad;
+        c_op_shift = ShiftW'(c_pad);
       end
       default: ;
     endcase
@@ -311,6 +342,8 @@ module alr_cabac_arith
       flush_q <= FlushIdle;
       d_valid_q <= 1'b0;
       d_lead_q <= '0;
+      d_two_q <= 1'b0;
+      d_second_q <= '0;
       d_drain_q <= 1'b0;
     end else if (clear_i) begin
       low_q <= '0;
@@ -325,7 +358,9 @@ module alr_cabac_arith
       low_q <= c_low_new;
       pend_q <= c_pend_new;
       d_valid_q <= c_extract;
-      d_lead_q <= c_lead;
+      d_lead_q <= c_extract_two ? c_lead_two[16:8] : c_lead;
+      d_two_q <= c_extract_two;
+      d_second_q <= c_lead_two[7:0];
       d_drain_q <= 1'b0;
       case (flush_q)
         FlushIdle: if (c_valid_q && c_row_end_q) flush_q <= FlushStop;
@@ -346,7 +381,18 @@ module alr_cabac_arith
   // The drain reaches stage D in the cycle after FlushBytes ends
   assign ctu_done_f = adv && d_drain_q;
 
-  // Stage D: carry resolution
+  // Stage D: carry resolution. The first byte may carry into the held run,
+  // and the second, taken from the same low, carries nothing.
+  logic            d_first_out;
+  logic            d_second_out;
+  logic [     7:0] d_mid_byte;
+  logic [RunW-1:0] d_mid_count;
+
+  assign d_first_out  = d_valid_q && (d_lead_q != 9'h0FF) && (held_count_q != '0);
+  assign d_mid_byte   = (d_lead_q != 9'h0FF) ? d_lead_q[7:0] : held_byte_q;
+  assign d_mid_count  = (d_lead_q != 9'h0FF) ? RunW'(1) : held_count_q + RunW'(1);
+  assign d_second_out = d_valid_q && d_two_q && (d_second_q != 8'hFF);
+
   always_comb begin
     evt_push = 1'b0;
     evt_in   = '0;
@@ -357,12 +403,21 @@ module alr_cabac_arith
       evt_in.run_len = held_count_q - RunW'(1);
       evt_in.run_value = 8'hFF;
       evt_in.last = 1'b1;
-    end else if (d_valid_q && (d_lead_q != 9'h0FF) && (held_count_q != '0)) begin
+    end else if (d_first_out) begin
+      // The second byte can only release the first, which has no run
       evt_push = 1'b1;
       evt_in.has_byte = 1'b1;
       evt_in.byte_value = held_byte_q + {7'd0, d_lead_q[8]};
       evt_in.run_len = held_count_q - RunW'(1);
       evt_in.run_value = d_lead_q[8] ? 8'h00 : 8'hFF;
+      evt_in.has_tail = d_second_out;
+      evt_in.tail_value = d_mid_byte;
+    end else if (d_second_out) begin
+      evt_push = 1'b1;
+      evt_in.has_byte = 1'b1;
+      evt_in.byte_value = d_mid_byte;
+      evt_in.run_len = d_mid_count - RunW'(1);
+      evt_in.run_value = 8'hFF;
     end
   end
 
@@ -378,11 +433,15 @@ module alr_cabac_arith
         held_byte_q  <= 8'hFF;
         held_count_q <= '0;
       end else if (d_valid_q) begin
-        if (d_lead_q == 9'h0FF) begin
-          held_count_q <= held_count_q + RunW'(1);
-        end else begin
-          held_byte_q  <= d_lead_q[7:0];
+        if (d_two_q && (d_second_q != 8'hFF)) begin
+          held_byte_q  <= d_second_q;
           held_count_q <= RunW'(1);
+        end else if (d_two_q) begin
+          held_byte_q  <= d_mid_byte;
+          held_count_q <= d_mid_count + RunW'(1);
+        end else begin
+          held_byte_q  <= d_mid_byte;
+          held_count_q <= d_mid_count;
         end
       end
     end
@@ -482,11 +541,15 @@ module alr_cabac_arith
 `endif
 
   `ALR_ASSERT(arith_range_norm, range_q >= 9'd256 && range_q <= 9'd510)
-  `ALR_ASSERT(arith_pend_bound, pend_q <= PendW'(14))
+  `ALR_ASSERT(arith_pend_bound, pend_q <= PendW'(MaxPend))
+  `ALR_ASSERT(arith_shift_bound, a_valid_q |-> b_shift <= ShiftW'(MaxShift))
+  `ALR_ASSERT(
+      arith_pair_kind,
+      cmd_valid_i && cmd_i.count != '0 |-> cmd_i.kind == CmdRegular || cmd_i.kind == CmdBypass)
   `ALR_ASSERT(arith_ctx_index, cmd_valid_i |-> cmd_i.ctx < CtxW'(NumCtx))
   `ALR_ASSERT(arith_no_first_carry, d_valid_q && d_lead_q[8] |-> held_count_q != '0)
   `ALR_ASSERT(arith_drain_has_byte, d_drain_q |-> held_count_q != '0)
-  `ALR_ASSERT(arith_run_bound, d_valid_q |-> held_count_q != '1)
+  `ALR_ASSERT(arith_run_bound, d_valid_q |-> held_count_q < RunW'('1) - RunW'(1))
   `ALR_ASSERT(arith_row_end_term,
               a_valid_q && a_cmd_q.row_end |-> a_cmd_q.kind == CmdTerm && a_cmd_q.bin)
   `ALR_ASSERT(arith_init_quiet, init_stage_q |-> !(adv && b_ctx_we))
@@ -495,5 +558,7 @@ module alr_cabac_arith
   `ALR_ASSERT_KNOWN(arith_cmd_ready_known, cmd_ready_o)
   `ALR_COVER(arith_long_run, d_valid_q && d_lead_q == 9'h0FF && held_count_q > RunW'(8))
   `ALR_COVER(arith_carry_run, d_valid_q && d_lead_q[8] && held_count_q > RunW'(4))
+  `ALR_COVER(arith_two_bytes, d_valid_q && d_two_q && d_first_out && d_second_out)
+  `ALR_COVER(arith_pair, cmd_take && cmd_i.kind == CmdRegular && cmd_i.count == 3'd4)
 
 endmodule

@@ -1,6 +1,7 @@
 // Binarizer of one CTU: SAO syntax, then the CU records in z-order with
 // their split flags and prediction syntax, then end_of_slice_segment_flag.
-// Each state sends at most one bin command a cycle. The transform tree of a
+// Each state sends at most one bin command a cycle, and a regular bin that is
+// followed by a bypass string carries the string's first group. The transform tree of a
 // CU is handed to alr_cabac_tu, which drives the command port until it is
 // done. The split depth and skip flag of the left column and the row above
 // are kept here for context selection.
@@ -61,7 +62,6 @@ module alr_cabac_bin
     BMvdGt0Y,
     BMvdGt1X,
     BMvdGt1Y,
-    BMvdX,
     BMvdY,
     BMvp,
     BRqt,
@@ -235,6 +235,44 @@ module alr_cabac_bin
   assign mvd_abs_x = mvd_x[15] ? 16'(-mvd_x) : 16'(mvd_x);
   assign mvd_abs_y = mvd_y[15] ? 16'(-mvd_y) : 16'(mvd_y);
 
+  // Bypass strings that follow a regular bin
+  bin_str_t merge_str;
+  bin_str_t chroma_str;
+  bin_str_t mvd_x_str;
+  bin_str_t mvd_y_str;
+  bin_str_t mvd_first_str;
+  bin_str_t pair_rest;
+  logic     intra_last_pu;
+
+  assign merge_str = unary_string(6'(cu_q.merge_idx[pu_q[0]]) - 6'd1, 6'd3);
+  assign chroma_str = fixed_string(8'(cu_q.chroma_pred_mode), 4'd2);
+  assign mvd_x_str = (mvd_abs_x > 16'd1) ? eg_string(
+      17'(mvd_abs_x - 16'd2), 2'd1, 1'b1, mvd_x[15]
+  ) : {mvd_x[15], {(StrW - 1) {1'b0}}, StrLenW'(1)};
+  assign mvd_y_str = (mvd_abs_y > 16'd1) ? eg_string(
+      17'(mvd_abs_y - 16'd2), 2'd1, 1'b1, mvd_y[15]
+  ) : {mvd_y[15], {(StrW - 1) {1'b0}}, StrLenW'(1)};
+  assign mvd_first_str = (mvd_x != '0) ? mvd_x_str : mvd_y_str;
+  assign intra_last_pu = (3'(pu_q) + 3'd1 == num_pu);
+
+  // The prefix of the first intra mode comes with the last prev_intra_luma_pred_flag
+  bin_str_t intra_first_str;
+
+  assign intra_first_str = cu_q.prev_intra_flag[0] ? unary_string(
+      6'(cu_q.mpm_idx[0]), 6'd2
+  ) : fixed_string(
+      8'(cu_q.rem_mode[0]), 4'd5
+  );
+
+  // What is left of the string after the pair, sent from BStr
+  always_comb begin
+    case (state_q)
+      BPrevIntra: pair_rest = string_rest(intra_first_str);
+      BMvdGt1X: pair_rest = string_rest(mvd_x_str);
+      default: pair_rest = string_rest(mvd_first_str);
+    endcase
+  end
+
   // Part mode bins: intra 8x8 takes one, inter up to four
   logic     part_horizontal;
   logic     part_symmetric;
@@ -260,15 +298,13 @@ module alr_cabac_bin
           part_cmd = regular_bin(CtxPartMode + 1, part_horizontal);
           part_last_bin = (log2_size == 3'd3) || !cfg_i.amp_en;
         end
-        3'd2: begin
-          part_cmd = regular_bin(CtxPartMode + 3, part_symmetric);
-          part_last_bin = part_symmetric;
-        end
+        // The AMP position bin travels with the bin before it
         default: begin
-          part_cmd = '0;
-          part_cmd.kind = CmdBypass;
-          part_cmd.count = 3'd1;
-          part_cmd.bypass_value = {3'd0, (cu_q.part == Part2NxnD) || (cu_q.part == PartnRx2N)};
+          part_cmd = regular_bin(CtxPartMode + 3, part_symmetric);
+          if (!part_symmetric) begin
+            part_cmd.count = 3'd1;
+            part_cmd.bypass_value = {3'd0, (cu_q.part == Part2NxnD) || (cu_q.part == PartnRx2N)};
+          end
         end
       endcase
     end
@@ -323,6 +359,10 @@ module alr_cabac_bin
       BSaoType: begin
         emit_valid = (sao_comp_q != 2'd2);
         emit_cmd   = regular_bin(CtxSaoType, sao_type != SaoOff);
+        if (sao_type != SaoOff) begin
+          emit_cmd.count = 3'd1;
+          emit_cmd.bypass_value = {3'd0, (sao_type == SaoEdge)};
+        end
       end
       BSplit32: begin
         emit_valid = (x8 == '0) && (y8 == '0) && node32_inside;
@@ -347,10 +387,12 @@ module alr_cabac_bin
       BPrevIntra: begin
         emit_valid = 1'b1;
         emit_cmd   = regular_bin(CtxPrevIntra, cu_q.prev_intra_flag[pu_q]);
+        if (intra_last_pu) emit_cmd = regular_pair(emit_cmd, intra_first_str);
       end
       BChroma: begin
         emit_valid = 1'b1;
         emit_cmd   = regular_bin(CtxChromaPred, cu_q.chroma_pred_mode != 3'd4);
+        if (cu_q.chroma_pred_mode != 3'd4) emit_cmd = regular_pair(emit_cmd, chroma_str);
       end
       BMergeFlag: begin
         emit_valid = 1'b1;
@@ -359,6 +401,7 @@ module alr_cabac_bin
       BMergeIdx: begin
         emit_valid = 1'b1;
         emit_cmd   = regular_bin(CtxMergeIdx, cu_q.merge_idx[pu_q[0]] != '0);
+        if (cu_q.merge_idx[pu_q[0]] != '0) emit_cmd = regular_pair(emit_cmd, merge_str);
       end
       BMvdGt0X: begin
         emit_valid = 1'b1;
@@ -368,13 +411,15 @@ module alr_cabac_bin
         emit_valid = 1'b1;
         emit_cmd   = regular_bin(CtxMvdG0, mvd_y != '0);
       end
+      // The last greater-1 flag carries the first group of the first string
       BMvdGt1X: begin
         emit_valid = (mvd_x != '0);
         emit_cmd   = regular_bin(CtxMvdG1, mvd_abs_x > 16'd1);
+        if (mvd_y == '0) emit_cmd = regular_pair(emit_cmd, mvd_x_str);
       end
       BMvdGt1Y: begin
         emit_valid = (mvd_y != '0);
-        emit_cmd   = regular_bin(CtxMvdG1, mvd_abs_y > 16'd1);
+        emit_cmd   = regular_pair(regular_bin(CtxMvdG1, mvd_abs_y > 16'd1), mvd_first_str);
       end
       BMvp: begin
         emit_valid = !is_skip && !cu_q.merge_flag[pu_q[0]];
@@ -464,11 +509,6 @@ module alr_cabac_bin
             if (sao_type == SaoOff) begin
               sao_comp_q <= sao_comp_q + 2'd1;
               state_q <= (sao_comp_q == 2'd2) ? BCuRead : BSaoType;
-            end else if (sao_comp_q != 2'd2) begin
-              str_q <= {(sao_type == SaoEdge), {(StrW - 1) {1'b0}}};
-              str_len_q <= StrLenW'(1);
-              state_q <= BStr;
-              ret_q <= BSaoOffset;
             end else begin
               state_q <= BSaoOffset;
             end
@@ -532,9 +572,14 @@ module alr_cabac_bin
         BPrevIntra: begin
           if (cmd_ready_i) begin
             pu_q <= pu_q + 2'd1;
-            if (3'(pu_q) + 3'd1 == num_pu) begin
-              pu_q <= '0;
-              state_q <= BIntraMode;
+            if (intra_last_pu) begin
+              pu_q <= 2'd1;
+              state_q <= (num_pu == 3'd1) ? BChroma : BIntraMode;
+              if (pair_rest.len != '0) begin
+                {str_q, str_len_q} <= pair_rest;
+                ret_q <= (num_pu == 3'd1) ? BChroma : BIntraMode;
+                state_q <= BStr;
+              end
             end
           end
         end
@@ -548,17 +593,7 @@ module alr_cabac_bin
           state_q <= BStr;
           ret_q <= (3'(pu_q) + 3'd1 == num_pu) ? BChroma : BIntraMode;
         end
-        BChroma: begin
-          if (cmd_ready_i) begin
-            if (cu_q.chroma_pred_mode != 3'd4) begin
-              {str_q, str_len_q} <= fixed_string(8'(cu_q.chroma_pred_mode), 4'd2);
-              state_q <= BStr;
-              ret_q <= BTreeStart;
-            end else begin
-              state_q <= BTreeStart;
-            end
-          end
-        end
+        BChroma: if (cmd_ready_i) state_q <= BTreeStart;
 
         // Inter prediction syntax
         BMergeFlag: begin
@@ -566,43 +601,42 @@ module alr_cabac_bin
             state_q <= cu_q.merge_flag[pu_q[0]] ? BMergeIdx : BMvdGt0X;
           end
         end
-        BMergeIdx: begin
-          if (cmd_ready_i) begin
-            if (cu_q.merge_idx[pu_q[0]] != '0) begin
-              {str_q, str_len_q} <= unary_string(6'(cu_q.merge_idx[pu_q[0]]) - 6'd1, 6'd3);
-              state_q <= BStr;
-              ret_q <= BMvp;
-            end else begin
+        BMergeIdx: if (cmd_ready_i) state_q <= BMvp;
+        BMvdGt0X:  if (cmd_ready_i) state_q <= BMvdGt0Y;
+        BMvdGt0Y:  if (cmd_ready_i) state_q <= BMvdGt1X;
+        // With both components zero no string follows
+        BMvdGt1X: begin
+          if (step) begin
+            state_q <= BMvdGt1Y;
+            if (emit_valid && (mvd_y == '0)) begin
               state_q <= BMvp;
+              if (pair_rest.len != '0) begin
+                {str_q, str_len_q} <= pair_rest;
+                ret_q <= BMvp;
+                state_q <= BStr;
+              end
             end
           end
         end
-        BMvdGt0X: if (cmd_ready_i) state_q <= BMvdGt0Y;
-        BMvdGt0Y: if (cmd_ready_i) state_q <= BMvdGt1X;
-        BMvdGt1X: if (step) state_q <= BMvdGt1Y;
-        BMvdGt1Y: if (step) state_q <= BMvdX;
-        BMvdX: begin
-          state_q <= BMvdY;
-          if (mvd_x != '0) begin
-            if (mvd_abs_x > 16'd1) begin
-              {str_q, str_len_q} <= eg_string(17'(mvd_abs_x - 16'd2), 2'd1, 1'b1, mvd_x[15]);
-            end else begin
-              {str_q, str_len_q} <= {mvd_x[15], {(StrW - 1) {1'b0}}, StrLenW'(1)};
+        BMvdGt1Y: begin
+          if (step) begin
+            state_q <= BMvp;
+            if (emit_valid) begin
+              state_q <= (mvd_x != '0) ? BMvdY : BMvp;
+              if (pair_rest.len != '0) begin
+                {str_q, str_len_q} <= pair_rest;
+                ret_q <= (mvd_x != '0) ? BMvdY : BMvp;
+                state_q <= BStr;
+              end
             end
-            state_q <= BStr;
-            ret_q   <= BMvdY;
           end
         end
         BMvdY: begin
           state_q <= BMvp;
           if (mvd_y != '0) begin
-            if (mvd_abs_y > 16'd1) begin
-              {str_q, str_len_q} <= eg_string(17'(mvd_abs_y - 16'd2), 2'd1, 1'b1, mvd_y[15]);
-            end else begin
-              {str_q, str_len_q} <= {mvd_y[15], {(StrW - 1) {1'b0}}, StrLenW'(1)};
-            end
+            {str_q, str_len_q} <= mvd_y_str;
             state_q <= BStr;
-            ret_q   <= BMvp;
+            ret_q <= BMvp;
           end
         end
 

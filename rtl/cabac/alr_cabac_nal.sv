@@ -1,4 +1,4 @@
-// NAL byte path of alr_cabac: expands the coder's byte runs, merges header
+// NAL byte path of alr_cabac: expands the coder's byte runs and tail bytes, merges header
 // and slice data bytes in stream order, inserts emulation prevention bytes
 // and packs the bytes into 8-byte words, starting a new word at every NAL
 // unit. Each step takes one byte a cycle.
@@ -37,14 +37,18 @@ module alr_cabac_nal
   logic                  exp_final;
   logic                  exp_take;
 
+  // Byte, then the run, then the tail byte
   always_comb begin
     exp_valid = run_valid_q;
     if (!run_byte_sent_q && run_evt_q.has_byte) begin
       exp_value = run_evt_q.byte_value;
-      exp_final = (run_evt_q.run_len == '0);
-    end else begin
+      exp_final = (run_evt_q.run_len == '0) && !run_evt_q.has_tail;
+    end else if (run_left_q != '0) begin
       exp_value = run_evt_q.run_value;
-      exp_final = (run_left_q == RunW'(1));
+      exp_final = (run_left_q == RunW'(1)) && !run_evt_q.has_tail;
+    end else begin
+      exp_value = run_evt_q.tail_value;
+      exp_final = 1'b1;
     end
     exp_last = exp_final && run_evt_q.last;
   end
@@ -63,7 +67,7 @@ module alr_cabac_nal
       run_left_q <= '0;
     end else begin
       if (evt_valid_i && evt_ready_o) begin
-        run_valid_q <= evt_i.has_byte || (evt_i.run_len != '0);
+        run_valid_q <= evt_i.has_byte || (evt_i.run_len != '0) || evt_i.has_tail;
         run_evt_q <= evt_i;
         run_byte_sent_q <= !evt_i.has_byte;
         run_left_q <= evt_i.run_len;
@@ -72,7 +76,7 @@ module alr_cabac_nal
           run_valid_q <= 1'b0;
         end else if (!run_byte_sent_q && run_evt_q.has_byte) begin
           run_byte_sent_q <= 1'b1;
-        end else begin
+        end else if (run_left_q != '0) begin
           run_left_q <= run_left_q - RunW'(1);
         end
       end
@@ -244,5 +248,7 @@ module alr_cabac_nal
   `ALR_ASSERT(nal_word_short_end, word_valid_o && word_o.count != 4'd8 |-> word_o.nal_last)
   `ALR_COVER(nal_ep_inserted, ep_insert && ep_load)
   `ALR_COVER(nal_long_run, run_valid_q && run_left_q > RunW'(16))
+  `ALR_COVER(nal_tail_byte, exp_take && run_byte_sent_q && run_left_q == '0 && run_evt_q.has_tail)
+  `ALR_ASSERT(nal_tail_not_last, evt_valid_i && evt_i.has_tail |-> !evt_i.last)
 
 endmodule

@@ -37,7 +37,8 @@ package alr_cabac_pkg;
     CmdStart = 2'd3
   } cmd_kind_e;
 
-  // Bypass bins are right-aligned in bypass_value, the first bin being bit count-1
+  // Bypass bins are right-aligned in bypass_value, the first bin being bit count-1.
+  // A regular command may carry up to four bypass bins coded after its bin.
   typedef struct packed {
     cmd_kind_e       kind;
     logic [CtxW-1:0] ctx;
@@ -57,6 +58,8 @@ package alr_cabac_pkg;
     logic [7:0]      byte_value;
     logic [RunW-1:0] run_len;
     logic [7:0]      run_value;
+    logic            has_tail;
+    logic [7:0]      tail_value;
     logic            last;
   } coder_evt_t;
 
@@ -626,6 +629,25 @@ package alr_cabac_pkg;
     c.ctx = CtxW'(ctx);
     c.bin = bin;
     return c;
+  endfunction
+
+  // Regular bin followed by the first group of a bypass string
+  function automatic bin_cmd_t regular_pair(input bin_cmd_t regular, input bin_str_t str);
+    bin_cmd_t c;
+    logic [2:0] count;
+    c = regular;
+    count = (str.len > StrLenW'(4)) ? 3'd4 : 3'(str.len);
+    c.count = count;
+    c.bypass_value = 4'(str.bits[StrW-1-:4] >> (3'd4 - count));
+    return c;
+  endfunction
+
+  // What is left of a bypass string after its first group
+  function automatic bin_str_t string_rest(input bin_str_t str);
+    bin_str_t rest;
+    rest.bits = str.bits << 4;
+    rest.len  = (str.len > StrLenW'(4)) ? str.len - StrLenW'(4) : '0;
+    return rest;
   endfunction
 
 endpackage

@@ -4,7 +4,10 @@
 // position (a 4x4 block is taken straight from its first-pass read), and the
 // sub-blocks are coded from there back to the first: coded sub-block flag,
 // significance flags, greater-1 and greater-2 flags, signs, and the remaining
-// levels through a two-stage codeword pipeline that fills during the signs.
+// levels through a two-stage codeword pipeline that fills during the greater-1
+// and greater-2 flags and the signs. The last prefix bin carries the first group of the
+// last-position suffix, and the last greater-1 or greater-2 flag of a
+// sub-block carries its first group of signs.
 `include "alr_assert.svh"
 
 module alr_cabac_resid
@@ -271,7 +274,6 @@ module alr_cabac_resid
   logic        any_gt1_q;
   logic        gt2_valid_q;
   logic [ 3:0] gt2_n_q;
-  logic [15:0] visited_q;
   logic [15:0] need_rem_q;
   logic [ 3:0] gt1_n;
   logic [ 2:0] ctx_set;
@@ -287,8 +289,41 @@ module alr_cabac_resid
                    3'd2 + {2'd0, prev_any_gt1_q};
 
   // Sign string
-  logic [    15:0] sign_str_q;
-  logic [     4:0] sign_len_q;
+  logic [15:0] sign_str_q;
+  logic [ 4:0] sign_len_q;
+
+  // Which levels code a remaining value follows from the levels alone, so it
+  // is set when the greater-1 flags start, and the codewords fill meanwhile
+  logic [15:0] rem_visited_q;
+  logic        rem_gt2_valid_q;
+  logic [ 3:0] rem_gt2_n_q;
+  logic [15:0] flag_visited;
+  logic        flag_gt2_valid;
+  logic [ 3:0] flag_gt2_n;
+  logic [15:0] flag_need_rem;
+
+  always_comb begin
+    logic [3:0] seen;
+    seen = '0;
+    flag_visited = '0;
+    flag_gt2_valid = 1'b0;
+    flag_gt2_n = '0;
+    for (int n = 15; n >= 0; n--) begin
+      if (sig_q[n] && (seen != 4'd8)) begin
+        flag_visited[n] = 1'b1;
+        seen = seen + 4'd1;
+        if (!flag_gt2_valid && (abs_q[n] > 16'd1)) begin
+          flag_gt2_valid = 1'b1;
+          flag_gt2_n = 4'(n);
+        end
+      end
+    end
+    for (int n = 0; n < 16; n++) begin
+      if (!flag_visited[n]) flag_need_rem[n] = sig_q[n];
+      else if (flag_gt2_valid && (4'(n) == flag_gt2_n)) flag_need_rem[n] = (abs_q[n] > 16'd2);
+      else flag_need_rem[n] = (abs_q[n] > 16'd1);
+    end
+  end
 
   // Remaining levels: select stage and codeword stage
   logic [     2:0] rice_q;
@@ -315,8 +350,8 @@ module alr_cabac_resid
     for (int n = 0; n < 16; n++) begin
       if (need_rem_q[n]) rem_n = 4'(n);
     end
-    if (!visited_q[rem_n]) rem_base = 16'd1;
-    else if (gt2_valid_q && (rem_n == gt2_n_q)) rem_base = 16'd3;
+    if (!rem_visited_q[rem_n]) rem_base = 16'd1;
+    else if (rem_gt2_valid_q && (rem_n == rem_gt2_n_q)) rem_base = 16'd3;
     else rem_base = 16'd2;
     rem_value = abs_q[rem_n] - rem_base;
     rice_next = rice_q;
@@ -343,6 +378,30 @@ module alr_cabac_resid
       rem_suffix = escape & ((17'd1 << escape_msb) - 17'd1);
     end
   end
+
+  // Regular bins that carry the first group of the bypass string after them
+  logic     y_final;
+  logic     gt1_final;
+  logic     gt1_to_sign;
+  logic     gt1_pair;
+  bin_str_t suffix_str;
+  bin_str_t suffix_rest;
+  bin_str_t sign_str;
+  bin_str_t sign_rest;
+
+  assign y_final = (prefix_bin_q == last_group_y) || (prefix_bin_q + 4'd1 == prefix_max);
+  assign suffix_str.bits = last_suffix_string(last_x_q, last_group_x, last_y_q, last_group_y);
+  assign suffix_str.len = last_suffix_length(last_group_x, last_group_y);
+  assign suffix_rest = string_rest(suffix_str);
+  assign sign_str.bits = {sign_str_q, (StrW - 16)'(0)};
+  assign sign_str.len = StrLenW'(sign_len_q);
+  assign sign_rest = string_rest(sign_str);
+
+  // With no greater-1 flag equal to 1 there is no greater-2 flag, and the last
+  // greater-1 flag carries the signs instead
+  assign gt1_final = (gt1_count_q == 4'd7) || ((gt1_left_q & ~(16'd1 << gt1_n)) == '0);
+  assign gt1_to_sign = gt1_final && !gt2_valid_q && (abs_q[gt1_n] <= 16'd1);
+  assign gt1_pair = gt1_to_sign;
 
   // Bin command of the current state
   logic           emit_valid;
@@ -376,6 +435,7 @@ module alr_cabac_resid
           CtxLastY + 32'(last_ctx_offset) + 32'(prefix_bin_q >> last_ctx_shift),
           prefix_bin_q < last_group_y
         );
+        if (y_final) emit_cmd = regular_pair(emit_cmd, suffix_str);
       end
       RLastSuffix: begin
         emit_valid = (rem_len_q != '0);
@@ -395,10 +455,12 @@ module alr_cabac_resid
         emit_valid = 1'b1;
         emit_cmd = regular_bin(CtxGt1 + 32'(ctx_set) * 4 + 32'(gt1_ctx_q) + (chroma ? 16 : 0),
                                abs_q[gt1_n] > 16'd1);
+        if (gt1_pair) emit_cmd = regular_pair(emit_cmd, sign_str);
       end
       RGt2: begin
         emit_valid = gt2_valid_q;
-        emit_cmd   = regular_bin(CtxGt2 + 32'(ctx_set) + (chroma ? 4 : 0), abs_q[gt2_n_q] > 16'd2);
+        emit_cmd = regular_pair(regular_bin(CtxGt2 + 32'(ctx_set) + (chroma ? 4 : 0),
+                                            abs_q[gt2_n_q] > 16'd2), sign_str);
       end
       RSign: begin
         emit_valid = (sign_len_q != '0);
@@ -421,7 +483,8 @@ module alr_cabac_resid
   // Remaining-level pipeline; it starts filling while the signs are sent
   logic rem_phase;
 
-  assign rem_phase = (state_q == RSign) || (state_q == RRem);
+  assign rem_phase = (state_q == RGt1) || (state_q == RGt2) || (state_q == RSign) ||
+                     (state_q == RRem);
   assign rem_str_free = (rem_len_q == '0) ||
                         ((state_q == RRem) && emit_take && (rem_len_q <= 6'd4));
   assign sel_take = rem_phase && sel_valid_q && rem_str_free;
@@ -464,6 +527,14 @@ module alr_cabac_resid
 
   // Sequencer
   logic sb_done;
+  logic last_done;
+  logic rem_pending;
+
+  // A fill in this cycle leaves need_rem_q set, so it counts as pending
+  assign rem_pending = (need_rem_q != '0) || sel_valid_q || (rem_len_q != '0);
+
+  assign last_done = ((state_q == RLastY) && emit_take && y_final && (suffix_rest.len == '0)) ||
+                     ((state_q == RLastSuffix) && emit_take && (rem_len_q <= 6'd4));
 
   assign req_ready_o = (state_q == RIdle);
   assign sb_done = (sb_i_q == '0);
@@ -494,8 +565,10 @@ module alr_cabac_resid
       any_gt1_q <= 1'b0;
       gt2_valid_q <= 1'b0;
       gt2_n_q <= '0;
-      visited_q <= '0;
       need_rem_q <= '0;
+      rem_visited_q <= '0;
+      rem_gt2_valid_q <= 1'b0;
+      rem_gt2_n_q <= '0;
       sign_str_q <= '0;
       sign_len_q <= '0;
       rice_q <= '0;
@@ -622,10 +695,10 @@ module alr_cabac_resid
         RLastY: begin
           if (emit_take) begin
             prefix_bin_q <= prefix_bin_q + 4'd1;
-            if ((prefix_bin_q == last_group_y) || (prefix_bin_q + 4'd1 == prefix_max)) begin
+            if (y_final) begin
               state_q   <= RLastSuffix;
-              rem_str_q <= last_suffix_string(last_x_q, last_group_x, last_y_q, last_group_y);
-              rem_len_q <= last_suffix_length(last_group_x, last_group_y);
+              rem_str_q <= suffix_rest.bits;
+              rem_len_q <= suffix_rest.len;
             end
           end
         end
@@ -634,23 +707,6 @@ module alr_cabac_resid
           if (emit_take) begin
             rem_str_q <= rem_str_q << 4;
             rem_len_q <= rem_len_q - 6'(emit_count);
-          end
-          if (rem_len_q == '0 || (emit_take && rem_len_q <= 6'd4)) begin
-            rem_len_q <= '0;
-            state_q <= RSig;
-            sig_n_q <= last_n_q - 4'd1;
-            sig_seen_q <= 1'b1;
-            sign_str_q <= {sign_q[last_n_q], 15'd0};
-            sign_len_q <= 5'd1;
-            if (last_n_q == '0) begin
-              state_q <= RGt1;
-              gt1_left_q <= sig_q;
-              gt1_count_q <= '0;
-              gt1_ctx_q <= 2'd1;
-              any_gt1_q <= 1'b0;
-              gt2_valid_q <= 1'b0;
-              visited_q <= '0;
-            end
           end
         end
 
@@ -685,7 +741,13 @@ module alr_cabac_resid
               gt1_ctx_q <= 2'd1;
               any_gt1_q <= 1'b0;
               gt2_valid_q <= 1'b0;
-              visited_q <= '0;
+              need_rem_q <= flag_need_rem;
+              rem_visited_q <= flag_visited;
+              rem_gt2_valid_q <= flag_gt2_valid;
+              rem_gt2_n_q <= flag_gt2_n;
+              rice_q <= '0;
+              sel_valid_q <= 1'b0;
+              rem_len_q <= '0;
               if (sig_q == '0) begin
                 state_q <= RIdle;
                 done_o  <= sb_done;
@@ -701,7 +763,6 @@ module alr_cabac_resid
         RGt1: begin
           if (emit_take) begin
             gt1_left_q[gt1_n] <= 1'b0;
-            visited_q[gt1_n] <= 1'b1;
             gt1_count_q <= gt1_count_q + 4'd1;
             if (abs_q[gt1_n] > 16'd1) begin
               gt1_ctx_q <= '0;
@@ -714,15 +775,24 @@ module alr_cabac_resid
               gt1_ctx_q <= gt1_ctx_q + 2'd1;
             end
             // With every flag so far equal to 0 there is no greater-2 flag
-            if ((gt1_count_q == 4'd7) || ((gt1_left_q & ~(16'd1 << gt1_n)) == '0)) begin
+            if (gt1_final) begin
               state_q <= RGt2;
-              if (!gt2_valid_q && (abs_q[gt1_n] <= 16'd1)) begin
+              if (gt1_pair) begin
                 state_q <= RSign;
                 prev_any_gt1_q <= 1'b0;
-                need_rem_q <= sig_q & ~(visited_q | (16'd1 << gt1_n));
-                rice_q <= '0;
-                sel_valid_q <= 1'b0;
-                rem_len_q <= '0;
+                sign_str_q <= sign_rest.bits[StrW-1-:16];
+                sign_len_q <= 5'(sign_rest.len);
+                if (sign_rest.len == '0) begin
+                  state_q <= RRem;
+                  if (!rem_pending) begin
+                    state_q <= RIdle;
+                    done_o  <= sb_done;
+                    if (!sb_done) begin
+                      state_q <= RSbStart;
+                      sb_i_q  <= sb_i_q - 6'd1;
+                    end
+                  end
+                end
               end
             end
           end
@@ -732,10 +802,21 @@ module alr_cabac_resid
           if (emit_take || !emit_valid) begin
             state_q <= RSign;
             prev_any_gt1_q <= any_gt1_q;
-            need_rem_q <= (sig_q & ~visited_q) | rem_after_gt(visited_q, gt2_valid_q, gt2_n_q);
-            rice_q <= '0;
-            sel_valid_q <= 1'b0;
-            rem_len_q <= '0;
+            if (emit_take) begin
+              sign_str_q <= sign_rest.bits[StrW-1-:16];
+              sign_len_q <= 5'(sign_rest.len);
+              if (sign_rest.len == '0) begin
+                state_q <= RRem;
+                if (!rem_pending) begin
+                  state_q <= RIdle;
+                  done_o  <= sb_done;
+                  if (!sb_done) begin
+                    state_q <= RSbStart;
+                    sb_i_q  <= sb_i_q - 6'd1;
+                  end
+                end
+              end
+            end
           end
         end
 
@@ -757,38 +838,12 @@ module alr_cabac_resid
               end
             end
           end
-          if (sel_take) begin
-            rem_str_q   <= rem_string(sel_ones_q, sel_suffix_len_q, sel_suffix_q);
-            rem_len_q   <= 6'(sel_ones_q) + 6'd1 + 6'(sel_suffix_len_q);
-            sel_valid_q <= 1'b0;
-          end
-          if (sel_fill) begin
-            sel_valid_q <= 1'b1;
-            sel_ones_q <= rem_ones;
-            sel_suffix_len_q <= rem_suffix_len;
-            sel_suffix_q <= rem_suffix;
-            rice_q <= rice_next;
-            need_rem_q[rem_n] <= 1'b0;
-          end
         end
 
         RRem: begin
           if (emit_take) begin
             rem_str_q <= rem_str_q << 4;
             rem_len_q <= rem_len_q - 6'(emit_count);
-          end
-          if (sel_take) begin
-            rem_str_q   <= rem_string(sel_ones_q, sel_suffix_len_q, sel_suffix_q);
-            rem_len_q   <= 6'(sel_ones_q) + 6'd1 + 6'(sel_suffix_len_q);
-            sel_valid_q <= 1'b0;
-          end
-          if (sel_fill) begin
-            sel_valid_q <= 1'b1;
-            sel_ones_q <= rem_ones;
-            sel_suffix_len_q <= rem_suffix_len;
-            sel_suffix_q <= rem_suffix;
-            rice_q <= rice_next;
-            need_rem_q[rem_n] <= 1'b0;
           end
           if ((need_rem_q == '0) && !sel_valid_q && rem_str_free) begin
             rem_len_q <= '0;
@@ -804,19 +859,47 @@ module alr_cabac_resid
 
         default: state_q <= RIdle;
       endcase
+
+      // Remaining-level pipeline
+      if (sel_take) begin
+        rem_str_q   <= rem_string(sel_ones_q, sel_suffix_len_q, sel_suffix_q);
+        rem_len_q   <= 6'(sel_ones_q) + 6'd1 + 6'(sel_suffix_len_q);
+        sel_valid_q <= 1'b0;
+      end
+      if (sel_fill) begin
+        sel_valid_q <= 1'b1;
+        sel_ones_q <= rem_ones;
+        sel_suffix_len_q <= rem_suffix_len;
+        sel_suffix_q <= rem_suffix;
+        rice_q <= rice_next;
+        need_rem_q[rem_n] <= 1'b0;
+      end
+
+      // The last position is complete: its sign opens the sign string
+      if (last_done) begin
+        rem_len_q <= '0;
+        state_q <= RSig;
+        sig_n_q <= last_n_q - 4'd1;
+        sig_seen_q <= 1'b1;
+        sign_str_q <= {sign_q[last_n_q], 15'd0};
+        sign_len_q <= 5'd1;
+        if (last_n_q == '0) begin
+          state_q <= RGt1;
+          gt1_left_q <= sig_q;
+          gt1_count_q <= '0;
+          gt1_ctx_q <= 2'd1;
+          any_gt1_q <= 1'b0;
+          gt2_valid_q <= 1'b0;
+          need_rem_q <= flag_need_rem;
+          rem_visited_q <= flag_visited;
+          rem_gt2_valid_q <= flag_gt2_valid;
+          rem_gt2_n_q <= flag_gt2_n;
+          rice_q <= '0;
+          sel_valid_q <= 1'b0;
+        end
+      end
     end
   end
-
-  // Levels among the first eight that need a remaining value
-  function automatic logic [15:0] rem_after_gt(input logic [15:0] visited, input logic gt2_valid,
-                                               input logic [3:0] gt2_n);
-    logic [15:0] need;
-    for (int n = 0; n < 16; n++) begin
-      if (gt2_valid && (4'(n) == gt2_n)) need[n] = visited[n] && (abs_q[n] > 16'd2);
-      else need[n] = visited[n] && (abs_q[n] > 16'd1);
-    end
-    return need;
-  endfunction
 
   function automatic logic [StrW-1:0] rem_string(
       input logic [4:0] ones, input logic [4:0] suffix_len, input logic [16:0] suffix);
@@ -853,6 +936,10 @@ module alr_cabac_resid
   `ALR_ASSERT(resid_prefetch_order, sb_load |-> !pf_pending_q[1] && !pf_issue_q)
   `ALR_ASSERT(resid_str_len, rem_len_q <= 6'(StrW))
   `ALR_ASSERT(resid_no_req_when_busy, req_valid_i |-> state_q == RIdle)
+  `ALR_ASSERT(resid_suffix_sent, state_q == RLastSuffix |-> rem_len_q != '0)
+  `ALR_ASSERT(resid_sign_sent, state_q == RSign |-> sign_len_q != '0)
+  `ALR_ASSERT(resid_gt2_flag, state_q == RGt2 |-> gt2_valid_q)
+  `ALR_COVER(resid_sign_pair_done, state_q == RGt1 && emit_take && gt1_pair && sign_rest.len == '0)
   // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
   `ALR_ASSERT_HANDSHAKE(resid_cmd, cmd_valid_o && !clear_i, cmd_ready_i, cmd_o)
   `ALR_COVER(resid_escape, sel_fill && rem_ones > 5'd4)

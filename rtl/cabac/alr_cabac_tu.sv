@@ -146,6 +146,17 @@ module alr_cabac_tu
   assign dqp_abs = cu_i.qp_delta[6] ? 7'(-cu_i.qp_delta) : 7'(cu_i.qp_delta);
   assign dqp_needed = cu_i.qp_delta_coded && !dqp_done_q && (cbf_luma_tu || cbf_chroma_tu);
 
+  // The last prefix bin carries the first group of the suffix and sign string
+  logic     dqp_final;
+  bin_str_t dqp_str;
+  bin_str_t dqp_rest;
+
+  assign dqp_final = (7'(bin_index_q) == dqp_abs) || (bin_index_q == 3'd4);
+  assign dqp_str = (dqp_abs >= 7'd5) ? eg_string(
+      17'(dqp_abs - 7'd5), 2'd0, 1'b1, cu_i.qp_delta[6]
+  ) : {cu_i.qp_delta[6], {(StrW - 1) {1'b0}}, StrLenW'(1)};
+  assign dqp_rest = string_rest(dqp_str);
+
   // Residual engine
   logic       resid_req_valid;
   logic       resid_req_ready;
@@ -233,6 +244,7 @@ module alr_cabac_tu
       TDqp: begin
         emit_valid = dqp_needed;
         emit_cmd   = regular_bin(CtxDqp + ((bin_index_q == '0) ? 0 : 1), 7'(bin_index_q) < dqp_abs);
+        if (dqp_final && (dqp_abs != '0)) emit_cmd = regular_pair(emit_cmd, dqp_str);
       end
       TStr: begin
         emit_valid = (str_len_q != '0);
@@ -299,18 +311,13 @@ module alr_cabac_tu
             state_q <= first_resid;
           end else if (cmd_ready_i) begin
             bin_index_q <= bin_index_q + 3'd1;
-            if ((7'(bin_index_q) == dqp_abs) || (bin_index_q == 3'd4)) begin
+            if (dqp_final) begin
               dqp_done_q <= 1'b1;
               state_q <= first_resid;
-              if (dqp_abs != '0) begin
-                if (dqp_abs >= 7'd5) begin
-                  {str_q, str_len_q} <=
-                      eg_string(17'(dqp_abs - 7'd5), 2'd0, 1'b1, cu_i.qp_delta[6]);
-                end else begin
-                  {str_q, str_len_q} <= {cu_i.qp_delta[6], {(StrW - 1) {1'b0}}, StrLenW'(1)};
-                end
+              if ((dqp_abs != '0) && (dqp_rest.len != '0)) begin
+                {str_q, str_len_q} <= dqp_rest;
                 state_q <= TStr;
-                ret_q   <= first_resid;
+                ret_q <= first_resid;
               end
             end
           end

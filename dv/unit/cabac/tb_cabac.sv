@@ -37,7 +37,8 @@ module tb_cabac;
   import "DPI-C" function int model_arith_finish();
 
   localparam int unsigned RingSize = 512;
-  localparam int GuardCuCycles = 97;
+  localparam int GuardCuCyclesP = 93;
+  localparam int GuardCuCyclesI = 38;
   localparam int GuardReserve = 400;
   localparam int GuardBudget = 2850;
   localparam logic [AxiAddrW-1:0] RingBase = 40'h10_0000;
@@ -102,6 +103,7 @@ module tb_cabac;
     if (ar_evt_valid && ar_evt_ready) begin
       if (ar_evt.has_byte) ar_bytes.push_back(ar_evt.byte_value);
       for (int i = 0; i < int'(ar_evt.run_len); i++) ar_bytes.push_back(ar_evt.run_value);
+      if (ar_evt.has_tail) ar_bytes.push_back(ar_evt.tail_value);
       if (int'(ar_evt.run_len) > ar_max_run) ar_max_run = int'(ar_evt.run_len);
     end
   end
@@ -134,10 +136,16 @@ module tb_cabac;
         c.bypass_value = 4'(model_arith_pick(($urandom % 200) == 0));
         model_arith_bypass(int'(c.bypass_value), 1);
       end else if (kind < 6) begin
+        // Half of the regular bins carry bypass bins, some of them LPS-heavy
         c.kind = CmdRegular;
         c.ctx  = CtxW'(CtxSig + ($urandom % 6));
-        c.bin  = ($urandom % 8) != 0;
+        c.bin  = ($urandom % ((i % 3 == 0) ? 2 : 8)) != 0;
         model_arith_regular(int'(c.ctx) - CtxSig, int'(c.bin));
+        if (($urandom % 2) == 0) begin
+          c.count = 3'(1 + $urandom % 4);
+          c.bypass_value = 4'($urandom % (1 << c.count));
+          model_arith_bypass(int'(c.bypass_value), int'(c.count));
+        end
       end else if (kind < 9) begin
         c.kind = CmdBypass;
         c.count = 3'(1 + $urandom % 4);
@@ -261,8 +269,11 @@ module tb_cabac;
         e.run_len = '0;
       end
       if (!e.has_byte && e.run_len == '0) e.run_len = RunW'(1);
+      e.has_tail   = !e.last && (($urandom % 4) == 0);
+      e.tail_value = 8'($urandom % 4);
       if (e.has_byte) payload.push_back(e.byte_value);
       for (int k = 0; k < int'(e.run_len); k++) payload.push_back(e.run_value);
+      if (e.has_tail) payload.push_back(e.tail_value);
       np_evt <= e;
       np_evt_valid <= 1'b1;
       @(posedge clk);
@@ -595,6 +606,11 @@ module tb_cabac;
 
   int guard_used;
   int guard_dropped = 0;
+
+  function automatic int guard_cu_cycles();
+    return (cfg.slice_type == SliceI) ? GuardCuCyclesI : GuardCuCyclesP;
+  endfunction
+
   int guard_kept = 0;
   int guard_max_cycles = 0;
 
@@ -602,7 +618,7 @@ module tb_cabac;
                             input int cus_after, output bit keep);
     int cost;
     cost = guard_block(comp, x0, y0, log2);
-    keep = (guard_used + cost + GuardCuCycles * cus_after + GuardReserve <= GuardBudget);
+    keep = (guard_used + cost + guard_cu_cycles() * cus_after + GuardReserve <= GuardBudget);
     if (keep) begin
       guard_used += cost;
       guard_kept++;
@@ -661,7 +677,7 @@ module tb_cabac;
     int qg_log2;
     int qp_range;
     c = '0;
-    if (guard_mode) guard_used += GuardCuCycles;
+    if (guard_mode) guard_used += guard_cu_cycles();
     size = 1 << log2;
     c.x8 = 2'(x8);
     c.y8 = 2'(y8);
@@ -975,7 +991,7 @@ module tb_cabac;
     r = ((a > n) ? a - n : 0) + ((n > 8) ? n - 8 : 0);
     if (r > n) r = n;
     regular = 2 * (2 * log2 - 1) + ((nsb > 2) ? nsb - 2 : 0) + 16 * p + ((n < 8 * g) ? n : 8 * g) + g;
-    bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + r + (s + r) / 2;
+    bypass = ((log2 == 5) ? 1 : 0) + ((n > 0) ? (n - 1) / 4 : 0) + r + (s + r) / 2;
     idle = (nsb == 1) ? 6 + 2 * p : 9 + nsb + 2 * p;
     return regular + bypass + idle;
   endfunction
@@ -1188,7 +1204,7 @@ module tb_cabac;
         // With both outputs at full rate the CTU must fit the bin guard's charge
         if (tready_percent == 100 && ring_reader_percent == 100) begin
           int charge;
-          charge = GuardCuCycles * num_cu + guard_blocks;
+          charge = guard_cu_cycles() * num_cu + guard_blocks;
           guard_ctus++;
           if (cycles > charge + GuardReserve) begin
             fail(
