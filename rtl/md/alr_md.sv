@@ -767,18 +767,19 @@ module alr_md
   );
 
   alr_md_guard u_guard (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .ctu_start_i (guard_ctu_start),
-      .cu_start_i  (guard_cu_start),
-      .cus_after_i (cus_after),
-      .tu_valid_i  (guard_valid),
-      .tu_log2_i   (guard_log2),
-      .tu_stat_i   (guard_stat),
-      .keep_valid_o(keep_valid),
-      .keep_o      (keep),
-      .bound_o     (guard_bound)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .intra_picture_i(cfg_i.slice_type == SliceI),
+      .ctu_start_i    (guard_ctu_start),
+      .cu_start_i     (guard_cu_start),
+      .cus_after_i    (cus_after),
+      .tu_valid_i     (guard_valid),
+      .tu_log2_i      (guard_log2),
+      .tu_stat_i      (guard_stat),
+      .keep_valid_o   (keep_valid),
+      .keep_o         (keep),
+      .bound_o        (guard_bound)
   );
 
   // Each inverse block is released to alr_tq with its keep decision

@@ -13,6 +13,7 @@ module alr_md_guard
     input logic rst_ni,
     input logic clear_i,
 
+    input logic       intra_picture_i,
     input logic       ctu_start_i,
     input logic       cu_start_i,
     input logic [4:0] cus_after_i,
@@ -27,8 +28,14 @@ module alr_md_guard
 );
 
   localparam int unsigned WideW = 24;
-  localparam int unsigned CuCycles = 97;
+  localparam int unsigned CuCyclesP = 93;
+  localparam int unsigned CuCyclesI = 38;
   localparam int unsigned Reserve = 400;
+
+  // Largest residual-free CU of the picture
+  logic [WideW-1:0] cu_cycles;
+
+  assign cu_cycles = intra_picture_i ? WideW'(CuCyclesI) : WideW'(CuCyclesP);
 
   // Stage 1: cycles of the block
   logic [     10:0] num_nz;
@@ -67,6 +74,7 @@ module alr_md_guard
     logic [WideW-1:0] level_bits;
     logic [WideW-1:0] csbf;
     logic [WideW-1:0] suffix;
+    logic [WideW-1:0] signs;
     abs_bits = '0;
     for (int b = 0; b < 20; b++) begin
       if (abs_sum[b]) begin
@@ -76,15 +84,16 @@ module alr_md_guard
     spread = WideW'(num_nz) * WideW'(abs_bits);
     level_bits = (WideW'(abs_sum) < spread) ? WideW'(abs_sum) : spread;
     csbf = (nsb > 7'd2) ? WideW'(nsb - 7'd2) : '0;
-    suffix = WideW'(tu_log2_i - 3'd1) >> 1;
+    suffix = WideW'(tu_log2_i == 3'd5);
+    signs = (num_nz != '0) ? (WideW'(num_nz) - WideW'(1)) >> 2 : '0;
 
     // Last position, coded sub-block flags, significance, greater-1 and greater-2
     regular_d = WideW'(4 * 32'(tu_log2_i) - 2) + csbf + (WideW'(processed_sb) << 4) +
         WideW'(greater1) + WideW'(coded_sb);
 
-    // Last suffix, sign strings, remaining-level strings
-    bypass_d = suffix + ((WideW'(num_nz) + 3 * WideW'(coded_sb)) >> 2) + WideW'(remaining) +
-        ((level_bits + WideW'(remaining)) >> 1);
+    // Bypass-only commands: last suffix, signs and remaining-level strings, less
+    // the first group of each, which rides on a regular bin
+    bypass_d = suffix + signs + WideW'(remaining) + ((level_bits + WideW'(remaining)) >> 1);
 
     // Binarizer idle cycles of a coded block
     idle_d = (nsb == 7'd1) ? WideW'(6) + (WideW'(processed_sb) << 1) :
@@ -132,8 +141,8 @@ module alr_md_guard
     end else begin
       keep_valid_o <= stage1_q;
       if (cu_start_i) begin
-        used_q  <= used_q + WideW'(CuCycles);
-        after_q <= WideW'(cus_after_i) * WideW'(CuCycles);
+        used_q  <= used_q + cu_cycles;
+        after_q <= WideW'(cus_after_i) * cu_cycles;
       end
       if (stage1_q) begin
         keep_o <= cbf_q && fits;
