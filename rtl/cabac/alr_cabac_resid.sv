@@ -4,8 +4,8 @@
 // position (a 4x4 block is taken straight from its first-pass read), and the
 // sub-blocks are coded from there back to the first: coded sub-block flag,
 // significance flags, greater-1 and greater-2 flags, signs, and the remaining
-// levels through a two-stage codeword pipeline that fills during the greater-1
-// and greater-2 flags and the signs. The last prefix bin carries the first group of the
+// levels through a two-stage codeword pipeline that fills from the first
+// greater-1 flag on. The last prefix bin carries the first group of the
 // last-position suffix, and the last greater-1 or greater-2 flag of a
 // sub-block carries its first group of signs.
 `include "alr_assert.svh"
@@ -383,7 +383,6 @@ module alr_cabac_resid
   logic     y_final;
   logic     gt1_final;
   logic     gt1_to_sign;
-  logic     gt1_pair;
   bin_str_t suffix_str;
   bin_str_t suffix_rest;
   bin_str_t sign_str;
@@ -401,7 +400,6 @@ module alr_cabac_resid
   // greater-1 flag carries the signs instead
   assign gt1_final = (gt1_count_q == 4'd7) || ((gt1_left_q & ~(16'd1 << gt1_n)) == '0);
   assign gt1_to_sign = gt1_final && !gt2_valid_q && (abs_q[gt1_n] <= 16'd1);
-  assign gt1_pair = gt1_to_sign;
 
   // Bin command of the current state
   logic           emit_valid;
@@ -455,7 +453,7 @@ module alr_cabac_resid
         emit_valid = 1'b1;
         emit_cmd = regular_bin(CtxGt1 + 32'(ctx_set) * 4 + 32'(gt1_ctx_q) + (chroma ? 16 : 0),
                                abs_q[gt1_n] > 16'd1);
-        if (gt1_pair) emit_cmd = regular_pair(emit_cmd, sign_str);
+        if (gt1_to_sign) emit_cmd = regular_pair(emit_cmd, sign_str);
       end
       RGt2: begin
         emit_valid = gt2_valid_q;
@@ -480,7 +478,7 @@ module alr_cabac_resid
   assign cmd_o = emit_cmd;
   assign emit_take = emit_valid && cmd_ready_i;
 
-  // Remaining-level pipeline; it starts filling while the signs are sent
+  // Remaining-level pipeline; it fills during the flags and signs
   logic rem_phase;
 
   assign rem_phase = (state_q == RGt1) || (state_q == RGt2) || (state_q == RSign) ||
@@ -777,7 +775,7 @@ module alr_cabac_resid
             // With every flag so far equal to 0 there is no greater-2 flag
             if (gt1_final) begin
               state_q <= RGt2;
-              if (gt1_pair) begin
+              if (gt1_to_sign) begin
                 state_q <= RSign;
                 prev_any_gt1_q <= 1'b0;
                 sign_str_q <= sign_rest.bits[StrW-1-:16];
@@ -939,7 +937,8 @@ module alr_cabac_resid
   `ALR_ASSERT(resid_suffix_sent, state_q == RLastSuffix |-> rem_len_q != '0)
   `ALR_ASSERT(resid_sign_sent, state_q == RSign |-> sign_len_q != '0)
   `ALR_ASSERT(resid_gt2_flag, state_q == RGt2 |-> gt2_valid_q)
-  `ALR_COVER(resid_sign_pair_done, state_q == RGt1 && emit_take && gt1_pair && sign_rest.len == '0)
+  `ALR_COVER(resid_sign_pair_done,
+             state_q == RGt1 && emit_take && gt1_to_sign && sign_rest.len == '0)
   // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
   `ALR_ASSERT_HANDSHAKE(resid_cmd, cmd_valid_o && !clear_i, cmd_ready_i, cmd_o)
   `ALR_COVER(resid_escape, sel_fill && rem_ones > 5'd4)
