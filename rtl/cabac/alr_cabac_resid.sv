@@ -527,6 +527,9 @@ module alr_cabac_resid
   logic sb_done;
   logic last_done;
   logic rem_pending;
+  logic sign_pair_take;
+
+  assign sign_pair_take = emit_take && (((state_q == RGt1) && gt1_to_sign) || (state_q == RGt2));
 
   // A fill in this cycle leaves need_rem_q set, so it counts as pending
   assign rem_pending = (need_rem_q != '0) || sel_valid_q || (rem_len_q != '0);
@@ -778,19 +781,6 @@ module alr_cabac_resid
               if (gt1_to_sign) begin
                 state_q <= RSign;
                 prev_any_gt1_q <= 1'b0;
-                sign_str_q <= sign_rest.bits[StrW-1-:16];
-                sign_len_q <= 5'(sign_rest.len);
-                if (sign_rest.len == '0) begin
-                  state_q <= RRem;
-                  if (!rem_pending) begin
-                    state_q <= RIdle;
-                    done_o  <= sb_done;
-                    if (!sb_done) begin
-                      state_q <= RSbStart;
-                      sb_i_q  <= sb_i_q - 6'd1;
-                    end
-                  end
-                end
               end
             end
           end
@@ -800,21 +790,6 @@ module alr_cabac_resid
           if (emit_take || !emit_valid) begin
             state_q <= RSign;
             prev_any_gt1_q <= any_gt1_q;
-            if (emit_take) begin
-              sign_str_q <= sign_rest.bits[StrW-1-:16];
-              sign_len_q <= 5'(sign_rest.len);
-              if (sign_rest.len == '0) begin
-                state_q <= RRem;
-                if (!rem_pending) begin
-                  state_q <= RIdle;
-                  done_o  <= sb_done;
-                  if (!sb_done) begin
-                    state_q <= RSbStart;
-                    sb_i_q  <= sb_i_q - 6'd1;
-                  end
-                end
-              end
-            end
           end
         end
 
@@ -871,6 +846,23 @@ module alr_cabac_resid
         sel_suffix_q <= rem_suffix;
         rice_q <= rice_next;
         need_rem_q[rem_n] <= 1'b0;
+      end
+
+      // The regular bin took the first sign group, and the sub-block may end
+      if (sign_pair_take) begin
+        sign_str_q <= sign_rest.bits[StrW-1-:16];
+        sign_len_q <= 5'(sign_rest.len);
+        if (sign_rest.len == '0) begin
+          state_q <= RRem;
+          if (!rem_pending) begin
+            state_q <= RIdle;
+            done_o  <= sb_done;
+            if (!sb_done) begin
+              state_q <= RSbStart;
+              sb_i_q  <= sb_i_q - 6'd1;
+            end
+          end
+        end
       end
 
       // The last position is complete: its sign opens the sign string
