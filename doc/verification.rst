@@ -148,6 +148,8 @@ Check                     Passes when
                           (only with ``sao_used = 1``)
 ``s2_reported``           the longest S2 of the run was printed (only with
                           ``report_s2 = 1``), reported with ``MAX_SLOT``
+``s4_reported``           the longest S4 of the run was printed (only with
+                          ``report_s4 = 1``)
 ``rate``                  no picture after the first is over 1.25 times
                           ``rc_frame_bits`` and the virtual buffer never
                           exceeds ``rc_frame_bits`` (only in CBR)
@@ -317,6 +319,8 @@ Key                    Default     Meaning
                                    far
 ``report_s2``          0           1 passes ``+md_cycles``, so alr_md prints the
                                    S2 cycles of every CTU
+``report_s4``          0           1 passes ``+alr_cycle_log``, so alr_cabac
+                                   prints the S4 cycles of every CTU
 ``true_vector``        0           Percent of inter PUs that must carry the pan's
                                    true vector, 0 for no check
 ``sao_used``           0           1 requires SAO to be on in some CTU

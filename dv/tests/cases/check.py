@@ -262,6 +262,11 @@ def main():
         checks.verdict("s2_reported", longest is not None,
                        f"longest S2 {longest[0]} cycles at CTU {longest[1]}, MAX_SLOT {max_slot}"
                        if longest else "no md_cycles lines in rtl.log")
+    if int(keys["report_s4"]):
+        longest = measure.s4_cycles(log)
+        checks.verdict("s4_reported", longest is not None,
+                       f"longest S4 {longest[0]} cycles at CTU {longest[1]}"
+                       if longest else "no alr_cabac cycle lines in rtl.log")
     if keys["rc_mode"] == "cbr":
         figures = measure.rate(keys, log)
         if figures is None:

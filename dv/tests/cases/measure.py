@@ -76,6 +76,16 @@ def s2_cycles(log_text):
     return best
 
 
+def s4_cycles(log_text):
+    """(longest S4 in cycles, its CTU) from alr_cabac's +alr_cycle_log lines, or None."""
+    best = None
+    for match in re.finditer(r"alr_cabac: ctu (\d+) cycles (\d+)", log_text):
+        ctu, cycles = int(match.group(1)), int(match.group(2))
+        if best is None or cycles > best[0]:
+            best = (cycles, ctu)
+    return best
+
+
 def frames_done(log_text):
     """(frame, coded bits from LAST_FRAME_BITS, stream bytes) of every picture done."""
     return [(int(m.group(1)), int(m.group(2)), int(m.group(3))) for m in re.finditer(

@@ -17,6 +17,7 @@ DEFAULTS = {
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
     "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
     "true_vector": "0", "sao_used": "0", "report_s2": "0",
+    "report_s4": "0",
 }
 
 ENCODER_KEYS = [
@@ -107,6 +108,8 @@ def plusargs(keys, source, out):
     args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
     if int(keys["report_s2"]):
         args.append("+md_cycles")
+    if int(keys["report_s4"]):
+        args.append("+alr_cycle_log")
     args.append(f"+rc_mode={RC_MODES[keys['rc_mode']]}")
     if keys["force_idr"]:
         args.append("+force_idr=" + ",".join(str(f) for f in frame_list(keys["force_idr"])))
