@@ -553,6 +553,27 @@ simulator), against the Reserve of 400. The guard's charge is an upper bound
 and is still far from tight on such content, so it drops residual that would
 have fitted.
 
+The longest S4 measured against the 2,850-cycle budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Longest S4
+     - Make target
+   * - Noise at QP −12 in Main 10, 64×64, two pictures, guard acting
+     - 1,734 (1,201 under the previous guard rule)
+     - ``make test-top-bins_noise_p010_64x64``
+   * - Unit test, every CTU, some with slowed outputs
+     - 2,628 under Verilator, 1,978 in the simulator
+     - ``make test-unit-cabac``
+   * - Unit test, guard-thinned noise CTUs
+     - 1,653 under Verilator, 1,553 in the simulator
+     - ``make test-unit-cabac``
+
+The top-level figure comes from ``alr_cabac``'s cycle log (``report_s4`` in
+the test file).
+
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
 gives 28,723 cells, 5,728 of them registers, and meets the 2,500 ps clock with
 18 ps of slack by the synthesis estimate. Synthesis spends spare time on area,

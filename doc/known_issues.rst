@@ -16,21 +16,35 @@ Failing tests
 
    * - Test
      - Reason
+   * - top-main_nv12_64x64, top-main10_p010_64x64,
+       top-bins_noise_p010_64x64, top-ring_wrap
+     - Stream and trace differ from the model, because the model does not
+       yet apply the Bin guard rule of the Mode decision document for paired
+       commands and per-picture CU charges, so it drops residual that the
+       RTL keeps. The model version that applies the rule gives the RTL's
+       stream, trace and reconstruction byte for byte in all four, and
+       ffmpeg's decode equals the reconstruction (``make test-top-NAME``). With the
+       previous guard rule the same RTL matched the model in all four, so
+       pairing leaves the stream unchanged. bins_noise_p010_64x64 and
+       ring_wrap also miss MAX_SLOT (3,788 and 3,401) for the S2 cause
+       below. The other top-level tests were not run after the guard change,
+       and each one in which the previous rule dropped residual will differ
+       from the model in the same way until the model takes the rule.
    * - top-bins_noise_p010_64x64, top-s2_inter_8x8_64x64,
        top-s2_intra_nxn_64x64, top-s2_amp_128x64
-     - MAX_SLOT 3,771, 3,732, 3,222 and 3,224 against 3,200. S2 takes up to
-       3,770 cycles, because the charges of the S2 cycle guard (Mode decision
+     - MAX_SLOT 3,788, 3,732, 3,222 and 3,224 against 3,200. S2 takes up to
+       3,787 cycles, because the charges of the S2 cycle guard (Mode decision
        document, Cycle guard) are not upper bounds of what the engines take.
        An I CTU of sixteen N×N CUs is charged 2,680 and takes 3,221, since
        the speculative 4×4 intra loop that the charge assumes is not built,
        and a P CTU of 8×8 two-PU CUs takes 3,731. Stream, trace and decode
-       equal the model in all four.
+       equal the model in the last three.
    * - top-ring_wrap, top-read_error, top-edge_72x40, top-sao_p010_40x1080,
        top-random_6, top-random_19, top-random_69
-     - MAX_SLOT between 3,222 and 3,431 against 3,200, for the same S2 cause.
+     - MAX_SLOT between 3,222 and 3,401 against 3,200, for the same S2 cause.
        These tests closed every slot within 3,200 before fractional
        refinement and the longer alr_tq paths. Stream, trace and decode
-       equal the model.
+       equaled the model before the bin guard change (ring_wrap: see above).
    * - top-pan_whole_128x64, top-pan_quarter_128x64
      - Motion target missed: 84.6% and 80.0% of the inter PUs carry the true
        vector against 95% (``make test-motion``). The model gives the same
@@ -70,10 +84,6 @@ Failing tests
 Features not built yet
 ----------------------
 
-- alr_cabac codes one regular bin or up to four bypass bins per cycle, not
-  one regular bin plus four bypass bins. Building it needs the binarizer to
-  emit a regular bin and the first bypass group in one cycle, and a coder
-  output path wider than one byte per cycle.
 - The speculative 4×4 intra loop (three candidates through alr_tq's short
   path back to back) and the overlap of the next CU's skip check with the
   current CU's final pass. Without them I CTUs take more than their cycle
@@ -99,13 +109,26 @@ Targets and budgets
   of sixteen N×N CUs against a charge of 2,680, and the top-level tests up to
   3,770. P CTUs of the md unit test stay within their charge (2,802 against
   2,848), but the top-level test s2_inter_8x8_64x64 does not.
-- The S4 bin guard charges 97 cycles per CU and a per-block bound on
-  commands and idle cycles (Mode decision document, Bin guard). It is far
-  from tight. Noise CTUs thinned by it took at most 1,091 of 2,850 cycles
-  (``make test-unit-cabac``), and it drops residual on ordinary content: in
-  the model's i64_nv12 self-check case (testsrc2, QP 32) 4 of 39 coded luma
-  TUs lose their residual. The guard sees only that a CU starts, not its
-  kind. The 2,850-cycle budget holds only while both outputs keep up.
+- S4 stays within its 2,850-cycle budget in every run measured: at most
+  1,734 cycles in ``make test-top-bins_noise_p010_64x64`` (noise at QP −12
+  with the guard acting) and at most 2,628 in ``make test-unit-cabac``
+  (Verilator, every CTU, some with slowed outputs; 1,978 in the simulator).
+  These are measurements, and the budget is held by the bin guard only while
+  both outputs keep up.
+- The S4 bin guard charges 93 cycles per CU in P pictures, 38 in I
+  pictures, and a per-block bound on commands and idle cycles (Mode decision
+  document, Bin guard). It is still far from tight. Noise CTUs thinned by it
+  took at most 1,653 of 2,850 cycles (``make test-unit-cabac``, Verilator),
+  and it drops residual on ordinary content: on testsrc2 64×64 at QP 32 (one
+  I picture, the model's i64_nv12 self-check case) the model with the new
+  rule keeps 77 of the 102 luma TUs that carry levels without the guard (35
+  under the previous rule). Most of the charge is the 16
+  significance flags and two idle cycles charged for every sub-block that
+  may be coded, because the guard sees only ``num_nz`` and ``abs_sum``, and
+  the per-CU charge of P pictures, because the guard does not know the kind
+  of the CUs. The idle table of the Entropy coding document was not
+  tightened after pairing. The 2,850-cycle budget holds only while both
+  outputs keep up.
 - Synthesis of the whole design was not run on this state. Unit by unit at
   the slow corner (``make synth SYN_TOP=NAME``, synthesis's own layout
   estimate): alr_fme meets 2,500 ps by 17 ps (322,657 cells, 43,538
@@ -179,8 +202,9 @@ Weaknesses found by probes or by reasoning
   those samples are not final while the CTU is in S3.
 - The bin guard's CTU reserve of 400 cycles covers SAO, split flags, the
   segment end, context initialization, headers and the tail. The share of
-  headers and tail is measured (at most 138 cycles beyond the charges in
-  ``make test-unit-cabac``), not derived from the RTL.
+  headers and tail is measured (at most 181 cycles beyond the charges in
+  ``make test-unit-cabac`` under Verilator, 138 in the simulator), not
+  derived from the RTL.
 - alr_cabac's arithmetic coder drops the low update of up to two commands
   that follow the terminating bin. The binarizer always sends the segment
   start next, and an assertion checks this order in simulation.

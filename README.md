@@ -55,19 +55,19 @@ What the RTL does today:
   bin guard (alr_md).
 - Deblocking, SAO statistics, choice and application, and write-back of the
   reconstruction (alr_lf).
-- CABAC with all syntax the encoder produces, parameter sets, dependent slice
-  segments, NAL packing, the AXI4-Stream output and the stream ring with its
-  write-error rule (alr_cabac).
+- CABAC with all syntax the encoder produces, one regular bin plus up to
+  four bypass bins per cycle, parameter sets, dependent slice segments, NAL
+  packing, the AXI4-Stream output and the stream ring with its write-error
+  rule and status bit (alr_cabac).
 
 The encoder runs end to end with SAO, fractional refinement and every
 rate-control mode. The C reference model is written from the same
 specification, including the S2 cycle guard and the S4 bin guard, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
-tests pass today, and what is not built yet (one regular plus four bypass
-bins per cycle in alr_cabac, the speculative 4×4 intra loop, alr_md's side
-of the frame-bit guard, column intra refresh), is in the Known issues
-document.
+tests pass today, and what is not built yet (the speculative 4×4 intra
+loop, alr_md's side of the frame-bit guard, column intra refresh), is in the
+Known issues document.
 
 ## Measured results
 
@@ -81,7 +81,8 @@ otherwise. Misses are explained in the Known issues document.
 | S1 rough intra search cycles per CTU | 2,300 | 573 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst top-level test | 2,850 | 3,770 (missed) | `make test-top-bins_noise_p010_64x64` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
-| S4 cycles per CTU, longest in the unit test | 2,850 | 2,421 | `make test-unit-cabac` |
+| S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
+| S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,771 (missed) | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, first picture, before this round's S2 work | 217,600 | 127,073 | `make test-long` |
