@@ -575,8 +575,8 @@ The top-level figure comes from ``alr_cabac``'s cycle log (``report_s4`` in
 the test file).
 
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
-gives 28,723 cells, 5,728 of them registers, and meets the 2,500 ps clock with
-18 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
+gives 29,379 cells, 5,776 of them registers, and meets the 2,500 ps clock with
+0 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
 so this slack does not measure the margin (by its own guess a build for speed
 would leave about 1,070 ps). The slowest path runs from the issue pointer of
-the ring writer into its free-space register.
+the ring writer into its free-space register, not through the paired coder.

@@ -205,6 +205,14 @@ Weaknesses found by probes or by reasoning
   headers and tail is measured (at most 181 cycles beyond the charges in
   ``make test-unit-cabac`` under Verilator, 138 in the simulator), not
   derived from the RTL.
+- alr_cabac's coder takes out up to two bytes a cycle, but the NAL path
+  after its four-entry event FIFO takes one. Commands that average more
+  than eight bits each for a while, or a long FF run released at once,
+  therefore fill the FIFO and stall the coder, and the bin guard does not
+  count such stalls. Bits per command stayed far below eight in the tests
+  (3,426 bits in 1,642 cycles for the densest CTU of
+  ``make test-top-bins_noise_p010_64x64``), but no bound is derived.
+- alr_cabac_bin and alr_cabac_resid are above the 600-line split.
 - alr_cabac's arithmetic coder drops the low update of up to two commands
   that follow the terminating bin. The binarizer always sends the segment
   start next, and an assertion checks this order in simulation.

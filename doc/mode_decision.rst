@@ -397,8 +397,8 @@ NSB = 4, P = G = 4, Lg = 3, S = 4 and R = 0, so regular = 10 + 2 + 64 + 4 + 4
 
 The charge is formed in one register stage and compared in the next, so the
 keep decision comes two cycles after the statistics. Synthesized alone at the
-slow corner (``make synth SYN_TOP=alr_md_guard``) the guard has 1,117 cells
-and meets the 2,500 ps clock with 53 ps of slack by the synthesis estimate.
+slow corner (``make synth SYN_TOP=alr_md_guard``) the guard has 1,036 cells
+and meets the 2,500 ps clock with 13 ps of slack by the synthesis estimate.
 
 Cycle guard
 -----------
