@@ -367,9 +367,10 @@ Signs (one per sub-block)          ``coeff_sign_flag`` of every level          t
 Remaining level (one per level)    ``coeff_abs_level_remaining``               none
 =================================  ==========================================  ==================================
 
-For example, a sub-block with six levels whose greater-1 flags are 1, 0, 0,
-0, 0, 0 sends its greater-2 flag with the first four signs, then the last two
-signs in a command of their own, then the remaining level of its first level.
+For example, a sub-block with six levels, the first of them 5 and the others
+1, sends its six greater-1 flags, then its greater-2 flag together with the
+first four signs, then the last two signs in a command of their own, then the
+remaining level of the 5.
 
 ``coeff_abs_level_remaining`` with Rice parameter k is written as the prefix
 ``min(4, v >> k)`` in unary (ones, then a zero when it is below 4), then k bits
@@ -383,11 +384,11 @@ process, with the bypass bins of a command coded after its regular bin at the
 range that the regular bin left. A command moves low by at most eleven bits
 (seven for a regular or terminating bin, four for the bypass bins), so the
 coder takes out one byte when eight bits are pending and two when sixteen
-are, and at most 18 bits ever wait in low. The outgoing bytes are collected, and a byte equal to ``FF``
-is held back together with every ``FF`` after it, because a later carry turns
-that run into ``00`` bytes and increments the byte before it. The run is
-counted, so its length is bounded only by the 20-bit counter (one mebibyte),
-more than a slice segment can hold.
+are, and at most 18 bits ever wait in low. The outgoing bytes are collected,
+and a byte equal to ``FF`` is held back together with every ``FF`` after it,
+because a later carry turns that run into ``00`` bytes and increments the
+byte before it. The run is counted, so its length is bounded only by the
+20-bit counter (one mebibyte), more than a slice segment can hold.
 
 The coder hands the bytes on as events of a byte, a run of equal bytes and,
 when two bytes left low in one cycle, a tail byte. The NAL path expands one
