@@ -528,6 +528,10 @@ module alr_cabac_resid
   logic last_done;
   logic rem_pending;
   logic sign_pair_take;
+  logic gt1_start;
+
+  assign gt1_start = ((state_q == RSig) && (emit_take || !emit_valid) && (sig_n_q == '0)) ||
+                     (last_done && (last_n_q == '0));
 
   assign sign_pair_take = emit_take && (((state_q == RGt1) && gt1_to_sign) || (state_q == RGt2));
 
@@ -737,18 +741,6 @@ module alr_cabac_resid
               sig_n_q <= sig_n_q - 4'd1;
             end else begin
               state_q <= RGt1;
-              gt1_left_q <= sig_q;
-              gt1_count_q <= '0;
-              gt1_ctx_q <= 2'd1;
-              any_gt1_q <= 1'b0;
-              gt2_valid_q <= 1'b0;
-              need_rem_q <= flag_need_rem;
-              rem_visited_q <= flag_visited;
-              rem_gt2_valid_q <= flag_gt2_valid;
-              rem_gt2_n_q <= flag_gt2_n;
-              rice_q <= '0;
-              sel_valid_q <= 1'b0;
-              rem_len_q <= '0;
               if (sig_q == '0) begin
                 state_q <= RIdle;
                 done_o  <= sb_done;
@@ -873,20 +865,23 @@ module alr_cabac_resid
         sig_seen_q <= 1'b1;
         sign_str_q <= {sign_q[last_n_q], 15'd0};
         sign_len_q <= 5'd1;
-        if (last_n_q == '0) begin
-          state_q <= RGt1;
-          gt1_left_q <= sig_q;
-          gt1_count_q <= '0;
-          gt1_ctx_q <= 2'd1;
-          any_gt1_q <= 1'b0;
-          gt2_valid_q <= 1'b0;
-          need_rem_q <= flag_need_rem;
-          rem_visited_q <= flag_visited;
-          rem_gt2_valid_q <= flag_gt2_valid;
-          rem_gt2_n_q <= flag_gt2_n;
-          rice_q <= '0;
-          sel_valid_q <= 1'b0;
-        end
+        if (last_n_q == '0) state_q <= RGt1;
+      end
+
+      // The flags of a sub-block start, and with them the remaining levels
+      if (gt1_start) begin
+        gt1_left_q <= sig_q;
+        gt1_count_q <= '0;
+        gt1_ctx_q <= 2'd1;
+        any_gt1_q <= 1'b0;
+        gt2_valid_q <= 1'b0;
+        need_rem_q <= flag_need_rem;
+        rem_visited_q <= flag_visited;
+        rem_gt2_valid_q <= flag_gt2_valid;
+        rem_gt2_n_q <= flag_gt2_n;
+        rice_q <= '0;
+        sel_valid_q <= 1'b0;
+        rem_len_q <= '0;
       end
     end
   end
