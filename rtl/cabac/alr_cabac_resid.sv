@@ -529,6 +529,17 @@ module alr_cabac_resid
   logic rem_pending;
   logic sign_pair_take;
   logic gt1_start;
+  logic rem_str_last;
+  logic sb_end;
+
+  // The sub-block ends after its last sign group, its last remaining level, or
+  // its significance flags when it has no level (sub-block 0 only)
+  assign rem_str_last = (need_rem_q == '0) && !sel_valid_q && rem_str_free;
+  assign sb_end = ((state_q == RSig) && (emit_take || !emit_valid) && (sig_n_q == '0) &&
+                   (sig_q == '0)) ||
+                  ((state_q == RSign) && emit_take && (sign_len_q <= 5'd4) && !rem_pending) ||
+                  ((state_q == RRem) && rem_str_last) ||
+                  (sign_pair_take && (sign_rest.len == '0) && !rem_pending);
 
   assign gt1_start = ((state_q == RSig) && (emit_take || !emit_valid) && (sig_n_q == '0)) ||
                      (last_done && (last_n_q == '0));
@@ -741,14 +752,6 @@ module alr_cabac_resid
               sig_n_q <= sig_n_q - 4'd1;
             end else begin
               state_q <= RGt1;
-              if (sig_q == '0) begin
-                state_q <= RIdle;
-                done_o  <= sb_done;
-                if (!sb_done) begin
-                  state_q <= RSbStart;
-                  sb_i_q  <= sb_i_q - 6'd1;
-                end
-              end
             end
           end
         end
@@ -790,18 +793,7 @@ module alr_cabac_resid
           if (emit_take) begin
             sign_str_q <= sign_str_q << 4;
             sign_len_q <= sign_len_q - 5'(emit_count);
-            if (sign_len_q <= 5'd4) begin
-              state_q <= RRem;
-              if ((need_rem_q == '0) && !sel_valid_q && (rem_len_q == '0)) begin
-                if (sb_done) begin
-                  state_q <= RIdle;
-                  done_o  <= 1'b1;
-                end else begin
-                  state_q <= RSbStart;
-                  sb_i_q  <= sb_i_q - 6'd1;
-                end
-              end
-            end
+            if (sign_len_q <= 5'd4) state_q <= RRem;
           end
         end
 
@@ -810,16 +802,7 @@ module alr_cabac_resid
             rem_str_q <= rem_str_q << 4;
             rem_len_q <= rem_len_q - 6'(emit_count);
           end
-          if ((need_rem_q == '0) && !sel_valid_q && rem_str_free) begin
-            rem_len_q <= '0;
-            if (sb_done) begin
-              state_q <= RIdle;
-              done_o  <= 1'b1;
-            end else begin
-              state_q <= RSbStart;
-              sb_i_q  <= sb_i_q - 6'd1;
-            end
-          end
+          if (rem_str_last) rem_len_q <= '0;
         end
 
         default: state_q <= RIdle;
@@ -840,20 +823,20 @@ module alr_cabac_resid
         need_rem_q[rem_n] <= 1'b0;
       end
 
-      // The regular bin took the first sign group, and the sub-block may end
+      // The regular bin took the first sign group
       if (sign_pair_take) begin
         sign_str_q <= sign_rest.bits[StrW-1-:16];
         sign_len_q <= 5'(sign_rest.len);
-        if (sign_rest.len == '0) begin
-          state_q <= RRem;
-          if (!rem_pending) begin
-            state_q <= RIdle;
-            done_o  <= sb_done;
-            if (!sb_done) begin
-              state_q <= RSbStart;
-              sb_i_q  <= sb_i_q - 6'd1;
-            end
-          end
+        if (sign_rest.len == '0) state_q <= RRem;
+      end
+
+      // The sub-block is done: the next one, or the end of the block
+      if (sb_end) begin
+        state_q <= RIdle;
+        done_o  <= sb_done;
+        if (!sb_done) begin
+          state_q <= RSbStart;
+          sb_i_q  <= sb_i_q - 6'd1;
         end
       end
 
