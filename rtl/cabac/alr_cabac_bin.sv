@@ -1,7 +1,7 @@
 // Binarizer of one CTU: SAO syntax, then the CU records in z-order with
 // their split flags and prediction syntax, then end_of_slice_segment_flag.
-// Each state sends at most one bin command a cycle, and a regular bin that is
-// followed by a bypass string carries the string's first group. The transform tree of a
+// Each state sends at most one command a cycle, and a regular bin followed by
+// a bypass string carries the string's first group. The transform tree of a
 // CU is handed to alr_cabac_tu, which drives the command port until it is
 // done. The split depth and skip flag of the left column and the row above
 // are kept here for context selection.
