@@ -132,6 +132,16 @@ because every cost is compared only in step 6.
 6. **Choice.** The costs are compared in the order skip, merge, inter, intra,
    with the earlier one winning on equal cost.
 
+Two of the cycle guard's drops shorten this flow. At level 5 step 5 is not
+run and J_intra is not formed. At level 6 step 3 is not run either, and
+neither is the residual pass of the searched vectors in step 4, so no cost
+is formed at all. The CU is then inter when every searched PU was in the
+window, otherwise skip with index m* when a merge candidate was usable. At
+either level a CU left with no choice (no usable merge candidate and a
+searched PU out of the window) is coded intra 2N×2N with candidate 0 of its
+PU. The AZB test of step 2 and, at level 5, the early skip of step 3 apply
+as usual.
+
 A 2N×2N CU whose PU is coded by merge (the merge choice, or a searched
 vector equal to a merge candidate) and whose final residual is all zero is
 coded as skip with the same index, because HEVC infers its luma cbf. Any
@@ -225,12 +235,12 @@ SATD, with the normalization of the Interpolation page.
 
 An N×N PU is reconstructed (transform, quantization, inverse and the bin
 guard) before the next PU's candidates are predicted, as a decoder would.
-To keep this loop short, the hardware sends the residuals of all three
-candidates of a 4×4 PU through alr_tq's short path back to back while their
-SATDs are compared, and keeps only the winner's levels and reconstruction.
-Only the winner's statistics reach the bin guard, whose keep decision for the
-TU is made before its reconstruction is released to the next PU. The result
-is the same as transforming the winner alone.
+Today the hardware compares the three candidates of a 4×4 PU first and then
+sends the winner alone through alr_tq's short path. The planned speculative
+loop, which sends all three residuals back to back while their SATDs are
+compared and keeps only the winner's levels and reconstruction, gives the
+same result, and only the winner's statistics may reach the bin guard. Loop4
+below is the charge of the loop as it runs today.
 
 Two of the cycle guard's drops change this. When N×N is dropped for an
 intra-only 8×8 CU with ``nxn`` set, the CU is coded 2N×2N with the
@@ -386,12 +396,12 @@ Cycle guard
 
 S2 must finish every CTU within 2,850 cycles. Rather than count real cycles,
 alr_md charges every CU a fixed number of cycles from the table below, each
-an upper bound of what its evaluations take with every register stage
-counted, and drops optional evaluations of a CU when the charge of the whole
-CTU would otherwise pass 2,850. The charges depend only on the CU list, so
-the model reproduces every drop.
+an upper bound of what its evaluations take at the top level, and drops
+optional evaluations of a CU when the charge of the whole CTU would
+otherwise pass 2,850. The charges depend only on the CU list, so the model
+reproduces every drop.
 
-A CU runs at a *level* from 0 to 4. Each level drops one more evaluation, in
+A CU runs at a *level* from 0 to 6. Each level drops one more evaluation, in
 this fixed order:
 
 .. list-table::
@@ -409,11 +419,16 @@ this fixed order:
      - the quarter step of the fractional refinement
    * - 4
      - the half step of the fractional refinement
+   * - 5
+     - the intra check of inter-allowed CUs (step 5)
+   * - 6
+     - the merge residual (step 3) and the residual pass of the searched
+       vectors, so the CU is decided without costs (see Inter-allowed CUs)
 
 A drop that does not apply to a CU leaves it unchanged, so an inter-allowed
-CU runs the same at levels 0 and 1. The charges, in cycles, with
-Rd(w, h) = ⌈w/16⌉·(h/4 + 2) the ring B reads of a w×h block (Interpolation
-and SATD page):
+CU runs the same at levels 0 and 1, and an intra-only CU the same at levels
+2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2) the ring B
+reads of a w×h block (Interpolation and SATD page):
 
 .. list-table::
    :header-rows: 1
@@ -431,41 +446,49 @@ and SATD page):
      - 12
      - 12
    * - Skip, the merge list and skip check
-     - 36
-     - 46
-     - 116
+     - 56
+     - 70
+     - 150
    * - MergeRes, the merge residual
-     - 20
-     - 26
-     - 50
+     - 28
+     - 35
+     - 70
    * - Lists, the merge and AMVP lists of one PU
-     - 4
-     - 4
-     - 4
-   * - InterRes, the residual of the searched vectors
-     - 20
-     - 26
-     - 50
+     - 6
+     - 6
+     - 6
+   * - InterRes, the residual pass of the searched vectors
+     - 30
+     - 40
+     - 70
    * - Cand3, three intra candidates of a 2N×2N PU
      - 24
-     - 42
-     - 114
+     - 50
+     - 160
+   * - Cand1, the prediction of candidate 0 for the intra check
+     - 12
+     - 24
+     - 60
    * - IntraRes, the intra residual of step 5
      - 20
-     - 26
-     - 50
+     - 35
+     - 70
    * - Loop4, one 4×4 PU of an N×N CU with its three candidates
-     - 32
+     - 48
      -
      -
    * - FinalNxN, the chroma of an N×N CU
-     - 20
+     - 24
      -
      -
    * - Final, the final pass of any other CU
-     - 30
-     - 50
+     - 72
      - 130
+     - 300
+   * - FinalSkip, the final pass of a CU that is skip at the AZB test
+     - 24
+     - 32
+     - 100
 
 A refinement step of a w×h PU is charged Ref(w, h) = 9·Rd(w, h) + 28, where
 the 28 covers alr_fme's answer 16 cycles after its last read, the six stages
@@ -474,22 +497,33 @@ CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
 
 * intra-only CU coded N×N (``nxn`` set, L = 0): CuBase + 4·Loop4 + FinalNxN;
 * any other intra-only CU: CuBase + [L < 2]·Cand3(S) + Final(S);
-* inter-allowed CU: CuBase + Skip(S) + MergeRes(S) + InterRes(S) +
-  [L < 2]·Cand3(S) + IntraRes(S) + Final(S), plus, for each PU of the CU's
-  PartMode, Lists + ([L < 4] + [L < 3])·Ref(w, h).
+* inter-allowed CU: CuBase + Skip(S) + Final(S)
+  + [L < 6]·(MergeRes(S) + InterRes(S))
+  + [L < 5]·(IntraRes(S) + [L < 2]·Cand3(S) + [L ≥ 2]·Cand1(S)),
+  plus, for each PU of the CU's PartMode, Lists + ([L < 4] + [L < 3])·Ref(w, h).
+
+For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 55) is charged 474, 474,
+462, 352, 242, 210 and 152 at levels 0 to 6.
 
 The guard starts each CTU with U = CtuCharge. Before CU i of the CTU it
-takes F = the sum of W(j, 4) over the CUs after i, and gives CU i the lowest
+takes F = the sum of W(j, 6) over the CUs after i, and gives CU i the lowest
 level L for which::
 
     U + W(i, L) + F <= 2850
 
 Then U grows by W(i, L), except that a CU that ends as skip at the AZB test
-(step 2) adds only CuBase + Skip(S) + Final(S). Because the floor, CtuCharge
-plus W(j, 4) over all CUs, is at most 2,456 for any CTU (sixteen 8×8
-two-PU CUs), level 4 always fits, and by induction so does every later CU.
-The rule gives the early CUs of a CTU their full evaluation and lets the
-later ones fall back.
+(step 2) adds only CuBase + Skip(S) + FinalSkip(S). The floor, CtuCharge
+plus W(j, 6) over all CUs, is at most 2,552 for any CTU (sixteen 8×8
+two-PU CUs), so level 6 always fits, and by induction so does every later CU. The
+rule gives the early CUs of a CTU their full evaluation and lets the later
+ones fall back.
+
+The charges are not derived from the engines' latencies stage by stage.
+They are the largest cycles measured per CU kind and level at the top level
+and in the unit test (see Cycle budget), rounded up with some margin, and
+split into the parts above. A CU kind or an engine timing that no test has
+measured could exceed them, so every simulation asserts that a CTU's cycles
+in S2 stay within its final U (``seq_cycles_within_charge``).
 
 The level of each CU goes into its syntax record as ``guard_level`` and into
 the decision trace, whose CU line ends with ``guard L``. The hardware must
@@ -528,7 +562,7 @@ Every field that does not apply to the CU is zero.
    * - ``cbf_cb[t]``, ``cbf_cr[t]``
      - per chroma TU in z-order (bit 0 only for one chroma TU per component)
    * - ``guard_level``
-     - the cycle guard's level of the CU, 0 to 4 (see Cycle guard)
+     - the cycle guard's level of the CU, 0 to 6 (see Cycle guard)
    * - ``frame_guard``
      - 1 when the frame-bit guard of the Rate control page forced the CU to
        skip, or to intra without residual where inter is not allowed
@@ -620,76 +654,66 @@ Cycle budget
 ------------
 
 The table gives the charge of the worst CTUs of each kind, which bounds S2
-for them. A is the sum of W(c, 0), the charge with nothing dropped.
+for them. A is CtuCharge plus the sum of W(c, 0), the charge with nothing
+dropped, and the floor is CtuCharge plus the sum of W(c, 6).
 
 .. list-table::
    :header-rows: 1
 
    * - CTU
      - A
+     - Floor
      - Levels chosen by the guard
      - Final charge U
    * - I or refresh band, sixteen 8×8 N×N CUs
-     - 2,680
-     - all 0
-     - 2,680
-   * - P, sixteen 8×8 N×2N CUs (4×8 PUs), full refinement and the 2N×2N intra
-       check
-     - 6,936
-     - CU 0 at 0, CUs 1 to 15 at 4
-     - 2,736
+     - 3,768
+     - 1,464
+     - CUs 0 to 8 at 0, 9 to 11 at 1, 12 to 15 at 2
+     - 2,832
+   * - P, sixteen 8×8 N×2N CUs (4×8 PUs)
+     - 8,280
+     - 2,552
+     - CU 0 at 3, CU 1 at 5, CUs 2 to 15 at 6
+     - 2,828
    * - P, sixteen 8×8 2N×N CUs (8×4 PUs)
-     - 6,360
-     - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 4
-     - 2,810
+     - 7,704
+     - 2,552
+     - CU 0 at 3, CU 1 at 4, CUs 2 to 15 at 6
+     - 2,842
+   * - P, sixteen 8×8 2N×2N CUs
+     - 6,136
+     - 2,456
+     - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 6
+     - 2,840
    * - P, one 32×32 nL×2N CU (AMP at 32×32, the largest AMP charge)
-     - 1,302
+     - 1,616
+     - 594
      - 0
-     - 1,302
+     - 1,616
    * - P, four 16×16 nL×2N CUs (AMP at 16×16)
-     - 2,376
-     - all 0
-     - 2,376
+     - 2,968
+     - 1,016
+     - CUs 0 to 2 at 0, CU 3 at 3
+     - 2,778
 
-For example, the first CU of the N×2N CTU is charged W = 12 + 36 + 20 + 20 +
-24 + 20 + 30 + 2·(4 + 2·64) = 426, which leaves 2,850 − 120 − 426 = 2,304
-for fifteen CUs at a floor of 146 each (2,190). The second CU would need 426
-at levels 0 and 1, 402 at level 2 and 274 at level 3, and none of them fits
-in the 2,304 − 2,044 = 260 cycles left above the floor of the fourteen CUs
-after it, so it runs at level 4 like every later CU. The I CTU fits with nothing dropped, so the guard
-never acts on I pictures of sixteen N×N CUs and every 4×4 loop is charged
-once, not per candidate.
+For example, the first CU of the N×2N CTU would be charged 510 at level 0.
+The fifteen CUs after it have a floor of 15 × 152 = 2,280, which leaves
+2,850 − 120 − 2,280 = 450, so CU 0 takes level 3 (370). CU 1 then has
+2,850 − 490 − 14 × 152 = 232 left and takes level 5 (210), and every later
+CU runs at level 6. The guard acts on I CTUs of sixteen N×N CUs too,
+because the 4×4 loop runs its candidates and the winner's transform one
+after another (Intra refinement), so the last seven CUs are coded 2N×2N.
 
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M charged
-U`` for every CTU in S2. The unit test (``make test-unit-md``) drives alr_md
-with behavioral engine models that have the latencies the engine pages give
-(the interpolator model answers a refinement step 9·Rd(w, h) + 6 cycles after
-it takes the command), and prints the measured and the charged cycles of
-every CTU. Its pictures 3 and 4 are sixteen 8×8 CUs with no early exit, N×N
-in the I picture and one or two PUs in the P picture.
+U`` for every CTU in S2, and for every CU a line ``md_cu`` with its size,
+PartMode, level, measured cycles (from its start to the start of the next
+CU) and charge. ``+md_states`` adds the cycles the sequencer spent in each
+state over the CTU.
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``make test-unit-md``, default seed, Verilator
-     - Measured
-     - Charged
-   * - Picture 3 (I, sixteen N×N CUs), worst CTU
-     - 3,204
-     - 2,680
-   * - Picture 4 (P, sixteen 8×8 CUs, refinement and guard), worst CTU
-     - 2,802
-     - 2,848
-
-Every P CTU of the test finishes within its charge, and the guard brings the
-P worst case under 2,850. No I CTU does. Their intra PUs still run their three
-candidates one after another and wait for each reconstruction, so a CTU of
-sixteen N×N CUs takes 3,204 cycles against its charge of 2,680, and the other
-I CTUs of the test exceed their charge by up to 31%. The speculative 4×4 loop
-described under Intra refinement is what the charge Loop4 assumes, and the
-intra charges hold only once it is built.
-
-Before the cycle guard and the fractional refinement, the same unit test
-measured 3,187 cycles (Verilator) and 3,196 (event simulator), and the
+Before the cycle guard and the fractional refinement, the unit test
+(``make test-unit-md``) measured 3,187 cycles (Verilator) and 3,196 (event simulator), and the
 top-level tests up to 3,037 (``make test-top-ring_wrap`` with
-``+md_cycles``).
+``+md_cycles``). With the fractional refinement and the charges of the
+previous table (four levels, Loop4 of 32 and no level for the residual
+passes), the top-level tests measured up to 3,770 cycles
+(``make test-top-bins_noise_p010_64x64``).
