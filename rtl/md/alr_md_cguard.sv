@@ -37,7 +37,10 @@ module alr_md_cguard
     logic    intra_only;
     logic    nxn;
     cycles_t fixed;
+    cycles_t merge_res;
     cycles_t cand3;
+    cycles_t cand1;
+    cycles_t intra_res;
     cycles_t refine;
     cycles_t azb;
   } cu_charge_t;
@@ -59,17 +62,51 @@ module alr_md_cguard
     c.intra_only = intra_only;
     c.nxn = intra_only && nxn;
     c.cand3 = cycles_t'(ChargeCand3[s]);
-    c.azb = cycles_t'(ChargeCuBase) + cycles_t'(ChargeSkip[s]) + cycles_t'(ChargeFinal[s]);
+    c.azb = cycles_t'(ChargeCuBase) + cycles_t'(ChargeSkip[s]) + cycles_t'(ChargeFinalSkip[s]);
+    c.merge_res = '0;
+    c.cand1 = '0;
+    c.intra_res = '0;
     c.refine = '0;
     if (intra_only) begin
       c.fixed = cycles_t'(ChargeCuBase) + cycles_t'(ChargeFinal[s]);
     end else begin
-      c.fixed = c.azb + cycles_t'(ChargeMergeRes[s]) + cycles_t'(ChargeInterRes[s]) +
-          cycles_t'(ChargeIntraRes[s]) + (two ? cycles_t'(2 * ChargeLists) : cycles_t'(ChargeLists));
+      c.fixed = cycles_t'(ChargeCuBase) + cycles_t'(ChargeSkip[s]) + cycles_t'(ChargeFinal[s]) +
+          (two ? cycles_t'(2 * ChargeLists) : cycles_t'(ChargeLists));
+      c.merge_res = cycles_t'(ChargeMergeRes[s]) + cycles_t'(ChargeInterRes[s]);
+      c.cand1 = cycles_t'(ChargeCand1[s]);
+      c.intra_res = cycles_t'(ChargeIntraRes[s]);
       c.refine = refine_charge(pu0.w, pu0.h) + (two ? refine_charge(pu1.w, pu1.h) : '0);
     end
     return c;
   endfunction
+
+  // Charge of a CU at every level; the AZB charge and the kind are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CycleLevels-1:0][CycleW-1:0] level_charges(input cu_charge_t c);
+    logic [CycleLevels-1:0][CycleW-1:0] charge;
+    for (int l = 0; l < CycleLevels; l++) begin
+      charge[l] = c.fixed;
+      if (l < LevelNoMergeRes) begin
+        charge[l] = charge[l] + c.merge_res;
+      end
+      if (l < LevelNoIntraCheck) begin
+        charge[l] = charge[l] + c.intra_res + ((l < LevelOneCand) ? c.cand3 : c.cand1);
+      end else if (l < LevelOneCand) begin
+        charge[l] = charge[l] + c.cand3;
+      end
+      if (l < LevelNoHalf) begin
+        charge[l] = charge[l] + c.refine;
+      end
+      if (l < LevelNoQuarter) begin
+        charge[l] = charge[l] + c.refine;
+      end
+    end
+    if (c.nxn) begin
+      charge[0] = cycles_t'(ChargeCuBase + 4 * ChargeLoop4 + ChargeFinalNxN);
+    end
+    return charge;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Floor of every CU, one CU a cycle while the source loads
   cu_charge_t       floor_part;
@@ -179,13 +216,7 @@ module alr_md_cguard
       end
       if (part_next_valid_q) begin
         charge_next_valid_q <= 1'b1;
-        charge_next_q[0] <= part_next_q.nxn ?
-            cycles_t'(ChargeCuBase + 4 * ChargeLoop4 + ChargeFinalNxN) :
-            part_next_q.fixed + part_next_q.cand3 + (part_next_q.refine << 1);
-        charge_next_q[1] <= part_next_q.fixed + part_next_q.cand3 + (part_next_q.refine << 1);
-        charge_next_q[2] <= part_next_q.fixed + (part_next_q.refine << 1);
-        charge_next_q[3] <= part_next_q.fixed + part_next_q.refine;
-        charge_next_q[4] <= part_next_q.fixed;
+        charge_next_q <= level_charges(part_next_q);
       end
 
       if (cu_start_i) begin
@@ -211,9 +242,9 @@ module alr_md_cguard
   end
 
   logic unused_fields;
-  assign unused_fields = ^{floor_part.intra_only, floor_part.nxn, floor_part.cand3,
-                           floor_part.refine, floor_part.azb, part_q.intra_only, part_q.nxn,
-                           part_q.fixed, part_q.cand3, part_q.refine};
+  assign unused_fields = ^{floor_part, part_q.intra_only, part_q.nxn, part_q.fixed,
+                           part_q.merge_res, part_q.cand3, part_q.cand1, part_q.intra_res,
+                           part_q.refine};
 
   `ALR_ASSERT(cguard_floor_fits, cu_start_i |-> fits[CycleLevels-1])
   `ALR_ASSERT(cguard_charge_ahead, cu_start_i |-> charge_next_valid_q)

@@ -14,19 +14,28 @@ package alr_md_pkg;
   // Cycle guard of the S2 slot: charges in cycles, indexed by log2 of the CU size minus 3
   localparam int unsigned CycleBudget = 2850;
   localparam int unsigned CycleW = 13;
-  localparam int unsigned CycleLevels = 5;
+  localparam int unsigned CycleLevels = 7;
+  // First level that drops each evaluation
+  localparam int unsigned LevelNoNxN = 1;
+  localparam int unsigned LevelOneCand = 2;
+  localparam int unsigned LevelNoQuarter = 3;
+  localparam int unsigned LevelNoHalf = 4;
+  localparam int unsigned LevelNoIntraCheck = 5;
+  localparam int unsigned LevelNoMergeRes = 6;
   localparam int unsigned ChargeCtu = 120;
   localparam int unsigned ChargeCuBase = 12;
-  localparam int unsigned ChargeLists = 4;
-  localparam int unsigned ChargeLoop4 = 32;
-  localparam int unsigned ChargeFinalNxN = 20;
+  localparam int unsigned ChargeLists = 6;
+  localparam int unsigned ChargeLoop4 = 48;
+  localparam int unsigned ChargeFinalNxN = 24;
   localparam int unsigned ChargeRefineBase = 28;
-  localparam logic [2:0][8:0] ChargeSkip = {9'd116, 9'd46, 9'd36};
-  localparam logic [2:0][8:0] ChargeMergeRes = {9'd50, 9'd26, 9'd20};
-  localparam logic [2:0][8:0] ChargeInterRes = {9'd50, 9'd26, 9'd20};
-  localparam logic [2:0][8:0] ChargeCand3 = {9'd114, 9'd42, 9'd24};
-  localparam logic [2:0][8:0] ChargeIntraRes = {9'd50, 9'd26, 9'd20};
-  localparam logic [2:0][8:0] ChargeFinal = {9'd130, 9'd50, 9'd30};
+  localparam logic [2:0][8:0] ChargeSkip = {9'd150, 9'd70, 9'd56};
+  localparam logic [2:0][8:0] ChargeMergeRes = {9'd70, 9'd35, 9'd28};
+  localparam logic [2:0][8:0] ChargeInterRes = {9'd70, 9'd40, 9'd30};
+  localparam logic [2:0][8:0] ChargeCand3 = {9'd160, 9'd50, 9'd24};
+  localparam logic [2:0][8:0] ChargeCand1 = {9'd60, 9'd24, 9'd12};
+  localparam logic [2:0][8:0] ChargeIntraRes = {9'd70, 9'd35, 9'd20};
+  localparam logic [2:0][8:0] ChargeFinal = {9'd300, 9'd130, 9'd72};
+  localparam logic [2:0][8:0] ChargeFinalSkip = {9'd100, 9'd32, 9'd24};
 
   localparam int unsigned CostW = 48;
   localparam int unsigned RateW = 24;

@@ -184,14 +184,18 @@ module alr_md_seq
   logic [2:0] cg_level;
   logic [CycleW-1:0] cg_used;
   logic one_cand;
+  logic no_intra_check;
+  logic no_merge_res;
   logic azb_q;
 
-  assign cu_walk  = cu_list_i[cu_idx_q[3:0]];
-  assign one_cand = (cg_level >= 3'd2);
+  assign cu_walk = cu_list_i[cu_idx_q[3:0]];
+  assign one_cand = (cg_level >= 3'(LevelOneCand));
+  assign no_intra_check = !cu_walk.intra_only && (cg_level >= 3'(LevelNoIntraCheck));
+  assign no_merge_res = (cg_level >= 3'(LevelNoMergeRes));
 
   always_comb begin
     cu = cu_walk;
-    cu.nxn = cu_walk.nxn && (cg_level == 3'd0);
+    cu.nxn = cu_walk.nxn && (cg_level < 3'(LevelNoNxN));
   end
   assign cu_size   = 6'd1 << cu.log2_size;
   assign q_index   = 6'(qp_cu_i) + qbd;
@@ -224,22 +228,27 @@ module alr_md_seq
   logic  [      3:0][5:0] best_mode_q;
   logic  [      2:0][5:0] intra_cands;
 
+  // A searched PU out of the window clears the inter choice
+  logic                   inter_ok_now;
+
+  assign inter_ok_now = inter_ok_q && !(pred_stat_valid_i && !pred_stat_i.in_window);
+
   // Final pass bookkeeping
-  logic  [      2:0]      fin_cmd_q;
-  logic  [      3:0]      fin_keep_q;
-  logic  [      3:0]      fin_cb_q;
-  logic  [      3:0]      fin_cr_q;
-  logic  [      3:0]      fin_issued_q;
-  logic  [      1:0]      fin_comp_q;
+  logic [2:0] fin_cmd_q;
+  logic [3:0] fin_keep_q;
+  logic [3:0] fin_cb_q;
+  logic [3:0] fin_cr_q;
+  logic [3:0] fin_issued_q;
+  logic [1:0] fin_comp_q;
 
   // Geometry of the CU
-  logic                   two_pus;
-  logic                   luma_split;
-  logic  [      2:0]      luma_tu_log2;
-  logic  [      2:0]      chroma_tu_log2;
-  logic  [      2:0]      num_luma_tus;
-  logic  [      2:0]      num_chroma_tus;
-  logic  [      2:0]      intra_pu_log2;
+  logic       two_pus;
+  logic       luma_split;
+  logic [2:0] luma_tu_log2;
+  logic [2:0] chroma_tu_log2;
+  logic [2:0] num_luma_tus;
+  logic [2:0] num_chroma_tus;
+  logic [2:0] intra_pu_log2;
 
   assign two_pus = (choice_q == PredInter) && !choice_merge_q && (cu.part != Part2Nx2N);
   assign luma_split = (choice_q == PredIntra) ? cu.nxn : two_pus;
@@ -504,8 +513,8 @@ module alr_md_seq
       .used_o       (cg_used)
   );
 
-  assign ref_half_en = (cg_level < 3'd4);
-  assign ref_quarter_en = (cg_level < 3'd3);
+  assign ref_half_en = (cg_level < 3'(LevelNoHalf));
+  assign ref_quarter_en = (cg_level < 3'(LevelNoQuarter));
 
   // Engine commands and transform jobs of the current state
   logic fme_fire;
@@ -764,7 +773,7 @@ module alr_md_seq
               fin_cmd_q <= '0;
               fin_comp_q <= '0;
               state_q <= SFinPred;
-            end else if (skip_res_i.usable) begin
+            end else if (skip_res_i.usable && !no_merge_res) begin
               state_q <= SMergePred;
             end else begin
               state_q <= SCandRun;
@@ -860,6 +869,15 @@ module alr_md_seq
             fin_issued_q <= '0;
             inter_left_q <= num_luma_tus;
             state_q <= SInterTq;
+            // Without the merge residual there is no cost to compare, so the
+            // searched vectors skip their residual pass and the rule decides
+            if (no_merge_res) begin
+              j_skip_q  <= (skip_ok_q && !inter_ok_now) ? '0 : CostMax;
+              j_merge_q <= CostMax;
+              j_inter_q <= inter_ok_now ? '0 : CostMax;
+              j_intra_q <= CostMax;
+              state_q   <= SDecide;
+            end
           end
         end
         SInterTq: begin
@@ -906,7 +924,7 @@ module alr_md_seq
             end
             3'd4: j_merge_q <= skip_ok_q ? cost_q : CostMax;
             3'd5: j_inter_q <= inter_ok_q ? cost_q : CostMax;
-            3'd6: j_intra_q <= cost_q;
+            3'd6: j_intra_q <= no_intra_check ? CostMax : cost_q;
             default: state_q <= SDecide;
           endcase
         end
@@ -931,6 +949,14 @@ module alr_md_seq
               fin_comp_q <= '0;
               fin_issued_q <= '0;
               state_q <= SFinIpCopy;
+            end else if (no_intra_check) begin
+              state_q <= SPuReq;
+              if (skip_ok_q && !merge_pend_q && merge_zero_q) begin
+                choice_q <= PredSkip;
+                fin_cmd_q <= '0;
+                fin_comp_q <= '0;
+                state_q <= SFinPred;
+              end
             end else begin
               state_q <= SIntraPred;
             end
@@ -1216,13 +1242,81 @@ module alr_md_seq
   assign done_o = (state_q == SCtuWait) && !end_busy_i;
   assign ringb_release_o = done_o;
 
-  // Cycles of the CTU in S2, for the top-level tests
+  // Cycles of every CU and of the CTU in S2 against their charges
 `ifndef SYNTHESIS
+  logic [15:0] cu_begin_q;
+  logic [CycleW-1:0] cu_used_q;
+  logic cu_done_q;
+  logic [3:0] cu_done_idx_q;
+  logic [15:0] cu_cycles_q;
+  logic [2:0] cu_done_log2_q;
+  part_mode_e cu_done_part_q;
+  logic cu_done_intra_q;
+  logic cu_done_nxn_q;
+  pred_e cu_done_choice_q;
+
   always_ff @(posedge clk_i) begin
+    cu_done_q <= cu_done && rst_ni;
+    if (state_q == SCuStart) begin
+      cu_begin_q <= cycles_q;
+    end
+    if (cu_done) begin
+      cu_done_idx_q <= cu_idx_q[3:0];
+      cu_done_log2_q <= cu.log2_size;
+      cu_done_part_q <= cu.part;
+      cu_done_intra_q <= cu.intra_only;
+      cu_done_nxn_q <= cu.nxn;
+      cu_done_choice_q <= choice_q;
+      cu_cycles_q <= cycles_q - cu_begin_q + 16'd1;
+    end
+    // The charge of a CU is in cg_used the cycle after it ends
+    if (cu_done_q && rst_ni) begin
+      if ($test$plusargs("md_cycles")) begin
+        $display(
+            "md_cu ctu %0d cu %0d size %0d part %0d intra %0d nxn %0d choice %0d level %0d cycles %0d charged %0d",
+            token_i.ctu_idx, cu_done_idx_q, cu_done_log2_q, cu_done_part_q, cu_done_intra_q,
+            cu_done_nxn_q, cu_done_choice_q, cg_level, cu_cycles_q, cg_used - cu_used_q);
+      end
+      cu_used_q <= cg_used;
+    end
+    if (state_q == SWalk) begin
+      cu_used_q <= cg_used;
+    end
     if (done_o && $test$plusargs("md_cycles")) begin
       $display("md_cycles ctu %0d cycles %0d charged %0d", token_i.ctu_idx, cycles_q, cg_used);
     end
   end
+
+  // Cycles spent in each sequencer state over the CTU
+  localparam int unsigned NumStates = 64;
+  int unsigned state_cycles_q[NumStates];
+
+  function automatic string state_name(input logic [5:0] state);
+    md_state_e named;
+    named = md_state_e'(state);
+    return named.name();
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int state = 0; state < NumStates; state++) begin
+      if (state_q == SPrep) begin
+        state_cycles_q[state] <= 0;
+      end else if (state == int'(state_q)) begin
+        state_cycles_q[state] <= state_cycles_q[state] + 1;
+      end
+    end
+    if (done_o && $test$plusargs("md_states")) begin
+      for (int state = 0; state < NumStates; state++) begin
+        if (state_cycles_q[state] != 0) begin
+          $display("md_states ctu %0d %s %0d", token_i.ctu_idx, state_name(6'(state)),
+                   state_cycles_q[state]);
+        end
+      end
+    end
+  end
+
+  // The final charge U bounds the CTU
+  `ALR_ASSERT(seq_cycles_within_charge, done_o |-> 32'(cycles_q) <= 32'(cg_used))
 `endif
 
   logic unused_inputs;
