@@ -163,25 +163,30 @@ run that covers it, or says that it is still to be written.
        registers was estimated at 2,900 to 3,050 cycles, so a cycle guard
        would have nothing left to drop.
      - high
-     - The cycle guard's charge table includes every register stage, and its
-       floor is at most 2,456 cycles for any CTU (Mode decision document,
-       Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the
-       first drop.
-     - Partly: ``make test-unit-md`` runs a P picture of sixteen 8×8 CUs with
-       the guard acting (worst CTU 2,802 cycles against a charge of 2,848).
-       To be written: directed top-level CTUs (I N×N, P 8×8 two-PU, AMP)
-       with the longest S2 and the guard levels in the trace.
+     - The cycle guard has seven levels. After the refinement steps it drops
+       the intra check of inter-allowed CUs and then the merge residual with
+       the residual pass of the searched vectors, so its floor is at most
+       2,552 cycles for any CTU. The charges are the largest cycles measured
+       per CU kind at the top level, with margin (Mode decision document,
+       Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the first
+       drop.
+     - ``make test-top-s2_inter_8x8_64x64``, ``s2_amp_128x64`` and
+       ``bins_noise_p010_64x64`` report the longest S2 (2,524, 2,389 and
+       2,531 cycles against charges of 2,838, 2,832 and 2,828) with the guard
+       levels in the trace, and an assertion checks every CTU against its
+       charge. The charges rest on measurement, not on a derivation.
    * - RR-3
      - An I CTU of sixteen 8×8 N×N CUs charged per candidate is charged
        about 2,700 cycles for loops that take about 1,400, so every IDR
        picture would drop candidates it had time for.
      - medium
-     - Each 4×4 PU loop is charged once (Loop4 of the charge table), and the
-       I CTU is charged 2,680, so the guard never acts on it.
-     - ``make test-unit-md`` reports both for its I picture of sixteen N×N
-       CUs: charged 2,680, measured 3,204, so the guard does not act but the
-       charge is not yet an upper bound (Mode decision document, Cycle
-       budget). The directed top-level test is still to be written.
+     - Each 4×4 PU loop is charged once (Loop4 of the charge table). The
+       guard was meant never to act on this CTU, but that needs the
+       speculative 4×4 loop, which is not built.
+     - Not met. Loop4 is now 48, the loop as it runs today, so the I CTU is
+       charged 3,768 with nothing dropped and the guard codes its last seven
+       CUs 2N×2N. ``make test-top-s2_intra_nxn_64x64`` measures 2,389 cycles
+       against a final charge of 2,832.
    * - RR-4
      - One set of skewed transpose banks at 32 samples per cycle: the rows of
        block B are written onto entries of block A before A's last columns

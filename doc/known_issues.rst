@@ -16,33 +16,36 @@ Failing tests
 
    * - Test
      - Reason
-   * - top-bins_noise_p010_64x64, top-s2_inter_8x8_64x64,
-       top-s2_intra_nxn_64x64, top-s2_amp_128x64
-     - MAX_SLOT 3,771, 3,732, 3,222 and 3,224 against 3,200. S2 takes up to
-       3,770 cycles, because the charges of the S2 cycle guard (Mode decision
-       document, Cycle guard) are not upper bounds of what the engines take.
-       An I CTU of sixteen N×N CUs is charged 2,680 and takes 3,221, since
-       the speculative 4×4 intra loop that the charge assumes is not built,
-       and a P CTU of 8×8 two-PU CUs takes 3,731. Stream, trace and decode
-       equal the model in all four.
-   * - top-ring_wrap, top-read_error, top-edge_72x40, top-sao_p010_40x1080,
-       top-random_6, top-random_19, top-random_69
-     - MAX_SLOT between 3,222 and 3,431 against 3,200, for the same S2 cause.
-       These tests closed every slot within 3,200 before fractional
-       refinement and the longer alr_tq paths. Stream, trace and decode
-       equal the model.
+   * - top-bins_noise_p010_64x64, top-edge_72x40, top-hard_reset,
+       top-latency_64x256, top-main10_p010_64x64, top-main_nv12_64x64,
+       top-random_6, top-random_19, top-random_69, top-read_error,
+       top-ring_wrap, top-s2_amp_128x64, top-s2_inter_8x8_64x64,
+       top-s2_intra_nxn_64x64, top-sao_no_dbk_64x64, top-sao_nv12_40x1080,
+       top-sao_p010_40x1080, top-soft_reset, top-soft_reset_stream,
+       top-tall_32x1088_p010
+     - Stream and trace differ from the C model from the first CU whose
+       cycle guard level or decision changed, because the model does not yet
+       follow the seven-level cycle guard of the Mode decision document
+       (Cycle guard). Against a model changed to that section (a change not
+       in the repository), each of these tests passes with MAX_SLOT at most
+       2,582 (``make test-top``), including the eleven that missed 3,200
+       before.
    * - top-pan_whole_128x64, top-pan_quarter_128x64
-     - Motion target missed: 84.6% and 80.0% of the inter PUs carry the true
-       vector against 95% (``make test-motion``). The model gives the same
-       vectors. pan_whole_128x64 also reaches MAX_SLOT 3,285.
+     - Motion target missed: 61.2% and 58.6% of the inter PUs carry the true
+       vector against 95% (``make test-top``), down from 84.6%
+       and 80.0%. A model with the seven-level cycle guard gives the same
+       vectors. The guard now drops N×N or candidates 2 and 3 on 40 of the
+       128 CUs of the I picture, and the P pictures carry more inter PUs (49
+       against 26 in pan_whole_128x64). The poorer reference is the likely
+       cause, which was not confirmed.
    * - top-rc_cbr_pan_10m, top-rc_cbr_noise_cut_4m,
        top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m
-     - Rate target missed (``make test-rate``): the largest picture after the
-       first reaches 118%, 2,165%, 850% and 350% of 1.25 times its budget,
+     - Rate target missed (``make test-top``): the largest picture after the
+       first reaches 118%, 2,165%, 876% and 370% of 1.25 times its budget,
        because alr_md does not yet act on the frame-bit allowance, and the
-       frame step of at most six QP per picture cannot follow a cut. The two
-       mosaic tests also reach MAX_SLOT 3,448 and 3,607. Stream, trace and
-       decode equal the model.
+       frame step of at most six QP per picture cannot follow a cut. The
+       noise and mosaic tests also differ from the C model until it follows
+       the seven-level cycle guard, and equal a model that does.
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
      - The testbench trace prints wrong CTU positions for the CTUs of the
        first picture (for example x 56 where the model has 0), while every
@@ -76,8 +79,11 @@ Features not built yet
   output path wider than one byte per cycle.
 - The speculative 4×4 intra loop (three candidates through alr_tq's short
   path back to back) and the overlap of the next CU's skip check with the
-  current CU's final pass. Without them I CTUs take more than their cycle
-  guard charge, so S2 passes 2,850 cycles.
+  current CU's final pass. Without them a 4×4 PU takes its candidates and the
+  winner's transform one after the other (Loop4 of 48 cycles), so the cycle
+  guard codes the last seven CUs of an I CTU of sixteen N×N CUs 2N×2N, and
+  most 8×8 CUs of a dense P CTU run at level 6 with no refinement, intra
+  check or merge residual.
 - alr_md's side of the frame-bit guard. alr_rc gives every CTU its allowance
   (``bit_allow``, Rate control document), but neither alr_md nor the model
   acts on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
@@ -97,11 +103,12 @@ Features not built yet
 Targets and budgets
 -------------------
 
-- S2 misses its 2,850-cycle budget and, through it, the 3,200-cycle slot on
-  the tests above. ``make test-unit-md`` measures 3,204 cycles for an I CTU
-  of sixteen N×N CUs against a charge of 2,680, and the top-level tests up to
-  3,770. P CTUs of the md unit test stay within their charge (2,802 against
-  2,848), but the top-level test s2_inter_8x8_64x64 does not.
+- S2 stays within its cycle guard charge, and so within 2,850 cycles, on
+  every CTU of ``make test-top`` (MAX_SLOT at most 2,582, in
+  main10_p010_64x64) and ``make test-unit-md`` (2,286). The charges are the
+  largest cycles measured per CU kind with margin, not a derivation, and
+  ``seq_cycles_within_charge`` checks each CTU in simulation. The long
+  tests were not run.
 - The S4 bin guard charges 97 cycles per CU and a per-block bound on
   commands and idle cycles (Mode decision document, Bin guard). It is far
   from tight. Noise CTUs thinned by it took at most 1,091 of 2,850 cycles
@@ -168,9 +175,13 @@ Weaknesses found by probes or by reasoning
   with a reset, and edge_72x40 and latency_64x256 decide as the model does,
   but the three trace-position failures above show that some value seen by
   the testbench in the first picture still depends on the start state.
-- The cycle guard's charges are upper bounds only for P CTUs in the md unit
-  test, and no assertion compares measured and charged cycles.
-- alr_md_seq is 1,246 lines, above the 600-line split.
+- The cycle guard's charges come from measurement. A CU kind that no test
+  measured with ``+md_cycles`` (for example 16×16 and 32×32 CUs at levels 1
+  to 5) or a slower engine path could take more than its charge. The
+  assertion checks whole CTUs only, so an overrun of one CU can hide behind
+  the margin of others. The closest margins seen are 7 cycles (8×8 two-PU
+  CUs at level 5) and 9 cycles (8×8 2N×2N at level 6).
+- alr_md_seq is 1,340 lines, above the 600-line split.
 - Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
   alr_md_record, alr_md_seq, alr_md_store and alr_md_sres can pass the end
   of their arrays. Their indices are in range by construction but not

@@ -704,10 +704,58 @@ CU runs at level 6. The guard acts on I CTUs of sixteen N×N CUs too,
 because the 4×4 loop runs its candidates and the winner's transform one
 after another (Intra refinement), so the last seven CUs are coded 2N×2N.
 
+The worst CTUs measured so far, with the final charge U of the same CTU:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Measured
+     - Charged
+   * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
+     - 2,286
+     - 2,832
+   * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
+     - 1,837
+     - 2,802
+   * - ``make test-top-s2_inter_8x8_64x64``
+     - 2,524
+     - 2,838
+   * - ``make test-top-s2_intra_nxn_64x64``
+     - 2,389
+     - 2,832
+   * - ``make test-top-bins_noise_p010_64x64``
+     - 2,531
+     - 2,828
+   * - ``make test-top-s2_amp_128x64``
+     - 2,389
+     - 2,832
+
+The unit test's engine models answer sooner than alr_tq and alr_fme, so its
+figures are lower than the top level's for the same kind of CTU. The event
+simulator gives 2,274 for picture 3 of the unit test. Per CU, the closest
+margins in the top-level runs with ``+md_cycles`` are 8×8 two-PU CUs at
+level 5 (203 cycles against 210), 8×8 2N×2N CUs at level 6 (137 against
+146), N×N CUs (212 against 228) and 32×32 inter CUs at level 0 (1,178
+against 1,254). CUs that end at the AZB test took 70, 87 and 217 cycles at
+8×8, 16×16 and 32×32 against 92, 114 and 262. Those runs are the tests
+above and main10_p010_64x64, edge_72x40, random_6, random_19,
+pan_whole_128x64 and rc_cbr_static_20m run again with ``+md_cycles``.
+
+Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
+``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
+cycles in the skip check, 17 predicting the searched vectors, 16 predicting
+the chroma of the final pass and 42 in the final pass's transform and
+reconstruction, which the next CU waits for. The unit test's engine models
+are faster, mostly in the skip check, whose five alr_fme commands take
+about 43 cycles per CU at the top level against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles in
+the candidate comparison and in the transform and reconstruction of each
+4×4 PU, one after the other.
+
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M charged
 U`` for every CTU in S2, and for every CU a line ``md_cu`` with its size,
-PartMode, level, measured cycles (from its start to the start of the next
-CU) and charge. ``+md_states`` adds the cycles the sequencer spent in each
+PartMode, level, measured cycles (from its first state to its last) and
+charge. ``+md_states`` adds the cycles the sequencer spent in each
 state over the CTU.
 
 Before the cycle guard and the fractional refinement, the unit test
