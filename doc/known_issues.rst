@@ -35,9 +35,10 @@ Failing tests
        vector against 95% (``make test-top``), down from 84.6%
        and 80.0%. A model with the seven-level cycle guard gives the same
        vectors. The guard now drops N×N or candidates 2 and 3 on 40 of the
-       128 CUs of the I picture, and the P pictures carry more inter PUs (49
-       against 26 in pan_whole_128x64). The poorer reference is the likely
-       cause, which was not confirmed.
+       128 CUs of the I picture, and in P pictures a CU at level 5 keeps its
+       unrefined IME vector while one at level 6 takes its searched vector
+       without comparing it with skip or merge. How much of the drop each of
+       these causes was not measured.
    * - top-rc_cbr_pan_10m, top-rc_cbr_noise_cut_4m,
        top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m
      - Rate target missed (``make test-top``): the largest picture after the
