@@ -79,15 +79,15 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 573 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst top-level test | 2,850 | 3,770 (missed) | `make test-top-bins_noise_p010_64x64` |
+| S2 cycles per CTU, worst top-level test | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,421 | `make test-unit-cabac` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,771 (missed) | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 2,582 | `make test-top` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, first picture, before this round's S2 work | 217,600 | 127,073 | `make test-long` |
-| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
+| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 61.2% and 58.6% (missed) | `make test-top` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 32 | 23 against a model changed to the seven-level cycle guard, which the committed model does not have yet | `make test-top` |
 | Formal proofs passing | 14 | not run on this state | `make formal` |
 | Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
