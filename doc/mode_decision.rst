@@ -132,6 +132,10 @@ because every cost is compared only in step 6.
 6. **Choice.** The costs are compared in the order skip, merge, inter, intra,
    with the earlier one winning on equal cost.
 
+The frame-bit guard of the Rate control page checks the choice against the
+CTU's ``bit_allow`` and can replace it by skip with index m*, or by intra
+without residual when no skip candidate is usable.
+
 A 2N×2N CU whose PU is coded by merge (the merge choice, or a searched
 vector equal to a merge candidate) and whose final residual is all zero is
 coded as skip with the same index, because HEVC infers its luma cbf. Any
@@ -368,8 +372,8 @@ its residual when::
 
     used + cycles + CuCycles * (CUs after this one) + Reserve <= 2850
 
-and ``used`` then grows by cycles. Otherwise the block is coded with cbf
-clear. ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen
+and the frame-bit guard of the Rate control page keeps it too, and ``used``
+then grows by cycles. Otherwise the block is coded with cbf clear. ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen
 CUs and no residual the bound is 1,952, so the guard can always be met.
 
 For example, a 4×4 block with N = 16 and A = 30 has P = G = 1, Lg = 5,

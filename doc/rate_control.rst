@@ -283,29 +283,120 @@ CBR has no hard bit limit, so the 1.25× frame cap cannot be guaranteed by the
 virtual buffer alone. At 4 Mbit/s and 60 frames/s a random mosaic of black and
 white 8×8 squares needs about 196,000 bits per frame at QP 51, against a cap
 of 83,333. alr_rc therefore gives every CTU an allowance, and alr_md keeps the
-CTU within it.
+CTU within it by coding CUs as skip, without residual, once the allowance is
+used up.
 
-The cap is ``F + (F >> 2)`` in CBR and ``P`` in capped VBR. In fixed-QP mode
-``bit_allow`` is all ones and the guard never acts. Otherwise, with ``a(m)``
-the ``bit_allow`` given to CTU m of the same picture (0 for m < 0)::
+Allowance
+~~~~~~~~~
 
-    R(n)     = 8 * (N - n) + 80 * (ctu_rows - 1 - row(n))
+In fixed-QP mode, and in the first picture after a reset (hard or soft),
+``bit_allow`` is all ones and the guard never acts. The rate requirement
+leaves that picture free, and it is the IDR picture that every later picture
+predicts from, so it is coded in full. Every later CBR or VBR picture has a
+cap::
+
+    cap = min(F + (F >> 2), F + C * N - V0)     in CBR
+    cap = P                                      in capped VBR
+
+The second term in CBR is the room left in the virtual buffer. A picture of
+B bits leaves ``V1`` = ``V0`` + B − C·N, so B ≤ F + C·N − ``V0`` keeps ``V1``
+at or below ``F`` and the buffer cannot overflow. With ``a(m)`` the
+``bit_allow`` given to CTU m of the same picture (0 for m < 0), first(n) = 1
+when CTU n is the first of its CTU row and 0 otherwise, and rows(n) the number
+of CTU rows whose first CTU is n or later::
+
+    R(n)     = 8 * (N - n) + 80 * rows(n)
     free(n)  = cap - sum of bits(m) for m = 0 .. n-4 - (a(n-1) + a(n-2) + a(n-3)) - R(n)
-    a(n)     = min(8 + (max(0, free(n)) >> 2), 2^32 - 1)
+    a(n)     = min(8 + 80 * first(n) + (max(0, free(n)) >> 2), 2^32 - 1)
 
 ``R(n)`` keeps 8 bits for this CTU and each later one and 80 bits for the
-slice segment header of each later row. Each CTU may spend a quarter of what
-is free after the CTUs whose bits are not yet known have been given their full
-allowance. If every CTU spends at most its allowance, ``free`` never goes
-negative, so the picture stays within the cap as long as a CTU coded as skip
-costs at most 8 bits and a row header at most 80.
+slice segment header of this row, if CTU n starts it, and of each later row.
+Each CTU gets back its own share of that reserve and a quarter of what is
+free after the CTUs whose bits are not yet known have been given their full
+allowance. For example, the first CTU of a P picture of 16 CTUs in two rows,
+with a cap of 660 bits, gets 8 + 80 + (660 − 128 − 160) / 4 = 181 bits.
 
-alr_md keeps a running estimate of the CTU's coded bits as it decides its CUs.
-Once the next CU would take the estimate past ``bit_allow``, that CU and every
-later CU of the CTU are coded as skip (as intra without residual where inter
-is not allowed). That side of the guard is not built yet. alr_md stores
-``bit_allow`` with the record and does not act on it, so today the allowance
-has no effect on the stream and the cap is not guaranteed.
+If every CTU spends at most its allowance, ``free`` never goes negative and
+the picture stays within the cap. The guard in alr_md holds a CTU to its
+allowance only as far as its estimate below is right, and two costs are
+typical values rather than bounds:
+
+* A CTU whose CUs are all forced still codes a skip flag and a merge index
+  per CU, its split flags, its SAO syntax and the end of its slice segment.
+  For one 32×32 skip CU with index 0 that is three context-coded bins, which
+  normally cost a few bits, so 8 bits cover it. A CTU that S1 split into
+  sixteen 8×8 CUs codes 37 such bins, and the guard estimates it at 32 bits
+  (2 per CU, see below), more than its 8-bit reserve.
+* A dependent slice segment header with its start code and NAL unit header
+  takes about 64 bits, but the independent segment of row 0 takes more when
+  the slice header is long.
+
+Estimate in alr_md
+~~~~~~~~~~~~~~~~~~
+
+alr_md keeps a running estimate ``e`` of the bits of its CTU and a flag
+``forced``. Both are set when the CTU starts: ``e`` to 80 × first(n), which
+stands for the slice segment header of a row, and ``forced`` clear. The rates
+are those of the Rate estimates table on the Mode decision page, and
+``after`` is the number of CUs of the CTU after the current one. Each CU
+reserves 2 bits for every later CU, the rate of a skip CU with index 0.
+
+An inter-allowed CU is checked once its choice is fixed: skip at the AZB
+test (step 2), skip after the merge residual (step 3), or the RD choice of
+step 6. With R the rate of that choice as the decision formed it (1 + index
+bits of m* for skip, and for merge, inter and intra the full R with
+``R_coef`` of its luma TUs), the CU is *forced* when::
+
+    forced  or  e + R + 2 * after > bit_allow
+
+A CU that is not forced adds R to ``e`` and is coded as chosen. A forced CU
+sets ``forced``, adds nothing, and is coded:
+
+* as skip with the best usable candidate m* of the skip check, when the skip
+  check found one;
+* otherwise as intra 2N×2N with the mode that step 5 chose and no residual
+  (every TU with cbf clear).
+
+Forcing only happens at step 6, because the AZB and merge-residual exits are
+skip already. Those CUs are still checked, so a skip CU can set ``forced``
+and a skip CU after it carries the flag.
+
+An intra-only CU is checked when it starts. It counts I = 10, or 28 when its
+``nxn`` bit is set in the CU list (2 + PartMode bits + 6 per PU + 1, whatever
+the cycle guard later drops), and is forced when::
+
+    forced  or  e + I + 2 * after > bit_allow
+
+A forced intra-only CU sets ``forced`` and is coded as the intra
+refinement decides (N×N and candidates as the cycle guard allows), with every
+TU's cbf clear. Otherwise it adds I to ``e``.
+
+Residual that R did not count goes through a check of its own: the chroma TUs
+of every CU and all TUs of intra-only CUs. In the order of the final pass,
+each such TU with ``cbf`` set counts::
+
+    T = 5 + 2 * num_nz + abs_sum
+
+and keeps its residual only when::
+
+    not forced  and  e + T + 2 * after <= bit_allow
+
+and the bin guard keeps it too. It then adds T to ``e``. A TU that fails the
+check is coded with cbf clear and sets ``forced``, so the later TUs of the
+CU and every later CU are forced. A TU that the bin guard drops adds nothing.
+A TU of a forced CU is coded with cbf clear, and the bin guard does not count
+it in ``used``. The luma TUs of an inter-allowed CU that was not forced are
+never dropped by this guard, because R counted them.
+
+``cu_syn.frame_guard`` is set on every forced CU, and the decision trace
+prints it as ``frame 1``. A CU whose chroma TU fails the check is not forced
+itself and keeps the flag clear.
+
+For example, take a CTU in the middle of a row with ``bit_allow`` 50 and four
+16×16 CUs. CU 0 chooses inter with R = 30: 0 + 30 + 6 ≤ 50, so ``e`` = 30. Its
+Cb TU has N = 3 and A = 5, T = 16, and 30 + 16 + 6 > 50, so the Cb TU is coded
+with cbf clear and ``forced`` is set. CUs 1 to 3 are coded as skip, each with
+``frame_guard`` set.
 
 Lambdas
 -------
