@@ -433,17 +433,19 @@ module alr_rc
   logic [31:0] allow;
 
   alr_rc_guard u_guard (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .cfg_i     (cfg_i),
-      .start_i   (start),
-      .first_i   (first),
-      .ctu_idx_i (s1.ctu_idx),
-      .ctu_y_i   (s1.ctu_y),
-      .use_bits_i(use_bits),
-      .bits_i    (old_bits),
-      .allow_o   (allow)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .cfg_i      (cfg_i),
+      .start_i    (start),
+      .first_i    (first),
+      .row_first_i(s1.ctu_x == '0),
+      .fill_i     (start_fill_new),
+      .ctu_idx_i  (s1.ctu_idx),
+      .ctu_y_i    (s1.ctu_y),
+      .use_bits_i (use_bits),
+      .bits_i     (old_bits),
+      .allow_o    (allow)
   );
 
   // Group QPs once the activity is in

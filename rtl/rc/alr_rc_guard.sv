@@ -1,7 +1,9 @@
 // Frame-bit allowance of the CTU in S1. The cap of the picture, less the bits
 // known so far, the allowances of the three CTUs still in flight and a small
 // reserve for every later CTU and row header, is what is free, and each CTU
-// may take a quarter of it. The result is ready four cycles after the slot.
+// may take a quarter of it on top of its own reserve. In CBR the cap is also
+// held to the room left in the virtual buffer. The result is ready four
+// cycles after the slot.
 `include "alr_assert.svh"
 
 module alr_rc_guard
@@ -15,6 +17,8 @@ module alr_rc_guard
     input  alr_pkg::frame_cfg_t               cfg_i,
     input  logic                              start_i,
     input  logic                              first_i,
+    input  logic                              row_first_i,
+    input  logic signed         [       47:0] fill_i,
     input  logic                [CtuIdxW-1:0] ctu_idx_i,
     input  logic                [CtuRowW-1:0] ctu_y_i,
     input  logic                              use_bits_i,
@@ -36,13 +40,45 @@ module alr_rc_guard
   assign fixed_mode = !vbr_mode && (cfg_i.rc_mode != RcCbr);
 
   // Picture cap and CTU count
-  sum_t cap_q;
+  sum_t frame_cap_q;
+  sum_t plan_q;
+  sum_t room_q;
+  sum_t cap;
   logic [CtuIdxW:0] num_ctus_q;
 
   always_ff @(posedge clk_i) begin
-    cap_q <= vbr_mode ? sum_t'(cfg_i.rc_peak_bits) :
-             sum_t'(cfg_i.rc_frame_bits) + (sum_t'(cfg_i.rc_frame_bits) >>> 2);
+    frame_cap_q <= vbr_mode ? sum_t'(cfg_i.rc_peak_bits) :
+                   sum_t'(cfg_i.rc_frame_bits) + (sum_t'(cfg_i.rc_frame_bits) >>> 2);
     num_ctus_q <= (CtuIdxW + 1)'(cfg_i.ctu_cols) * (CtuIdxW + 1)'(cfg_i.ctu_rows);
+    plan_q <= sum_t'(cfg_i.rc_frame_bits) + sum_t'(cfg_i.rc_ctu_bits) * sum_t'(num_ctus_q);
+  end
+
+  // Buffer room, taken with the fullness at the start of the picture
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else if (start_i && first_i) begin
+      room_q <= plan_q - sum_t'(fill_i);
+    end
+  end
+
+  assign cap = (!vbr_mode && room_q < frame_cap_q) ? room_q : frame_cap_q;
+
+  // The first picture after a reset is left free
+  logic coded_q;
+  logic fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coded_q <= 1'b0;
+      fresh_q <= 1'b1;
+    end else if (clear_i) begin
+      coded_q <= 1'b0;
+      fresh_q <= 1'b1;
+    end else if (start_i && first_i) begin
+      coded_q <= 1'b1;
+      fresh_q <= !coded_q;
+    end
   end
 
   // Stage 1: bits known so far and the later reserve
@@ -61,15 +97,18 @@ module alr_rc_guard
     end
   end
 
+  logic [3:0] row_first_q;
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       logic [  CtuIdxW:0] later_ctus;
       logic [CtuRowW-1:0] later_rows;
       later_ctus = num_ctus_q - (CtuIdxW + 1)'(ctu_idx_i);
-      later_rows = cfg_i.ctu_rows - ctu_y_i - 1'b1;
+      later_rows = cfg_i.ctu_rows - ctu_y_i - (row_first_i ? 1'b0 : 1'b1);
       reserve_q <= sum_t'(later_ctus) * sum_t'(CtuReserve) +
                    sum_t'(later_rows) * sum_t'(RowReserve);
     end
+    row_first_q <= {row_first_q[2:0], row_first_i};
   end
 
   // Stage 2: the two partial sums
@@ -78,7 +117,7 @@ module alr_rc_guard
 
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
-      known_q  <= cap_q - spent_q - reserve_q;
+      known_q  <= cap - spent_q - reserve_q;
       flight_q <= sum_t'(inflight_q[0]) + sum_t'(inflight_q[1]) + sum_t'(inflight_q[2]);
     end
   end
@@ -95,17 +134,19 @@ module alr_rc_guard
   // Stage 4: allowance, and the shift of the in-flight allowances
   logic [31:0] allow;
   logic [31:0] allow_q;
+  logic [31:0] own;
   logic saturate;
 
-  assign saturate = (free_q >= 0) && ((free_q >>> 2) >= sum_t'(32'hFFFF_FFF8));
+  assign own = 32'(CtuReserve) + (row_first_q[2] ? 32'(RowReserve) : 32'd0);
+  assign saturate = (free_q >= 0) && ((free_q >>> 2) >= sum_t'(32'hFFFF_FFFF - own));
 
   always_comb begin
-    if (fixed_mode || saturate) begin
+    if (fixed_mode || fresh_q || saturate) begin
       allow = '1;
     end else if (free_q < 0) begin
-      allow = 32'(CtuReserve);
+      allow = own;
     end else begin
-      allow = free_q[33:2] + 32'(CtuReserve);
+      allow = free_q[33:2] + own;
     end
   end
 

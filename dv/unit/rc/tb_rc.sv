@@ -91,6 +91,7 @@ module tb_rc;
   int     seen_roi_low = 0;
   int     seen_roi_high = 0;
   int     seen_clamped_allow = 0;
+  int     seen_room_cap = 0;
   int     seen_step_limited = 0;
   int     seen_ratio             [   9];
   int     seen_soft_resets = 0;
@@ -114,6 +115,7 @@ module tb_rc;
   bit     ref_cut;
   int     ref_count;
   longint ref_allow              [   3];
+  bit     ref_fresh;
 
   // Expected record of the CTU in S1
   int     exp_ctu_qp;
@@ -270,6 +272,7 @@ module tb_rc;
       ref_closed = 0;
       ref_active = !p.idr && p.mode != RcFixed && ref_seen && ref_prev_cols == cols &&
                    ref_prev_rows == rows;
+      ref_fresh = !ref_seen;
       ref_seen = 1;
       ref_prev_cols = cols;
       ref_prev_rows = rows;
@@ -337,13 +340,19 @@ module tb_rc;
     end
 
     // Allowance
-    if (p.mode == RcFixed) begin
+    if (p.mode == RcFixed || ref_fresh) begin
       exp_allow = 64'hFFFF_FFFF;
     end else begin
-      cap = (p.mode == RcVbr) ? p.peak_bits : p.frame_bits + (p.frame_bits >> 2);
-      reserve = 8 * (big_n - n) + 80 * (rows - 1 - row);
+      longint room;
+      cap  = (p.mode == RcVbr) ? p.peak_bits : p.frame_bits + (p.frame_bits >> 2);
+      room = p.frame_bits + p.ctu_bits * big_n - ref_v0;
+      if (p.mode == RcCbr && room < cap) begin
+        cap = room;
+        seen_room_cap++;
+      end
+      reserve = 8 * (big_n - n) + 80 * (rows - 1 - row + (row_first ? 1 : 0));
       free_bits = cap - spent - (ref_allow[0] + ref_allow[1] + ref_allow[2]) - reserve;
-      a = 8 + ((free_bits > 0) ? (free_bits >> 2) : 0);
+      a = 8 + (row_first ? 80 : 0) + ((free_bits > 0) ? (free_bits >> 2) : 0);
       if (a > 64'hFFFF_FFFF) a = 64'hFFFF_FFFF;
       if (free_bits < 0) seen_clamped_allow++;
       exp_allow = a;
@@ -810,6 +819,7 @@ module tb_rc;
              seen_depth[0], seen_depth[1], seen_depth[2], seen_mode[0], seen_mode[1], seen_mode[2]);
     $display("cut CTUs %0d, step-limited CTUs %0d, allowances at the floor %0d", seen_cut_ctus,
              seen_step_limited, seen_clamped_allow);
+    $display("CTUs capped by the buffer room %0d", seen_room_cap);
     $display("ROI -51 %0d, ROI +51 %0d, soft resets %0d", seen_roi_low, seen_roi_high,
              seen_soft_resets);
     $display("res_valid %0d cycles after the slot pulse, qg_valid %0d after the last luma row",
