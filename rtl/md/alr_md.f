@@ -8,6 +8,7 @@ alr_md_pred.sv
 alr_md_tu.sv
 alr_md_icand.sv
 alr_md_guard.sv
+alr_md_fguard.sv
 alr_md_qp.sv
 alr_md_record.sv
 alr_md_cmd.sv

@@ -247,6 +247,11 @@ module alr_md
   logic                                                                        syn_wr;
   logic               [                          3:0]                          syn_idx;
   cu_syn_t                                                                     syn_rec;
+  cu_syn_t                                                                     syn_seq;
+  logic                                                                        fg_final;
+  logic               [                    RateW-1:0]                          fg_rate;
+  logic                                                                        fg_force;
+  logic                                                                        fg_cu_forced;
   logic                                                                        ctu_syn_wr;
   ctu_syn_t                                                                    ctu_syn;
   logic                                                                        info_wr;
@@ -390,9 +395,12 @@ module alr_md
       .guard_cu_start_o (guard_cu_start),
       .cus_after_o      (cus_after),
       .guard_bound_i    (guard_bound),
+      .fg_final_o       (fg_final),
+      .fg_rate_o        (fg_rate),
+      .fg_force_i       (fg_force),
       .syn_wr_o         (syn_wr),
       .syn_idx_o        (syn_idx),
-      .syn_o            (syn_rec),
+      .syn_o            (syn_seq),
       .ctu_syn_wr_o     (ctu_syn_wr),
       .ctu_syn_o        (ctu_syn),
       .info_wr_o        (info_wr),
@@ -707,6 +715,8 @@ module alr_md
   tq_stat_t         guard_stat;
   logic             keep_valid;
   logic             keep;
+  logic             bin_fit;
+  logic             bits_fit;
 
   alr_md_tu u_tu (
       .clk_i           (clk_i),
@@ -776,10 +786,40 @@ module alr_md
       .tu_valid_i  (guard_valid),
       .tu_log2_i   (guard_log2),
       .tu_stat_i   (guard_stat),
+      .bits_fit_i  (bits_fit),
+      .fits_o      (bin_fit),
       .keep_valid_o(keep_valid),
       .keep_o      (keep),
       .bound_o     (guard_bound)
   );
+
+  alr_md_fguard u_fguard (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .ctu_start_i (guard_ctu_start),
+      .row_first_i (pic_x == '0),
+      .allow_i     (rc.bit_allow),
+      .cu_start_i  (guard_cu_start),
+      .intra_only_i(intra_only),
+      .nxn_i       (cu_list[4'(num_cu-cus_after-5'd1)].nxn),
+      .cus_after_i (cus_after),
+      .final_i     (fg_final),
+      .rate_i      (fg_rate),
+      .force_o     (fg_force),
+      .cu_forced_o (fg_cu_forced),
+      .tu_valid_i  (guard_valid),
+      .tu_chroma_i (stat_job.place.comp != CompY),
+      .tu_stat_i   (guard_stat),
+      .bin_fit_i   (bin_fit),
+      .fit_o       (bits_fit)
+  );
+
+  // The record carries the frame-bit guard's verdict on the CU
+  always_comb begin
+    syn_rec = syn_seq;
+    syn_rec.frame_guard = fg_cu_forced;
+  end
 
   // Each inverse block is released to alr_tq with its keep decision
   assign tqi_release_valid_o = keep_valid;

@@ -20,6 +20,8 @@ module alr_md_guard
     input  logic           tu_valid_i,
     input  logic     [2:0] tu_log2_i,
     input  tq_stat_t       tu_stat_i,
+    input  logic           bits_fit_i,
+    output logic           fits_o,
     output logic           keep_valid_o,
     output logic           keep_o,
 
@@ -136,14 +138,15 @@ module alr_md_guard
         after_q <= WideW'(cus_after_i) * WideW'(CuCycles);
       end
       if (stage1_q) begin
-        keep_o <= cbf_q && fits;
-        if (cbf_q && fits) begin
+        keep_o <= cbf_q && fits && bits_fit_i;
+        if (cbf_q && fits && bits_fit_i) begin
           used_q <= used_q + cycles_q;
         end
       end
     end
   end
 
+  assign fits_o  = fits;
   assign bound_o = GuardW'(used_q + WideW'(Reserve));
 
   logic unused_stat;

@@ -140,6 +140,9 @@ module alr_md_seq
     output logic                     guard_cu_start_o,
     output logic        [       4:0] cus_after_o,
     input  logic        [GuardW-1:0] guard_bound_i,
+    output logic                     fg_final_o,
+    output logic        [ RateW-1:0] fg_rate_o,
+    input  logic                     fg_force_i,
 
     // Syntax, neighbour facts and the end of the CTU
     output logic             syn_wr_o,
@@ -977,7 +980,12 @@ module alr_md_seq
         SDecide: begin
           fin_cmd_q  <= '0;
           fin_comp_q <= '0;
-          if (skip_ok_q && j_skip_q <= j_merge_q && j_skip_q <= j_inter_q &&
+          if (fg_force_i) begin
+            // Frame-bit guard: skip with m*, else intra without residual
+            choice_q <= skip_ok_q ? PredSkip : PredIntra;
+            ipu_q <= '0;
+            state_q <= skip_ok_q ? SFinPred : SFinIpNbr;
+          end else if (skip_ok_q && j_skip_q <= j_merge_q && j_skip_q <= j_inter_q &&
               j_skip_q <= j_intra_q) begin
             choice_q <= PredSkip;
             state_q  <= SFinPred;
@@ -1179,6 +1187,21 @@ module alr_md_seq
       end
     end
   end
+
+  // Rate of the choice that the costs make, for the frame-bit guard
+  always_comb begin
+    if (skip_ok_q && j_skip_q <= j_merge_q && j_skip_q <= j_inter_q && j_skip_q <= j_intra_q) begin
+      fg_rate_o = RateW'(merge_idx_bits(skip_idx_q)) + RateW'(1);
+    end else if (skip_ok_q && j_merge_q <= j_inter_q && j_merge_q <= j_intra_q) begin
+      fg_rate_o = merge_r_q;
+    end else if (j_inter_q <= j_intra_q && j_inter_q != CostMax) begin
+      fg_rate_o = inter_r_q;
+    end else begin
+      fg_rate_o = intra_r_q;
+    end
+  end
+
+  assign fg_final_o = (state_q == SFinPred) || (state_q == SFinIpNbr);
 
   // Merge requests go out from the request states
   assign mrg_req_valid_o = (state_q == SMrgReq) || (state_q == SPuReq);

@@ -630,6 +630,7 @@ module tb_md;
     for (int g = 0; g < NumQg; g++) rc.qg_qp[g] = 7'(28 + hash(ctu, 500 + g) % 5);
     rc.ime_lambda = 16'd96;
     rc.md_lambda  = 24'd2335;
+    rc.bit_allow  = '1;
     if (worst_case) begin
       ime.split32 = 1'b1;
       ime.split16 = '1;
