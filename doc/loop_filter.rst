@@ -106,7 +106,10 @@ SAO follows HEVC (ITU-T H.265, 8.7.3) with one set of parameters per CTU.
 When ``cfg.sao_en`` is set, ``slice_sao_luma_flag`` and
 ``slice_sao_chroma_flag`` are both 1 and every CTU codes its SAO syntax. When
 it is clear, every CTU's parameters are all zero (no merge, every component
-off) and no sample is changed. With ``cfg.dbk_en`` clear the rules below apply
+off) and no sample is changed. A CTU whose edge data has ``sao_off`` set
+(the frame-bit guard of the Rate control page acted in it) gets the same
+all-zero parameters while SAO is on, and the rules below are skipped for it.
+Later CTUs that merge with it copy those zero parameters. With ``cfg.dbk_en`` clear the rules below apply
 unchanged to the reconstruction, which is then the deblocked picture.
 
 In the rules below, BitDepth is ``cfg.bit_depth`` (8 for NV12, 10 for P010),

@@ -569,7 +569,9 @@ to 4s + 3, from the final modes as HEVC defines them (clause 8.7.2.4):
 * 0 otherwise.
 
 Edges x = 0 and y = 0 use the left CTU and the row above. ``qp_y[i]`` is the
-QpY of the 8×8 block at x = 8(i mod 4), y = 8(i div 4).
+QpY of the 8×8 block at x = 8(i mod 4), y = 8(i div 4). ``sao_off`` is set
+when the frame-bit guard of the Rate control page ended the CTU with
+``forced`` set.
 
 Motion field
 ------------

@@ -392,6 +392,13 @@ never dropped by this guard, because R counted them.
 prints it as ``frame 1``. A CU whose chroma TU fails the check is not forced
 itself and keeps the flag clear.
 
+SAO syntax is not in the estimate, and band offsets on three components can
+take more than 100 bits in one CTU of Main, which is more than a whole CTU's
+share at low rates. A CTU that ends with ``forced`` set therefore gets no SAO:
+alr_md passes the flag to alr_lf as ``sao_off`` in the CTU's edge data, and
+alr_lf gives the CTU all-zero SAO parameters (Loop filter page, SAO), which
+code in about four context-coded bins.
+
 For example, take a CTU in the middle of a row with ``bit_allow`` 50 and four
 16×16 CUs. CU 0 chooses inter with R = 30: 0 + 30 + 6 ≤ 50, so ``e`` = 30. Its
 Cb TU has N = 3 and A = 5, T = 16, and 30 + 16 + 6 > 50, so the Cb TU is coded
