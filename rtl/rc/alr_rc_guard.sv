@@ -97,18 +97,18 @@ module alr_rc_guard
     end
   end
 
-  logic [3:0] row_first_q;
+  logic [2:0] row_first_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       logic [  CtuIdxW:0] later_ctus;
       logic [CtuRowW-1:0] later_rows;
       later_ctus = num_ctus_q - (CtuIdxW + 1)'(ctu_idx_i);
-      later_rows = cfg_i.ctu_rows - ctu_y_i - (row_first_i ? 1'b0 : 1'b1);
+      later_rows = cfg_i.ctu_rows - ctu_y_i - (row_first_i ? '0 : CtuRowW'(1));
       reserve_q <= sum_t'(later_ctus) * sum_t'(CtuReserve) +
                    sum_t'(later_rows) * sum_t'(RowReserve);
     end
-    row_first_q <= {row_first_q[2:0], row_first_i};
+    row_first_q <= {row_first_q[1:0], row_first_i};
   end
 
   // Stage 2: the two partial sums
@@ -138,7 +138,7 @@ module alr_rc_guard
   logic saturate;
 
   assign own = 32'(CtuReserve) + (row_first_q[2] ? 32'(RowReserve) : 32'd0);
-  assign saturate = (free_q >= 0) && ((free_q >>> 2) >= sum_t'(32'hFFFF_FFFF - own));
+  assign saturate = (free_q >= 0) && ((free_q >>> 2) >= sum_t'(32'hFFFF_FFFF) - sum_t'(own));
 
   always_comb begin
     if (fixed_mode || fresh_q || saturate) begin
