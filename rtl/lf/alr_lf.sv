@@ -472,7 +472,7 @@ module alr_lf
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .start_i     (stat_done),
-      .sao_en_i    (cfg_i.sao_en),
+      .sao_en_i    (cfg_i.sao_en && !edge_data.sao_off),
       .ten_bit_i   (ten_bit_q),
       .lambda_i    (sao_lambda),
       .left_avail_i(tok_q.ctu_x != '0),

@@ -252,6 +252,7 @@ module alr_md
   logic               [                    RateW-1:0]                          fg_rate;
   logic                                                                        fg_force;
   logic                                                                        fg_cu_forced;
+  logic                                                                        fg_ctu_forced;
   logic                                                                        ctu_syn_wr;
   ctu_syn_t                                                                    ctu_syn;
   logic                                                                        info_wr;
@@ -808,6 +809,7 @@ module alr_md
       .rate_i      (fg_rate),
       .force_o     (fg_force),
       .cu_forced_o (fg_cu_forced),
+      .ctu_forced_o(fg_ctu_forced),
       .tu_valid_i  (guard_valid),
       .tu_chroma_i (stat_job.place.comp != CompY),
       .tu_stat_i   (guard_stat),
@@ -881,6 +883,8 @@ module alr_md
 
   // End of the CTU: edge data, copy-out, line and motion field
   dbk_edge_t               edge_data;
+  dbk_edge_t               edge_bs;
+  logic                    sao_off_q;
   logic                    edge_valid;
   logic                    mvw_busy;
   logic      [        3:0] rows_in_pic;
@@ -905,9 +909,23 @@ module alr_md
       .rows_in_pic_i  (rows_in_pic),
       .cols_in_pic_i  (cols_in_pic),
       .qp_y_i         (qp_map),
-      .edge_o         (edge_data),
+      .edge_o         (edge_bs),
       .edge_valid_o   (edge_valid)
   );
+
+  // The frame-bit guard's verdict is final when the CTU ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sao_off_q <= 1'b0;
+    end else if (ctu_end) begin
+      sao_off_q <= fg_ctu_forced;
+    end
+  end
+
+  always_comb begin
+    edge_data = edge_bs;
+    edge_data.sao_off = sao_off_q;
+  end
 
   alr_md_rec u_rec (
       .clk_i       (clk_i),

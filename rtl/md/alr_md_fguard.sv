@@ -26,6 +26,7 @@ module alr_md_fguard
     input  logic [RateW-1:0] rate_i,
     output logic             force_o,
     output logic             cu_forced_o,
+    output logic             ctu_forced_o,
 
     input  logic     tu_valid_i,
     input  logic     tu_chroma_i,
@@ -138,7 +139,8 @@ module alr_md_fguard
     end
   end
 
-  assign cu_forced_o = cu_forced_q;
+  assign cu_forced_o  = cu_forced_q;
+  assign ctu_forced_o = forced_q;
 
   logic unused_stat;
   assign unused_stat = ^{tu_stat_i.distortion, tu_stat_i.pzb};

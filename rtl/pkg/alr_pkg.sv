@@ -481,6 +481,8 @@ package alr_pkg;
     logic [3:0][7:0][1:0]          bs_v;
     logic [3:0][7:0][1:0]          bs_h;
     qp_t [15:0]                    qp_y;
+    // Set when the frame-bit guard acted in the CTU, which then gets no SAO
+    logic                          sao_off;
   } dbk_edge_t;
 
   // SAO parameters of one CTU written by alr_lf and read by alr_cabac
