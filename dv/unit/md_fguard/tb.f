@@ -1,0 +1,5 @@
++incdir+../../../rtl/common
+../../../rtl/pkg/alr_pkg.sv
+../../../rtl/md/alr_md_pkg.sv
+../../../rtl/md/alr_md_fguard.sv
+tb_md_fguard.sv
