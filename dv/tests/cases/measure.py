@@ -84,7 +84,9 @@ def frames_done(log_text):
 
 
 def rate(keys, log_text):
-    """Largest picture after the first against F + F/4 and fullest virtual buffer against F.
+    """Largest picture after the first against its cap and fullest virtual buffer against F.
+
+    The cap is F + F/4 in CBR and the peak P in capped VBR.
 
     Returns (worst frame bits / cap, its frame, fullest V1 / F, its frame, pictures) or None
     when no picture finished. The frame size is its stream bytes, the buffer follows the
@@ -98,7 +100,10 @@ def rate(keys, log_text):
     ctus = -(-width // 32) * -(-height // 32)
     idr = set(testfile.model_idr_frames(keys)) | {0}
     period = int(keys["idr_period"])
-    cap = frame_bits + (frame_bits >> 2)
+    if keys["rc_mode"] == "vbr":
+        cap = int(keys["rc_peak_bits"], 0)
+    else:
+        cap = frame_bits + (frame_bits >> 2)
     worst = (0.0, -1)
     fullest = (0.0, -1)
     level = 0
@@ -149,10 +154,12 @@ def report(kind, outdir, test_path):
         print(f"{name}: no picture finished")
         return False
     worst, worst_frame, fullest, fullest_frame, count = figures
-    met = worst <= 1.0 and fullest <= 1.0
+    # Capped VBR has only the peak as its target; its buffer is printed for information
+    vbr = keys["rc_mode"] == "vbr"
+    met = worst <= 1.0 and (vbr or fullest <= 1.0)
     print(f"{name}: {count} pictures, largest after the first {100 * worst:.0f}% of "
-          f"1.25 F (frame {worst_frame}), fullest buffer {100 * fullest:.0f}% of F "
-          f"(frame {fullest_frame}), {'met' if met else 'missed'}")
+          f"{'P' if vbr else '1.25 F'} (frame {worst_frame}), fullest buffer "
+          f"{100 * fullest:.0f}% of F (frame {fullest_frame}), {'met' if met else 'missed'}")
     return met
 
 
