@@ -158,6 +158,11 @@ their position in the CTU for luma and in the CTU's chroma block for Cb and Cr.
 alr_lf keeps the SAO parameters in two banks and alr_cabac reads
 ``sao_param[sao_bank]``.
 
+alr_md pulses ``ctu_forced_valid`` once per CTU when the CTU leaves S2, with
+``ctu_forced`` set when the frame-bit guard ended the CTU with ``forced`` set
+(Rate control page). alr_rc counts these per picture for its frame step, and
+the same value reaches alr_lf as ``sao_off`` in the edge data.
+
 Memory write clients
 --------------------
 

@@ -120,6 +120,14 @@ starts empty and spends 2,024 bits leaves ``V1`` = 2,024 − 1,344 = 680, so
 ``A`` is 1,035. 8 × 2,024 = 16,192 reaches 11 × 1,035 but not 16 × 1,035, so
 r is 4 and the next picture starts 2 QP higher.
 
+The frame-bit guard (below) holds a picture near its cap however much more it
+would have spent, so after a scene cut the bits alone can look on plan while
+most CUs are forced to skip, and ``Qf`` would stay where it was. alr_md
+therefore reports for every CTU whether the guard ended it with ``forced``
+set, and with f the number of such CTUs in the picture, r is 8 whatever
+``B`` when 2·f ≥ N. A picture forced in half of its CTUs or more so raises
+``Qf`` by 6.
+
 ``Qf`` is the base from which the CTU QPs of the next picture start. The
 buffer overflows when ``V1`` exceeds ``F``. The rate requirement is that in
 CBR this never happens after the first picture and that no picture after the
