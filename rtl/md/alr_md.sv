@@ -96,6 +96,10 @@ module alr_md
     output alr_pkg::pix_row_t                          rec_rd_data_o,
     output alr_pkg::dbk_edge_t [alr_pkg::RecBanks-1:0] dbk_edge_o,
 
+    // Frame-bit guard verdict of each CTU for alr_rc
+    output logic ctu_forced_valid_o,
+    output logic ctu_forced_o,
+
     // Motion field writes
     output logic                  mv_wr_req_valid_o,
     input  logic                  mv_wr_req_ready_i,
@@ -926,6 +930,9 @@ module alr_md
     edge_data = edge_bs;
     edge_data.sao_off = sao_off_q;
   end
+
+  assign ctu_forced_valid_o = ctu_end;
+  assign ctu_forced_o = fg_ctu_forced;
 
   alr_md_rec u_rec (
       .clk_i       (clk_i),

@@ -25,6 +25,8 @@ module alr_rc
     input  alr_pkg::src_row_t  src_s1_i,
     input  logic               ctu_bits_valid_i,
     input  alr_pkg::ctu_bits_t ctu_bits_i,
+    input  logic               ctu_forced_valid_i,
+    input  logic               ctu_forced_i,
     output logic               res_valid_o,
     output logic               qg_valid_o,
     output alr_pkg::rc_res_t   res_o
@@ -337,6 +339,21 @@ module alr_rc
 
   assign close_start = ctu_bits_valid_i && (ctu_bits_i.ctu_idx == last_idx_q);
 
+  // CTUs that the frame-bit guard ended forced, cleared when the picture closes
+  logic [CtuIdxW:0] forced_ctus_q;
+  logic close_forced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forced_ctus_q <= '0;
+    end else if (clear_i) begin
+      forced_ctus_q <= '0;
+    end else begin
+      forced_ctus_q <= (close_start ? '0 : forced_ctus_q) +
+          (CtuIdxW + 1)'(ctu_forced_valid_i && ctu_forced_i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (close_start) begin
       close_budget_q <= frame_bits;
@@ -346,6 +363,7 @@ module alr_rc
       close_min_q <= min_qp;
       close_max_q <= max_qp;
       close_bd_q <= bd_offset;
+      close_forced_q <= (forced_ctus_q << 1) >= ((CtuIdxW + 1)'(last_idx_q) + 1'b1);
     end
     if (close_q[1]) begin
       close_fill_q <= (close_sum_q < 0) ? '0 : (close_sum_q > BufferMax) ? BufferMax : close_sum_q;
@@ -361,7 +379,8 @@ module alr_rc
     end
     if (close_q[4]) begin
       for (int j = 1; j <= Levels; j++) begin
-        close_above_q[j-1] <= (close_aim_q <= 0) || (close_bits_q >= close_thr_q[j]);
+        close_above_q[j-1] <= (close_aim_q <= 0) || (close_bits_q >= close_thr_q[j]) ||
+            close_forced_q;
       end
     end
   end

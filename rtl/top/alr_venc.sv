@@ -212,6 +212,8 @@ module alr_venc
   rec_rd_t                  rec_rd;
   pix_row_t                 rec_rd_data;
   dbk_edge_t [RecBanks-1:0] dbk_edge;
+  logic                     ctu_forced_valid;
+  logic                     ctu_forced;
   sao_param_t [SaoBanks-1:0] sao_param;
 
   // Memory write clients
@@ -438,21 +440,23 @@ module alr_venc
 
   // S1: quantizer targets and lambdas
   alr_rc u_rc (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .clear_i          (clear),
-      .cfg_i            (cfg),
-      .slot_start_i     (slot_start),
-      .tokens_i         (tokens),
-      .done_o           (rc_done),
-      .info_s1_i        (info_s1),
-      .src_s1_valid_i   (src_s1_valid),
-      .src_s1_i         (src_s1),
-      .ctu_bits_valid_i (ctu_bits_valid),
-      .ctu_bits_i       (ctu_bits),
-      .res_valid_o      (rc_res_valid),
-      .qg_valid_o       (rc_qg_valid),
-      .res_o            (rc_res)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .clear_i           (clear),
+      .cfg_i             (cfg),
+      .slot_start_i      (slot_start),
+      .tokens_i          (tokens),
+      .done_o            (rc_done),
+      .info_s1_i         (info_s1),
+      .src_s1_valid_i    (src_s1_valid),
+      .src_s1_i          (src_s1),
+      .ctu_bits_valid_i  (ctu_bits_valid),
+      .ctu_bits_i        (ctu_bits),
+      .ctu_forced_valid_i(ctu_forced_valid),
+      .ctu_forced_i      (ctu_forced),
+      .res_valid_o       (rc_res_valid),
+      .qg_valid_o        (rc_qg_valid),
+      .res_o             (rc_res)
   );
 
   // S2: interpolation and SATD engine
@@ -616,6 +620,8 @@ module alr_venc
       .rec_rd_i           (rec_rd),
       .rec_rd_data_o      (rec_rd_data),
       .dbk_edge_o         (dbk_edge),
+      .ctu_forced_valid_o (ctu_forced_valid),
+      .ctu_forced_o       (ctu_forced),
       .mv_wr_req_valid_o  (md_wr_req_valid),
       .mv_wr_req_ready_i  (md_wr_req_ready),
       .mv_wr_req_o        (md_wr_req),

@@ -26,27 +26,31 @@ module tb_rc;
   logic       src_valid = 1'b0;
   src_row_t   src = '0;
   logic       bits_valid = 1'b0;
+  logic       forced_valid = 1'b0;
+  logic       forced = 1'b0;
   ctu_bits_t  bits = '0;
   logic       res_valid;
   logic       qg_valid;
   rc_res_t    res;
 
   alr_rc u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear),
-      .cfg_i           (cfg),
-      .slot_start_i    (slot_start),
-      .tokens_i        (tokens),
-      .done_o          (done),
-      .info_s1_i       (info),
-      .src_s1_valid_i  (src_valid),
-      .src_s1_i        (src),
-      .ctu_bits_valid_i(bits_valid),
-      .ctu_bits_i      (bits),
-      .res_valid_o     (res_valid),
-      .qg_valid_o      (qg_valid),
-      .res_o           (res)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear),
+      .cfg_i             (cfg),
+      .slot_start_i      (slot_start),
+      .tokens_i          (tokens),
+      .done_o            (done),
+      .info_s1_i         (info),
+      .src_s1_valid_i    (src_valid),
+      .src_s1_i          (src),
+      .ctu_bits_valid_i  (bits_valid),
+      .ctu_bits_i        (bits),
+      .ctu_forced_valid_i(forced_valid),
+      .ctu_forced_i      (forced),
+      .res_valid_o       (res_valid),
+      .qg_valid_o        (qg_valid),
+      .res_o             (res)
   );
 
   int errors = 0;
@@ -92,6 +96,7 @@ module tb_rc;
   int     seen_roi_high = 0;
   int     seen_clamped_allow = 0;
   int     seen_room_cap = 0;
+  int     seen_forced_step = 0;
   int     seen_step_limited = 0;
   int     seen_ratio             [   9];
   int     seen_soft_resets = 0;
@@ -115,6 +120,7 @@ module tb_rc;
   bit     ref_cut;
   int     ref_count;
   longint ref_allow              [   3];
+  int     ref_forced_ctus;
   bit     ref_fresh;
 
   // Expected record of the CTU in S1
@@ -178,6 +184,7 @@ module tb_rc;
     ref_seen = 0;
     ref_prev_cols = 0;
     ref_prev_rows = 0;
+    ref_forced_ctus = 0;
   endfunction
 
   // Close of a picture once its last CTU has reported
@@ -195,6 +202,11 @@ module tb_rc;
     aim = p.frame_bits - ((p.mode == RcVbr) ? (v1 >> 3) : (v1 >> 1));
     r   = 0;
     for (int j = 0; j < 8; j++) if (aim <= 0 || 8 * b >= eighths[j] * aim) r++;
+    if (2 * ref_forced_ctus >= n) begin
+      r = 8;
+      seen_forced_step++;
+    end
+    ref_forced_ctus = 0;
     seen_ratio[r]++;
     ref_next_qf = (p.mode == RcFixed) ? ref_qf : legal(p, ref_qf + frame_step[r]);
     ref_next_v0 = (p.idr || p.mode == RcFixed) ? 0 : v1;
@@ -521,6 +533,17 @@ module tb_rc;
         end
       end
 
+      // Frame-bit guard verdict of the CTU, the cycle before its bits
+      forced_valid = 1'b0;
+      forced = 1'b0;
+      if (k + 1 == report_at && (clear_at < 0 || k < clear_at)) begin
+        forced_valid = 1'b1;
+        // Dear pictures are mostly forced; pictures with exact bits never are
+        forced = !pics[s4_pic].exact_bits &&
+            ($urandom_range(0, 99) < ((pics[s4_pic].bits_permille >= 2500) ? 85 : 15));
+        if (forced) ref_forced_ctus++;
+      end
+
       // Coded bits of the CTU in S4
       bits_valid = 1'b0;
       bits = '0;
@@ -614,6 +637,7 @@ module tb_rc;
     end
     src_valid = 1'b0;
     bits_valid = 1'b0;
+    forced_valid = 1'b0;
     clear = 1'b0;
     if (!abandon && s1_ctu >= 0 && group_seen < 0) fail("no qg_valid in the slot");
   endtask
@@ -819,7 +843,8 @@ module tb_rc;
              seen_depth[0], seen_depth[1], seen_depth[2], seen_mode[0], seen_mode[1], seen_mode[2]);
     $display("cut CTUs %0d, step-limited CTUs %0d, allowances at the floor %0d", seen_cut_ctus,
              seen_step_limited, seen_clamped_allow);
-    $display("CTUs capped by the buffer room %0d", seen_room_cap);
+    $display("CTUs capped by the buffer room %0d, pictures forced to the largest step %0d",
+             seen_room_cap, seen_forced_step);
     $display("ROI -51 %0d, ROI +51 %0d, soft resets %0d", seen_roi_low, seen_roi_high,
              seen_soft_resets);
     $display("res_valid %0d cycles after the slot pulse, qg_valid %0d after the last luma row",
@@ -835,6 +860,8 @@ module tb_rc;
     if (seen_cut_ctus == 0) fail("no scene cut detected");
     if (seen_step_limited == 0) fail("no step limit applied");
     if (seen_clamped_allow == 0) fail("no allowance at its floor");
+    if (seen_room_cap == 0) fail("no cap from the buffer room");
+    if (seen_forced_step == 0) fail("no frame step forced by the frame-bit guard");
     if (seen_roi_low == 0 || seen_roi_high == 0) fail("ROI extremes not driven");
     if (seen_soft_resets == 0) fail("no soft reset in mid-picture");
     if (errors == 0) $display("TEST PASSED");
