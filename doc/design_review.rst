@@ -142,7 +142,8 @@ run that covers it, or says that it is still to be written.
      - high
      - A frame-bit allowance from alr_rc that alr_md enforces by forcing
        residual-free CUs (Rate control document).
-     - Not built yet: CBR is later work. Entered in the test plan.
+     - ``rc_cbr_mosaic_cut_4m`` and ``rc_cbr_mosaic_cut_10m`` with the
+       picture sizes of ``make test-rate``.
    * - RR-1
      - An I picture in Main 10 at QP −12 on noise with sixteen 8×8 N×N CUs.
        A bin guard deciding keep once per CU, after all four 4×4 TUs, would

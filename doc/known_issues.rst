@@ -36,13 +36,17 @@ Failing tests
        vector against 95% (``make test-motion``). The model gives the same
        vectors. pan_whole_128x64 also reaches MAX_SLOT 3,285.
    * - top-rc_cbr_pan_10m, top-rc_cbr_noise_cut_4m,
-       top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m
-     - Rate target missed (``make test-rate``): the largest picture after the
-       first reaches 118%, 2,165%, 850% and 350% of 1.25 times its budget,
-       because alr_md does not yet act on the frame-bit allowance, and the
-       frame step of at most six QP per picture cannot follow a cut. The two
-       mosaic tests also reach MAX_SLOT 3,448 and 3,607. Stream, trace and
-       decode equal the model.
+       top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m,
+       top-rc_vbr_mosaic_cut_4m
+     - The rate target is met (``make test-rate``: the largest picture after
+       the first is 80%, 88%, 91% and 90% of 1.25 times its budget, the
+       fullest buffer 0%, 11%, 14% and 16% of it, and the VBR test's largest
+       picture 91% of its peak). Stream and trace differ from the model from
+       the first CU that the frame-bit guard changes, because the model does
+       not apply the guard's rules yet (Rate control document, Frame-bit
+       guard and the forced frame step). The RTL's decode equals its
+       reconstruction. rc_cbr_mosaic_cut_10m also reaches MAX_SLOT 3,280
+       (S2 bound).
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
      - The testbench trace prints wrong CTU positions for the CTUs of the
        first picture (for example x 56 where the model has 0), while every
@@ -78,10 +82,9 @@ Features not built yet
   path back to back) and the overlap of the next CU's skip check with the
   current CU's final pass. Without them I CTUs take more than their cycle
   guard charge, so S2 passes 2,850 cycles.
-- alr_md's side of the frame-bit guard. alr_rc gives every CTU its allowance
-  (``bit_allow``, Rate control document), but neither alr_md nor the model
-  acts on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
-  guaranteed.
+- The frame-bit guard in the C model. alr_md and alr_rc follow the Rate
+  control document, but the model computes ``bit_allow`` without acting on
+  it, so every test in which the guard acts differs from the model.
 - Column intra refresh. alr_fetch never sets the refresh limit, so
   refresh-band CTUs, the vector limit and the rule against temporal
   candidates from unrefreshed motion are not in effect.
@@ -187,8 +190,26 @@ Weaknesses found by probes or by reasoning
 - alr_cabac's arithmetic coder drops the low update of up to two commands
   that follow the terminating bin. The binarizer always sends the segment
   start next, and an assertion checks this order in simulation.
-- The allowance of alr_rc reserves 8 bits for each later CTU and 80 bits for
-  each later row header. These are typical costs, not bounds.
+- The frame-bit guard keeps a picture within its cap only as far as its
+  estimate holds, and the estimate is not a bound. It counts a regular bin
+  as one bit and a TU as 5 + 2·num_nz + abs_sum, which leaves out the
+  significance flags of zero coefficients. A CTU whose CUs are all forced is
+  estimated at 2 bits per CU, so one that S1 split into sixteen 8×8 CUs needs
+  32 bits or more against the 8 bits that the allowance reserves for it, and
+  the slice header of row 0 can take more than the 80 bits reserved for a
+  row. SAO is turned off only in CTUs where the guard acted, so a CTU where
+  it did not can still spend about 100 bits on SAO offsets. Coding a fully
+  forced CTU as one 32×32 skip CU would make the CTU reserve hold, and is not
+  built. The six rate tests stay within their caps by 9% or more.
+- At 4 Mbit/s the mosaic and the noise need more than the cap even at QP 51,
+  so after those cuts nearly every CU stays forced to skip
+  (rc_cbr_mosaic_cut_4m forces 94 of 100, 104 of 109 and 73 of 79 CUs in
+  pictures 3 to 5, all at QP 51). The cap holds, but the pictures keep the
+  content of the scene before the cut.
+- The first picture after a reset is left free of the allowance by rule, so
+  its size is not bounded (9,584 bits, 18 times F, in the 4 Mbit/s tests).
+- alr_md_seq forms the rate of its RD choice for the frame-bit guard with a
+  copy of the conditions of that choice, so the two must change together.
 - Scene cuts are detected only from a change of luma activity against the
   co-located CTU of the previous picture, so a cut between scenes of similar
   texture is missed. The AQ offsets use fixed activity thresholds, not the
