@@ -52,17 +52,39 @@ module alr_md_fguard
 
   assign later = est_t'(cus_after_i) * est_t'(LaterCuBits);
 
-  // Check of a CU against the allowance
-  est_t cu_rate;
-  logic cu_over;
-  logic decide;
+  // Check of a CU against the allowance. The rate of the RD choice is taken
+  // one cycle late, off the path through the cost comparisons. It is stable
+  // from the last cost step to the end of the CU, and the decision of the
+  // skip exits is committed a cycle into the final pass for the same reason.
+  est_t rate_q;
+  est_t intra_rate;
+  logic intra_force;
+  logic first_final;
+  logic decide_q;
   logic intra_check;
 
-  assign cu_rate = (cu_start_i && intra_only_i) ? (nxn_i ? est_t'(IntraNxnBits) : est_t'(IntraBits)) :
-      est_t'(rate_i);
-  assign cu_over = (estimate_q + cu_rate + later) > est_t'(allow_i);
-  assign force_o = forced_q || cu_over;
-  assign decide = final_i && !decided_q && !intra_cu_q;
+  // Room left for the CU, also a cycle late: the estimate, the allowance and
+  // the count of later CUs do not change in the cycle before a decision
+  typedef logic signed [EstW:0] room_t;
+
+  room_t room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q <= '0;
+      room_q <= '0;
+    end else begin
+      rate_q <= est_t'(rate_i);
+      room_q <= room_t'(allow_i) - room_t'(estimate_q) - room_t'(later);
+    end
+  end
+
+  assign force_o = forced_q || (room_t'(rate_q) > room_q);
+
+  // Intra-only CUs are checked when they start, with a fixed rate
+  assign intra_rate = nxn_i ? est_t'(IntraNxnBits) : est_t'(IntraBits);
+  assign intra_force = forced_q || ((estimate_q + intra_rate + later) > est_t'(allow_i));
+  assign first_final = final_i && !decided_q && !intra_cu_q;
   assign intra_check = cu_start_i && intra_only_i;
 
   // Residual the decision did not count: chroma, and every TU of intra-only CUs
@@ -70,6 +92,7 @@ module alr_md_fguard
   logic charged_q;
   logic cbf_q;
   est_t tu_bits_q;
+  est_t tu_need_q;
   logic tu_over;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,6 +101,7 @@ module alr_md_fguard
       charged_q <= 1'b0;
       cbf_q     <= 1'b0;
       tu_bits_q <= '0;
+      tu_need_q <= '0;
     end else if (clear_i) begin
       stage1_q <= 1'b0;
     end else begin
@@ -86,11 +110,12 @@ module alr_md_fguard
         charged_q <= tu_chroma_i || intra_cu_q;
         cbf_q <= tu_stat_i.cbf;
         tu_bits_q <= est_t'(5) + (est_t'(tu_stat_i.num_nz) << 1) + est_t'(tu_stat_i.abs_sum);
+        tu_need_q <= est_t'(5) + (est_t'(tu_stat_i.num_nz) << 1) + est_t'(tu_stat_i.abs_sum) + later;
       end
     end
   end
 
-  assign tu_over = forced_q || ((estimate_q + tu_bits_q + later) > est_t'(allow_i));
+  assign tu_over = forced_q || ((estimate_q + tu_need_q) > est_t'(allow_i));
   assign fit_o   = !cu_forced_q && !(charged_q && tu_over);
 
   // Estimate and flags
@@ -101,31 +126,37 @@ module alr_md_fguard
       cu_forced_q <= 1'b0;
       intra_cu_q <= 1'b0;
       decided_q <= 1'b0;
+      decide_q <= 1'b0;
     end else if (clear_i || ctu_start_i) begin
       estimate_q <= row_first_i ? est_t'(RowBits) : '0;
       forced_q <= 1'b0;
       cu_forced_q <= 1'b0;
       intra_cu_q <= 1'b0;
       decided_q <= 1'b0;
+      decide_q <= 1'b0;
     end else begin
+      decide_q <= first_final;
+      if (first_final) begin
+        decided_q <= 1'b1;
+      end
+
       if (cu_start_i) begin
         intra_cu_q  <= intra_only_i;
         decided_q   <= 1'b0;
-        cu_forced_q <= intra_check && force_o;
+        cu_forced_q <= intra_check && intra_force;
         if (intra_check) begin
-          forced_q <= force_o;
-          if (!force_o) begin
-            estimate_q <= estimate_q + cu_rate;
+          forced_q <= intra_force;
+          if (!intra_force) begin
+            estimate_q <= estimate_q + intra_rate;
           end
         end
       end
 
-      if (decide) begin
-        decided_q   <= 1'b1;
+      if (decide_q) begin
         cu_forced_q <= force_o;
         forced_q    <= force_o;
         if (!force_o) begin
-          estimate_q <= estimate_q + cu_rate;
+          estimate_q <= estimate_q + rate_q;
         end
       end
 
@@ -146,7 +177,9 @@ module alr_md_fguard
   assign unused_stat = ^{tu_stat_i.distortion, tu_stat_i.pzb};
 
   `ALR_ASSERT(fguard_no_tu_at_cu_start, !(cu_start_i && stage1_q))
-  `ALR_ASSERT(fguard_no_tu_at_decision, !(decide && stage1_q))
+  `ALR_ASSERT(fguard_no_tu_at_decision, !(decide_q && stage1_q))
+  `ALR_ASSERT(fguard_no_cu_at_decision, !(decide_q && cu_start_i))
+  `ALR_ASSERT(fguard_room_settled, decide_q |-> $stable(estimate_q) && $stable(cus_after_i))
   `ALR_ASSERT(fguard_forced_sticks, forced_q && !ctu_start_i && !clear_i |=> forced_q)
 
 endmodule

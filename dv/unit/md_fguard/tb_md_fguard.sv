@@ -130,8 +130,6 @@ module tb_md_fguard;
     cus_after = 5'(after);
     #0.1;
     if (intra_cu) begin
-      if (force_cu !== (ref_forced || ref_e + (nxn ? 28 : 10) + 2 * after > longint'(allow)))
-        fail("intra-only CU check");
       ref_check(nxn ? 28 : 10, after);
     end
     @(posedge clk_i);
@@ -144,12 +142,13 @@ module tb_md_fguard;
       #0.1;
       rate = RateW'($urandom_range(2, 120));
       r = longint'(rate);
+      @(posedge clk_i);
       #0.1;
       if (force_cu !== (ref_forced || ref_e + r + 2 * after > longint'(allow)))
         fail("inter-allowed CU check before the final pass");
       ref_check(r, after);
       final_pass = 1'b1;
-      @(posedge clk_i);
+      repeat (2) @(posedge clk_i);
       #0.1;
       repeat ($urandom_range(0, 3)) @(posedge clk_i);
       #0.1;
