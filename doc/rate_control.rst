@@ -645,6 +645,15 @@ past, and the means, the AQ offsets and the scene-cut test follow the last
 luma row. The close of a picture takes six cycles after its last
 ``ctu_bits`` report, and the next picture cannot reach S1 in that time.
 
+In alr_md the guard registers the rate of the RD choice and the room left
+(``bit_allow`` − ``e`` − 2·``after``) every cycle and compares them in the
+next, because both are stable from the last cost step of a CU to its final
+pass. The check of a TU is formed in one register stage and compared in the
+next, like the bin guard's. Synthesized alone at the slow corner
+(``make synth SYN_TOP=alr_md_fguard``) the guard has 1,025 cells and meets
+the 2,500 ps clock with 0 ps of slack by the synthesis estimate, its latest
+path running from ``e`` to the TU verdict.
+
 The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4
 reads them. alr_cabac reports CTU m after CTU m + 3 has entered S1 at the
 earliest, and CTU m + 4 reaches S1 only after the report, so a slot is never
