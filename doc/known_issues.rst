@@ -116,8 +116,9 @@ Targets and budgets
   the slow corner (``make synth SYN_TOP=NAME``, synthesis's own layout
   estimate): alr_fme meets 2,500 ps by 17 ps (322,657 cells, 43,538
   registers), alr_fetch by 0 ps (100,862 cells, 64 macros), alr_intra_rough
-  by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps and
-  alr_md_guard by 53 ps. The synthesis of alr_tq with its registered inputs
+  by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps,
+  alr_md_guard by 53 ps and alr_md_fguard by 0 ps (the frame-bit guard's TU
+  verdict, with the SDC's 500 ps output delay on it). The synthesis of alr_tq with its registered inputs
   did not finish, so the 137 ps miss on the path from alr_md's transform job
   register into alr_tq's 4×4 first stage is not re-measured.
 - Full-size runs (``make test-long``) were made on the design before
