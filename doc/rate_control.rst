@@ -381,11 +381,16 @@ TU's cbf clear. Otherwise it adds I to ``e``.
 
 Residual that R did not count goes through a check of its own: the chroma TUs
 of every CU and all TUs of intra-only CUs. In the order of the final pass,
-each such TU with ``cbf`` set counts::
+each such TU with ``cbf`` set, of log2 size L (2 to 5), counts::
 
-    T = 5 + 2 * num_nz + abs_sum
+    D = 8 * min(4^(L - 2), num_nz)
+    T = 5 + 2 * num_nz + abs_sum + D
 
-and keeps its residual only when::
+D stands for the coded sub-block flags and the significance flags of the
+zero positions, which the rate estimate of the decision leaves out and which
+make most of the cost of a sparse large TU (about 8 bits for each sub-block
+that holds a level, and at most min(4^(L − 2), num_nz) sub-blocks do). A
+TU keeps its residual only when::
 
     not forced  and  e + T + 2 * after <= bit_allow
 
@@ -394,7 +399,8 @@ check is coded with cbf clear and sets ``forced``, so the later TUs of the
 CU and every later CU are forced. A TU that the bin guard drops adds nothing.
 A TU of a forced CU is coded with cbf clear, and the bin guard does not count
 it in ``used``. The luma TUs of an inter-allowed CU that was not forced are
-never dropped by this guard, because R counted them.
+never dropped by this guard, because R counted them, but each one with
+``cbf`` set that the bin guard keeps adds its D to ``e``.
 
 ``cu_syn.frame_guard`` is set on every forced CU, and the decision trace
 prints it as ``frame 1``. A CU whose chroma TU fails the check is not forced
@@ -409,8 +415,8 @@ code in about four context-coded bins.
 
 For example, take a CTU in the middle of a row with ``bit_allow`` 50 and four
 16×16 CUs. CU 0 chooses inter with R = 30: 0 + 30 + 6 ≤ 50, so ``e`` = 30. Its
-Cb TU has N = 3 and A = 5, T = 16, and 30 + 16 + 6 > 50, so the Cb TU is coded
-with cbf clear and ``forced`` is set. CUs 1 to 3 are coded as skip, each with
+8×8 Cb TU (L = 3) has N = 3 and A = 5, so D = 24 and T = 40, and
+30 + 40 + 6 > 50, so the Cb TU is coded with cbf clear and ``forced`` is set. CUs 1 to 3 are coded as skip, each with
 ``frame_guard`` set.
 
 Lambdas
