@@ -816,6 +816,7 @@ module alr_md
       .ctu_forced_o(fg_ctu_forced),
       .tu_valid_i  (guard_valid),
       .tu_chroma_i (stat_job.place.comp != CompY),
+      .tu_log2_i   (guard_log2),
       .tu_stat_i   (guard_stat),
       .bin_fit_i   (bin_fit),
       .fit_o       (bits_fit)

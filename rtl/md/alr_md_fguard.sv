@@ -28,11 +28,12 @@ module alr_md_fguard
     output logic             cu_forced_o,
     output logic             ctu_forced_o,
 
-    input  logic     tu_valid_i,
-    input  logic     tu_chroma_i,
-    input  tq_stat_t tu_stat_i,
-    input  logic     bin_fit_i,
-    output logic     fit_o
+    input  logic           tu_valid_i,
+    input  logic           tu_chroma_i,
+    input  logic     [2:0] tu_log2_i,
+    input  tq_stat_t       tu_stat_i,
+    input  logic           bin_fit_i,
+    output logic           fit_o
 );
 
   localparam int unsigned EstW = 34;
@@ -93,15 +94,26 @@ module alr_md_fguard
   logic cbf_q;
   est_t tu_bits_q;
   est_t tu_need_q;
+  est_t tu_blocks_q;
   logic tu_over;
+
+  // Sub-blocks that can hold a level, eight bits each
+  est_t nsb;
+  est_t blocks;
+  est_t tu_bits;
+
+  assign nsb = est_t'(1) << (2 * (tu_log2_i - 3'd2));
+  assign blocks = ((est_t'(tu_stat_i.num_nz) < nsb) ? est_t'(tu_stat_i.num_nz) : nsb) << 3;
+  assign tu_bits = est_t'(5) + (est_t'(tu_stat_i.num_nz) << 1) + est_t'(tu_stat_i.abs_sum) + blocks;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage1_q  <= 1'b0;
-      charged_q <= 1'b0;
-      cbf_q     <= 1'b0;
-      tu_bits_q <= '0;
-      tu_need_q <= '0;
+      stage1_q    <= 1'b0;
+      charged_q   <= 1'b0;
+      cbf_q       <= 1'b0;
+      tu_bits_q   <= '0;
+      tu_need_q   <= '0;
+      tu_blocks_q <= '0;
     end else if (clear_i) begin
       stage1_q <= 1'b0;
     end else begin
@@ -109,8 +121,9 @@ module alr_md_fguard
       if (tu_valid_i) begin
         charged_q <= tu_chroma_i || intra_cu_q;
         cbf_q <= tu_stat_i.cbf;
-        tu_bits_q <= est_t'(5) + (est_t'(tu_stat_i.num_nz) << 1) + est_t'(tu_stat_i.abs_sum);
-        tu_need_q <= est_t'(5) + (est_t'(tu_stat_i.num_nz) << 1) + est_t'(tu_stat_i.abs_sum) + later;
+        tu_bits_q <= tu_bits;
+        tu_need_q <= tu_bits + later;
+        tu_blocks_q <= blocks;
       end
     end
   end
@@ -166,6 +179,11 @@ module alr_md_fguard
         end else if (bin_fit_i) begin
           estimate_q <= estimate_q + tu_bits_q;
         end
+      end
+
+      // Luma the decision counted, all but its sub-blocks
+      if (stage1_q && !charged_q && cbf_q && !cu_forced_q && bin_fit_i) begin
+        estimate_q <= estimate_q + tu_blocks_q;
       end
     end
   end

@@ -28,6 +28,7 @@ module tb_md_fguard;
   logic                 ctu_forced;
   logic                 tu_valid = 1'b0;
   logic                 tu_chroma = 1'b0;
+  logic     [      2:0] tu_log2 = 3'd2;
   tq_stat_t             tu_stat = '0;
   logic                 bin_fit = 1'b0;
   logic                 fit;
@@ -50,6 +51,7 @@ module tb_md_fguard;
       .ctu_forced_o(ctu_forced),
       .tu_valid_i  (tu_valid),
       .tu_chroma_i (tu_chroma),
+      .tu_log2_i   (tu_log2),
       .tu_stat_i   (tu_stat),
       .bin_fit_i   (bin_fit),
       .fit_o       (fit)
@@ -91,14 +93,19 @@ module tb_md_fguard;
     bit charged;
     bit expect_fit;
     longint t;
+    longint blocks;
     tu_valid = 1'b1;
     tu_chroma = $urandom_range(0, 1);
     tu_stat = '0;
     tu_stat.cbf = ($urandom_range(0, 3) != 0);
     tu_stat.num_nz = 11'($urandom_range(0, 20));
     tu_stat.abs_sum = 20'($urandom_range(0, 60));
+    tu_log2 = 3'($urandom_range(2, 5));
     charged = tu_chroma || intra_cu;
-    t = 5 + 2 * longint'(tu_stat.num_nz) + longint'(tu_stat.abs_sum);
+    blocks = 4 ** (int'(tu_log2) - 2);
+    if (tu_stat.num_nz < blocks) blocks = tu_stat.num_nz;
+    blocks = 8 * blocks;
+    t = 5 + 2 * longint'(tu_stat.num_nz) + longint'(tu_stat.abs_sum) + blocks;
     @(posedge clk_i);
     #0.1;
     tu_valid = 1'b0;
@@ -115,6 +122,8 @@ module tb_md_fguard;
       end else if (bin_fit) begin
         ref_e += t;
       end
+    end else if (tu_stat.cbf && !ref_cu_forced && bin_fit) begin
+      ref_e += blocks;
     end
     @(posedge clk_i);
     #0.1;
