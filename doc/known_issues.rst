@@ -116,11 +116,13 @@ Targets and budgets
   the slow corner (``make synth SYN_TOP=NAME``, synthesis's own layout
   estimate): alr_fme meets 2,500 ps by 17 ps (322,657 cells, 43,538
   registers), alr_fetch by 0 ps (100,862 cells, 64 macros), alr_intra_rough
-  by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps,
-  alr_md_guard by 53 ps and alr_md_fguard by 0 ps (the frame-bit guard's TU
-  verdict, with the SDC's 500 ps output delay on it). The synthesis of alr_tq with its registered inputs
-  did not finish, so the 137 ps miss on the path from alr_md's transform job
-  register into alr_tq's 4×4 first stage is not re-measured.
+  by 16 ps, alr_lf by 71 ps, alr_rc by 46 ps (19,992 cells, with the
+  frame-bit allowance and frame step), alr_cabac by 18 ps, alr_md_guard by
+  53 ps and alr_md_fguard by 6 ps (its TU verdict, with the 500 ps output
+  delay of the constraints on it). The synthesis of alr_tq with its
+  registered inputs did not finish, so the 137 ps miss on the path from
+  alr_md's transform job register into alr_tq's 4×4 first stage is not
+  re-measured.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
   long_latency_1080p finished its first picture with a worst row latency of
@@ -192,10 +194,15 @@ Weaknesses found by probes or by reasoning
   that follow the terminating bin. The binarizer always sends the segment
   start next, and an assertion checks this order in simulation.
 - The frame-bit guard keeps a picture within its cap only as far as its
-  estimate holds, and the estimate is not a bound. It counts a regular bin
-  as one bit and a TU as 5 + 2·num_nz + abs_sum, which leaves out the
-  significance flags of zero coefficients. A CTU whose CUs are all forced is
-  estimated at 2 bits per CU, so one that S1 split into sixteen 8×8 CUs needs
+  estimate holds, and the estimate is not a bound. It counts a TU as
+  5 + 2·num_nz + abs_sum plus 8 bits for each sub-block that can hold a
+  level. Without the sub-block term the model's self-check cases coded up to
+  2.5 times the estimate in 32×32 luma TUs, and cbr_aq_p010 spent 113% of
+  its cap in picture 4. The term covers the per-size averages of those
+  cases, but single TUs and the syntax of inter CUs can still cost more.
+  Those self-check cases have not been run with the term. A CTU whose CUs
+  are all forced is estimated at 2 bits per CU, so one that S1 split into
+  sixteen 8×8 CUs needs
   32 bits or more against the 8 bits that the allowance reserves for it, and
   the slice header of row 0 can take more than the 80 bits reserved for a
   row. SAO is turned off only in CTUs where the guard acted, so a CTU where

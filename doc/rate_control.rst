@@ -656,8 +656,8 @@ In alr_md the guard registers the rate of the RD choice and the room left
 next, because both are stable from the last cost step of a CU to its final
 pass. The check of a TU is formed in one register stage and compared in the
 next, like the bin guard's. Synthesized alone at the slow corner
-(``make synth SYN_TOP=alr_md_fguard``) the guard has 1,025 cells and meets
-the 2,500 ps clock with 0 ps of slack by the synthesis estimate, its latest
+(``make synth SYN_TOP=alr_md_fguard``) the guard has 1,125 cells and meets
+the 2,500 ps clock with 6 ps of slack by the synthesis estimate, its latest
 path running from ``e`` to the TU verdict.
 
 The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4
