@@ -365,9 +365,9 @@ sets ``forced``, adds nothing, and is coded:
 * otherwise as intra 2N×2N with the mode that step 5 chose and no residual
   (every TU with cbf clear).
 
-Forcing only happens at step 6, because the AZB and merge-residual exits are
-skip already. Those CUs are still checked, so a skip CU can set ``forced``
-and a skip CU after it carries the flag.
+In an inter-allowed CU forcing changes the choice only at step 6, because the
+AZB and merge-residual exits are skip already. Those CUs are still checked,
+so a skip CU can set ``forced`` and a skip CU after it carries the flag.
 
 An intra-only CU is checked when it starts. It counts I = 10, or 28 when its
 ``nxn`` bit is set in the CU list (2 + PartMode bits + 6 per PU + 1, whatever
@@ -416,8 +416,8 @@ code in about four context-coded bins.
 For example, take a CTU in the middle of a row with ``bit_allow`` 50 and four
 16×16 CUs. CU 0 chooses inter with R = 30: 0 + 30 + 6 ≤ 50, so ``e`` = 30. Its
 8×8 Cb TU (L = 3) has N = 3 and A = 5, so D = 24 and T = 40, and
-30 + 40 + 6 > 50, so the Cb TU is coded with cbf clear and ``forced`` is set. CUs 1 to 3 are coded as skip, each with
-``frame_guard`` set.
+30 + 40 + 6 > 50, so the Cb TU is coded with cbf clear and ``forced`` is set.
+CUs 1 to 3 are coded as skip, each with ``frame_guard`` set.
 
 Lambdas
 -------
