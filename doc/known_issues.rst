@@ -39,14 +39,13 @@ Failing tests
        top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m,
        top-rc_vbr_mosaic_cut_4m
      - The rate target is met (``make test-rate``: the largest picture after
-       the first is 80%, 88%, 91% and 90% of 1.25 times its budget, the
-       fullest buffer 0%, 11%, 14% and 16% of it, and the VBR test's largest
-       picture 91% of its peak). Stream and trace differ from the model from
+       the first is 86%, 74%, 84% and 88% of 1.25 times its budget, the
+       fullest buffer 8%, 0%, 5% and 14% of it, and the VBR test's largest
+       picture 85% of its peak). Stream and trace differ from the model from
        the first CU that the frame-bit guard changes, because the model does
        not apply the guard's rules yet (Rate control document, Frame-bit
        guard and the forced frame step). The RTL's decode equals its
-       reconstruction. rc_cbr_mosaic_cut_10m also reaches MAX_SLOT 3,280
-       (S2 bound).
+       reconstruction, and every slot closes within 3,200 cycles.
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
      - The testbench trace prints wrong CTU positions for the CTUs of the
        first picture (for example x 56 where the model has 0), while every
@@ -208,11 +207,11 @@ Weaknesses found by probes or by reasoning
   row. SAO is turned off only in CTUs where the guard acted, so a CTU where
   it did not can still spend about 100 bits on SAO offsets. Coding a fully
   forced CTU as one 32×32 skip CU would make the CTU reserve hold, and is not
-  built. The six rate tests stay within their caps by 9% or more.
+  built. The six rate tests stay within their caps by 12% or more.
 - At 4 Mbit/s the mosaic and the noise need more than the cap even at QP 51,
   so after those cuts nearly every CU stays forced to skip
-  (rc_cbr_mosaic_cut_4m forces 94 of 100, 104 of 109 and 73 of 79 CUs in
-  pictures 3 to 5, all at QP 51). The cap holds, but the pictures keep the
+  (rc_cbr_mosaic_cut_4m forces 98 of 103, 107 of 115 and 79 of 82 CUs in
+  pictures 3 to 5, at QP 50 and 51). The cap holds, but the pictures keep the
   content of the scene before the cut.
 - The first picture after a reset is left free of the allowance by rule, so
   its size is not bounded (9,584 bits, 18 times F, in the 4 Mbit/s tests).
