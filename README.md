@@ -51,8 +51,9 @@ What the RTL does today:
   nine-point refinement command (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
-  inter CUs, reconstruction, QpY derivation, the S2 cycle guard and the S4
-  bin guard (alr_md).
+  inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
+  bin guard and the frame-bit guard that holds each CTU to its allowance
+  (alr_md).
 - Deblocking, SAO statistics, choice and application, and write-back of the
   reconstruction (alr_lf).
 - CABAC with all syntax the encoder produces, parameter sets, dependent slice
@@ -65,8 +66,8 @@ specification, including the S2 cycle guard and the S4 bin guard, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
 tests pass today, and what is not built yet (one regular plus four bypass
-bins per cycle in alr_cabac, the speculative 4×4 intra loop, alr_md's side
-of the frame-bit guard, column intra refresh), is in the Known issues
+bins per cycle in alr_cabac, the speculative 4×4 intra loop, column intra
+refresh, the frame-bit guard in the model), is in the Known issues
 document.
 
 ## Measured results
@@ -86,7 +87,9 @@ otherwise. Misses are explained in the Known issues document.
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, first picture, before this round's S2 work | 217,600 | 127,073 | `make test-long` |
 | Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
-| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
+| Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
+| Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
 | Formal proofs passing | 14 | not run on this state | `make formal` |
 | Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
