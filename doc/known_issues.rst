@@ -76,6 +76,16 @@ Failing tests
        frame step of at most six QP per picture cannot follow a cut. The
        noise and mosaic tests also differ from the C model until it follows
        the seven-level cycle guard, and equal a model that does.
+       top-rc_cbr_mosaic_cut_4m, top-rc_cbr_mosaic_cut_10m,
+       top-rc_vbr_mosaic_cut_4m
+     - The rate target is met (``make test-rate``: the largest picture after
+       the first is 86%, 74%, 84% and 88% of 1.25 times its budget, the
+       fullest buffer 8%, 0%, 5% and 14% of it, and the VBR test's largest
+       picture 85% of its peak). Stream and trace differ from the model from
+       the first CU that the frame-bit guard changes, because the model does
+       not apply the guard's rules yet (Rate control document, Frame-bit
+       guard and the forced frame step). The RTL's decode equals its
+       reconstruction, and every slot closes within 3,200 cycles.
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
      - The testbench trace prints wrong CTU positions for the CTUs of the
        first picture (for example x 56 where the model has 0), while every
@@ -114,6 +124,11 @@ Features not built yet
   (``bit_allow``, Rate control document), but neither alr_md nor the model
   acts on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
   guaranteed.
+  current CU's final pass. Without them I CTUs take more than their cycle
+  guard charge, so S2 passes 2,850 cycles.
+- The frame-bit guard in the C model. alr_md and alr_rc follow the Rate
+  control document, but the model computes ``bit_allow`` without acting on
+  it, so every test in which the guard acts differs from the model.
 - Column intra refresh. alr_fetch never sets the refresh limit, so
   refresh-band CTUs, the vector limit and the rule against temporal
   candidates from unrefreshed motion are not in effect.
@@ -168,10 +183,13 @@ Targets and budgets
   the slow corner (``make synth SYN_TOP=NAME``, synthesis's own layout
   estimate): alr_fme meets 2,500 ps by 17 ps (322,657 cells, 43,538
   registers), alr_fetch by 0 ps (100,862 cells, 64 macros), alr_intra_rough
-  by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps and
-  alr_md_guard by 53 ps. The synthesis of alr_tq with its registered inputs
-  did not finish, so the 137 ps miss on the path from alr_md's transform job
-  register into alr_tq's 4×4 first stage is not re-measured.
+  by 16 ps, alr_lf by 71 ps, alr_rc by 46 ps (19,992 cells, with the
+  frame-bit allowance and frame step), alr_cabac by 18 ps, alr_md_guard by
+  53 ps and alr_md_fguard by 6 ps (its TU verdict, with the 500 ps output
+  delay of the constraints on it). The synthesis of alr_tq with its
+  registered inputs did not finish, so the 137 ps miss on the path from
+  alr_md's transform job register into alr_tq's 4×4 first stage is not
+  re-measured.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
   long_latency_1080p finished its first picture with a worst row latency of
@@ -255,8 +273,31 @@ Weaknesses found by probes or by reasoning
 - alr_cabac's arithmetic coder drops the low update of up to two commands
   that follow the terminating bin. The binarizer always sends the segment
   start next, and an assertion checks this order in simulation.
-- The allowance of alr_rc reserves 8 bits for each later CTU and 80 bits for
-  each later row header. These are typical costs, not bounds.
+- The frame-bit guard keeps a picture within its cap only as far as its
+  estimate holds, and the estimate is not a bound. It counts a TU as
+  5 + 2·num_nz + abs_sum plus 8 bits for each sub-block that can hold a
+  level. Without the sub-block term the model's self-check cases coded up to
+  2.5 times the estimate in 32×32 luma TUs, and cbr_aq_p010 spent 113% of
+  its cap in picture 4. The term covers the per-size averages of those
+  cases, but single TUs and the syntax of inter CUs can still cost more.
+  Those self-check cases have not been run with the term. A CTU whose CUs
+  are all forced is estimated at 2 bits per CU, so one that S1 split into
+  sixteen 8×8 CUs needs
+  32 bits or more against the 8 bits that the allowance reserves for it, and
+  the slice header of row 0 can take more than the 80 bits reserved for a
+  row. SAO is turned off only in CTUs where the guard acted, so a CTU where
+  it did not can still spend about 100 bits on SAO offsets. Coding a fully
+  forced CTU as one 32×32 skip CU would make the CTU reserve hold, and is not
+  built. The six rate tests stay within their caps by 12% or more.
+- At 4 Mbit/s the mosaic and the noise need more than the cap even at QP 51,
+  so after those cuts nearly every CU stays forced to skip
+  (rc_cbr_mosaic_cut_4m forces 98 of 103, 107 of 115 and 79 of 82 CUs in
+  pictures 3 to 5, at QP 50 and 51). The cap holds, but the pictures keep the
+  content of the scene before the cut.
+- The first picture after a reset is left free of the allowance by rule, so
+  its size is not bounded (9,584 bits, 18 times F, in the 4 Mbit/s tests).
+- alr_md_seq forms the rate of its RD choice for the frame-bit guard with a
+  copy of the conditions of that choice, so the two must change together.
 - Scene cuts are detected only from a change of luma activity against the
   co-located CTU of the previous picture, so a cut between scenes of similar
   texture is missed. The AQ offsets use fixed activity thresholds, not the

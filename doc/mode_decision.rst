@@ -142,6 +142,10 @@ searched PU out of the window) is coded intra 2N×2N with candidate 0 of its
 PU. The AZB test of step 2 and, at level 5, the early skip of step 3 apply
 as usual.
 
+The frame-bit guard of the Rate control page checks the choice against the
+CTU's ``bit_allow`` and can replace it by skip with index m*, or by intra
+without residual when no skip candidate is usable.
+
 A 2N×2N CU whose PU is coded by merge (the merge choice, or a searched
 vector equal to a merge candidate) and whose final residual is all zero is
 coded as skip with the same index, because HEVC infers its luma cbf. Any
@@ -394,10 +398,11 @@ its residual when::
 
     used + cycles + CuCycles * (CUs after this one) + Reserve <= 2850
 
-and ``used`` then grows by cycles. Otherwise the block is coded with cbf
-clear. ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen
-CUs and no residual the bound is 1,888 in P pictures and 1,008 in I pictures,
-so the guard can always be met.
+and the frame-bit guard of the Rate control page keeps it too, and ``used``
+then grows by cycles. Otherwise the block is coded with cbf clear.
+``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen CUs and
+no residual the bound is 1,888 in P pictures and 1,008 in I pictures, so the
+guard can always be met.
 
 For example, a 4×4 block with N = 16 and A = 30 has P = G = 1, Lg = 5,
 S = 30 and R = 16, so regular = 6 + 0 + 16 + 8 + 1 = 31, bypass = 0 + 3 + 16
@@ -618,7 +623,9 @@ to 4s + 3, from the final modes as HEVC defines them (clause 8.7.2.4):
 * 0 otherwise.
 
 Edges x = 0 and y = 0 use the left CTU and the row above. ``qp_y[i]`` is the
-QpY of the 8×8 block at x = 8(i mod 4), y = 8(i div 4).
+QpY of the 8×8 block at x = 8(i mod 4), y = 8(i div 4). ``sao_off`` is set
+when the frame-bit guard of the Rate control page ended the CTU with
+``forced`` set.
 
 Motion field
 ------------

@@ -96,6 +96,10 @@ module alr_md
     output alr_pkg::pix_row_t                          rec_rd_data_o,
     output alr_pkg::dbk_edge_t [alr_pkg::RecBanks-1:0] dbk_edge_o,
 
+    // Frame-bit guard verdict of each CTU for alr_rc
+    output logic ctu_forced_valid_o,
+    output logic ctu_forced_o,
+
     // Motion field writes
     output logic                  mv_wr_req_valid_o,
     input  logic                  mv_wr_req_ready_i,
@@ -247,6 +251,12 @@ module alr_md
   logic                                                                        syn_wr;
   logic               [                          3:0]                          syn_idx;
   cu_syn_t                                                                     syn_rec;
+  cu_syn_t                                                                     syn_seq;
+  logic                                                                        fg_final;
+  logic               [                    RateW-1:0]                          fg_rate;
+  logic                                                                        fg_force;
+  logic                                                                        fg_cu_forced;
+  logic                                                                        fg_ctu_forced;
   logic                                                                        ctu_syn_wr;
   ctu_syn_t                                                                    ctu_syn;
   logic                                                                        info_wr;
@@ -390,9 +400,12 @@ module alr_md
       .guard_cu_start_o (guard_cu_start),
       .cus_after_o      (cus_after),
       .guard_bound_i    (guard_bound),
+      .fg_final_o       (fg_final),
+      .fg_rate_o        (fg_rate),
+      .fg_force_i       (fg_force),
       .syn_wr_o         (syn_wr),
       .syn_idx_o        (syn_idx),
-      .syn_o            (syn_rec),
+      .syn_o            (syn_seq),
       .ctu_syn_wr_o     (ctu_syn_wr),
       .ctu_syn_o        (ctu_syn),
       .info_wr_o        (info_wr),
@@ -707,6 +720,8 @@ module alr_md
   tq_stat_t         guard_stat;
   logic             keep_valid;
   logic             keep;
+  logic             bin_fit;
+  logic             bits_fit;
 
   alr_md_tu u_tu (
       .clk_i           (clk_i),
@@ -777,10 +792,42 @@ module alr_md
       .tu_valid_i     (guard_valid),
       .tu_log2_i      (guard_log2),
       .tu_stat_i      (guard_stat),
+      .bits_fit_i     (bits_fit),
+      .fits_o         (bin_fit),
       .keep_valid_o   (keep_valid),
       .keep_o         (keep),
       .bound_o        (guard_bound)
   );
+
+  alr_md_fguard u_fguard (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .ctu_start_i (guard_ctu_start),
+      .row_first_i (pic_x == '0),
+      .allow_i     (rc.bit_allow),
+      .cu_start_i  (guard_cu_start),
+      .intra_only_i(intra_only),
+      .nxn_i       (cu_list[4'(num_cu-cus_after-5'd1)].nxn),
+      .cus_after_i (cus_after),
+      .final_i     (fg_final),
+      .rate_i      (fg_rate),
+      .force_o     (fg_force),
+      .cu_forced_o (fg_cu_forced),
+      .ctu_forced_o(fg_ctu_forced),
+      .tu_valid_i  (guard_valid),
+      .tu_chroma_i (stat_job.place.comp != CompY),
+      .tu_log2_i   (guard_log2),
+      .tu_stat_i   (guard_stat),
+      .bin_fit_i   (bin_fit),
+      .fit_o       (bits_fit)
+  );
+
+  // The record carries the frame-bit guard's verdict on the CU
+  always_comb begin
+    syn_rec = syn_seq;
+    syn_rec.frame_guard = fg_cu_forced;
+  end
 
   // Each inverse block is released to alr_tq with its keep decision
   assign tqi_release_valid_o = keep_valid;
@@ -842,6 +889,8 @@ module alr_md
 
   // End of the CTU: edge data, copy-out, line and motion field
   dbk_edge_t               edge_data;
+  dbk_edge_t               edge_bs;
+  logic                    sao_off_q;
   logic                    edge_valid;
   logic                    mvw_busy;
   logic      [        3:0] rows_in_pic;
@@ -866,9 +915,26 @@ module alr_md
       .rows_in_pic_i  (rows_in_pic),
       .cols_in_pic_i  (cols_in_pic),
       .qp_y_i         (qp_map),
-      .edge_o         (edge_data),
+      .edge_o         (edge_bs),
       .edge_valid_o   (edge_valid)
   );
+
+  // The frame-bit guard's verdict is final when the CTU ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sao_off_q <= 1'b0;
+    end else if (ctu_end) begin
+      sao_off_q <= fg_ctu_forced;
+    end
+  end
+
+  always_comb begin
+    edge_data = edge_bs;
+    edge_data.sao_off = sao_off_q;
+  end
+
+  assign ctu_forced_valid_o = ctu_end;
+  assign ctu_forced_o = fg_ctu_forced;
 
   alr_md_rec u_rec (
       .clk_i       (clk_i),

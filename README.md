@@ -51,8 +51,9 @@ What the RTL does today:
   nine-point refinement command (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
-  inter CUs, reconstruction, QpY derivation, the S2 cycle guard and the S4
-  bin guard (alr_md).
+  inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
+  bin guard and the frame-bit guard that holds each CTU to its allowance
+  (alr_md).
 - Deblocking, SAO statistics, choice and application, and write-back of the
   reconstruction (alr_lf).
 - CABAC with all syntax the encoder produces, one regular bin plus up to
@@ -68,6 +69,10 @@ ffmpeg's decode of the stream against the reconstruction in memory. Which
 tests pass today, and what is not built yet (the speculative 4×4 intra
 loop, alr_md's side of the frame-bit guard, column intra refresh), is in the
 Known issues document.
+tests pass today, and what is not built yet (one regular plus four bypass
+bins per cycle in alr_cabac, the speculative 4×4 intra loop, column intra
+refresh, the frame-bit guard in the model), is in the Known issues
+document.
 
 ## Measured results
 
@@ -91,6 +96,11 @@ otherwise. Misses are explained in the Known issues document.
 | Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 61.2% and 58.6% (missed) | `make test-top` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 32 | 23 against a model changed to the seven-level cycle guard, which the committed model does not have yet | `make test-top` |
+| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
+| Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
+| Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
 | Formal proofs passing | 14 | not run on this state | `make formal` |
 | Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
