@@ -83,8 +83,10 @@ Field                Value
 ``col[0..5]``        co-located entries of 16×16 blocks (0,0), (1,0), (0,1),
                      (1,1), (2,0), (2,1) relative to the CTU
 ``roi_offset``       ROI byte of the CTU clamped to −51..51, or 0
-``refresh_*``,       always 0
-``in_refresh_band``
+``refresh_limited``, refresh band and limit, from the search window
+``refresh_limit_x``, page (Intra refresh)
+``in_refresh_band``,
+``refresh_edge``
 ==================== =====================================================
 
 A co-located entry is read from ``mv_rd_base + by * mv_stride + bx * 8`` with

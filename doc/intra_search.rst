@@ -84,6 +84,72 @@ A PU that is not fully inside the picture is not searched. Its candidates
 are 0, 1, 26 (planar, DC, vertical). This concerns only 16×16 and 32×32 PUs,
 because picture sizes are multiples of 8.
 
+Intra refresh
+-------------
+
+A band CTU must not depend on the unrefreshed area, but the last band column
+touches it through the above-right neighbours. In a CTU with
+``refresh_edge`` set (Search window, Intra refresh) the PUs whose top edge is
+the CTU's top edge and whose right edge is the CTU's right edge read their
+above-right samples p[N..2N−1][−1] from the CTU row above, right of the band.
+In alr_md these are reconstructed samples of the unrefreshed area, so those
+PUs must avoid every mode whose final prediction depends on them, directly or
+through the neighbour filtering of the Intra prediction page. The chroma
+block of a CU takes the luma mode (of PU 0 for N×N) and reads its own
+above-right samples, so PU 0 of the 8×8 CU in the corner is restricted too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PU (candidates)
+     - Position in the CTU
+     - Excluded modes
+   * - 32×32 (``cand32``)
+     - (0, 0)
+     - every mode but 1, 10 and 26
+   * - 16×16 (``cand16[1]``)
+     - (16, 0)
+     - 0, 19 to 24, 27 to 34
+   * - 8×8 (``cand8[5]``)
+     - (24, 0)
+     - 0, 27 to 34
+   * - 4×4 (``cand4[21]``)
+     - (28, 0)
+     - 0, 27 to 34
+   * - 4×4 (``cand4[20]``), for the chroma of N×N
+     - (24, 0)
+     - 0, 27 to 34
+
+The sets follow from HEVC's prediction process with the sequence parameters
+of this encoder (strong intra smoothing on):
+
+* Planar reads p[N][−1], and modes 27 to 34 read above-right samples at
+  every size.
+* The [1 2 1] filter makes the filtered p[N−1][−1] depend on p[N][−1]. Modes
+  19 to 25 read p[N−1][−1] in their first row, and at 16×16 modes 19 to 24
+  are filtered. At 8×8 the filtered modes 2, 18 and 34 leave 2 and 18 safe,
+  and 4×4 blocks and chroma blocks are never filtered.
+* At 32×32 every filtered mode (all but 1, 10 and 26) may switch to strong
+  smoothing, whose test reads p[63][−1], and strong smoothing changes every
+  neighbour sample.
+* The negative horizontal modes 11 to 17 project the top row only up to
+  p[N−2][−1] at 16×16 and 32×32, and to p[N−1][−1] at 8×8 where they are not
+  filtered, so they stay safe.
+
+The exclusion is applied to the three candidates that the engines deliver,
+after the search, so the coarse and fine passes run as above. For a
+restricted PU, the excluded modes are removed from its candidates, the others
+keep their order, and the modes 1, 26 and 10 follow in this order, each only
+when it is not already in the list, until there are three. For example, a
+16×16 PU at (16, 0) with candidates 22, 26, 21 gets 26, 1, 10.
+
+The split and N×N choice below then use, as SAD of a restricted PU, the SAD
+of the first engine candidate that was kept, or the SAD of engine candidate 2
+when none was kept. The other modes have SADs of at least that value, so it is
+a lower bound of what the PU can reach. For the example above that is the SAD
+of mode 26. Every other PU, and every CTU without ``refresh_edge``, is
+unchanged.
+
 Split and N×N
 -------------
 

@@ -127,16 +127,81 @@ m* is its place in the full list. AzbThr is given on the Mode decision page.
 Motion in refreshed CTUs
 ------------------------
 
-Column intra refresh is later work, and this rule binds it. In a CTU of the
-refreshed area, a merge or AMVP entry whose value depends on co-located
-motion outside the area refreshed in the reference picture must not be used:
-the CU must take another entry, or be intra. A decoder that lost an earlier
-slice can hold different motion there, and a vector derived from it would
-point elsewhere and break the recovery. The test plan carries a directed test
-for it: a refresh sequence whose co-located blocks just outside the refreshed
-area of the reference picture hold large vectors, decoded once from the full
-stream and once with the slices before the refresh start removed, with the
-refreshed area compared between the two.
+In a CTU of the refreshed area (Search window, Intra refresh), no merge or
+AMVP entry may be used whose value depends on co-located motion outside the
+area refreshed in the reference picture. A decoder that lost an earlier slice
+can hold different motion there, and a vector derived from it would point
+elsewhere and break the recovery. The lists themselves are always built
+exactly as above, because the decoder builds them that way. Instead, the
+entry that could differ is *blocked*: it keeps its index and is never chosen.
+
+The refreshed area of the reference picture covers luma columns below
+``32·refresh_col``. The centre sample of a PU always lies inside its own CTU
+and is safe. The bottom-right sample is the one to watch, because the decoder
+tries it first whenever it lies in the current CTU row and inside the
+picture, and then takes the centre only if it finds that block unavailable.
+Whether it does so, and which vector it finds, depends on the motion stored
+there. A PU is *temporal-blocked* when all of these hold:
+
+* refresh is active and the CTU has ``refresh_limited`` set,
+* TMVP is on (``slice_temporal_mvp_enabled_flag`` of the P picture),
+* the bottom-right sample (xPb + nPbW, yPb + nPbH) lies in the current CTU
+  row and inside the picture width and height, as in the rule above,
+* its picture column 32·ctu_x + xPb + nPbW is at least ``32·refresh_col``.
+
+This happens only in CTU column ``refresh_col − 1``, for PUs that reach the
+CTU's right edge and not its bottom edge. The availability of the
+bottom-right block in our own reference does not matter. A decoder with
+other motion there can find it available when we did not.
+
+For a temporal-blocked PU, exactly one entry of each list is blocked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Blocked entry
+     - Why the others are safe
+   * - merge
+     - index ``numSpatial``, the number of spatial candidates (0 to 4)
+     - Entries below it are spatial. With one reference picture every zero
+       fill candidate is the vector (0, 0), so every entry after it is
+       (0, 0) whether or not the decoder found a temporal candidate.
+   * - AMVP
+     - index ``numAmvpSpatial`` when it is below 2, where ``numAmvpSpatial``
+       is 2 when A and B are both present and differ, 1 when one vector is
+       present, and 0 otherwise
+     - With two spatial vectors the temporal candidate is never derived.
+       With one, entry 0 is spatial. With none, entry 1 is the zero vector
+       either way.
+
+alr_mrg adds the masks ``merge_block`` and ``amvp_block`` to every
+``mrg_res_t``. The blocked entries are used as follows:
+
+* Skip check. A blocked merge candidate is not usable, exactly like one with
+  ``in_window`` clear. It keeps its index, and m* is the best of the others.
+  When no other candidate is usable, skip and merge are not evaluated.
+* Fractional refinement and PU coding (Mode decision, steps 4 and the cost
+  C(v)). A blocked merge entry never matches v, so a point equal only to the
+  blocked entry is costed and coded by AMVP. A blocked AMVP entry is never
+  the predictor: the PU takes the other entry, that is predictor 1 (the zero
+  vector) when entry 0 is blocked and predictor 0 when entry 1 is blocked,
+  whatever the bits.
+
+For example, a 32×32 CU at CTU column ``refresh_col − 1`` whose left
+neighbour gives the only spatial merge candidate has the merge list A1, T,
+(0, 0), (0, 0), (0, 0) with T the temporal candidate (or (0, 0) when our
+co-located blocks are intra). Its bottom-right sample lies below the CTU, so
+the centre is used and nothing is blocked. PU 0 of the same CU coded 2N×N
+(32×16) has its bottom-right sample at (32, 16) of the CTU, in column
+``32·refresh_col``. If A1 is again its only spatial candidate, merge index 1
+and AMVP index 1 are blocked for that PU.
+
+A directed test checks the rule from the decoder's side: a refresh sequence
+whose co-located blocks just outside the refreshed area of the reference
+picture hold large vectors, decoded once from the full stream and once with
+the slices before the refresh start removed, with the refreshed area
+compared between the two.
 
 Interface
 ---------
@@ -147,14 +212,18 @@ Interface
    * - Port
      - Direction
      - Meaning
+   * - ``cfg_i``
+     - in
+     - active configuration, for the refresh band (``slice_type``,
+       ``refresh_width``, ``refresh_col``)
    * - ``req_valid_i``, ``req_i``
      - in
      - one ``mrg_req_t``: PU geometry, picture size, TMVP enable, the five
        neighbours and the six co-located entries
    * - ``res_valid_o``, ``res_o``
      - out
-     - ``mrg_res_t`` (merge list, AMVP list) exactly two cycles after the
-       request
+     - ``mrg_res_t`` (merge list, AMVP list, ``merge_block``,
+       ``amvp_block``) exactly two cycles after the request
    * - ``skip_start_i``, ``skip_cfg_i``
      - in
      - one-cycle pulse that clears the skip check, and the check's

@@ -26,6 +26,21 @@ whose top-left sample is window sample (36 + dx, 20 + dy). Its vector in
 quarter samples is (4·(cx + dx), 4·(cy + dy)). When fetch places the window on
 an unclamped integer predictor, (cx, cy) is that predictor.
 
+In a CTU of the refreshed area (``refresh_limited`` set in ``ctu_info_t``,
+Search window page) a point is left out when its 32×32 block, with the four
+columns that interpolation reads to its right, reaches the refresh limit::
+
+    win_x + 71 + dx >= refresh_limit_x
+
+The test depends on dx alone, so whole columns of points drop out, from the
+right. A left-out point changes no PU cost, whatever its SAD, and every PU
+takes its best among the remaining points. The predictor clamp of the Search
+window page keeps every point in the window in all but one case (refresh
+column 1, CTU column 0), and even there the points with dx ≤ 16 remain, so
+every PU always has a vector. Because the test uses the whole CTU, a PU
+vector from alr_ime is also a valid centre for the fractional refinement of
+any PU, with all its half and quarter points inside the limit.
+
 The points are visited in a snake order over columns. Column k (0 to 64) has
 dx = k − 32. In even columns dy runs from −16 up to 16, in odd columns from 16
 down to −16. The point index is t = 33·k + j, where j counts the points inside

@@ -56,12 +56,121 @@ extended by 64 samples on every side:
    pmv_x = clamp(pred_x, -28 - 32*cx, W - 4  - 32*cx);
    pmv_y = clamp(pred_y, -44 - 32*cy, H + 12 - 32*cy);
 
-``clamp(v, lo, hi)`` applies the lower bound first, then the upper one. The
-refresh limit is not applied yet, so ``refresh_limited``, ``refresh_limit_x``
-and ``in_refresh_band`` of ``ctu_info_t`` are always zero.
+``clamp(v, lo, hi)`` applies the lower bound first, then the upper one. In a
+CTU of the refreshed area (see Intra refresh below) the horizontal predictor
+is clamped once more, so that the whole window stays left of the refresh
+limit, and the left picture bound is applied last because it must win:
+
+.. code-block:: c
+
+   if (refresh_limited)
+     pmv_x = max(min(pmv_x, refresh_limit_x - 68 - 32*cx), -28 - 32*cx);
+
+The window's rightmost column is ``32*cx + pmv_x + 67``, so the first bound
+keeps it below ``refresh_limit_x``. Only for ``refresh_col`` = 1 (CTU column
+0 refreshed) does the left bound win. The window then reaches past the limit,
+and alr_ime leaves out the points that cross it (Integer motion search,
+Search points).
 
 ``ctu_info_t.pmv`` carries the clamped predictor in quarter samples
 (``4*pmv_x``, ``4*pmv_y``).
+
+Intra refresh
+-------------
+
+Column intra refresh sweeps a band of ``refresh_width`` CTU columns across the
+picture, one band position per P picture, so that a decoder that starts in the
+middle of the stream, or has lost part of it, holds a correct picture once the
+band has crossed. The band position ``refresh_col`` and the width come from
+the active configuration (Interface specification, Picture sequence). Refresh
+is active in a P picture when ``refresh_width`` is not zero, and it never
+applies to IDR pictures.
+
+With refresh active, every CTU of a P picture falls in one of three areas:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - CTU columns
+     - Coding
+   * - refreshed area
+     - ``cx < refresh_col``
+     - inter or intra, with every reference read kept left of the refresh
+       limit
+   * - band
+     - ``refresh_col ≤ cx < refresh_col + refresh_width``
+     - intra only
+   * - unrefreshed area
+     - ``cx ≥ refresh_col + refresh_width``
+     - no constraint
+
+The band of a P picture starts where the previous band ended, until it wraps
+to column 0 (Interface specification). The refreshed area of the current
+picture is therefore made of the bands of earlier pictures since the last IDR
+or wrap, and in the reference picture the same columns ``cx < refresh_col``
+were either band or refreshed area. When the band is at column 0 there is no
+refreshed area. The property holds only when ``GOP.REFRESH_WIDTH`` changes
+together with an IDR, because a band that starts after pictures coded without
+refresh has no refreshed columns to its left.
+
+For example, with 8 CTU columns and a width of 2, the P pictures after an IDR
+place the band at columns 0, 2, 4 and 6. In the third of them the band is
+columns 4 and 5, columns 0 to 3 are refreshed and refer only to columns 0 to
+3 of the previous picture, less the margin below, and columns 6 and 7 are
+free.
+
+The refresh limit
+~~~~~~~~~~~~~~~~~
+
+In the reference picture, the last columns of the refreshed area are not
+clean even though they were coded from clean data. Deblocking of the vertical
+edge at ``x = 32*refresh_col`` reads four luma samples on each side and
+changes up to three on the refreshed side, from samples of the unrefreshed
+CTU beside it, and SAO's edge classes then reach one sample further. Four
+luma columns (two chroma columns) next to that edge can therefore differ in a
+decoder that holds other samples on the unrefreshed side. We keep a margin of
+8 luma columns, a whole column group, so every reference read of a refreshed
+CTU stays at least 8 columns inside the area:
+
+.. code-block:: c
+
+   refresh_limit_x = 32*refresh_col - 8;   /* first column that may not be read */
+
+A luma reference block with its taps may read columns up to
+``refresh_limit_x − 1`` = ``32*refresh_col − 9``, and a chroma block with its
+taps up to chroma column ``16*refresh_col − 5``. The limit applies to every
+read of the reference picture by a refreshed CTU: the integer search points
+of alr_ime, the fractional points, merge candidates and motion compensation
+of alr_fme (Interpolation and SATD, Reference block and window, whose checks
+count the interpolation taps whether or not the fraction needs them), and
+through them every vector the CTU codes. The motion field is never filtered,
+so the co-located motion rule of the Merge and AMVP page uses the edge
+``32*refresh_col`` itself.
+
+``ctu_info_t`` carries the result for each CTU. alr_fetch sets the fields in
+S0 from the active configuration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``refresh_limited``
+     - refresh active and ``cx < refresh_col``
+   * - ``refresh_limit_x``
+     - ``32*refresh_col − 8`` when ``refresh_limited`` is set, otherwise 0
+   * - ``in_refresh_band``
+     - refresh active and ``refresh_col ≤ cx < refresh_col + refresh_width``
+   * - ``refresh_edge``
+     - ``in_refresh_band`` set, ``cx = refresh_col + refresh_width − 1``,
+       ``cx + 1 < cols`` and ``cy > 0``: the last band column, whose
+       above-right CTU lies in the unrefreshed area
+
+alr_md codes every CU of a band CTU as intra with the rough search's split
+(Mode decision, CU walk), and the rough search keeps the CUs of an edge CTU
+away from the above-right samples of the unrefreshed area (Rough intra
+search, Intra refresh).
 
 Window placement
 ----------------
