@@ -2,21 +2,23 @@
 // kept per column for two CTU rows in a small register file. On start the
 // three neighbours above are read one per cycle, combined (median, mean toward
 // zero, or the single one) and clamped so the window stays inside the padded
-// picture.
+// picture and, in the refreshed area, left of the refresh limit.
 `include "alr_assert.svh"
 
 module alr_fetch_pmv
   import alr_pkg::*;
   import alr_fetch_pkg::*;
 (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               clear_i,
-    input logic               frame_start_i,
-    input logic [PicDimW-1:0] width_i,
-    input logic [PicDimW-1:0] height_i,
-    input logic [CtuColW-1:0] ctu_cols_i,
-    input logic               idr_i,
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      clear_i,
+    input logic                      frame_start_i,
+    input logic        [PicDimW-1:0] width_i,
+    input logic        [PicDimW-1:0] height_i,
+    input logic        [CtuColW-1:0] ctu_cols_i,
+    input logic                      idr_i,
+    input logic                      limited_i,
+    input logic signed [       12:0] limit_x_i,
 
     // Vectors of the CTU in S1
     input ctu_token_t token_s1_i,
@@ -82,11 +84,13 @@ module alr_fetch_pmv
         7'(parity_and_column[5:0]);
   endfunction
 
-  state_e               state_q;
-  logic   [CtuColW-1:0] ctu_x_q;
-  logic   [CtuRowW-1:0] ctu_y_q;
-  pos_t                 ctu_left;
-  pos_t                 ctu_top;
+  state_e                    state_q;
+  logic                      limit_q;
+  logic signed [       12:0] limit_x_q;
+  logic        [CtuColW-1:0] ctu_x_q;
+  logic        [CtuRowW-1:0] ctu_y_q;
+  pos_t                      ctu_left;
+  pos_t                      ctu_top;
 
   assign ctu_left = pos_t'({ctu_x_q, 5'd0});
   assign ctu_top  = pos_t'({ctu_y_q, 5'd0});
@@ -232,29 +236,50 @@ module alr_fetch_pmv
     endcase
   end
 
-  // Clamp so the window stays inside the picture extended by 64 samples
+  // Horizontal bounds, set while the neighbours are read
+  pos_t low_x_q;
+  pos_t high_x_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_x_q  <= '0;
+      high_x_q <= '0;
+    end else if (state_q == SRead) begin
+      pos_t picture_high;
+      pos_t refresh_high;
+      picture_high = pos_t'(width_i) - pos_t'(4) - ctu_left;
+      refresh_high = pos_t'(limit_x_q) - pos_t'(68) - ctu_left;
+      low_x_q  <= pos_t'(-28) - ctu_left;
+      high_x_q <= (limit_q && refresh_high < picture_high) ? refresh_high : picture_high;
+    end
+  end
+
+  // Clamp so the window stays inside the picture extended by 64 samples. The
+  // lower bound is applied last, because with refresh column 1 the refresh
+  // bound of CTU column 0 lies below it and the window must not leave the
+  // padded picture.
   pos_t pmv_x;
   pos_t pmv_y;
 
-  assign pmv_x = clamp_pos(
-      pos_t'(pred_x_q), pos_t'(-28) - ctu_left, pos_t'(width_i) - pos_t'(4) - ctu_left
-  );
+  assign pmv_x = (pos_t'(pred_x_q) > high_x_q) ? high_x_q : pos_t'(pred_x_q);
   assign pmv_y = clamp_pos(
       pos_t'(pred_y_q), pos_t'(-44) - ctu_top, pos_t'(height_i) + pos_t'(12) - ctu_top
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= SIdle;
-      ctu_x_q  <= '0;
-      ctu_y_q  <= '0;
-      pred_x_q <= '0;
-      pred_y_q <= '0;
-      valid_o  <= 1'b0;
-      pmv_x_o  <= '0;
-      pmv_y_o  <= '0;
-      win_x_o  <= '0;
-      win_y_o  <= '0;
+      state_q   <= SIdle;
+      ctu_x_q   <= '0;
+      ctu_y_q   <= '0;
+      limit_q   <= 1'b0;
+      limit_x_q <= '0;
+      pred_x_q  <= '0;
+      pred_y_q  <= '0;
+      valid_o   <= 1'b0;
+      pmv_x_o   <= '0;
+      pmv_y_o   <= '0;
+      win_x_o   <= '0;
+      win_y_o   <= '0;
     end else if (clear_i) begin
       state_q <= SIdle;
       valid_o <= 1'b0;
@@ -263,9 +288,11 @@ module alr_fetch_pmv
       case (state_q)
         SIdle: begin
           if (start_i) begin
-            ctu_x_q <= ctu_x_i;
-            ctu_y_q <= ctu_y_i;
-            state_q <= SRead;
+            ctu_x_q   <= ctu_x_i;
+            ctu_y_q   <= ctu_y_i;
+            limit_q   <= limited_i;
+            limit_x_q <= limit_x_i;
+            state_q   <= SRead;
           end
         end
         SRead: begin
@@ -279,9 +306,9 @@ module alr_fetch_pmv
           state_q  <= SClamp;
         end
         SClamp: begin
-          pmv_x_o <= pmv_x;
+          pmv_x_o <= (pmv_x < low_x_q) ? low_x_q : pmv_x;
           pmv_y_o <= pmv_y;
-          win_x_o <= ctu_left + pmv_x - pos_t'(36);
+          win_x_o <= ctu_left + ((pmv_x < low_x_q) ? low_x_q : pmv_x) - pos_t'(36);
           win_y_o <= ctu_top + pmv_y - pos_t'(20);
           valid_o <= 1'b1;
           state_q <= SIdle;
@@ -300,6 +327,10 @@ module alr_fetch_pmv
   `ALR_ASSERT(start_when_idle, start_i |-> (state_q == SIdle))
   `ALR_ASSERT(window_left_bound, valid_o |-> (win_x_o >= pos_t'(-64)))
   `ALR_ASSERT(window_top_bound, valid_o |-> (win_y_o >= pos_t'(-64)))
+  `ALR_ASSERT(
+      window_refresh_bound,
+      valid_o && limit_q && (limit_x_q >= 13'sd56) |-> (win_x_o + pos_t'(103) < pos_t'(limit_x_q)))
+  `ALR_COVER(cover_refresh_clamp, (state_q == SClamp) && limit_q && (pmv_x == high_x_q))
   `ALR_ASSERT_KNOWN(valid_known, valid_o)
   `ALR_COVER(cover_three_neighbours, (state_q == SPredict) && (nb_ok_q == 3'b111))
   `ALR_COVER(cover_two_neighbours, (state_q == SPredict) && (nb_ok_q == 3'b110))

@@ -104,6 +104,36 @@ module alr_fetch_seq
   assign nv12 = (cfg_i.fmt == FmtNv12);
   assign temporal = cfg_i.tmvp_en && !cfg_i.idr;
 
+  // Refresh areas of the CTU
+  logic                      refresh_on;
+  logic        [CtuColW+1:0] band_end;
+  logic        [CtuColW-1:0] next_x;
+  logic                      limited_q;
+  logic                      band_q;
+  logic                      edge_q;
+  logic signed [       12:0] limit_x_q;
+
+  assign refresh_on = (cfg_i.slice_type == SliceP) && (cfg_i.refresh_width != '0);
+  assign band_end = (CtuColW + 2)'(cfg_i.refresh_col) + (CtuColW + 2)'(cfg_i.refresh_width);
+  assign next_x = tokens_i[0].ctu_x;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limited_q <= 1'b0;
+      band_q    <= 1'b0;
+      edge_q    <= 1'b0;
+      limit_x_q <= '0;
+    end else if ((state_q == SIdle) && slot_start_i) begin
+      limited_q <= refresh_on && ((CtuColW + 1)'(next_x) < cfg_i.refresh_col);
+      band_q <= refresh_on && ((CtuColW + 1)'(next_x) >= cfg_i.refresh_col) &&
+          ((CtuColW + 2)'(next_x) < band_end);
+      edge_q <= refresh_on && ((CtuColW + 2)'(next_x) + (CtuColW + 2)'(1) == band_end) &&
+          ((CtuColW + 1)'(next_x) + (CtuColW + 1)'(1) < (CtuColW + 1)'(cfg_i.ctu_cols)) &&
+          (tokens_i[0].ctu_y != '0);
+      limit_x_q <= 13'({cfg_i.refresh_col, 5'd0}) - 13'sd8;
+    end
+  end
+
   // Predictor and window origin
   logic pmv_valid;
   pos_t pmv_x;
@@ -124,6 +154,8 @@ module alr_fetch_seq
       .height_i       (cfg_i.height),
       .ctu_cols_i     (cfg_i.ctu_cols),
       .idr_i          (cfg_i.idr),
+      .limited_i      (limited_q),
+      .limit_x_i      (limit_x_q),
       .token_s1_i     (tokens_i[1]),
       .ime_res_valid_i(ime_res_valid_i),
       .ime_ctu_mv_i   (ime_ctu_mv_i),
@@ -559,16 +591,20 @@ module alr_fetch_seq
           end
         end
         SAlloc: begin
-          work_q          <= '0;
-          work_q.win_x    <= 13'(win_x_q);
-          work_q.win_y    <= 13'(win_y_q);
-          work_q.pmv.x    <= 16'({pmv_x_q, 2'b00});
-          work_q.pmv.y    <= 16'({pmv_y_q, 2'b00});
-          job_win_first_q <= new_first;
-          job_win_last_q  <= win_last;
-          job_slot_a_q    <= ringa_wr_ptr_i;
-          job_slot_b_q    <= ringb_wr_ptr_i;
-          job_win_any_q   <= (new_count != '0) && !cfg_i.idr;
+          work_q                 <= '0;
+          work_q.win_x           <= 13'(win_x_q);
+          work_q.win_y           <= 13'(win_y_q);
+          work_q.pmv.x           <= 16'({pmv_x_q, 2'b00});
+          work_q.pmv.y           <= 16'({pmv_y_q, 2'b00});
+          work_q.refresh_limited <= limited_q;
+          work_q.refresh_limit_x <= limited_q ? limit_x_q : '0;
+          work_q.in_refresh_band <= band_q;
+          work_q.refresh_edge    <= edge_q;
+          job_win_first_q        <= new_first;
+          job_win_last_q         <= win_last;
+          job_slot_a_q           <= ringa_wr_ptr_i;
+          job_slot_b_q           <= ringb_wr_ptr_i;
+          job_win_any_q          <= (new_count != '0) && !cfg_i.idr;
           if (room) begin
             prev_valid_q <= 1'b1;
             prev_win_y_q <= win_y_q;
@@ -623,11 +659,11 @@ module alr_fetch_seq
 
   // Configuration fields this unit does not use
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.conf_right, cfg_i.conf_bottom, cfg_i.bit_depth, cfg_i.slice_type,
+  assign unused_cfg = ^{cfg_i.conf_right, cfg_i.conf_bottom, cfg_i.bit_depth,
                         cfg_i.poc, cfg_i.frame_num, cfg_i.init_qp, cfg_i.min_qp, cfg_i.max_qp,
                         cfg_i.rc_mode, cfg_i.aq_en, cfg_i.qg_depth, cfg_i.rc_frame_bits,
-                        cfg_i.rc_ctu_bits, cfg_i.rc_peak_bits, cfg_i.refresh_width,
-                        cfg_i.refresh_col, cfg_i.sao_en, cfg_i.dbk_en, cfg_i.amp_en,
+                        cfg_i.rc_ctu_bits, cfg_i.rc_peak_bits, cfg_i.sao_en, cfg_i.dbk_en,
+                        cfg_i.amp_en,
                         cfg_i.stream_en, cfg_i.ring_en, cfg_i.rec_y_base, cfg_i.rec_c_base,
                         cfg_i.mv_wr_base, cfg_i.ring_base, cfg_i.ring_size, tokens_i[3],
                         tokens_i[4], token_q.ctu_idx, token_q.row_first, token_q.row_last,

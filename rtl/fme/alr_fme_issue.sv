@@ -158,6 +158,7 @@ module alr_fme_issue
   assign place.ctu_x = token_i.ctu_x;
   assign place.ctu_y = token_i.ctu_y;
   assign unused_place = ^{info_i.pmv, info_i.col, info_i.roi_offset, info_i.in_refresh_band,
+                          info_i.refresh_edge,
                           token_i.valid, token_i.ctu_idx, token_i.row_first, token_i.row_last,
                           token_i.frame_first, token_i.frame_last, token_i.src_bank,
                           token_i.sres_bank, token_i.rec_bank, token_i.syn_bank,

@@ -316,6 +316,7 @@ package alr_pkg;
     logic signed [12:0]  refresh_limit_x;
     logic                refresh_limited;
     logic                in_refresh_band;
+    logic                refresh_edge;
   } ctu_info_t;
 
   // Integer search result, written in S1 and read in S2

@@ -524,6 +524,22 @@ module tb_fetch;
     end
     px = clampi(px, -28 - 32 * cx, int'(cfg.width) - 4 - 32 * cx);
     py = clampi(py, -44 - 32 * cy, int'(cfg.height) + 12 - 32 * cy);
+
+    // Refresh areas, with the second clamp of the refreshed area
+    if (cfg.slice_type == SliceP && cfg.refresh_width != 0) begin
+      int band_end;
+      band_end = int'(cfg.refresh_col) + int'(cfg.refresh_width);
+      if (cx < int'(cfg.refresh_col)) begin
+        int limit;
+        limit = 32 * int'(cfg.refresh_col) - 8;
+        info.refresh_limited = 1'b1;
+        info.refresh_limit_x = 13'(limit);
+        if (px > limit - 68 - 32 * cx) px = limit - 68 - 32 * cx;
+        if (px < -28 - 32 * cx) px = -28 - 32 * cx;
+      end
+      info.in_refresh_band = (cx >= int'(cfg.refresh_col)) && (cx < band_end);
+      info.refresh_edge = (cx == band_end - 1) && (cx + 1 < cols) && (cy > 0);
+    end
     wx = 32 * cx + px - 36;
     wy = 32 * cy + py - 20;
     info.win_x = 13'(wx);
@@ -1274,6 +1290,23 @@ module tb_fetch;
     run_frame(32, 33);
     set_picture(200, 1080, FmtNv12, 1'b1, 23);
     run_frame(33, 33);
+
+    // Refresh band: CTU column 0 refreshed (its limit beats the window clamp),
+    // a band in the middle, and a band cut by the right picture edge
+    zero_mv_pct = 10;
+    set_picture(200, 96, FmtNv12, 1'b0, 27);
+    cfg.refresh_width = 1;
+    cfg.refresh_col = 1;
+    run_frame(0, 2);
+    set_picture(200, 96, FmtP010, 1'b0, 28);
+    cfg.refresh_width = 2;
+    cfg.refresh_col = 4;
+    run_frame(0, 2);
+    set_picture(200, 96, FmtNv12, 1'b0, 29);
+    cfg.refresh_width = 3;
+    cfg.refresh_col = 5;
+    run_frame(0, 2);
+    zero_mv_pct = 50;
 
     // Pictures of one and two CTU columns, and vectors that go missing
     set_picture(24, 40, FmtNv12, 1'b0, 24);
