@@ -41,6 +41,11 @@ every PU always has a vector. Because the test uses the whole CTU, a PU
 vector from alr_ime is also a valid centre for the fractional refinement of
 any PU, with all its half and quarter points inside the limit.
 
+Band CTUs (``in_refresh_band`` set) are searched like any other CTU of a P
+picture, and their ``ctu_mv`` goes into later predictors as usual, although
+alr_md codes them intra. A predictor only places the window and sets the
+vector cost, so this never lets a refreshed CTU read past its limit.
+
 The points are visited in a snake order over columns. Column k (0 to 64) has
 dx = k − 32. In even columns dy runs from −16 up to 16, in odd columns from 16
 down to −16. The point index is t = 33·k + j, where j counts the points inside
