@@ -61,10 +61,25 @@ module alr_ime
   /* verilator lint_on UNUSEDSIGNAL */
   assign token = tokens_i[1];
 
+  // Rightmost dx whose 32x32 block, with the four columns interpolation reads
+  // to its right, stays left of the refresh limit
+  function automatic logic signed [6:0] dx_limit(input logic signed [12:0] limit_x,
+                                                 input logic signed [12:0] win_x);
+    logic signed [14:0] last;
+    last = 15'(limit_x) - 15'(win_x) - 15'sd72;
+    if (last > 15'sd63) begin
+      return 7'sd63;
+    end else if (last < -15'sd64) begin
+      return -7'sd64;
+    end
+    return 7'(last);
+  endfunction
+
   // CTU setup
   logic [2:0] cols8_q, rows8_q;
   logic signed [13:0] center_x_q, center_y_q;
   mv_t pmv_q;
+  logic signed [6:0] dx_max_q;
 
   always_ff @(posedge clk_i) begin
     if (slot_start_i && token.valid) begin
@@ -76,6 +91,9 @@ module alr_ime
       center_x_q <= 14'(info_s1_i.win_x) + 14'(WinOffsetX) - $signed(14'({token.ctu_x, 5'd0}));
       center_y_q <= 14'(info_s1_i.win_y) + 14'(WinOffsetY) - $signed(14'({token.ctu_y, 5'd0}));
       pmv_q <= info_s1_i.pmv;
+      dx_max_q <= info_s1_i.refresh_limited ? dx_limit(
+          info_s1_i.refresh_limit_x, info_s1_i.win_x
+      ) : 7'sd63;
     end
   end
 
@@ -315,6 +333,7 @@ module alr_ime
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .init_i   (init_best),
+      .dx_max_i (dx_max_q),
       .valid_i  (valid8),
       .sad_i    (sad8),
       .mv_cost_i(tree_cost_q[4]),
@@ -328,6 +347,7 @@ module alr_ime
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .init_i   (init_best),
+      .dx_max_i (dx_max_q),
       .valid_i  (valid16),
       .sad_i    (sad16),
       .mv_cost_i(tree_cost_q[7]),
@@ -341,6 +361,7 @@ module alr_ime
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .init_i   (init_best),
+      .dx_max_i (dx_max_q),
       .valid_i  (valid32),
       .sad_i    (sad32),
       .mv_cost_i(tree_cost_q[9]),
@@ -463,10 +484,12 @@ module alr_ime
   `ALR_ASSERT(ime_no_slot_while_busy, slot_start_i && token.valid |-> state_q == StIdle)
   `ALR_ASSERT(ime_lambda_before_costs, eval_p0_q |-> rc_seen_q)
   `ALR_ASSERT(ime_source_complete, eval_p0_q |-> src_rows_q == 6'd32)
+  `ALR_ASSERT(ime_refresh_leaves_points, state_q == StSearch |-> dx_max_q >= -7'sd32)
   `ALR_ASSERT_KNOWN(ime_state_known, state_q)
   `ALR_ASSERT_KNOWN(ime_done_known, done_o)
   `ALR_ASSERT_KNOWN(ime_read_known, ringa_rd_valid_o)
   `ALR_COVER(ime_turn_up, issue && step_kind == StepTurn && column_q[0])
   `ALR_COVER(ime_intra_picture, state_q == StIntra)
+  `ALR_COVER(ime_refresh_cut, state_q == StSearch && dx_max_q < 7'sd32)
 
 endmodule

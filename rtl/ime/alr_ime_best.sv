@@ -6,14 +6,15 @@ module alr_ime_best
 #(
     parameter int unsigned NumPus = 13
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           init_i,
-    input  logic                           valid_i,
-    input  logic   [ NumPus-1:0][SadW-1:0] sad_i,
-    input  logic   [MvCostW-1:0]           mv_cost_i,
-    input  point_t                         point_i,
-    output best_t  [ NumPus-1:0]           best_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                init_i,
+    input  logic signed [        6:0]           dx_max_i,
+    input  logic                                valid_i,
+    input  logic        [ NumPus-1:0][SadW-1:0] sad_i,
+    input  logic        [MvCostW-1:0]           mv_cost_i,
+    input  point_t                              point_i,
+    output best_t       [ NumPus-1:0]           best_o
 );
 
   // Point cost
@@ -36,6 +37,11 @@ module alr_ime_best
     cost_point_q <= point_i;
   end
 
+  // Points right of dx_max_i are left out, for the refresh limit
+  logic allowed;
+
+  assign allowed = (cost_point_q.dx <= dx_max_i);
+
   // Running minimum, the earlier point wins a tie
   best_t [NumPus-1:0] best_q;
 
@@ -44,7 +50,7 @@ module alr_ime_best
       best_q <= '1;
     end else if (init_i) begin
       best_q <= '1;
-    end else if (cost_valid_q) begin
+    end else if (cost_valid_q && allowed) begin
       for (int p = 0; p < NumPus; p++) begin
         if (cost_q[p] < best_q[p].cost) begin
           best_q[p].cost  <= cost_q[p];

@@ -278,6 +278,9 @@ module tb_ime;
     return (n >= 5) ? 5 : 13;
   endfunction
 
+  // Refresh limit of the next slot, 0 when the CTU is not in the refreshed area
+  int refresh_limit = 0;
+
   task automatic model_search(int pmv_x, int pmv_y);
     int sad4[8][8];
     for (int n = 0; n < NumCuNodes; n++) begin
@@ -305,6 +308,7 @@ module tb_ime;
             end
           end
         end
+        if (refresh_limit != 0 && int'(info.win_x) + 71 + dx >= refresh_limit) continue;
         bits = mvd_bits_m(4 * (center_x + dx) - pmv_x) + mvd_bits_m(4 * (center_y + dy) - pmv_y);
         mv_cost = (lambda * bits) >> 4;
         for (int n = 0; n < NumCuNodes; n++) begin
@@ -592,6 +596,8 @@ module tb_ime;
     info.pmv.y <= 16'(pmv_y);
     info.win_x <= 13'(ctu_x * 32 + (pmv_x >>> 2) + win_dx - 36);
     info.win_y <= 13'(ctu_y * 32 + (pmv_y >>> 2) + win_dy - 20);
+    info.refresh_limited <= (refresh_limit != 0);
+    info.refresh_limit_x <= 13'(refresh_limit);
     tokens <= '0;
     tokens[1].valid <= 1'b1;
     tokens[1].ctu_x <= CtuColW'(ctu_x);
@@ -865,6 +871,22 @@ module tb_ime;
     fill_two_motions(0, 9, -5, -3, 2);
     run_slot("band-columns", 0, 1, 0, 0, 0, 0, 32, -3, 2);
     run_slot("band-columns-no-amp", 0, 0, 0, 0, 0, 0, 32, -3, 2);
+
+    // Refreshed CTUs: the true vector lies past the refresh limit. Column 0 with
+    // refresh column 1 keeps dx up to 16, column 3 with refresh column 5 up to 20.
+    ctu_x = 0;
+    ctu_y = 4;
+    fill_random(255, 2, 2, 2);
+    refresh_limit = 24;
+    run_slot("refresh-column-0", 0, 1, -112, 0, 0, 0, 96, 2, 2);
+    ctu_x = 3;
+    ctu_y = 6;
+    fill_random(1023, 25, -4, 3);
+    refresh_limit = 152;
+    run_slot("refresh-cut", 0, 1, 0, 0, 0, 0, 64, 25, -4);
+    fill_smooth(255, 14, 1);
+    run_slot("refresh-inside", 0, 0, 0, 0, 0, 0, 64, 14, 1);
+    refresh_limit = 0;
 
     // Soft reset in the fill, the search and the decision, each followed by a normal CTU
     ctu_x = 2;
