@@ -213,22 +213,35 @@ module alr_intra_rough
 
   assign decide_start = (state_q == StSearch) && (done_seen_q == '1) && rc_seen_q;
 
+  // Corner PUs of a band-edge CTU, raster indices
+  cand_t [NumEdgePus-1:0][2:0] edge_cand;
+  logic [NumEdgePus-1:0][2:0][ModeW-1:0] edge_mode;
+
+  assign edge_cand[EdgePu32] = cand32[0];
+  assign edge_cand[EdgePu16] = cand16[1];
+  assign edge_cand[EdgePu8] = cand8[3];
+  assign edge_cand[EdgePu4Left] = cand4[6];
+  assign edge_cand[EdgePu4Right] = cand4[7];
+
   alr_intra_rough_decide u_decide (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .start_i  (decide_start),
-      .lambda_i (lambda_q),
-      .cols8_i  (3'(width_left_q >= 7'd32 ? 7'd4 : width_left_q >> 3)),
-      .rows8_i  (3'(height_left_q >> 3)),
-      .sad4_i   (sad4),
-      .sad8_i   (sad8),
-      .sad16_i  (sad16),
-      .sad32_i  (cand32[0][0].cost),
-      .valid_o  (decide_valid),
-      .split32_o(split32),
-      .split16_o(split16),
-      .nxn_o    (nxn)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .start_i    (decide_start),
+      .lambda_i   (lambda_q),
+      .cols8_i    (3'(width_left_q >= 7'd32 ? 7'd4 : width_left_q >> 3)),
+      .rows8_i    (3'(height_left_q >> 3)),
+      .sad4_i     (sad4),
+      .sad8_i     (sad8),
+      .sad16_i    (sad16),
+      .sad32_i    (cand32[0][0].cost),
+      .edge_i     (info_s1_i.refresh_edge),
+      .edge_cand_i(edge_cand),
+      .valid_o    (decide_valid),
+      .split32_o  (split32),
+      .split16_o  (split16),
+      .nxn_o      (nxn),
+      .edge_mode_o(edge_mode)
   );
 
   // Control
@@ -293,6 +306,13 @@ module alr_intra_rough
           zi = 6'(z);
           res_q.cand4[z][c] <= cand4[{zi[5], zi[3], zi[1], zi[4], zi[2], zi[0]}][c].mode;
         end
+      end
+      if (info_s1_i.refresh_edge) begin
+        res_q.cand32 <= edge_mode[EdgePu32];
+        res_q.cand16[1] <= edge_mode[EdgePu16];
+        res_q.cand8[5] <= edge_mode[EdgePu8];
+        res_q.cand4[20] <= edge_mode[EdgePu4Left];
+        res_q.cand4[21] <= edge_mode[EdgePu4Right];
       end
     end
   end

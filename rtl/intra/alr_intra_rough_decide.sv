@@ -1,26 +1,32 @@
 // CU split and N×N choice of the rough intra search, bottom-up from the best
-// SAD of every PU and fixed bit estimates, one registered step at a time
+// SAD of every PU and fixed bit estimates, one registered step at a time. In
+// the last column of a refresh band the PUs in the CTU's top-right corner lose
+// the modes that read above-right samples of the unrefreshed area, before the
+// split is chosen.
 `include "alr_assert.svh"
 
 module alr_intra_rough_decide
   import alr_pkg::*;
   import alr_intra_rough_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  logic                      start_i,
-    input  logic [    15:0]           lambda_i,
-    input  logic [     2:0]           cols8_i,
-    input  logic [     2:0]           rows8_i,
-    input  logic [    63:0][SadW-1:0] sad4_i,
-    input  logic [    15:0][SadW-1:0] sad8_i,
-    input  logic [     3:0][SadW-1:0] sad16_i,
-    input  logic [SadW-1:0]           sad32_i,
-    output logic                      valid_o,
-    output logic                      split32_o,
-    output logic [     3:0]           split16_o,
-    output logic [    15:0]           nxn_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
+    input  logic                                        start_i,
+    input  logic  [          15:0]                      lambda_i,
+    input  logic  [           2:0]                      cols8_i,
+    input  logic  [           2:0]                      rows8_i,
+    input  logic  [          63:0][SadW-1:0]            sad4_i,
+    input  logic  [          15:0][SadW-1:0]            sad8_i,
+    input  logic  [           3:0][SadW-1:0]            sad16_i,
+    input  logic  [      SadW-1:0]                      sad32_i,
+    input  logic                                        edge_i,
+    input  cand_t [NumEdgePus-1:0][     2:0]            edge_cand_i,
+    output logic                                        valid_o,
+    output logic                                        split32_o,
+    output logic  [           3:0]                      split16_o,
+    output logic  [          15:0]                      nxn_o,
+    output logic  [NumEdgePus-1:0][     2:0][ModeW-1:0] edge_mode_o
 );
 
   localparam int unsigned JW = 24;
@@ -30,6 +36,52 @@ module alr_intra_rough_decide
     logic [JW-1:0] product;
     product = JW'(lambda) * JW'(bits);
     return product >> 4;
+  endfunction
+
+  // Modes a corner PU of the given size may keep
+  function automatic logic mode_allowed(input logic [ModeW-1:0] mode, input edge_pu_e pu);
+    unique case (pu)
+      EdgePu32: return mode inside {6'd1, 6'd10, 6'd26};
+      EdgePu16: return !(mode inside {6'd0, [6'd19 : 6'd24], [6'd27 : 6'd34]});
+      default:  return !(mode inside {6'd0, [6'd27 : 6'd34]});
+    endcase
+  endfunction
+
+  // Allowed candidates in order, then DC, vertical and horizontal as needed
+  function automatic edge_list_t restrict_list(input cand_t [2:0] cand, input edge_pu_e pu);
+    edge_list_t list;
+    logic [1:0] count;
+    logic kept;
+    list = '0;
+    count = '0;
+    kept = 1'b0;
+    list.cost = cand[2].cost;
+    for (int k = 0; k < 3; k++) begin
+      if (mode_allowed(cand[k].mode, pu)) begin
+        list.mode[count] = cand[k].mode;
+        count = count + 2'd1;
+        if (!kept) begin
+          list.cost = cand[k].cost;
+        end
+        kept = 1'b1;
+      end
+    end
+    for (int f = 0; f < 3; f++) begin
+      logic [ModeW-1:0] fill;
+      logic present;
+      fill = fill_mode(f);
+      present = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        if (2'(k) < count && list.mode[k] == fill) begin
+          present = 1'b1;
+        end
+      end
+      if (!present && count != 2'd3) begin
+        list.mode[count] = fill;
+        count = count + 2'd1;
+      end
+    end
+    return list;
   endfunction
 
   // Geometry in 8-sample units, CUs in raster order
@@ -70,6 +122,54 @@ module alr_intra_rough_decide
 
   assign valid_o = busy_q && (step_q == 4'(LastStep));
 
+  // Band-edge lists, ahead of the first use of the SADs
+  logic edge_q;
+  edge_list_t [NumEdgePus-1:0] edge_list_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_q <= 1'b0;
+    end else if (clear_i) begin
+      edge_q <= 1'b0;
+    end else if (start_i) begin
+      edge_q <= edge_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == 4'd0) begin
+      for (int e = 0; e < NumEdgePus; e++) begin
+        edge_list_q[e] <= restrict_list(edge_cand_i[e], edge_pu_of(e));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEdgePus; e++) begin
+      edge_mode_o[e] = edge_list_q[e].mode;
+    end
+  end
+
+  // SADs seen by the decision, with the corner PUs replaced in an edge CTU
+  logic [63:0][SadW-1:0] sad4;
+  logic [15:0][SadW-1:0] sad8;
+  logic [3:0][SadW-1:0] sad16;
+  logic [SadW-1:0] sad32;
+
+  always_comb begin
+    sad4  = sad4_i;
+    sad8  = sad8_i;
+    sad16 = sad16_i;
+    sad32 = sad32_i;
+    if (edge_q) begin
+      sad32 = edge_list_q[EdgePu32].cost;
+      sad16[1] = edge_list_q[EdgePu16].cost;
+      sad8[3] = edge_list_q[EdgePu8].cost;
+      sad4[6] = edge_list_q[EdgePu4Left].cost;
+      sad4[7] = edge_list_q[EdgePu4Right].cost;
+    end
+  end
+
   // Bit costs of 1, 4 and 13 bits, ahead of the sums
   logic [JW-1:0] bits1_q, bits4_q, bits13_q;
 
@@ -91,9 +191,9 @@ module alr_intra_rough_decide
         int x4, y4;
         x4 = 2 * (p % 4);
         y4 = 2 * (p / 4);
-        whole8_q[p] <= JW'(sad8_i[p]) + bits4_q;
-        quarter8_q[p] <= JW'(sad4_i[8*y4+x4]) + JW'(sad4_i[8*y4+x4+1]) +
-                         JW'(sad4_i[8*y4+x4+8]) + JW'(sad4_i[8*y4+x4+9]) +
+        whole8_q[p] <= JW'(sad8[p]) + bits4_q;
+        quarter8_q[p] <= JW'(sad4[8*y4+x4]) + JW'(sad4[8*y4+x4+1]) +
+                         JW'(sad4[8*y4+x4+8]) + JW'(sad4[8*y4+x4+9]) +
                          bits13_q;
       end
     end
@@ -123,7 +223,7 @@ module alr_intra_rough_decide
     if (busy_q && step_q == 4'd4) begin
       for (int q = 0; q < 4; q++) begin
         split16_cost_q[q] <= pair16_q[q][0] + pair16_q[q][1] + (crossing16[q] ? '0 : bits1_q);
-        whole16_q[q] <= JW'(sad16_i[q]) + bits4_q;
+        whole16_q[q] <= JW'(sad16[q]) + bits4_q;
       end
     end
     if (busy_q && step_q == 4'd5) begin
@@ -156,7 +256,7 @@ module alr_intra_rough_decide
       split32_cost_q <= pair32_q[0] + pair32_q[1] + (crossing32 ? '0 : bits1_q);
     end
     if (busy_q && step_q == 4'd8) begin
-      split32_q <= crossing32 || (split32_cost_q < JW'(sad32_i) + bits4_q);
+      split32_q <= crossing32 || (split32_cost_q < JW'(sad32) + bits4_q);
     end
   end
 
@@ -172,5 +272,6 @@ module alr_intra_rough_decide
   end
 
   `ALR_ASSERT(rough_decide_no_restart, start_i |-> !busy_q)
+  `ALR_COVER(rough_decide_edge, valid_o && edge_q)
 
 endmodule

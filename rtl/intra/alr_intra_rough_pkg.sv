@@ -23,6 +23,43 @@ package alr_intra_rough_pkg;
     logic [ModeW-1:0] mode;
   } cand_t;
 
+  // PUs in the top-right corner of a CTU in the last column of a refresh band:
+  // 32x32, 16x16 raster 1, 8x8 raster 3, 4x4 raster 6 (PU 0 of the corner 8x8
+  // CU, whose mode the chroma of N×N takes) and 4x4 raster 7
+  localparam int unsigned NumEdgePus = 5;
+
+  typedef enum logic [2:0] {
+    EdgePu32 = 3'd0,
+    EdgePu16 = 3'd1,
+    EdgePu8 = 3'd2,
+    EdgePu4Left = 3'd3,
+    EdgePu4Right = 3'd4
+  } edge_pu_e;
+
+  typedef struct packed {
+    logic [2:0][ModeW-1:0] mode;
+    logic [SadW-1:0]       cost;
+  } edge_list_t;
+
+  function automatic edge_pu_e edge_pu_of(input int unsigned index);
+    unique case (index)
+      0: return EdgePu32;
+      1: return EdgePu16;
+      2: return EdgePu8;
+      3: return EdgePu4Left;
+      default: return EdgePu4Right;
+    endcase
+  endfunction
+
+  // Modes that fill a restricted candidate list, in order
+  function automatic logic [ModeW-1:0] fill_mode(input int unsigned index);
+    unique case (index)
+      0: return 6'd1;
+      1: return 6'd26;
+      default: return 6'd10;
+    endcase
+  endfunction
+
   function automatic logic [ModeW-1:0] coarse_mode(input logic [3:0] slot);
     unique case (slot)
       4'd0: return 6'd0;

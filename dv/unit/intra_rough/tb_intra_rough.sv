@@ -8,6 +8,7 @@ module tb_intra_rough;
   localparam int unsigned PicH = 1080;
   localparam int unsigned Budget = 2300;
   localparam int unsigned TimeoutCycles = 5000;
+  localparam int MaxCost = (1 << 20) - 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -260,6 +261,7 @@ module tb_intra_rough;
 
   // Model: three candidates per PU in raster order, and the best SAD
   int cand_m[4][64][3];
+  int cost_m[4][64][3];
   int sad_m[4][64];
   bit inside_m[4][64];
 
@@ -277,6 +279,7 @@ module tb_intra_rough;
         inside_m[level][p] = (ctu_x * 32 + px + n <= PicW) && (ctu_y * 32 + py + n <= PicH);
         if (!inside_m[level][p]) begin
           cand_m[level][p] = '{0, 1, 26};
+          cost_m[level][p] = '{MaxCost, MaxCost, MaxCost};
           continue;
         end
         gather(px, py, n);
@@ -317,11 +320,55 @@ module tb_intra_rough;
             if (costs[e] >= 0 && (pick < 0 || costs[e] < costs[pick])) pick = e;
           end
           cand_m[level][p][r] = modes[pick];
+          cost_m[level][p][r] = costs[pick];
           if (r == 0) sad_m[level][p] = costs[pick];
           costs[pick] = -1;
         end
       end
     end
+  endtask
+
+  // Model: corner PUs of a band-edge CTU, as the Rough intra search page lists them
+  bit edge_next = 1'b0;
+  int edge_hits = 0;
+
+  function automatic bit excluded(int size, int mode);
+    if (size == 32) return !(mode == 1 || mode == 10 || mode == 26);
+    if (size == 16 && mode >= 19 && mode <= 24) return 1'b1;
+    return mode == 0 || mode >= 27;
+  endfunction
+
+  task automatic restrict_pu(int level, int p);
+    int size, kept[$], fills[3];
+    bit first;
+    size = 32 >> level;
+    fills = '{1, 26, 10};
+    first = 1'b1;
+    for (int r = 0; r < 3; r++) begin
+      if (!excluded(size, cand_m[level][p][r])) begin
+        kept.push_back(cand_m[level][p][r]);
+        if (first) sad_m[level][p] = cost_m[level][p][r];
+        first = 1'b0;
+      end else begin
+        edge_hits++;
+      end
+    end
+    if (first) sad_m[level][p] = cost_m[level][p][2];
+    foreach (fills[f]) begin
+      bit present;
+      present = 1'b0;
+      foreach (kept[k]) if (kept[k] == fills[f]) present = 1'b1;
+      if (!present && kept.size() < 3) kept.push_back(fills[f]);
+    end
+    for (int r = 0; r < 3; r++) cand_m[level][p][r] = kept[r];
+  endtask
+
+  task automatic model_edge();
+    restrict_pu(0, 0);
+    restrict_pu(1, 1);
+    restrict_pu(2, 3);
+    restrict_pu(3, 6);
+    restrict_pu(3, 7);
   endtask
 
   // Model: split and NxN
@@ -460,6 +507,8 @@ module tb_intra_rough;
     cfg.height <= PicDimW'(PicH);
     cfg.bit_depth <= 4'(bit_depth);
     cfg.slice_type <= SliceI;
+    info <= '0;
+    info.refresh_edge <= edge_next;
     tokens <= '0;
     tokens[1].valid <= 1'b1;
     tokens[1].ctu_x <= CtuColW'(x);
@@ -500,6 +549,7 @@ module tb_intra_rough;
     if (cycles > max_cycles) max_cycles = cycles;
     lambda = ime_lambda;
     model_search();
+    if (edge_next) model_edge();
     model_decide();
     check(name);
     $display("%s: %0d cycles, split32 %0d split16 %b nxn %h best32 %0d", name, cycles, res.split32,
@@ -559,6 +609,15 @@ module tb_intra_rough;
     end
   endtask
 
+  // Stripes along the up-right diagonal, best predicted from above-right
+  task automatic fill_diagonal(int max_value);
+    for (int y = 0; y < PicH; y++) begin
+      for (int x = 0; x < PicW; x++) begin
+        pic[y][x] = ((x + y) / 3 % 3) * max_value / 2;
+      end
+    end
+  endtask
+
   // Pictures: directional stripes, gradients and noise in patches
   task automatic fill_picture(int max_value);
     for (int y = 0; y < PicH; y++) begin
@@ -615,6 +674,28 @@ module tb_intra_rough;
     run_slot(6, 1, 128);
     run_cleared(0, 2, 560);
     run_slot(1, 2, 128);
+
+    // Last column of a refresh band, on diagonal stripes that favour the modes
+    // reading above-right samples, and on the usual picture
+    fill_diagonal(255);
+    bit_depth = 8;
+    for (int x = 0; x < 7; x++) begin
+      edge_next = (x == 2 || x == 5);
+      run_slot(x, 3, 64);
+    end
+    fill_picture(255);
+    for (int x = 0; x < 7; x++) begin
+      edge_next = (x == 1 || x == 4);
+      run_slot(x, 4, 96);
+    end
+    edge_next = 1'b0;
+    $display("%0d candidates removed in band-edge CTUs", edge_hits);
+    if (edge_hits == 0) begin
+      $display("no band-edge candidate was removed");
+      errors++;
+    end
+    bit_depth = 10;
+    fill_picture(1023);
 
     // Last row of a 1080-line picture, and the corner
     run_slot(0, 33, 96);
