@@ -1,8 +1,10 @@
 // Merge and AMVP list builder and skip check. A request carries one PU with
 // its five spatial neighbours and the six co-located entries; the lists come
-// out two cycles later, and a new request can be taken every cycle. The skip
-// check keeps the cheapest in-window merge candidate of the five SATD results
-// that alr_md forwards in index order and flags it when it passes AZB.
+// out two cycles later, and a new request can be taken every cycle. In the
+// last refreshed CTU column the entry that a decoder could fill from
+// unrefreshed co-located motion is marked blocked. The skip check keeps the
+// cheapest in-window, unblocked merge candidate of the five SATD results that
+// alr_md forwards in index order and flags it when it passes AZB.
 `include "alr_assert.svh"
 
 module alr_mrg
@@ -112,6 +114,18 @@ module alr_mrg
     end
   end
 
+  // Bottom-right sample tried by the decoder at or right of the refresh edge
+  logic               refresh_on;
+  logic [PicDimW-1:0] refresh_edge_x;
+  logic               ctu_refreshed;
+  logic               temporal_blocked_d;
+
+  assign refresh_on = (cfg_i.slice_type == SliceP) && (cfg_i.refresh_width != '0);
+  assign refresh_edge_x = PicDimW'({cfg_i.refresh_col, 5'd0});
+  assign ctu_refreshed = req_i.pic_x < refresh_edge_x;
+  assign temporal_blocked_d = req_i.tmvp && refresh_on && ctu_refreshed && br_inside &&
+      ((req_i.pic_x + PicDimW'(br_x)) >= refresh_edge_x);
+
   // AMVP spatial predictors, no PU 1 exclusions
   logic avail_amvp_a_d;
   logic avail_amvp_b_d;
@@ -131,6 +145,7 @@ module alr_mrg
   logic [2:0] num_spatial_q;
   logic       col_avail_q;
   mv_t        col_mv_q;
+  logic       temporal_blocked_q;
   logic       avail_amvp_a_q;
   logic       avail_amvp_b_q;
   mv_t        amvp_a_q;
@@ -152,6 +167,7 @@ module alr_mrg
       num_spatial_q <= num_spatial_d;
       col_avail_q <= col_avail_d;
       col_mv_q <= col_mv_d;
+      temporal_blocked_q <= temporal_blocked_d;
       avail_amvp_a_q <= avail_amvp_a_d;
       avail_amvp_b_q <= avail_amvp_b_d;
       amvp_a_q <= amvp_a_d;
@@ -178,6 +194,9 @@ module alr_mrg
     if (col_avail_q) begin
       res_d.merge[count] = col_mv_q;
     end
+    if (temporal_blocked_q) begin
+      res_d.merge_block[count] = 1'b1;
+    end
 
     // A missing A takes B's value, so one present vector goes first
     first = avail_amvp_a_q ? amvp_a_q : amvp_b_q;
@@ -191,6 +210,9 @@ module alr_mrg
       end
       if (col_avail_q) begin
         res_d.amvp[amvp_next] = col_mv_q;
+      end
+      if (temporal_blocked_q) begin
+        res_d.amvp_block[amvp_next] = 1'b1;
       end
     end
   end
@@ -211,15 +233,17 @@ module alr_mrg
     end
   end
 
-  // Skip check over the five candidates
-  logic [ 2:0] stat_idx_q;
-  logic        have_best_q;
-  logic [ 2:0] best_idx_q;
-  logic [31:0] best_cost_q;
-  logic [23:0] best_satd_q;
-  logic        skip_last_q;
-  logic [31:0] cand_cost;
-  logic [ 2:0] index_bits;
+  // Skip check over the five candidates. The list checked is the one that
+  // comes out with skip_start_i, so its mask is taken from the result register.
+  logic [NumMergeCand-1:0] skip_block_q;
+  logic [             2:0] stat_idx_q;
+  logic                    have_best_q;
+  logic [             2:0] best_idx_q;
+  logic [            31:0] best_cost_q;
+  logic [            23:0] best_satd_q;
+  logic                    skip_last_q;
+  logic [            31:0] cand_cost;
+  logic [             2:0] index_bits;
 
   assign index_bits = (stat_idx_q == 3'd4) ? 3'd4 : stat_idx_q + 3'd1;
   assign cand_cost = 32'(skip_stat_i.satd) +
@@ -227,25 +251,28 @@ module alr_mrg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_idx_q  <= '0;
-      have_best_q <= 1'b0;
-      best_idx_q  <= '0;
-      best_cost_q <= '0;
-      best_satd_q <= '0;
-      skip_last_q <= 1'b0;
+      skip_block_q <= '0;
+      stat_idx_q   <= '0;
+      have_best_q  <= 1'b0;
+      best_idx_q   <= '0;
+      best_cost_q  <= '0;
+      best_satd_q  <= '0;
+      skip_last_q  <= 1'b0;
     end else if (clear_i || skip_start_i) begin
-      stat_idx_q  <= '0;
-      have_best_q <= 1'b0;
-      best_idx_q  <= '0;
-      best_cost_q <= '0;
-      best_satd_q <= '0;
-      skip_last_q <= 1'b0;
+      skip_block_q <= (skip_start_i && !clear_i) ? res_o.merge_block : '0;
+      stat_idx_q   <= '0;
+      have_best_q  <= 1'b0;
+      best_idx_q   <= '0;
+      best_cost_q  <= '0;
+      best_satd_q  <= '0;
+      skip_last_q  <= 1'b0;
     end else begin
       skip_last_q <= 1'b0;
       if (skip_stat_valid_i) begin
         stat_idx_q  <= stat_idx_q + 3'd1;
         skip_last_q <= (stat_idx_q == 3'(NumMergeCand - 1));
-        if (skip_stat_i.in_window && (!have_best_q || cand_cost < best_cost_q)) begin
+        if (skip_stat_i.in_window && !skip_block_q[stat_idx_q] &&
+            (!have_best_q || cand_cost < best_cost_q)) begin
           have_best_q <= 1'b1;
           best_idx_q  <= stat_idx_q;
           best_cost_q <= cand_cost;
@@ -261,12 +288,26 @@ module alr_mrg
   assign skip_res_o.azb = have_best_q && (best_satd_q < skip_cfg_i.azb_limit);
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, skip_stat_i.mv, skip_stat_i.cost};
+  assign unused_inputs = ^{cfg_i.width, cfg_i.height, cfg_i.ctu_cols, cfg_i.ctu_rows,
+                           cfg_i.conf_right, cfg_i.conf_bottom, cfg_i.fmt, cfg_i.bit_depth,
+                           cfg_i.idr, cfg_i.poc, cfg_i.frame_num, cfg_i.init_qp, cfg_i.min_qp,
+                           cfg_i.max_qp, cfg_i.rc_mode, cfg_i.aq_en, cfg_i.roi_en,
+                           cfg_i.qg_depth, cfg_i.rc_frame_bits, cfg_i.rc_ctu_bits,
+                           cfg_i.rc_peak_bits, cfg_i.sao_en, cfg_i.dbk_en, cfg_i.amp_en,
+                           cfg_i.tmvp_en, cfg_i.stream_en, cfg_i.ring_en, cfg_i.src_y_base,
+                           cfg_i.src_c_base, cfg_i.src_stride, cfg_i.ref_y_base,
+                           cfg_i.ref_c_base, cfg_i.rec_y_base, cfg_i.rec_c_base,
+                           cfg_i.rec_stride, cfg_i.mv_rd_base, cfg_i.mv_wr_base,
+                           cfg_i.mv_stride, cfg_i.roi_base, cfg_i.roi_stride, cfg_i.ring_base,
+                           cfg_i.ring_size, skip_stat_i.mv, skip_stat_i.cost};
 
   `ALR_ASSERT(mrg_skip_count, skip_stat_valid_i |-> stat_idx_q < 3'(NumMergeCand))
   `ALR_ASSERT_KNOWN(mrg_req_valid_known, req_valid_i)
   `ALR_ASSERT_KNOWN(mrg_res_known, res_valid_o ? res_o : '0)
   `ALR_COVER(mrg_cover_azb, skip_done_o && skip_res_o.azb)
   `ALR_COVER(mrg_cover_col, stage1_valid_q && col_avail_q)
+  `ALR_COVER(mrg_cover_blocked, stage1_valid_q && temporal_blocked_q)
+  `ALR_ASSERT(mrg_block_one_entry, res_valid_o |-> $onehot0(res_o.merge_block) && $onehot0
+                                   (res_o.amvp_block))
 
 endmodule

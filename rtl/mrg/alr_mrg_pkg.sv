@@ -36,9 +36,13 @@ package alr_mrg_pkg;
     col_mv_t [5:0]      col;
   } mrg_req_t;
 
+  // A blocked entry must not be chosen, because in a refreshed CTU its value
+  // could depend on co-located motion outside the refreshed area
   typedef struct packed {
-    mv_t [NumMergeCand-1:0] merge;
-    mv_t [NumAmvpCand-1:0]  amvp;
+    mv_t [NumMergeCand-1:0]  merge;
+    mv_t [NumAmvpCand-1:0]   amvp;
+    logic [NumMergeCand-1:0] merge_block;
+    logic [NumAmvpCand-1:0]  amvp_block;
   } mrg_res_t;
 
   typedef struct packed {
