@@ -320,6 +320,10 @@ Key                    Default     Meaning
 ``true_vector``        0           Percent of inter PUs that must carry the pan's
                                    true vector, 0 for no check
 ``sao_used``           0           1 requires SAO to be on in some CTU
+``refresh_recovery``   0           1 decodes the stream again without the
+                                   pictures before the refresh start and
+                                   compares the refreshed area (see Intra
+                                   refresh recovery)
 ``draw``               0           1 draws every key the file leaves out from
                                    ``seed`` (see Random tests)
 =====================  ==========  ============================================
@@ -444,33 +448,69 @@ Test plan
 The requirements name three invariants and five corner cases. The table
 gives the test that covers each and what is still to be written.
 
-=====================================  ========================  ============
-Invariant or corner case               Test                      State
-=====================================  ========================  ============
-CTUs flow in order through every       every test (trace order,  written
+=====================================  ============================  ============
+Invariant or corner case               Test                          State
+=====================================  ============================  ============
+CTUs flow in order through every       every test (trace order,      written
 stage                                  one segment per row)
-Vectors inside the picture padding     every P picture, through  written,
-and the refresh limit                  the stream and trace      refresh
-                                       against the model         limit not
-Decoder output equals the encoder's    every test                written
+Vectors inside the picture padding     every P picture, through the  written
+and the refresh limit                  stream and trace against the
+                                       model, and the four
+                                       ``refresh_*`` tests with
+                                       ``refresh_recovery``
+Decoder output equals the encoder's    every test                    written
 reconstruction                         (``rtl_decode``)
-1080-line picture, last CTU row half   ``tall_64x1080``,         written
+1080-line picture, last CTU row half   ``tall_64x1080``,             written
 outside the conformance window         ``tall_32x1088_p010``
-Vectors pointing past the picture      ``edge_72x40``,           written, not
-edges                                  ``pan_96x64``             counted
-Intra refresh while motion comes from  refresh test on a pan     not written
-the unrefreshed area                   toward the band
-CABAC carries through long             ``bins_noise_p010_64x64`` noise written,
-outstanding-bit runs                   (noise at QP −12)         flat not
-Reset in mid frame, encoding resuming  ``soft_reset``,           written
+Vectors pointing past the picture      ``edge_72x40``,               written, not
+edges                                  ``pan_96x64``                 counted
+Intra refresh while motion comes from  ``refresh_pan_nv12_256x64``,  written
+the unrefreshed area                   ``refresh_pan_p010_200x96``
+CABAC carries through long             ``bins_noise_p010_64x64``     noise written,
+outstanding-bit runs                   (noise at QP −12)             flat not
+Reset in mid frame, encoding resuming  ``soft_reset``,               written
 on the next IDR                        ``soft_reset_stream``,
                                        ``hard_reset``
-=====================================  ========================  ============
+=====================================  ============================  ============
 
 The pans of ``edge_72x40`` and ``pan_96x64`` bring new content in from the
 picture edges, so their best vectors point past the edge, but no test counts
-such vectors yet. The refresh limit waits for intra refresh, which is later
-work.
+such vectors yet.
+
+Intra refresh recovery
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``refresh_recovery`` set, the checks also play a decoder that joins the
+stream late. They remove every NAL unit of the pictures before the first P
+picture after the first IDR picture, except the parameter sets, and let
+ffmpeg decode the rest, which makes up the missing reference picture. In each
+picture from there on, the columns left of ``32·refresh_col`` (the refreshed
+area, Search window page) must equal the decode of the full stream, in luma
+and chroma. From the picture whose band reaches the last CTU column, and from
+any later IDR picture, the whole picture must be equal. The check fails when
+no picture has a refreshed area to compare. ffmpeg reports the missing
+reference as an error on the cut stream, so only its exit code counts there.
+
+The four refresh tests are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``refresh_pan_nv12_256x64``
+     - band of 2 columns, pan to the right, so the motion of the refreshed
+       area comes from the unrefreshed area, recovery check
+   * - ``refresh_pan_p010_200x96``
+     - Main 10, band of 1 column, width 200, the band crossing the picture
+       and wrapping to column 0, recovery check
+   * - ``refresh_tmvp_nv12_192x64``
+     - band of 1 column, pan to the left, so the co-located blocks right of
+       the refreshed area hold the true vector and the blocked temporal
+       entries of the Merge and AMVP page would win, recovery check
+   * - ``refresh_clip_nv12_200x64``
+     - band of 2 columns cut by the right picture edge, then an IDR picture
+       from ``idr_period`` that restarts the band at column 0
 
 The suite holds these tests:
 
@@ -557,10 +597,6 @@ These tests are still to be written, each when its feature exists:
 * ROI with extreme offsets in Main and Main 10, and an error response on the
   ROI read.
 * AQ with 16×16 and 8×8 quantization groups on content with many skips.
-* Intra refresh while motion comes from the unrefreshed area.
-* Temporal candidates from unrefreshed co-located motion inside the refreshed
-  area: the co-located block of a refreshed CTU points into the unrefreshed
-  part of the reference, so the candidate must not be used.
 * Stale row credits after software rings late: the camera finishes frame N
   and starts frame N+1 before the doorbell of N, so the picture must bind
   the newest frame and drop the older credits.

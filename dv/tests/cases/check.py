@@ -8,6 +8,7 @@ import numpy as np
 
 sys.dont_write_bytecode = True
 import measure  # noqa: E402
+import recovery  # noqa: E402
 import testfile  # noqa: E402
 
 SLOT_LIMIT = 3200
@@ -232,6 +233,15 @@ def main():
         if ok:
             ok, message = compare_decoded(path("rtl_decoded.yuv"), path("rtl.yuv"), keys, skip)
         checks.verdict("rtl_decode", ok, message)
+
+    # The refreshed area must decode alike without the pictures before the refresh start
+    if int(keys["refresh_recovery"]):
+        if rtl_stream:
+            ok, message = recovery.check(rtl_stream, access_units(rtl_stream), outdir, keys,
+                                         path("rtl_decoded.yuv"))
+        else:
+            ok, message = False, "no RTL stream"
+        checks.verdict("refresh_recovery", ok, message)
 
     # Status registers and measured targets
     status, error_frames = read_status(path("rtl.status"))

@@ -16,7 +16,7 @@ DEFAULTS = {
     "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
     "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
-    "true_vector": "0", "sao_used": "0", "report_s2": "0",
+    "true_vector": "0", "sao_used": "0", "report_s2": "0", "refresh_recovery": "0",
 }
 
 ENCODER_KEYS = [
