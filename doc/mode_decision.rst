@@ -169,7 +169,8 @@ PU's list (all five entries count, including zero fill and entries outside
 the window, and m is the lowest such index), R(v) = 1 + index bits of m.
 Otherwise R(v) = 2 + bits(dx) + bits(dy) for the AMVP predictor whose
 difference (dx, dy) = v − predictor costs fewer bits, predictor 0 on equal
-bits.
+bits. In refreshed CTUs the entries blocked by the Merge and AMVP page
+(Motion in refreshed CTUs) take no part in either choice.
 
 A point whose ``in_window`` is clear is not evaluated. The others are
 compared in the order 4, 0, 1, 2, 3, 5, 6, 7, 8, and a point replaces the best

@@ -264,6 +264,8 @@ module alr_md
   // Fractional refinement choice
   mv_t                [alr_mrg_pkg::NumMergeCand-1:0]                          ref_merge;
   mv_t                [                          1:0]                          ref_amvp;
+  logic               [alr_mrg_pkg::NumMergeCand-1:0]                          ref_merge_block;
+  logic               [                          1:0]                          ref_amvp_block;
   logic                                                                        ref_quarter;
   logic                                                                        ref_best_valid;
   mv_t                                                                         ref_best_mv;
@@ -275,6 +277,8 @@ module alr_md
       .ime_lambda_i  (rc.ime_lambda),
       .merge_i       (ref_merge),
       .amvp_i        (ref_amvp),
+      .merge_block_i (ref_merge_block),
+      .amvp_block_i  (ref_amvp_block),
       .quarter_step_i(ref_quarter),
       .refine_valid_i(fme_refine_valid_i),
       .refine_i      (fme_refine_i),
@@ -333,6 +337,8 @@ module alr_md
       .skip_res_i       (mrg_skip_res_i),
       .ref_merge_o      (ref_merge),
       .ref_amvp_o       (ref_amvp),
+      .ref_merge_block_o(ref_merge_block),
+      .ref_amvp_block_o (ref_amvp_block),
       .ref_quarter_o    (ref_quarter),
       .ref_best_valid_i (ref_best_valid),
       .ref_best_mv_i    (ref_best_mv),

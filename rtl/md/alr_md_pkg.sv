@@ -254,7 +254,8 @@ package alr_md_pkg;
   endfunction
 
   // Coding of a PU vector: merge with the lowest matching index, else AMVP
-  // with the predictor whose difference costs fewer bits
+  // with the predictor whose difference costs fewer bits. Blocked entries
+  // (refresh, Merge and AMVP page) never match and are never the predictor.
   typedef struct packed {
     logic       merge;
     logic [2:0] merge_idx;
@@ -262,22 +263,24 @@ package alr_md_pkg;
     logic [8:0] rate;
   } pu_code_t;
 
-  function automatic pu_code_t pu_code(input mv_t v, input mv_t [4:0] merge, input mv_t [1:0] amvp);
+  function automatic pu_code_t pu_code(input mv_t v, input mv_t [4:0] merge, input mv_t [1:0] amvp,
+                                       input logic [4:0] merge_block, input logic [1:0] amvp_block);
     pu_code_t c;
     logic [8:0] bits0;
     logic [8:0] bits1;
+    logic use1;
     c = '0;
     for (int m = 4; m >= 0; m--) begin
-      if (merge[m] == v) begin
+      if (merge[m] == v && !merge_block[m]) begin
         c.merge = 1'b1;
         c.merge_idx = 3'(m);
       end
     end
     bits0 = 9'(mvd_bits(v.x - amvp[0].x)) + 9'(mvd_bits(v.y - amvp[0].y));
     bits1 = 9'(mvd_bits(v.x - amvp[1].x)) + 9'(mvd_bits(v.y - amvp[1].y));
-    c.mvp_flag = !c.merge && (bits1 < bits0);
-    c.rate = c.merge ? 9'd1 + 9'(merge_idx_bits(c.merge_idx)) :
-        9'd2 + ((bits1 < bits0) ? bits1 : bits0);
+    use1 = amvp_block[0] || (!amvp_block[1] && (bits1 < bits0));
+    c.mvp_flag = !c.merge && use1;
+    c.rate = c.merge ? 9'd1 + 9'(merge_idx_bits(c.merge_idx)) : 9'd2 + (use1 ? bits1 : bits0);
     return c;
   endfunction
 

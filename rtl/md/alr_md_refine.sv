@@ -16,6 +16,8 @@ module alr_md_refine
     input  logic        [            15:0] ime_lambda_i,
     input  mv_t         [NumMergeCand-1:0] merge_i,
     input  mv_t         [             1:0] amvp_i,
+    input  logic        [NumMergeCand-1:0] merge_block_i,
+    input  logic        [             1:0] amvp_block_i,
     input  logic                           quarter_step_i,
     input  logic                           refine_valid_i,
     input  fme_refine_t                    refine_i,
@@ -80,7 +82,7 @@ module alr_md_refine
       end
       rank_mv[r].x = result_q.center.x + dx;
       rank_mv[r].y = result_q.center.y + dy;
-      rank_code[r] = pu_code(rank_mv[r], merge_i, amvp_i);
+      rank_code[r] = pu_code(rank_mv[r], merge_i, amvp_i, merge_block_i, amvp_block_i);
     end
   end
 

@@ -71,6 +71,8 @@ module alr_md_seq
     // Fractional refinement
     output mv_t  [NumMergeCand-1:0] ref_merge_o,
     output mv_t  [             1:0] ref_amvp_o,
+    output logic [NumMergeCand-1:0] ref_merge_block_o,
+    output logic [             1:0] ref_amvp_block_o,
     output logic                    ref_quarter_o,
     input  logic                    ref_best_valid_i,
     input  mv_t                     ref_best_mv_i,
@@ -356,6 +358,8 @@ module alr_md_seq
   // Lists and vector of the PU being refined and coded
   mv_t  [NumMergeCand-1:0] pu_merge_q;
   mv_t  [             1:0] pu_amvp_q;
+  logic [NumMergeCand-1:0] pu_merge_block_q;
+  logic [             1:0] pu_amvp_block_q;
   mv_t                     pu_mv_q;
   logic                    ref_quarter_q;
   logic                    ref_done_q;
@@ -366,13 +370,15 @@ module alr_md_seq
   assign ime_mv = ime_i.pu_mv[cu.node][pu_q[0]];
   assign ref_merge_o = pu_merge_q;
   assign ref_amvp_o = pu_amvp_q;
+  assign ref_merge_block_o = pu_merge_block_q;
+  assign ref_amvp_block_o = pu_amvp_block_q;
   assign ref_quarter_o = ref_quarter_q;
 
   // Coding of the final vector
   pu_code_t final_code;
   mv_t      final_pred;
 
-  assign final_code = pu_code(pu_mv_q, pu_merge_q, pu_amvp_q);
+  assign final_code = pu_code(pu_mv_q, pu_merge_q, pu_amvp_q, pu_merge_block_q, pu_amvp_block_q);
   assign final_pred = pu_amvp_q[final_code.mvp_flag];
 
   // Merge request of the PU being decided
@@ -663,6 +669,8 @@ module alr_md_seq
       chroma_pre_q <= 1'b0;
       pu_merge_q <= '0;
       pu_amvp_q <= '0;
+      pu_merge_block_q <= '0;
+      pu_amvp_block_q <= '0;
       pu_mv_q <= '0;
       ref_quarter_q <= 1'b0;
       ref_done_q <= 1'b0;
@@ -798,6 +806,8 @@ module alr_md_seq
           if (mrg_res_valid_i) begin
             pu_merge_q <= mrg_res_i.merge;
             pu_amvp_q <= mrg_res_i.amvp;
+            pu_merge_block_q <= mrg_res_i.merge_block;
+            pu_amvp_block_q <= mrg_res_i.amvp_block;
             pu_mv_q <= ime_mv;
             ref_quarter_q <= 1'b0;
             state_q <= ref_half_en ? SRefIssue : SPuFix;

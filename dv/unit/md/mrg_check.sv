@@ -1,6 +1,6 @@
 // Random check of alr_mrg inside the alr_md unit test: random PUs,
-// neighbours and co-located entries against a behavioral model of the merge,
-// AMVP and skip-check rules
+// neighbours, co-located entries and refresh bands against a behavioral model
+// of the merge, AMVP, blocked-entry and skip-check rules
 `timescale 1ns / 1ps
 
 module mrg_check
@@ -49,7 +49,7 @@ module mrg_check
   );
 
   // Reference: merge list as the Merge and AMVP page states it
-  function automatic mrg_res_t model(input mrg_req_t r);
+  function automatic mrg_res_t model(input mrg_req_t r, input frame_cfg_t c);
     mrg_res_t m;
     mv_t list[$];
     bit av[5];
@@ -67,6 +67,11 @@ module mrg_check
     bit have_b;
     mv_t va;
     mv_t vb;
+    bit blocked;
+    int merge_spatial;
+    int amvp_spatial;
+
+    m = '0;
 
     for (int n = 0; n < 5; n++) begin
       av[n] = r.nbr[n].avail;
@@ -88,13 +93,18 @@ module mrg_check
     if (take[NbrA0]) list.push_back(mv[NbrA0]);
     if (take[NbrB2]) list.push_back(mv[NbrB2]);
 
-    // Temporal entry
+    // Temporal entry, blocked in the last refreshed CTU column when the
+    // bottom-right sample lies in the unrefreshed columns
     col_ok = 0;
     col = '0;
+    blocked = 0;
+    merge_spatial = list.size();
     if (r.tmvp) begin
       bx = r.x + r.w;
       by = r.y + r.h;
       if (by < 32 && r.pic_x + bx < r.width && r.pic_y + by < r.height) begin
+        blocked = c.slice_type == SliceP && c.refresh_width != 0 &&
+            r.pic_x < 32 * c.refresh_col && r.pic_x + bx >= 32 * c.refresh_col;
         idx = (bx >= 32) ? 4 + by / 16 : (by / 16) * 2 + bx / 16;
         if (r.col[idx].avail) begin
           col_ok = 1;
@@ -114,6 +124,7 @@ module mrg_check
     if (col_ok && list.size() < 5) list.push_back(col);
     while (list.size() < 5) list.push_back('0);
     for (int k = 0; k < 5; k++) m.merge[k] = list[k];
+    if (blocked) m.merge_block[merge_spatial] = 1'b1;
 
     // AMVP
     have_a = av[NbrA0] || av[NbrA1];
@@ -129,7 +140,9 @@ module mrg_check
       amvp.push_back(vb);
     end else begin
       if (have_a) amvp.push_back(va);
+      amvp_spatial = amvp.size();
       if (col_ok) amvp.push_back(col);
+      if (blocked) m.amvp_block[amvp_spatial] = 1'b1;
     end
     while (amvp.size() < 2) amvp.push_back('0);
     m.amvp[0] = amvp[0];
@@ -144,7 +157,7 @@ module mrg_check
     return v;
   endfunction
 
-  task automatic random_request(output mrg_req_t r);
+  task automatic random_request(output mrg_req_t r, output frame_cfg_t c);
     int log2;
     int size;
     int cu_x;
@@ -193,11 +206,16 @@ module mrg_check
       default: begin
       end
     endcase
-    r.pic_x  = PicDimW'(32 * $urandom_range(0, 5));
-    r.pic_y  = PicDimW'(32 * $urandom_range(0, 5));
-    r.width  = PicDimW'(r.pic_x + 8 * $urandom_range(1, 12));
+    r.pic_x = PicDimW'(32 * $urandom_range(0, 5));
+    r.pic_y = PicDimW'(32 * $urandom_range(0, 5));
+    r.width = PicDimW'(r.pic_x + 8 * $urandom_range(1, 12));
     r.height = PicDimW'(r.pic_y + 8 * $urandom_range(1, 12));
-    r.tmvp   = 1'($urandom_range(0, 3) != 0);
+    r.tmvp = 1'($urandom_range(0, 3) != 0);
+    // Refresh band of the picture, so that some CTUs sit in the last refreshed column
+    c = '0;
+    c.slice_type = ($urandom_range(0, 7) != 0) ? SliceP : SliceI;
+    c.refresh_width = CtuColW'($urandom_range(0, 2));
+    c.refresh_col = (CtuColW + 1)'($urandom_range(0, 6));
     for (int n = 0; n < 5; n++) begin
       r.nbr[n].avail = 1'($urandom_range(0, 2) != 0);
       r.nbr[n].mv = small_mv();
@@ -208,8 +226,9 @@ module mrg_check
     end
   endtask
 
-  mrg_res_t expect_q  [$];
-  bit       skip_seen;
+  mrg_res_t    expect_q         [$];
+  int unsigned blocked_seen = 0;
+  bit          skip_seen;
 
   always @(posedge clk) begin
     if (skip_start) begin
@@ -223,6 +242,7 @@ module mrg_check
     if (res_valid) begin
       mrg_res_t e;
       e = expect_q.pop_front();
+      if (e.merge_block != '0) blocked_seen++;
       if (res !== e) begin
         errors++;
         if (errors < 10) begin
@@ -246,12 +266,14 @@ module mrg_check
 
     // Lists, one request a cycle with random gaps
     for (int n = 0; n < NumRequests; n++) begin
-      mrg_req_t r;
-      random_request(r);
+      mrg_req_t   r;
+      frame_cfg_t c;
+      random_request(r, c);
       @(negedge clk);
       req = r;
+      cfg = c;
       req_valid = 1'b1;
-      expect_q.push_back(model(r));
+      expect_q.push_back(model(r, c));
       if ($urandom_range(0, 3) == 0) begin
         @(negedge clk);
         req_valid = 1'b0;
@@ -267,11 +289,23 @@ module mrg_check
 
     // Skip checks
     for (int n = 0; n < NumSkipChecks; n++) begin
-      logic   [23:0] satd      [5];
-      bit            inw       [5];
-      int            best;
-      longint        best_cost;
-      bit            usable;
+      logic       [23:0] satd      [5];
+      bit                inw       [5];
+      int                best;
+      longint            best_cost;
+      bit                usable;
+      mrg_req_t          r;
+      frame_cfg_t        c;
+      mrg_res_t          list;
+      random_request(r, c);
+      list = model(r, c);
+      @(negedge clk);
+      req = r;
+      cfg = c;
+      req_valid = 1'b1;
+      expect_q.push_back(list);
+      @(negedge clk);
+      req_valid = 1'b0;
       @(negedge clk);
       skip_cfg.ime_lambda = 16'($urandom_range(3, 4352));
       skip_cfg.azb_limit = 24'($urandom_range(1, 3000));
@@ -286,7 +320,7 @@ module mrg_check
         satd[k] = 24'($urandom_range(0, 4000));
         inw[k] = $urandom_range(0, 3) != 0;
         cost = satd[k] + ((longint'(skip_cfg.ime_lambda) * ((k >= 3) ? 4 : k + 1)) >> 4);
-        if (inw[k] && (!usable || cost < best_cost)) begin
+        if (inw[k] && !list.merge_block[k] && (!usable || cost < best_cost)) begin
           usable = 1;
           best = k;
           best_cost = cost;
@@ -310,8 +344,12 @@ module mrg_check
       end
     end
 
-    $display("merge check: %0d requests, %0d skip checks, %0d errors", NumRequests, NumSkipChecks,
-             errors);
+    $display("merge check: %0d requests (%0d with a blocked entry), %0d skip checks, %0d errors",
+             NumRequests + NumSkipChecks, blocked_seen, NumSkipChecks, errors);
+    if (blocked_seen == 0) begin
+      $error("no list had a blocked entry");
+      errors++;
+    end
     done_o = 1'b1;
   end
 
