@@ -235,15 +235,16 @@ module alr_mrg
 
   // Skip check over the five candidates. The list checked is the one that
   // comes out with skip_start_i, so its mask is taken from the result register.
-  logic [NumMergeCand-1:0] skip_block_q;
-  logic [             2:0] stat_idx_q;
-  logic                    have_best_q;
-  logic [             2:0] best_idx_q;
-  logic [            31:0] best_cost_q;
-  logic [            23:0] best_satd_q;
-  logic                    skip_last_q;
-  logic [            31:0] cand_cost;
-  logic [             2:0] index_bits;
+  // The mask is padded to eight entries so that every index is in range.
+  logic [ 7:0] skip_block_q;
+  logic [ 2:0] stat_idx_q;
+  logic        have_best_q;
+  logic [ 2:0] best_idx_q;
+  logic [31:0] best_cost_q;
+  logic [23:0] best_satd_q;
+  logic        skip_last_q;
+  logic [31:0] cand_cost;
+  logic [ 2:0] index_bits;
 
   assign index_bits = (stat_idx_q == 3'd4) ? 3'd4 : stat_idx_q + 3'd1;
   assign cand_cost = 32'(skip_stat_i.satd) +
@@ -259,7 +260,7 @@ module alr_mrg
       best_satd_q  <= '0;
       skip_last_q  <= 1'b0;
     end else if (clear_i || skip_start_i) begin
-      skip_block_q <= (skip_start_i && !clear_i) ? res_o.merge_block : '0;
+      skip_block_q <= (skip_start_i && !clear_i) ? 8'(res_o.merge_block) : '0;
       stat_idx_q   <= '0;
       have_best_q  <= 1'b0;
       best_idx_q   <= '0;
