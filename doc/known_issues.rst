@@ -49,6 +49,15 @@ Failing tests
        CU line, the stream and the decode equal the model. The position is
        taken from the S4 token through a hierarchical reference. The cause is
        not found.
+   * - top-refresh_pan_nv12_256x64, top-refresh_pan_p010_200x96,
+       top-refresh_tmvp_nv12_192x64, top-refresh_clip_nv12_200x64
+     - Stream and trace differ from the C model of this tree, which does not
+       apply column intra refresh yet. A model built from the refresh rules
+       alone gives the same stream byte for byte for all four, and the same
+       trace apart from the first ``ctu`` line of refresh_pan_nv12_256x64
+       (the position print of the three tests above). Decoding and the
+       refresh recovery check pass. refresh_pan_p010_200x96 also reaches
+       MAX_SLOT 3,303, because its band CTUs are intra-only (S2 bound).
    * - mutant-M13, M16, M18, M23, M30
      - Survive their catching tests. M13 (QP prediction) cannot show at fixed
        QP with an all-zero ROI map, so it needs an AQ or ROI top-level test.
@@ -82,9 +91,6 @@ Features not built yet
   (``bit_allow``, Rate control document), but neither alr_md nor the model
   acts on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
   guaranteed.
-- Column intra refresh. alr_fetch never sets the refresh limit, so
-  refresh-band CTUs, the vector limit and the rule against temporal
-  candidates from unrefreshed motion are not in effect.
 - alr_fme costs the nine points of a refinement step one after another, each
   with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
   for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
@@ -193,6 +199,25 @@ Weaknesses found by probes or by reasoning
   co-located CTU of the previous picture, so a cut between scenes of similar
   texture is missed. The AQ offsets use fixed activity thresholds, not the
   picture's mean.
+- Intra refresh holds only when ``GOP.REFRESH_WIDTH`` changes together with
+  an IDR picture (Search window, Intra refresh). The band position register
+  carries on from pictures coded with another width or without refresh, and
+  nothing in the hardware checks the rule.
+- In CTU column ``refresh_col − 1`` the 8-column margin and the four
+  interpolation columns leave only vectors of −12 samples or less across, and
+  alr_ime leaves out whole columns of points, even for PUs on the left of the
+  CTU that could reach further. Such CTUs code more intra or poorer vectors.
+- In a band-edge CTU, the rough search's split uses the SAD of the first kept
+  candidate of a corner PU, or the SAD of its third candidate when none was
+  kept, which is only a lower bound of the allowed modes' SADs.
+- The refresh tests decode from one refresh start each, and
+  refresh_recovery compares against a decoder that made up the missing
+  reference picture, so lost slices inside a picture are not covered. A copy
+  of the model with the blocked merge and AMVP entries switched off changes
+  the stream of refresh_tmvp_nv12_192x64 alone among the refresh tests, and
+  that stream fails the recovery check in frame 8. In the pans to the right
+  the temporal vectors point past the limit, so the blocked entries are never
+  chosen there.
 - The ring proof's environment and alr_fetch's allocation both leave one
   ring slot free, so the exact-fill case is neither allowed nor proved.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference

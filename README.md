@@ -58,6 +58,11 @@ What the RTL does today:
 - CABAC with all syntax the encoder produces, parameter sets, dependent slice
   segments, NAL packing, the AXI4-Stream output and the stream ring with its
   write-error rule (alr_cabac).
+- Column intra refresh: intra-only band CTUs, the refresh limit on every
+  reference read with the predictor clamp and the search points left out,
+  blocked temporal merge and AMVP entries in the last refreshed column, and
+  the band-edge intra modes (alr_fetch, alr_ime, alr_mrg, alr_md and the
+  rough intra search).
 
 The encoder runs end to end with SAO, fractional refinement and every
 rate-control mode. The C reference model is written from the same
@@ -66,8 +71,7 @@ top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
 tests pass today, and what is not built yet (one regular plus four bypass
 bins per cycle in alr_cabac, the speculative 4×4 intra loop, alr_md's side
-of the frame-bit guard, column intra refresh), is in the Known issues
-document.
+of the frame-bit guard), is in the Known issues document.
 
 ## Measured results
 
