@@ -80,7 +80,9 @@ constant for the slot. They carry the window origin, the predictor ``pmv``,
 the six co-located motion entries (16×16 blocks (0,0), (1,0), (0,1), (1,1) of
 the CTU and (2,0), (2,1) of the first column of its right neighbour, in that
 order, ``avail`` clear outside the picture or where the block was intra), the
-clamped ROI offset and the refresh limit.
+clamped ROI offset, and the refresh fields of the Search window page
+(``refresh_limited``, ``refresh_limit_x``, ``in_refresh_band``,
+``refresh_edge``).
 
 alr_ime pulses ``res_valid`` once in S1 with its result; ``res.ctu_mv`` is the
 32×32 2N×2N vector that alr_fetch keeps for later predictors.
