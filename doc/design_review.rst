@@ -133,9 +133,10 @@ run that covers it, or says that it is still to be written.
        the refreshed area.
      - high
      - In refreshed CTUs every merge or AMVP entry whose value depends on
-       co-located motion outside the refreshed area is forbidden (Mode
-       decision document).
-     - Not built yet: intra refresh is later work. Entered in the test plan.
+       co-located motion outside the refreshed area is blocked (Merge and
+       AMVP document, Motion in refreshed CTUs).
+     - ``refresh_tmvp_nv12_192x64`` with the refresh recovery check, and the
+       blocked entries in alr_mrg's random check of the alr_md unit test.
    * - R-3
      - CBR has no hard bit limit: a black-and-white 8×8 mosaic at 4 Mbit/s
        needs about 196,000 bits per frame at QP 51 against a cap of 83,333.

@@ -218,6 +218,9 @@ Weaknesses found by probes or by reasoning
   that stream fails the recovery check in frame 8. In the pans to the right
   the temporal vectors point past the limit, so the blocked entries are never
   chosen there.
+- No assertion compares the vectors that alr_md codes in a refreshed CTU
+  with the refresh limit. alr_fme's window check keeps them inside, and the
+  refresh recovery check shows the result from the decoder's side only.
 - The ring proof's environment and alr_fetch's allocation both leave one
   ring slot free, so the exact-fill case is neither allowed nor proved.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
