@@ -58,10 +58,9 @@ Failing tests
        (the position print of the three tests above). Decoding and the
        refresh recovery check pass. refresh_pan_p010_200x96 also reaches
        MAX_SLOT 3,303, because its band CTUs are intra-only (S2 bound).
-   * - mutant-M13, M16, M18, M23, M30
+   * - mutant-M13, M16, M23, M30
      - Survive their catching tests. M13 (QP prediction) cannot show at fixed
        QP with an all-zero ROI map, so it needs an AQ or ROI top-level test.
-       The test written for M18 (bottom_64x80) fails on the unchanged design.
    * - mutant-M31, M32, M33, M34
      - Drawn this round in place of M01, M03, M25 and M29, whose lines are
        gone. They survive the unit tests of alr_mrg (through alr_md's
