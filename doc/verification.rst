@@ -629,11 +629,10 @@ alone, and ``make ci`` after the tests.
 Eight alr_md and SATD mutants that their unit tests miss (M04, M13, M16,
 M17, M22, M23, M28 and M30) now run against a top-level test
 (``main_nv12_64x64``, ``tall_32x1088_p010`` or ``tall_64x1080``), chosen for
-where the changed line acts. M18 is killed by the rough intra unit test
-since it gained the band-edge rows (run alone against it with
-``dv/mutants/run.py``). Whether each of
-them is killed there has not been measured yet, so they stay in
-``dv/known_failures.txt``. M06 and M20 widen a part-select on the right-hand
+where the changed line acts. Whether each of them is killed there has not
+been measured yet, so they stay in ``dv/known_failures.txt``. M18 is killed
+by the rough intra unit test since that test gained its band-edge rows (run
+alone against it with ``dv/mutants/run.py``). M06 and M20 widen a part-select on the right-hand
 side of an assignment whose target keeps only the low bits, so the assigned
 value looks unchanged. This is reasoning only, and no equivalence check has
 been run on them.
