@@ -60,6 +60,14 @@ What the RTL does today:
   four bypass bins per cycle, parameter sets, dependent slice segments, NAL
   packing, the AXI4-Stream output and the stream ring with its write-error
   rule and status bit (alr_cabac).
+- CABAC with all syntax the encoder produces, parameter sets, dependent slice
+  segments, NAL packing, the AXI4-Stream output and the stream ring with its
+  write-error rule (alr_cabac).
+- Column intra refresh: intra-only band CTUs, the refresh limit on every
+  reference read with the predictor clamp and the search points left out,
+  blocked temporal merge and AMVP entries in the last refreshed column, and
+  the band-edge intra modes (alr_fetch, alr_ime, alr_mrg, alr_md and the
+  rough intra search).
 
 The encoder runs end to end with SAO, fractional refinement and every
 rate-control mode. The C reference model is written from the same
@@ -73,6 +81,8 @@ tests pass today, and what is not built yet (one regular plus four bypass
 bins per cycle in alr_cabac, the speculative 4×4 intra loop, column intra
 refresh, the frame-bit guard in the model), is in the Known issues
 document.
+bins per cycle in alr_cabac, the speculative 4×4 intra loop, alr_md's side
+of the frame-bit guard), is in the Known issues document.
 
 ## Measured results
 
