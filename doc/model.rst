@@ -80,6 +80,9 @@ the comparison itself::
      - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
        and in Main 10 with QP groups of 8 and a cropped width (every case
        without ``sao = 0`` also chooses SAO)
+   * - ``refresh_nv12``, ``refresh_pan``
+     - Column intra refresh one column wide until the band wraps, and two
+       columns wide in Main 10 on a pan whose vectors point toward the band
 
 Every case passed when ``make model-check`` was last run on this model.
 
@@ -99,8 +102,11 @@ The decision rules are those of the Rate control, Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
 That includes the fractional refinement, the cycle guard with the level it
-gives each CU (the last field of the ``cu`` trace line), the chroma TUs of
-split inter CUs and the SAO choice. The refinement is costed point by point
+gives each CU, the chroma TUs of split inter CUs, the SAO choice and column
+intra refresh: the band position of each P picture, intra-only band CTUs, the
+predictor clamp and the left-out search points of refreshed CTUs, the refresh
+limit on every reference read, the blocked merge and AMVP entries of
+temporal-blocked PUs and the intra modes left out at the band's right edge. The refinement is costed point by point
 as the Mode decision page states, so the model does not depend on the order
 or timing in which alr_fme returns the points. Rate control takes the bits of
 each CTU as the Entropy coding page counts them, from the renormalization
@@ -116,8 +122,6 @@ What it leaves out
   running bit estimate and where it is checked once the frame-bit guard is
   built, so until then a CBR or capped VBR picture can exceed its cap on hard
   content. ``roi`` uses an all-zero map.
-* The refresh band and the refresh limit are not applied, as the Search
-  window page states, so ``refresh_width`` has no effect.
 * The motion field in memory and the stream ring are not modelled, because
   no output of the model depends on them.
 * Frames with an AXI error response are encoded from the clean source. The

@@ -162,7 +162,7 @@ typedef struct {
 typedef struct {
   int win_x, win_y;
   mv_t pmv;
-  int in_band, refresh_limited, refresh_limit_x;
+  int in_band, refresh_limited, refresh_limit_x, refresh_edge;
 } ctu_info_t;
 
 /* Stream-level state kept by the frame loop */
@@ -172,6 +172,7 @@ typedef struct {
   int ctu_cols, ctu_rows;
   int idr, slice_p, poc, slice_qp;
   int tmvp_on;
+  int refresh_on, refresh_col, refresh_next; /* column intra refresh of the picture */
   picture_t src, rec, ref;
   picture_t dbk_work; /* deblocked neighbourhood of the CTU for SAO */
   blk_t *blk;
@@ -214,9 +215,9 @@ void inter_predict(enc_t *e, int comp, int x, int y, int w, int h, mv_t mv, int 
 
 /* mvpred.c */
 int merge_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
-               int part, int part_idx, mv_t *list);
-void amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
-               int part_idx, mv_t *list);
+               int part, int part_idx, mv_t *list, int *num_spatial);
+int amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
+              int part_idx, mv_t *list);
 
 /* loopfilter.c */
 void deblock_picture(enc_t *e, picture_t *pic);

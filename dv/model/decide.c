@@ -69,7 +69,7 @@ static void random_inter(enc_t *e, cu_t *cu) {
     part_geometry(cu->part, n, p, &px, &py, &pw, &ph);
     cu->merge_flag[p] = rnd(e) % 2;
     if (cu->merge_flag[p]) {
-      merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, cu->part, p, list);
+      merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, cu->part, p, list, NULL);
       cu->merge_idx[p] = (int)(rnd(e) % MAX_MERGE);
       cu->mv[p] = list[cu->merge_idx[p]];
     } else {
@@ -103,7 +103,7 @@ static void random_cu(enc_t *e, cu_t *cu, int target) {
     mv_t list[MAX_MERGE];
     cu->pred = PRED_SKIP;
     cu->part = PART_2Nx2N;
-    merge_list(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, list);
+    merge_list(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, list, NULL);
     cu->merge_flag[0] = 1;
     cu->merge_idx[0] = (int)(rnd(e) % MAX_MERGE);
     cu->mv[0] = list[cu->merge_idx[0]];

@@ -348,6 +348,13 @@ int main(int argc, char **argv) {
     e.slice_p = !e.idr;
     e.poc = e.idr ? 0 : (e.poc + 1) & 0xFFFF;
     e.tmvp_on = cfg.tmvp && !e.idr;
+
+    /* refresh band position, kept for the next P picture */
+    if (e.idr) e.refresh_next = 0;
+    e.refresh_on = !e.idr && cfg.refresh_width > 0;
+    e.refresh_col = e.idr ? 0 : e.refresh_next;
+    if (!e.idr)
+      e.refresh_next = e.refresh_col + cfg.refresh_width >= e.ctu_cols ? 0 : e.refresh_col + cfg.refresh_width;
     e.slice_qp = cfg.qp;
     e.rc_qp = e.slice_qp;
     encode_frame(&e, stream);

@@ -132,23 +132,48 @@ static int mode_bits(enc_t *e, int x, int y, int mode) {
 
 static long bitcost(enc_t *e, int bits) { return ((long)e->rc.ime_lambda * bits) >> 4; }
 
+/* Merge and AMVP lists of one PU, with the entries that it must not use */
+typedef struct {
+  mv_t merge[MAX_MERGE], amvp[2];
+  int merge_block, amvp_block;
+} pu_lists_t;
+
+/* In the last refreshed CTU column, the temporal entries of a PU whose
+   bottom-right block lies in the unrefreshed columns can differ in a decoder
+   that lost earlier slices, so they are blocked. */
+static void build_lists(enc_t *e, int x0, int y0, int n, int x, int y, int w, int h, int part,
+                        int part_idx, pu_lists_t *l) {
+  int merge_spatial, amvp_spatial;
+  merge_list(e, x0, y0, n, x, y, w, h, part, part_idx, l->merge, &merge_spatial);
+  amvp_spatial = amvp_list(e, x0, y0, n, x, y, w, h, part_idx, l->amvp);
+  l->merge_block = l->amvp_block = -1;
+  int xbr = x + w, ybr = y + h;
+  if (!e->info.refresh_limited || !e->tmvp_on) return;
+  if ((ybr >> CTU_LOG2) != e->ctu_y || xbr >= e->src.width || ybr >= e->src.height) return;
+  if (xbr < 32 * e->refresh_col) return;
+  l->merge_block = merge_spatial;
+  if (amvp_spatial < 2) l->amvp_block = amvp_spatial;
+}
+
 /* Rate of a PU coded with vector mv: lowest matching merge index, else the cheaper predictor */
-static int pu_rate(const mv_t *mlist, const mv_t *amvp, mv_t mv, int *merge_idx, int *mvp) {
+static int pu_rate(const pu_lists_t *l, mv_t mv, int *merge_idx, int *mvp) {
   for (int k = 0; k < MAX_MERGE; k++)
-    if (mlist[k].x == mv.x && mlist[k].y == mv.y) {
+    if (k != l->merge_block && l->merge[k].x == mv.x && l->merge[k].y == mv.y) {
       *merge_idx = k;
       return 1 + index_bits(k);
     }
+  const mv_t *amvp = l->amvp;
   int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
   int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
+  int second = l->amvp_block == 0 ? 1 : l->amvp_block == 1 ? 0 : b1 < b0;
   *merge_idx = -1;
-  *mvp = b1 < b0;
-  return 2 + (b1 < b0 ? b1 : b0);
+  *mvp = second;
+  return 2 + (second ? b1 : b0);
 }
 
 /* Half step, then quarter step, around the IME vector of one PU */
-static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const mv_t *mlist,
-                      const mv_t *amvp, int level) {
+static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const pu_lists_t *lists,
+                      int level) {
   static const int order[9] = {4, 0, 1, 2, 3, 5, 6, 7, 8};
   int pred[32 * 32];
   for (int step = 2; step >= 1; step--) {
@@ -160,7 +185,7 @@ static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const m
       mv_t v = {center.x + step * (k % 3 - 1), center.y + step * (k / 3 - 1)};
       if (!luma_in_window(e, x, y, w, h, v)) continue;
       inter_predict(e, 0, x, y, w, h, v, pred);
-      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(mlist, amvp, v, &m, &f));
+      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(lists, v, &m, &f));
       if (best < 0 || cost < best) {
         best = cost;
         best_mv = v;
@@ -432,10 +457,12 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     int choice = -1, m_best = -1;
 
     /* skip candidates */
-    merge_list(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, list);
+    pu_lists_t skip_lists;
+    build_lists(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, &skip_lists);
+    memcpy(list, skip_lists.merge, sizeof(list));
     long satd_best = 0, cost_best = -1;
     for (int m = 0; m < MAX_MERGE; m++) {
-      if (!luma_in_window(e, x0, y0, n, n, list[m])) continue;
+      if (m == skip_lists.merge_block || !luma_in_window(e, x0, y0, n, n, list[m])) continue;
       inter_predict(e, 0, x0, y0, n, n, list[m], pred);
       long satd = satd_block(e, x0, y0, n, n, pred);
       long cost = satd + bitcost(e, index_bits(m));
@@ -484,22 +511,20 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       inter.part = e->ime.part[node];
       for (int p = 0; p < num_parts(inter.part); p++) {
         int px, py, pw, ph;
-        mv_t mlist[MAX_MERGE], amvp[2];
+        pu_lists_t lists;
         part_geometry(inter.part, n, p, &px, &py, &pw, &ph);
-        merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, mlist);
-        amvp_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, p, amvp);
-        mv_t mv = refine_pu(e, x0 + px, y0 + py, pw, ph, e->ime.pu_mv[node][p], mlist, amvp,
-                            cu->guard_level);
+        build_lists(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, &lists);
+        mv_t mv = refine_pu(e, x0 + px, y0 + py, pw, ph, e->ime.pu_mv[node][p], &lists, cu->guard_level);
         int m, f;
         inter.mv[p] = mv;
-        pu_bits += pu_rate(mlist, amvp, mv, &m, &f);
+        pu_bits += pu_rate(&lists, mv, &m, &f);
         if (m >= 0) {
           inter.merge_flag[p] = 1;
           inter.merge_idx[p] = m;
         } else {
           inter.mvp_flag[p] = f;
-          inter.mvd[p].x = mv.x - amvp[f].x;
-          inter.mvd[p].y = mv.y - amvp[f].y;
+          inter.mvd[p].x = mv.x - lists.amvp[f].x;
+          inter.mvd[p].y = mv.y - lists.amvp[f].y;
         }
         if (!luma_in_window(e, x0 + px, y0 + py, pw, ph, mv)) usable = 0;
         store_pu(e, x0 + px, y0 + py, pw, ph, mv);

@@ -32,7 +32,7 @@ static int temporal_mv(enc_t *e, int ycb, int xpb, int ypb, int w, int h, mv_t *
 }
 
 int merge_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h, int part,
-               int part_idx, mv_t *list) {
+               int part_idx, mv_t *list, int *num_spatial) {
   mv_t a1, b1, b0, a0, b2, col;
   int n = 0;
   int vertical_split = part == PART_Nx2N || part == PART_nLx2N || part == PART_nRx2N;
@@ -58,14 +58,16 @@ int merge_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int
   if (use_b0) list[n++] = b0;
   if (use_a0) list[n++] = a0;
   if (use_b2) list[n++] = b2;
+  if (num_spatial) *num_spatial = n;
   if (n < MAX_MERGE && temporal_mv(e, ycb, xpb, ypb, w, h, &col)) list[n++] = col;
   int spatial_and_temporal = n;
   while (n < MAX_MERGE) list[n++] = (mv_t){0, 0};
   return spatial_and_temporal;
 }
 
-void amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
-               int part_idx, mv_t *list) {
+/* Returns the number of spatial entries, before the temporal candidate and the zero fill */
+int amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
+              int part_idx, mv_t *list) {
   mv_t a = {0, 0}, b = {0, 0}, m, col;
   int av_a = 0, av_b = 0, n = 0;
   (void)part_idx;
@@ -97,6 +99,8 @@ void amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int
 
   if (av_a) list[n++] = a;
   if (av_b && !(av_a && same_mv(a, b))) list[n++] = b;
+  int spatial = n;
   if (n < 2 && temporal_mv(e, ycb, xpb, ypb, w, h, &col)) list[n++] = col;
   while (n < 2) list[n++] = (mv_t){0, 0};
+  return spatial;
 }

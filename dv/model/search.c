@@ -42,17 +42,28 @@ void window_ctu(enc_t *e) {
     py = vy[0];
   }
 
-  /* keep the window inside the picture extended by 64 */
+  /* refresh areas of the CTU */
+  if (e->refresh_on) {
+    int band_end = e->refresh_col + e->cfg->refresh_width;
+    info->refresh_limited = cx < e->refresh_col;
+    info->refresh_limit_x = info->refresh_limited ? 32 * e->refresh_col - 8 : 0;
+    info->in_band = cx >= e->refresh_col && cx < band_end;
+    info->refresh_edge = info->in_band && cx == band_end - 1 && cx + 1 < cols && cy > 0;
+  }
+
+  /* keep the window inside the picture extended by 64, and left of the refresh limit */
   if (px < -28 - 32 * cx) px = -28 - 32 * cx;
   if (px > e->src.width - 4 - 32 * cx) px = e->src.width - 4 - 32 * cx;
   if (py < -44 - 32 * cy) py = -44 - 32 * cy;
   if (py > e->src.height + 12 - 32 * cy) py = e->src.height + 12 - 32 * cy;
+  if (info->refresh_limited) {
+    if (px > info->refresh_limit_x - 68 - 32 * cx) px = info->refresh_limit_x - 68 - 32 * cx;
+    if (px < -28 - 32 * cx) px = -28 - 32 * cx;
+  }
   info->pmv.x = 4 * px;
   info->pmv.y = 4 * py;
   info->win_x = 32 * cx + px - 36;
   info->win_y = 32 * cy + py - 20;
-
-  /* no refresh band or limit yet, so in_band stays clear */
 }
 
 static int ref_sample(enc_t *e, int x, int y) {
@@ -151,6 +162,7 @@ void ime_ctu(enc_t *e) {
     for (int j = 0; j < 33; j++) {
       int dx = k - 32;
       int dy = (k & 1) ? 16 - j : j - 16;
+      if (info->refresh_limited && info->win_x + 71 + dx >= info->refresh_limit_x) continue;
       int sad[8][8];
       long prefix[9][9];
 
@@ -265,7 +277,8 @@ static void rough_neighbours(enc_t *e, int px, int py, int log2, int *ref) {
   intra_substitute(ref, total, any, e->bit_depth);
 }
 
-static void rough_pu(enc_t *e, int px, int py, int log2, int *cand, long *best_sad) {
+/* Three best modes of a PU with their SADs */
+static void rough_pu(enc_t *e, int px, int py, int log2, int *cand, long *cand_sad) {
   static const int coarse[11] = {0, 1, 2, 6, 10, 14, 18, 22, 26, 30, 34};
   int n = 1 << log2;
   int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE;
@@ -278,7 +291,7 @@ static void rough_pu(enc_t *e, int px, int py, int log2, int *cand, long *best_s
     cand[0] = 0;
     cand[1] = 1;
     cand[2] = 26;
-    *best_sad = 0;
+    cand_sad[0] = cand_sad[1] = cand_sad[2] = 0;
     return;
   }
   rough_neighbours(e, px, py, log2, ref);
@@ -317,28 +330,66 @@ static void rough_pu(enc_t *e, int px, int py, int log2, int *cand, long *best_s
       if (!used[i] && (bi < 0 || sads[i] < sads[bi])) bi = i;
     used[bi] = 1;
     cand[k] = modes[bi];
-    if (k == 0) *best_sad = sads[bi];
+    cand_sad[k] = sads[bi];
   }
+}
+
+/* Band-edge PUs must not read the unrefreshed above-right samples. The
+   excluded modes leave the candidates, 1, 26 and 10 fill them up, and the
+   PU's split SAD becomes that of its first kept candidate. */
+static int edge_excluded(int set, int mode) {
+  switch (set) {
+    case 0: return mode != 1 && mode != 10 && mode != 26;
+    case 1: return mode == 0 || (mode >= 19 && mode <= 24) || mode >= 27;
+    default: return mode == 0 || mode >= 27;
+  }
+}
+
+static void restrict_edge_pu(int set, int *cand, long *cand_sad) {
+  static const int fill[3] = {1, 26, 10};
+  int kept[3], count = 0;
+  long sad = cand_sad[2];
+  for (int k = 0; k < 3; k++)
+    if (!edge_excluded(set, cand[k])) {
+      if (count == 0) sad = cand_sad[k];
+      kept[count++] = cand[k];
+    }
+  cand_sad[0] = sad;
+  for (int f = 0; f < 3 && count < 3; f++) {
+    int present = 0;
+    for (int k = 0; k < count; k++) present |= kept[k] == fill[f];
+    if (!present) kept[count++] = fill[f];
+  }
+  for (int k = 0; k < 3; k++) cand[k] = kept[k];
 }
 
 void intra_rough_ctu(enc_t *e) {
   intra_res_t *r = &e->intra;
   int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE;
   long lambda = e->rc.ime_lambda;
-  long sad4[64], sad8[16], sad16[4], sad32;
+  long sad4[64][3], sad8[16][3], sad16[4][3], sad32[3];
 
   memset(r, 0, sizeof(*r));
   for (int i = 0; i < 64; i++) {
     int px = (i >> 4 & 1) * 16 + (i >> 2 & 1) * 8 + (i & 1) * 4;
     int py = (i >> 5) * 16 + (i >> 3 & 1) * 8 + (i >> 1 & 1) * 4;
-    rough_pu(e, px, py, 2, r->cand4[i], &sad4[i]);
+    rough_pu(e, px, py, 2, r->cand4[i], sad4[i]);
   }
   for (int i = 0; i < 16; i++) {
     int px = (i >> 2 & 1) * 16 + (i & 1) * 8, py = (i >> 3) * 16 + (i >> 1 & 1) * 8;
-    rough_pu(e, px, py, 3, r->cand8[i], &sad8[i]);
+    rough_pu(e, px, py, 3, r->cand8[i], sad8[i]);
   }
-  for (int i = 0; i < 4; i++) rough_pu(e, (i & 1) * 16, (i >> 1) * 16, 4, r->cand16[i], &sad16[i]);
-  rough_pu(e, 0, 0, 5, r->cand32, &sad32);
+  for (int i = 0; i < 4; i++) rough_pu(e, (i & 1) * 16, (i >> 1) * 16, 4, r->cand16[i], sad16[i]);
+  rough_pu(e, 0, 0, 5, r->cand32, sad32);
+
+  /* PUs along the top and right edges of the last band column */
+  if (e->info.refresh_edge) {
+    restrict_edge_pu(0, r->cand32, sad32);
+    restrict_edge_pu(1, r->cand16[1], sad16[1]);
+    restrict_edge_pu(2, r->cand8[5], sad8[5]);
+    restrict_edge_pu(2, r->cand4[21], sad4[21]);
+    restrict_edge_pu(2, r->cand4[20], sad4[20]);
+  }
 
   /* 8x8 CUs */
   long cost8[16], cost16[4];
@@ -348,8 +399,9 @@ void intra_rough_ctu(enc_t *e) {
       cost8[i] = 0;
       continue;
     }
-    long whole = sad8[i] + ((lambda * 4) >> 4);
-    long nxn = sad4[4 * i] + sad4[4 * i + 1] + sad4[4 * i + 2] + sad4[4 * i + 3] + ((lambda * 13) >> 4);
+    long whole = sad8[i][0] + ((lambda * 4) >> 4);
+    long nxn = sad4[4 * i][0] + sad4[4 * i + 1][0] + sad4[4 * i + 2][0] + sad4[4 * i + 3][0] +
+               ((lambda * 13) >> 4);
     r->nxn[i] = nxn < whole;
     cost8[i] = r->nxn[i] ? nxn : whole;
   }
@@ -364,14 +416,14 @@ void intra_rough_ctu(enc_t *e) {
     }
     int crossing = ax + 16 > e->src.width || ay + 16 > e->src.height;
     int s = !crossing;
-    long whole = sad16[i] + ((lambda * (3 + s)) >> 4);
+    long whole = sad16[i][0] + ((lambda * (3 + s)) >> 4);
     long split = cost8[4 * i] + cost8[4 * i + 1] + cost8[4 * i + 2] + cost8[4 * i + 3] + ((lambda * s) >> 4);
     r->split16[i] = crossing || split < whole;
     cost16[i] = r->split16[i] ? split : whole;
   }
   int crossing = x0 + 32 > e->src.width || y0 + 32 > e->src.height;
   int s = !crossing;
-  long whole = sad32 + ((lambda * (3 + s)) >> 4);
+  long whole = sad32[0] + ((lambda * (3 + s)) >> 4);
   long split = cost16[0] + cost16[1] + cost16[2] + cost16[3] + ((lambda * s) >> 4);
   r->split32 = crossing || split < whole;
 }

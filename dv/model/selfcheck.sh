@@ -36,6 +36,8 @@ cases=(
   "cbr_cut       128   96 nv12 8 cut        0 rc_mode=cbr:rc_frame_bits=4000:rc_ctu_bits=333:qp=30:min_qp=20"
   "cbr_aq_p010    96   64 p010 5 mandelbrot 0 rc_mode=cbr:rc_frame_bits=1500:rc_ctu_bits=250:qp=36:aq=1:qg_depth=2"
   "vbr_aq        128   64 nv12 5 testsrc2   0 rc_mode=vbr:rc_frame_bits=3000:rc_ctu_bits=375:rc_peak_bits=6000:aq=1:qg_depth=1"
+  "refresh_nv12  160   96 nv12 7 testsrc2   0 qp=30:refresh_width=1"
+  "refresh_pan   192   64 p010 6 pan        0 qp=32:refresh_width=2"
 )
 
 for entry in "${cases[@]}"; do
@@ -57,6 +59,11 @@ for entry in "${cases[@]}"; do
   graph="$source=size=${width}x${height}:rate=25"
   if [ "$source" = noise ]; then
     graph="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u"
+  fi
+  # Whole-sample pan whose vectors point right, toward the refresh band
+  if [ "$source" = pan ]; then
+    graph="mandelbrot=size=$((width + 64))x$((height + 32)):rate=25,"
+    graph+="crop=${width}:${height}:x='5*n':y='16-2*n'"
   fi
   if [ "$source" = cut ]; then
     graph="testsrc2=size=${width}x${height}:rate=25:duration=0.16[a];"
