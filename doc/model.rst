@@ -76,6 +76,10 @@ the comparison itself::
      - Adaptive quantization at fixed QP, CBR with a cut from ``testsrc2``
        to black after four pictures, CBR and capped VBR with adaptive
        quantization in groups of 8 and 16
+   * - ``cbr_cut_noise``
+     - CBR with a cut from ``testsrc2`` to noise after three pictures, where
+       the frame-bit guard forces CUs and drops residual in every picture
+       after the cut
    * - ``sao_nodbk``, ``sao_p010``
      - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
        and in Main 10 with QP groups of 8 and a cropped width (every case
@@ -106,7 +110,10 @@ gives each CU, the chroma TUs of split inter CUs, the SAO choice and column
 intra refresh: the band position of each P picture, intra-only band CTUs, the
 predictor clamp and the left-out search points of refreshed CTUs, the refresh
 limit on every reference read, the blocked merge and AMVP entries of
-temporal-blocked PUs and the intra modes left out at the band's right edge. The refinement is costed point by point
+temporal-blocked PUs and the intra modes left out at the band's right edge.
+The frame-bit guard follows the Rate control page: alr_rc's allowance per CTU
+and alr_md's running estimate, which forces CUs to skip or to intra without
+residual and drops the residual that the CU rates do not count. The refinement is costed point by point
 as the Mode decision page states, so the model does not depend on the order
 or timing in which alr_fme returns the points. Rate control takes the bits of
 each CTU as the Entropy coding page counts them, from the renormalization
@@ -117,11 +124,12 @@ eight times its bytes without emulation prevention.
 What it leaves out
 ------------------
 
-* The model computes ``bit_allow`` for every CTU, and like alr_md its mode
-  decision does not act on it yet. The Mode decision page will give the
-  running bit estimate and where it is checked once the frame-bit guard is
-  built, so until then a CBR or capped VBR picture can exceed its cap on hard
-  content. ``roi`` uses an all-zero map.
+* The first picture after a reset takes an allowance of all ones. The model
+  sees no reset in its test file, only the IDR pictures that ``force_idr``
+  lists, so it treats the first picture of its run as the only such picture.
+  A CBR or capped VBR test with a reset would therefore differ from the
+  hardware in the picture after the reset.
+* ``roi`` uses an all-zero map.
 * The motion field in memory and the stream ring are not modelled, because
   no output of the model depends on them.
 * Frames with an AXI error response are encoded from the clean source. The

@@ -171,6 +171,7 @@ typedef struct {
   int bit_depth, qp_bd_offset;
   int ctu_cols, ctu_rows;
   int idr, slice_p, poc, slice_qp;
+  int first_picture; /* first picture after a reset */
   int tmvp_on;
   int refresh_on, refresh_col, refresh_next; /* column intra refresh of the picture */
   picture_t src, rec, ref;
@@ -198,6 +199,9 @@ typedef struct {
   ctu_info_t info;
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
   int bin_used;
+  long long bit_estimate; /* frame-bit guard of the CTU */
+  int bit_forced;
+  int cu_checked, cu_no_residual;
 } enc_t;
 
 /* transform.c */

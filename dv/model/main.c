@@ -348,6 +348,7 @@ int main(int argc, char **argv) {
     e.slice_p = !e.idr;
     e.poc = e.idr ? 0 : (e.poc + 1) & 0xFFFF;
     e.tmvp_on = cfg.tmvp && !e.idr;
+    e.first_picture = f == 0;
 
     /* refresh band position, kept for the next P picture */
     if (e.idr) e.refresh_next = 0;

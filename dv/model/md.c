@@ -234,7 +234,21 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
   for (int j = 0; j < n; j++)
     for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, comp, x + i, y + j) - pred[j * n + i];
   tq_forward(e, resid, log2, dst, qp, intra, q, &st);
-  int keep = st.cbf && guard_keeps(e, log2, &st, cus_after);
+  int keep = 0;
+  if (!st.cbf || e->cu_no_residual) {
+    keep = 0;
+  } else if (comp == 0 && !e->cu_checked) {
+    keep = guard_keeps(e, log2, &st, cus_after);
+  } else {
+    /* residual that the CU's rate did not count */
+    long long cost = 5 + 2LL * st.num_nz + st.abs_sum;
+    if (e->bit_forced || e->bit_estimate + cost + 2LL * cus_after > e->rc.bit_allow) {
+      e->bit_forced = 1;
+    } else if (guard_keeps(e, log2, &st, cus_after)) {
+      keep = 1;
+      e->bit_estimate += cost;
+    }
+  }
   if (keep) {
     dequantize(q, coef, log2, qp, bd);
     inv_transform(coef, resid, log2, dst, bd);
@@ -418,6 +432,16 @@ static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
 static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
 static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
 
+/* Frame-bit guard on the rate of a CU's choice; returns 1 when the CU is forced */
+static int frame_guard_forces(enc_t *e, int rate, int cus_after) {
+  if (e->bit_forced || e->bit_estimate + rate + 2LL * cus_after > e->rc.bit_allow) {
+    e->bit_forced = 1;
+    return 1;
+  }
+  e->bit_estimate += rate;
+  return 0;
+}
+
 static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int n = 1 << cu->log2_size;
   int rx = cu->x8 * 8, ry = cu->y8 * 8;
@@ -441,7 +465,12 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int azb_skip = 0;
   e->bin_used += CU_CYCLES;
 
+  e->cu_checked = intra_only;
+  e->cu_no_residual = 0;
   if (intra_only) {
+    int nxn_bit = n == 8 && e->intra.nxn[node - 5];
+    cu->frame_guard = frame_guard_forces(e, nxn_bit ? 28 : 10, cus_after);
+    e->cu_no_residual = cu->frame_guard;
     cu->pred = PRED_INTRA;
     cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
     int cand4[4][3];
@@ -454,7 +483,8 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     tq_stat_t st;
     mv_t list[MAX_MERGE];
     unsigned long long j_best = 0;
-    int choice = -1, m_best = -1;
+    int choice = -1, m_best = -1, intra_mode = -1;
+    int rate[4] = {0, 0, 0, 0};
 
     /* skip candidates */
     pu_lists_t skip_lists;
@@ -491,10 +521,10 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
         if (!st.cbf || st.pzb) {
           early_skip = 1;
         } else {
+          rate[CHOICE_MERGE] = 3 + 1 + 1 + index_bits(m_best) + tu_rate(&st);
           j_best = ((unsigned long long)d_skip << 6) + lambda * (1 + index_bits(m_best));
           choice = CHOICE_SKIP;
-          unsigned long long j_merge = ((unsigned long long)st.dist << 6) +
-                                       lambda * (3 + 1 + 1 + index_bits(m_best) + tu_rate(&st));
+          unsigned long long j_merge = ((unsigned long long)st.dist << 6) + lambda * rate[CHOICE_MERGE];
           if (j_merge < j_best) {
             j_best = j_merge;
             choice = CHOICE_MERGE;
@@ -503,6 +533,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       }
     }
 
+    if (m_best >= 0) rate[CHOICE_SKIP] = 1 + index_bits(m_best);
     cu_t inter = *cu;
     if (!early_skip) {
       /* searched vectors */
@@ -545,9 +576,8 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
           dist += st.dist;
           r_coef += tu_rate(&st);
         }
-        unsigned long long j_inter =
-            ((unsigned long long)dist << 6) +
-            lambda * (3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits + r_coef);
+        rate[CHOICE_INTER] = 3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits + r_coef;
+        unsigned long long j_inter = ((unsigned long long)dist << 6) + lambda * rate[CHOICE_INTER];
         if (choice < 0 || j_inter < j_best) {
           j_best = j_inter;
           choice = CHOICE_INTER;
@@ -555,24 +585,32 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       }
 
       /* intra 2Nx2N */
-      int mode = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
-      intra_predict(e, 0, x0, y0, cu->log2_size, mode, pred);
+      intra_mode = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
+      intra_predict(e, 0, x0, y0, cu->log2_size, intra_mode, pred);
       for (int j = 0; j < n; j++)
         for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
       tq_forward(e, resid, cu->log2_size, 0, q, 1, levels, &st);
-      unsigned long long j_intra =
-          ((unsigned long long)st.dist << 6) +
-          lambda * (2 + (n == 8) + mode_bits(e, x0, y0, mode) + 1 + tu_rate(&st));
+      rate[CHOICE_INTRA] = 2 + (n == 8) + mode_bits(e, x0, y0, intra_mode) + 1 + tu_rate(&st);
+      unsigned long long j_intra = ((unsigned long long)st.dist << 6) + lambda * rate[CHOICE_INTRA];
       if (choice < 0 || j_intra < j_best) {
         j_best = j_intra;
         choice = CHOICE_INTRA;
-        cu->luma_mode[0] = mode;
       }
     } else {
       choice = CHOICE_SKIP;
     }
 
+    /* frame-bit guard: a forced CU becomes skip, or intra without residual */
+    int forced = frame_guard_forces(e, rate[choice], cus_after);
+    if (forced && m_best >= 0) {
+      choice = CHOICE_SKIP;
+    } else if (forced) {
+      choice = CHOICE_INTRA;
+      e->cu_no_residual = 1;
+    }
+
     if (choice == CHOICE_INTRA) {
+      cu->luma_mode[0] = intra_mode;
       cu->pred = PRED_INTRA;
       cu->part = PART_2Nx2N;
       final_intra(e, cu, x0, y0, qp, cus_after, NULL, NULL);
@@ -591,7 +629,9 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       cu->mv[0] = list[m_best];
       final_inter(e, cu, x0, y0, qp, cus_after);
     }
+    cu->frame_guard = forced;
   }
+  e->cu_no_residual = 0;
 
   /* QP delta and QpY */
   int any = cu_any_cbf(cu);
@@ -669,6 +709,8 @@ void md_ctu(enc_t *e) {
 
   t->num_cu = count;
   e->bin_used = 0;
+  e->bit_estimate = 80 * (e->ctu_x == 0);
+  e->bit_forced = 0;
   int log2[16], floor_after = 0, used = CTU_CHARGE;
   for (int i = 0; i < count; i++) {
     int nx, ny, size;

@@ -164,16 +164,21 @@ void rc_ctu(enc_t *e) {
   e->rc.md_lambda = md_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
   e->rc.ime_lambda = ime_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
 
-  /* frame-bit allowance */
-  if (c->rc_mode == RC_FIXED) {
+  /* frame-bit allowance, with the row headers still to come kept back */
+  if (c->rc_mode == RC_FIXED || e->first_picture) {
     r->allow[n] = 0xFFFFFFFFLL;
   } else {
-    long long cap = c->rc_mode == RC_CBR ? f + (f >> 2) : peak;
-    long long reserve = 8LL * (total - n) + 80LL * (e->ctu_rows - 1 - e->ctu_y);
-    long long free_bits = cap - spent - reserve;
+    long long cap = peak;
+    if (c->rc_mode == RC_CBR) {
+      long long room = f + ctu_bits * total - r->v0;
+      cap = f + (f >> 2) < room ? f + (f >> 2) : room;
+    }
+    int first = e->ctu_x == 0;
+    int rows = e->ctu_rows - e->ctu_y - (first ? 0 : 1);
+    long long free_bits = cap - spent - (8LL * (total - n) + 80LL * rows);
     for (int m = n - 3; m < n; m++)
       if (m >= 0) free_bits -= r->allow[m];
-    long long a = 8 + ((free_bits > 0 ? free_bits : 0) >> 2);
+    long long a = 8 + 80 * first + ((free_bits > 0 ? free_bits : 0) >> 2);
     r->allow[n] = a < 0xFFFFFFFFLL ? a : 0xFFFFFFFFLL;
   }
   e->rc.bit_allow = r->allow[n];

@@ -36,6 +36,7 @@ cases=(
   "cbr_cut       128   96 nv12 8 cut        0 rc_mode=cbr:rc_frame_bits=4000:rc_ctu_bits=333:qp=30:min_qp=20"
   "cbr_aq_p010    96   64 p010 5 mandelbrot 0 rc_mode=cbr:rc_frame_bits=1500:rc_ctu_bits=250:qp=36:aq=1:qg_depth=2"
   "vbr_aq        128   64 nv12 5 testsrc2   0 rc_mode=vbr:rc_frame_bits=3000:rc_ctu_bits=375:rc_peak_bits=6000:aq=1:qg_depth=1"
+  "cbr_cut_noise 128   96 nv12 7 cut_noise  0 rc_mode=cbr:rc_frame_bits=3000:rc_ctu_bits=250:qp=32:min_qp=20"
   "refresh_nv12  160   96 nv12 7 testsrc2   0 qp=30:refresh_width=1"
   "refresh_pan   192   64 p010 6 pan        0 qp=32:refresh_width=2"
 )
@@ -59,6 +60,11 @@ for entry in "${cases[@]}"; do
   graph="$source=size=${width}x${height}:rate=25"
   if [ "$source" = noise ]; then
     graph="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u"
+  fi
+  if [ "$source" = cut_noise ]; then
+    graph="testsrc2=size=${width}x${height}:rate=25:duration=0.12[a];"
+    graph+="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u[b];"
+    graph+="[a][b]concat=n=2:v=1:a=0"
   fi
   # Whole-sample pan whose vectors point right, toward the refresh band
   if [ "$source" = pan ]; then
