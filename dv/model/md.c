@@ -5,7 +5,8 @@
 
 #include "alr_model.h"
 
-#define CU_CYCLES 97
+#define CU_CYCLES_P 93
+#define CU_CYCLES_I 38
 #define BIN_RESERVE 400
 #define BIN_BUDGET 2850
 
@@ -210,14 +211,15 @@ static int tu_cycles(int log2, const tq_stat_t *s) {
   if (remaining > n) remaining = n;
   long flags = n < 8 * g ? n : 8 * g;
   long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + flags + g;
-  long bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + remaining + (capped + remaining) / 2;
+  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + remaining + (capped + remaining) / 2;
   long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
   return (int)(regular + bypass + idle);
 }
 
 static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
   int cycles = tu_cycles(log2, s);
-  if (e->bin_used + cycles + CU_CYCLES * cus_after + BIN_RESERVE <= BIN_BUDGET) {
+  int cu_cycles = e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
+  if (e->bin_used + cycles + cu_cycles * cus_after + BIN_RESERVE <= BIN_BUDGET) {
     e->bin_used += cycles;
     return 1;
   }
@@ -463,7 +465,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int q = qp + off;
   long long lambda = e->rc.md_lambda;
   int azb_skip = 0;
-  e->bin_used += CU_CYCLES;
+  e->bin_used += e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
 
   e->cu_checked = intra_only;
   e->cu_no_residual = 0;
