@@ -43,6 +43,16 @@ Failing tests
        frame step of at most six QP per picture cannot follow a cut. The two
        mosaic tests also reach MAX_SLOT 3,448 and 3,607. Stream, trace and
        decode equal the model.
+   * - model-cbr_cut_noise_rate, model-cbr_aq_p010_rate
+     - The model's own CBR streams miss the rate target (``make test-model``,
+       rate verdicts of the self-check). After the cut to noise, pictures 3
+       and 5 take 4,064 and 4,208 bits against a cap of 3,750, and the buffer
+       reaches 3,344 against 3,000 after picture 6. In cbr_aq_p010 picture 4
+       takes 2,112 bits against 1,875. The frame-bit guard forces CUs in
+       these pictures, but its estimate counts a TU as 4 + 2·num_nz +
+       abs_sum bits, and sparse 16×16 and 32×32 TUs code 1.5 to 2.5 times
+       that (counted around each residual_coding in an instrumented copy of
+       the model).
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
      - The testbench trace prints wrong CTU positions for the CTUs of the
        first picture (for example x 56 where the model has 0), while every
@@ -79,8 +89,7 @@ Features not built yet
   current CU's final pass. Without them I CTUs take more than their cycle
   guard charge, so S2 passes 2,850 cycles.
 - alr_md's side of the frame-bit guard. alr_rc gives every CTU its allowance
-  (``bit_allow``, Rate control document), but neither alr_md nor the model
-  acts on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
+  (``bit_allow``, Rate control document), but alr_md does not act on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
   guaranteed.
 - Column intra refresh. alr_fetch never sets the refresh limit, so
   refresh-band CTUs, the vector limit and the rule against temporal

@@ -33,6 +33,10 @@ testbench keys without using them and stops with an error on any other key.
 ``SOURCE.yuv`` holds the frames in the encoder's memory format at the coded
 size. The model writes ``OUT.hevc``, ``OUT.trace`` and ``OUT.yuv``, and exits
 with status 2 on a bad key, a short source or an internal consistency error.
+For each picture it prints one line with its coded bits as rate control
+counts them, its bytes on the stream and the virtual buffer ``V1`` after it::
+
+    picture 3 p bits 4064 stream_bytes 508 buffer 1064
 
 ``-r SEED`` before the arguments replaces every encoder decision by a random
 legal one: splits, PartModes including AMP, skip, merge indices, vectors far
@@ -88,7 +92,12 @@ the comparison itself::
      - Column intra refresh one column wide until the band wraps, and two
        columns wide in Main 10 on a pan whose vectors point toward the band
 
-Every case passed when ``make model-check`` was last run on this model.
+Every CBR case also gets a rate verdict, printed as ``NAME_rate``. It passes
+when no picture after the first takes more than ``F + (F >> 2)`` bits on the
+stream and no ``V1`` after the first picture exceeds ``F``, which is the rate
+requirement. When ``make model-check`` was last run on this model, every case
+passed except ``cbr_aq_p010_rate`` and ``cbr_cut_noise_rate``, which are
+listed with their figures in the Known issues document.
 
 What the model covers
 ---------------------

@@ -153,7 +153,7 @@ typedef struct {
 /* Rate-control state across CTUs and pictures */
 #define MAX_CTUS 2048
 typedef struct {
-  long long qf, v0, v0_next;
+  long long qf, v0, v0_next, v1;
   int have_previous, detect, changed, cut, q_prev;
   long m32[MAX_CTUS];
   long long bits[MAX_CTUS], allow[MAX_CTUS];
@@ -171,7 +171,7 @@ typedef struct {
   int bit_depth, qp_bd_offset;
   int ctu_cols, ctu_rows;
   int idr, slice_p, poc, slice_qp;
-  int first_picture; /* first picture after a reset */
+  int frame_num, first_picture; /* coding index, and first picture after a reset */
   int tmvp_on;
   int refresh_on, refresh_col, refresh_next; /* column intra refresh of the picture */
   picture_t src, rec, ref;

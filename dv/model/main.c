@@ -208,6 +208,7 @@ static void encode_frame(enc_t *e, FILE *stream) {
   ctx_set_t saved;
 
   long long params_bytes = 0, picture_bytes = 0;
+  long stream_start = ftell(stream);
   if (e->idr) {
     bb_init(&b);
     write_vps(&b, e);
@@ -267,6 +268,8 @@ static void encode_frame(enc_t *e, FILE *stream) {
     exit(2);
   }
   rc_frame_close(e);
+  printf("picture %d %s bits %lld stream_bytes %ld buffer %lld\n", e->frame_num, e->idr ? "idr" : "p",
+         counted, ftell(stream) - stream_start, e->rcs.v1);
 
   /* loop filters, then the picture becomes the next reference */
   if (c->dbk) deblock_picture(e, &e->rec);
@@ -348,6 +351,7 @@ int main(int argc, char **argv) {
     e.slice_p = !e.idr;
     e.poc = e.idr ? 0 : (e.poc + 1) & 0xFFFF;
     e.tmvp_on = cfg.tmvp && !e.idr;
+    e.frame_num = f;
     e.first_picture = f == 0;
 
     /* refresh band position, kept for the next P picture */

@@ -70,6 +70,7 @@ void rc_frame_close(enc_t *e) {
   for (int n = 0; n < ctu_count(e); n++) total += r->bits[n];
   long long v1 = clip_low_wins(r->v0 + total - (c->rc_ctu_bits & 0xFFFFFF) * ctu_count(e), 0,
                                0xFFFFFFFFLL);
+  r->v1 = v1;
   r->have_previous = 1;
   if (c->rc_mode == RC_FIXED) {
     r->v0_next = 0;

@@ -97,6 +97,27 @@ for entry in "${cases[@]}"; do
     echo "FAIL $name ($(tail -n 1 "$dir/decode.log"))"
     failed=1
   fi
+
+  # Rate target of CBR after the first picture: stream size within F + F/4, buffer within F
+  if grep -q "rc_mode = cbr" "$dir/case.test"; then
+    frame_bits=$(sed -n 's/^rc_frame_bits = //p' "$dir/case.test")
+    verdict=$(awk -v f="$frame_bits" '
+      /^picture / && $2 > 0 {
+        pictures++
+        if (8 * $7 > f + int(f / 4)) over = over " " $2 " (" 8 * $7 " bits)"
+        if ($9 > f) full = full " " $2 " (" $9 ")"
+      }
+      END {
+        if (!pictures) { print "no picture after the first"; exit }
+        if (over != "" || full != "") print "over 1.25 F in" over "; buffer over F in" full
+      }' "$dir/model.log")
+    if [ -z "$verdict" ]; then
+      echo "PASS ${name}_rate"
+    else
+      echo "FAIL ${name}_rate ($verdict)"
+      failed=1
+    fi
+  fi
 done
 
 exit $failed
