@@ -89,8 +89,24 @@ the comparison itself::
        and in Main 10 with QP groups of 8 and a cropped width (every case
        without ``sao = 0`` also chooses SAO)
    * - ``refresh_nv12``, ``refresh_pan``
-     - Column intra refresh one column wide until the band wraps, and two
-       columns wide in Main 10 on a pan whose vectors point toward the band
+     - Column intra refresh one column wide until the band has wrapped and
+       swept again, and two columns wide in Main 10 on a pan whose vectors
+       point toward the band
+
+Every refresh case also gets a recovery verdict, printed as ``NAME_recovery``
+(``dv/model/refresh_check.py``). The model encodes the source once more,
+mirrored left to right and inverted, and the first pictures of that stream
+are spliced in front of the rest of the case's stream, once after the IDR
+picture and once up to the first band wrap. A decoder of the spliced stream
+therefore joins with other samples and, at the wrap, other motion. ffmpeg's
+output must then equal the case's reconstruction in every later picture left
+of the band's right edge, less the four luma and two chroma columns that
+deblocking and SAO take from the unrefreshed side, and it must differ right
+of the band in the first picture after the join, or the check fails as
+proving nothing. Three deliberate test bugs, each applied to a copy of the
+model (reads past the refresh limit, blocked merge and AMVP entries used, and
+band-edge intra modes not excluded), each made ``refresh_nv12_recovery``
+fail.
 
 Every CBR case also gets a rate verdict, printed as ``NAME_rate``. It passes
 when no picture after the first takes more than ``F + (F >> 2)`` bits on the

@@ -37,7 +37,7 @@ cases=(
   "cbr_aq_p010    96   64 p010 5 mandelbrot 0 rc_mode=cbr:rc_frame_bits=1500:rc_ctu_bits=250:qp=36:aq=1:qg_depth=2"
   "vbr_aq        128   64 nv12 5 testsrc2   0 rc_mode=vbr:rc_frame_bits=3000:rc_ctu_bits=375:rc_peak_bits=6000:aq=1:qg_depth=1"
   "cbr_cut_noise 128   96 nv12 7 cut_noise  0 rc_mode=cbr:rc_frame_bits=3000:rc_ctu_bits=250:qp=32:min_qp=20"
-  "refresh_nv12  160   96 nv12 7 testsrc2   0 qp=30:refresh_width=1"
+  "refresh_nv12  160   96 nv12 9 testsrc2   0 qp=30:refresh_width=1"
   "refresh_pan   192   64 p010 6 pan        0 qp=32:refresh_width=2"
 )
 
@@ -96,6 +96,17 @@ for entry in "${cases[@]}"; do
   else
     echo "FAIL $name ($(tail -n 1 "$dir/decode.log"))"
     failed=1
+  fi
+
+  # A decoder that joins at a band wrap with other pictures must recover the refreshed area
+  if grep -q "refresh_width = [1-9]" "$dir/case.test"; then
+    if python3 "$here/refresh_check.py" "$model" "$dir/case.test" "$dir/source.yuv" \
+        "$dir/model" > "$dir/refresh.log" 2>&1; then
+      echo "PASS ${name}_recovery"
+    else
+      echo "FAIL ${name}_recovery ($(tail -n 1 "$dir/refresh.log"))"
+      failed=1
+    fi
   fi
 
   # Rate target of CBR after the first picture: stream size within F + F/4, buffer within F
