@@ -138,7 +138,8 @@ limit on every reference read, the blocked merge and AMVP entries of
 temporal-blocked PUs and the intra modes left out at the band's right edge.
 The frame-bit guard follows the Rate control page: alr_rc's allowance per CTU
 and alr_md's running estimate, which forces CUs to skip or to intra without
-residual and drops the residual that the CU rates do not count. The refinement is costed point by point
+residual and drops the residual that the CU rates do not count. A CTU that
+ends with the guard forced codes SAO off. The refinement is costed point by point
 as the Mode decision page states, so the model does not depend on the order
 or timing in which alr_fme returns the points. Rate control takes the bits of
 each CTU as the Entropy coding page counts them, from the renormalization

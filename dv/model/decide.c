@@ -173,7 +173,8 @@ void decide_sao(enc_t *e) {
   memset(s, 0, sizeof(*s));
   if (!e->cfg->sao) return;
   if (!e->cfg->random_decisions) {
-    sao_ctu(e);
+    /* a CTU that ended with the frame-bit guard forced codes no SAO */
+    if (!e->bit_forced) sao_ctu(e);
     return;
   }
   int cmax = (1 << ((e->bit_depth < 10 ? e->bit_depth : 10) - 5)) - 1;
