@@ -148,18 +148,15 @@ def main():
                       "so the check proves nothing")
                 return 1
             compared += 1
-            bad = np.argwhere(luma[0][:, :clean] != luma[1][:, :clean])
-            if bad.size:
-                y, x = bad[0]
-                print(f"joined at frame {join}: frame {index} luma differs at x {x} y {y}, "
-                      f"{len(bad)} samples left of x {clean} (band at CTU column {columns[index]})")
-                return 1
-            bad = np.argwhere(chroma[0][:, :clean] != chroma[1][:, :clean])
-            if bad.size:
-                y, x = bad[0]
-                print(f"joined at frame {join}: frame {index} {'Cr' if x % 2 else 'Cb'} differs at "
-                      f"x {x // 2} y {y}, {len(bad)} samples (band at CTU column {columns[index]})")
-                return 1
+            for plane, (decoded_plane, expected_plane) in (("luma", luma), ("chroma", chroma)):
+                bad = np.argwhere(decoded_plane[:, :clean] != expected_plane[:, :clean])
+                if bad.size:
+                    y, x = bad[0]
+                    where = (f"luma x {x}" if plane == "luma"
+                             else f"{'Cr' if x % 2 else 'Cb'} x {x // 2}")
+                    print(f"joined at frame {join}: frame {index} differs at {where} y {y}, "
+                          f"{len(bad)} {plane} samples (band at CTU column {columns[index]})")
+                    return 1
     os.remove(other + "_source.yuv")
     print(f"{compared} pictures recover left of the band, joined at frames "
           f"{', '.join(str(join) for join in joins)}")
