@@ -131,17 +131,23 @@ The decision rules are those of the Rate control, Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
 That includes the fractional refinement, the cycle guard with the level it
-gives each CU, the chroma TUs of split inter CUs, the SAO choice and column
-intra refresh: the band position of each P picture, intra-only band CTUs, the
-predictor clamp and the left-out search points of refreshed CTUs, the refresh
-limit on every reference read, the blocked merge and AMVP entries of
-temporal-blocked PUs and the intra modes left out at the band's right edge.
-The frame-bit guard follows the Rate control page: alr_rc's allowance per CTU
-and alr_md's running estimate, which forces CUs to skip or to intra without
-residual and drops the residual that the CU rates do not count. A CTU that
-ends with the guard forced codes SAO off. The refinement is costed point by point
-as the Mode decision page states, so the model does not depend on the order
-or timing in which alr_fme returns the points. Rate control takes the bits of
+gives each CU, the bin guard with its charges per picture type, the chroma
+TUs of split inter CUs and the SAO choice. The refinement is costed point by
+point as the Mode decision page states, so the model does not depend on the
+order or timing in which alr_fme returns the points.
+
+Column intra refresh follows the band position of each P picture. Band CTUs
+are intra-only with the rough search's split, refreshed CTUs clamp their
+predictor and leave out the search points that reach the refresh limit, every
+reference read of a refreshed CTU stays left of the limit, temporal-blocked
+PUs never use their blocked merge and AMVP entries, and the PUs at the top
+right of the last band column drop the intra modes that read unrefreshed
+samples.
+
+The frame-bit guard takes alr_rc's allowance per CTU and keeps alr_md's
+running estimate. It forces CUs to skip or to intra without residual, drops
+the chroma residual and the residual of intra-only CUs that no longer fits,
+and codes SAO off in a CTU that ends forced. Rate control takes the bits of
 each CTU as the Entropy coding page counts them, from the renormalization
 shifts of the model's own coder and the header bytes, and the model stops
 with an internal error when the CTU counts of a picture do not add up to
