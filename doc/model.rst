@@ -30,6 +30,10 @@ Running it
 ``CONFIG`` is a test file (see the Verification page for its keys and for the
 formats of the files). The model reads the encoder keys, accepts the
 testbench keys without using them and stops with an error on any other key.
+A picture listed in ``reset_frames`` is coded as the first picture after a
+reset, and with ``roi`` set the offsets come from the map that ``roi_file``
+names (relative to the test file's folder when the path is not found as
+given), clamped to −51..51. Without ``roi_file`` the map is all zero.
 ``SOURCE.yuv`` holds the frames in the encoder's memory format at the coded
 size. The model writes ``OUT.hevc``, ``OUT.trace`` and ``OUT.yuv``, and exits
 with status 2 on a bad key, a short source or an internal consistency error.
@@ -80,6 +84,9 @@ the comparison itself::
      - Adaptive quantization at fixed QP, CBR with a cut from ``testsrc2``
        to black after four pictures, CBR and capped VBR with adaptive
        quantization in groups of 8 and 16
+   * - ``roi_cbr_p010``
+     - CBR in Main 10 with a random ROI map of offsets from −128 to 127 and
+       adaptive quantization in groups of 16
    * - ``cbr_cut_noise``
      - CBR with a cut from ``testsrc2`` to noise after three pictures, where
        the frame-bit guard forces CUs and drops residual in every picture
@@ -156,12 +163,6 @@ eight times its bytes without emulation prevention.
 What it leaves out
 ------------------
 
-* The first picture after a reset takes an allowance of all ones. The model
-  sees no reset in its test file, only the IDR pictures that ``force_idr``
-  lists, so it treats the first picture of its run as the only such picture.
-  A CBR or capped VBR test with a reset would therefore differ from the
-  hardware in the picture after the reset.
-* ``roi`` uses an all-zero map.
 * The motion field in memory and the stream ring are not modelled, because
   no output of the model depends on them.
 * Frames with an AXI error response are encoded from the clean source. The

@@ -33,6 +33,9 @@ typedef struct {
   int idr_period, refresh_width;
   int force_idr[256];
   int num_force_idr;
+  int reset_frames[256]; /* frames encoded right after a soft or hard reset */
+  int num_reset_frames;
+  char roi_file[4096]; /* ROI map, one signed byte per CTU */
   int random_decisions; /* self-check only: legal random choices */
   unsigned seed;
 } config_t;
@@ -198,6 +201,7 @@ typedef struct {
   rc_state_t rcs;
   ctu_info_t info;
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
+  int *roi_map;   /* ROI offsets by coding index, NULL when ROI is off */
   int bin_used;
   long long bit_estimate; /* frame-bit guard of the CTU */
   int bit_forced;

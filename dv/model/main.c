@@ -102,6 +102,11 @@ static void read_config(const char *path, config_t *c) {
     else if (!strcmp(k, "force_idr")) {
       for (char *t = strtok(v, ", "); t; t = strtok(NULL, ", "))
         if (c->num_force_idr < 256) c->force_idr[c->num_force_idr++] = atoi(t);
+    } else if (!strcmp(k, "reset_frames")) {
+      for (char *t = strtok(v, ", "); t; t = strtok(NULL, ", "))
+        if (c->num_reset_frames < 256) c->reset_frames[c->num_reset_frames++] = atoi(t);
+    } else if (!strcmp(k, "roi_file")) {
+      snprintf(c->roi_file, sizeof(c->roi_file), "%s", v);
     }
     else if (!is_testbench_key(k)) {
       fprintf(stderr, "%s:%d: unknown key %s\n", path, lineno, k);
@@ -195,11 +200,45 @@ static void write_trace(enc_t *e) {
   fprintf(f, "\n");
 }
 
-static int is_idr(const config_t *c, int frame, int prev_poc) {
+static int after_reset(const config_t *c, int frame) {
   if (frame == 0) return 1;
+  for (int i = 0; i < c->num_reset_frames; i++)
+    if (c->reset_frames[i] == frame) return 1;
+  return 0;
+}
+
+static int is_idr(const config_t *c, int frame, int prev_poc) {
+  if (after_reset(c, frame)) return 1;
   for (int i = 0; i < c->num_force_idr; i++)
     if (c->force_idr[i] == frame) return 1;
   return c->idr_period > 0 && ((prev_poc + 1) & 0xFFFF) == c->idr_period;
+}
+
+/* ROI offsets of the CTUs, clamped as alr_fetch clamps them */
+static int *read_roi(const char *path, const char *config_path, int count) {
+  FILE *f = fopen(path, "rb");
+  char joined[8192];
+  if (!f && path[0] != '/') {
+    const char *slash = strrchr(config_path, '/');
+    snprintf(joined, sizeof(joined), "%.*s/%s", slash ? (int)(slash - config_path) : 1,
+             slash ? config_path : ".", path);
+    f = fopen(joined, "rb");
+  }
+  if (!f) {
+    fprintf(stderr, "cannot open the ROI map %s\n", path);
+    exit(2);
+  }
+  int *map = calloc((size_t)count, sizeof(int));
+  for (int n = 0; n < count; n++) {
+    int byte = fgetc(f);
+    if (byte == EOF) {
+      fprintf(stderr, "%s: the ROI map holds fewer than %d CTUs\n", path, count);
+      exit(2);
+    }
+    map[n] = clip3(-51, 51, (int8_t)byte);
+  }
+  fclose(f);
+  return map;
 }
 
 static void encode_frame(enc_t *e, FILE *stream) {
@@ -341,6 +380,7 @@ int main(int argc, char **argv) {
   e.col = calloc((size_t)((cfg.width + 15) / 16) * ((cfg.height + 15) / 16), sizeof(col_t));
   e.sao_map = calloc((size_t)e.ctu_cols * e.ctu_rows, sizeof(sao_t));
   e.ctu_mv = calloc((size_t)e.ctu_cols * e.ctu_rows, sizeof(mv_t));
+  if (cfg.roi && cfg.roi_file[0]) e.roi_map = read_roi(cfg.roi_file, argv[arg], e.ctu_cols * e.ctu_rows);
 
   for (int f = 0; f < cfg.frames; f++) {
     if (!read_frame(src, &e.src, cfg.p010)) {
@@ -352,7 +392,8 @@ int main(int argc, char **argv) {
     e.poc = e.idr ? 0 : (e.poc + 1) & 0xFFFF;
     e.tmvp_on = cfg.tmvp && !e.idr;
     e.frame_num = f;
-    e.first_picture = f == 0;
+    e.first_picture = after_reset(&cfg, f);
+    if (e.first_picture) e.rcs.have_previous = 0;
 
     /* refresh band position, kept for the next P picture */
     if (e.idr) e.refresh_next = 0;

@@ -144,7 +144,8 @@ void rc_ctu(enc_t *e) {
   }
   r->q_prev = q;
 
-  /* adaptive offsets and the activity table */
+  /* ROI and adaptive offsets, and the activity table */
+  int roi = e->roi_map ? e->roi_map[n] : 0;
   long act[16], m16[4], m32 = 0;
   block_activity(e, act);
   for (int i = 0; i < 4; i++) {
@@ -155,13 +156,13 @@ void rc_ctu(enc_t *e) {
   for (int b = 0; b < 16; b++) {
     long mean = c->qg_depth == 0 ? m32 : c->qg_depth == 1 ? m16[b >> 2] : act[b];
     int aq = c->aq ? clip3(-3, 3, msb(mean) - 8) : 0;
-    e->rc.qg_qp[b] = legal(e, (long long)q + aq);
+    e->rc.qg_qp[b] = legal(e, (long long)q + roi + aq);
   }
   long previous = r->m32[n];
   r->m32[n] = m32;
   if (r->detect && (m32 >= 2 * previous + 64 || previous >= 2 * m32 + 64)) r->changed++;
 
-  e->rc.ctu_qp = legal(e, q);
+  e->rc.ctu_qp = legal(e, (long long)q + roi);
   e->rc.md_lambda = md_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
   e->rc.ime_lambda = ime_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
 

@@ -37,6 +37,7 @@ cases=(
   "cbr_aq_p010    96   64 p010 5 mandelbrot 0 rc_mode=cbr:rc_frame_bits=1500:rc_ctu_bits=250:qp=36:aq=1:qg_depth=2"
   "vbr_aq        128   64 nv12 5 testsrc2   0 rc_mode=vbr:rc_frame_bits=3000:rc_ctu_bits=375:rc_peak_bits=6000:aq=1:qg_depth=1"
   "cbr_cut_noise 128   96 nv12 7 cut_noise  0 rc_mode=cbr:rc_frame_bits=3000:rc_ctu_bits=250:qp=32:min_qp=20"
+  "roi_cbr_p010  128   96 p010 4 mandelbrot 0 rc_mode=cbr:rc_frame_bits=4000:rc_ctu_bits=333:qp=30:min_qp=-12:roi=1:aq=1:qg_depth=1"
   "refresh_nv12  160   96 nv12 9 testsrc2   0 qp=30:refresh_width=1"
   "refresh_pan   192   64 p010 6 pan        0 qp=32:refresh_width=2"
 )
@@ -54,6 +55,14 @@ for entry in "${cases[@]}"; do
       tr ':' '\n' <<< "$extra" | sed 's/=/ = /'
     fi
   } > "$dir/case.test"
+
+  # ROI map of random offsets, clamped by the model as alr_fetch clamps them
+  if grep -q "^roi = 1" "$dir/case.test"; then
+    python3 -c "import random, sys; random.seed(sys.argv[2]); open(sys.argv[1], 'wb').write(
+      bytes(random.randrange(256) for _ in range(int(sys.argv[3]))))" \
+      "$dir/roi.bin" "$name" $(( ((width + 31) / 32) * ((height + 31) / 32) ))
+    echo "roi_file = roi.bin" >> "$dir/case.test"
+  fi
 
   pix=nv12
   [ "$format" = p010 ] && pix=p010le
