@@ -138,7 +138,9 @@ The decision rules are those of the Rate control, Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
 That includes the fractional refinement, the cycle guard with the level it
-gives each CU, the bin guard with its charges per picture type, the chroma
+gives each CU (levels 0 to 6, the last two deciding inter-allowed CUs
+without the intra check and then without costs), the bin guard with its
+charges per picture type, the chroma
 TUs of split inter CUs and the SAO choice. The refinement is costed point by
 point as the Mode decision page states, so the model does not depend on the
 order or timing in which alr_fme returns the points.

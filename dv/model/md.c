@@ -485,7 +485,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     tq_stat_t st;
     mv_t list[MAX_MERGE];
     unsigned long long j_best = 0;
-    int choice = -1, m_best = -1, intra_mode = -1;
+    int choice = -1, m_best = -1, intra_mode = -1, level = cu->guard_level;
     int rate[4] = {0, 0, 0, 0};
 
     /* skip candidates */
@@ -510,7 +510,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       if (satd_best < (long)azb_threshold(q) * (n / 8) * (n / 8)) {
         early_skip = 1;
         azb_skip = 1;
-      } else {
+      } else if (level < 6) {
         inter_predict(e, 0, x0, y0, n, n, list[m_best], pred);
         long long d_skip = 0;
         for (int j = 0; j < n; j++)
@@ -562,7 +562,11 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
         if (!luma_in_window(e, x0 + px, y0 + py, pw, ph, mv)) usable = 0;
         store_pu(e, x0 + px, y0 + py, pw, ph, mv);
       }
-      if (usable) {
+      if (usable && level >= 6) {
+        /* decided without costs: the searched vectors whenever they are usable */
+        rate[CHOICE_INTER] = 3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits;
+        choice = CHOICE_INTER;
+      } else if (usable) {
         int pred_y[32 * 32], block_pred[32 * 32];
         predict_inter(e, &inter, x0, y0, pred_y, NULL, NULL);
         int split = inter.part != PART_2Nx2N;
@@ -586,16 +590,24 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
         }
       }
 
-      /* intra 2Nx2N */
-      intra_mode = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
-      intra_predict(e, 0, x0, y0, cu->log2_size, intra_mode, pred);
-      for (int j = 0; j < n; j++)
-        for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
-      tq_forward(e, resid, cu->log2_size, 0, q, 1, levels, &st);
-      rate[CHOICE_INTRA] = 2 + (n == 8) + mode_bits(e, x0, y0, intra_mode) + 1 + tu_rate(&st);
-      unsigned long long j_intra = ((unsigned long long)st.dist << 6) + lambda * rate[CHOICE_INTRA];
-      if (choice < 0 || j_intra < j_best) {
-        j_best = j_intra;
+      /* intra 2Nx2N, and at levels 5 and 6 the fallbacks without an intra check */
+      if (level < 5) {
+        intra_mode = refine_intra(e, x0, y0, cu->log2_size, cand, level);
+        intra_predict(e, 0, x0, y0, cu->log2_size, intra_mode, pred);
+        for (int j = 0; j < n; j++)
+          for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
+        tq_forward(e, resid, cu->log2_size, 0, q, 1, levels, &st);
+        rate[CHOICE_INTRA] = 2 + (n == 8) + mode_bits(e, x0, y0, intra_mode) + 1 + tu_rate(&st);
+        unsigned long long j_intra = ((unsigned long long)st.dist << 6) + lambda * rate[CHOICE_INTRA];
+        if (choice < 0 || j_intra < j_best) {
+          j_best = j_intra;
+          choice = CHOICE_INTRA;
+        }
+      } else if (choice < 0 && m_best >= 0) {
+        choice = CHOICE_SKIP;
+      } else if (choice < 0) {
+        intra_mode = cand[0];
+        rate[CHOICE_INTRA] = 2 + (n == 8) + mode_bits(e, x0, y0, intra_mode) + 1;
         choice = CHOICE_INTRA;
       }
     } else {
@@ -650,11 +662,16 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
 }
 
 /* Cycle guard charges by log2 size 3, 4, 5 */
-enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 4, LOOP4 = 32, FINAL_NXN = 20, S2_BUDGET = 2850 };
-static const int skip_charge[3] = {36, 46, 116};
-static const int residual_charge[3] = {20, 26, 50};
-static const int cand3_charge[3] = {24, 42, 114};
-static const int final_charge[3] = {30, 50, 130};
+enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 6, LOOP4 = 48, FINAL_NXN = 24, S2_BUDGET = 2850 };
+enum { TOP_LEVEL = 6 };
+static const int skip_charge[3] = {56, 70, 150};
+static const int merge_res_charge[3] = {28, 35, 70};
+static const int inter_res_charge[3] = {30, 40, 70};
+static const int cand3_charge[3] = {24, 50, 160};
+static const int cand1_charge[3] = {12, 24, 60};
+static const int intra_res_charge[3] = {20, 35, 70};
+static const int final_charge[3] = {72, 130, 300};
+static const int final_skip_charge[3] = {24, 32, 100};
 
 static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 28; }
 
@@ -667,7 +684,9 @@ static int cu_charge(enc_t *e, int node, int log2, int level) {
     return CU_BASE + (level < 2) * cand3_charge[s] + final_charge[s];
   }
   int part = e->ime.part[node], n = 1 << log2;
-  int w = CU_BASE + skip_charge[s] + 3 * residual_charge[s] + (level < 2) * cand3_charge[s] + final_charge[s];
+  int w = CU_BASE + skip_charge[s] + final_charge[s] +
+          (level < 6) * (merge_res_charge[s] + inter_res_charge[s]) +
+          (level < 5) * (intra_res_charge[s] + (level < 2 ? cand3_charge[s] : cand1_charge[s]));
   for (int p = 0; p < num_parts(part); p++) {
     int px, py, pw, ph;
     part_geometry(part, n, p, &px, &py, &pw, &ph);
@@ -718,13 +737,13 @@ void md_ctu(enc_t *e) {
     int nx, ny, size;
     node_geometry(nodes[i], &nx, &ny, &size);
     log2[i] = size == 32 ? 5 : size == 16 ? 4 : 3;
-    floor_after += cu_charge(e, nodes[i], log2[i], 4);
+    floor_after += cu_charge(e, nodes[i], log2[i], TOP_LEVEL);
   }
   for (int i = 0; i < count; i++) {
     int nx, ny, size, level;
     node_geometry(nodes[i], &nx, &ny, &size);
-    floor_after -= cu_charge(e, nodes[i], log2[i], 4);
-    for (level = 0; level < 4; level++)
+    floor_after -= cu_charge(e, nodes[i], log2[i], TOP_LEVEL);
+    for (level = 0; level < TOP_LEVEL; level++)
       if (used + cu_charge(e, nodes[i], log2[i], level) + floor_after <= S2_BUDGET) break;
     cu_t *cu = &t->cu[i];
     memset(cu, 0, sizeof(*cu));
@@ -733,7 +752,7 @@ void md_ctu(enc_t *e) {
     cu->log2_size = log2[i];
     cu->guard_level = level;
     if (md_cu(e, cu, nodes[i], count - 1 - i))
-      used += CU_BASE + skip_charge[log2[i] - 3] + final_charge[log2[i] - 3];
+      used += CU_BASE + skip_charge[log2[i] - 3] + final_skip_charge[log2[i] - 3];
     else
       used += cu_charge(e, nodes[i], log2[i], level);
   }
