@@ -46,7 +46,7 @@ Failing tests
    * - model-cbr_cut_noise_rate, model-cbr_aq_p010_rate
      - The model's own CBR streams miss the rate target (``make test-model``,
        rate verdicts of the self-check). The picture of the cut to noise
-       takes 3,920 bits against a cap of 3,750, and in cbr_aq_p010 picture 4
+       takes 3,936 bits against a cap of 3,750, and in cbr_aq_p010 picture 4
        takes 2,112 bits against 1,875. The frame-bit guard forces CUs in
        these pictures, but its estimate counts a TU as 4 + 2·num_nz +
        abs_sum bits, and sparse 16×16 and 32×32 TUs code 1.5 to 2.5 times

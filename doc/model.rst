@@ -156,7 +156,8 @@ samples.
 The frame-bit guard takes alr_rc's allowance per CTU and keeps alr_md's
 running estimate. It forces CUs to skip or to intra without residual, drops
 the chroma residual and the residual of intra-only CUs that no longer fits,
-and codes SAO off in a CTU that ends forced. Rate control takes the bits of
+and codes SAO off in a CTU that ends forced. A picture with half of its CTUs
+or more ended forced takes the largest frame step. Rate control takes the bits of
 each CTU as the Entropy coding page counts them, from the renormalization
 shifts of the model's own coder and the header bytes, and the model stops
 with an internal error when the CTU counts of a picture do not add up to

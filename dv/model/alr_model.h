@@ -158,6 +158,7 @@ typedef struct {
 typedef struct {
   long long qf, v0, v0_next, v1;
   int have_previous, detect, changed, cut, q_prev;
+  int forced_ctus; /* CTUs that the frame-bit guard ended forced */
   long m32[MAX_CTUS];
   long long bits[MAX_CTUS], allow[MAX_CTUS];
 } rc_state_t;

@@ -756,4 +756,5 @@ void md_ctu(enc_t *e) {
     else
       used += cu_charge(e, nodes[i], log2[i], level);
   }
+  e->rcs.forced_ctus += e->bit_forced;
 }

@@ -58,6 +58,7 @@ void rc_frame_start(enc_t *e) {
   r->detect = !e->idr && c->rc_mode != RC_FIXED && r->have_previous;
   r->changed = 0;
   r->cut = 0;
+  r->forced_ctus = 0;
   memset(r->bits, 0, sizeof(long long) * ctu_count(e));
 }
 
@@ -80,7 +81,7 @@ void rc_frame_close(enc_t *e) {
   /* frame step from the bits against the next picture's aim */
   long long aim = f - (c->rc_mode == RC_CBR ? v1 >> 1 : v1 >> 3);
   int ratio = 8;
-  if (aim > 0) {
+  if (aim > 0 && 2 * r->forced_ctus < ctu_count(e)) {
     ratio = 0;
     for (int k = 0; k < 8; k++) ratio += 8 * total >= eighths[k] * aim;
   }
