@@ -88,9 +88,9 @@ the comparison itself::
      - CBR in Main 10 with a random ROI map of offsets from −128 to 127 and
        adaptive quantization in groups of 16
    * - ``cbr_cut_noise``
-     - CBR with a cut from ``testsrc2`` to noise after three pictures, where
-       the frame-bit guard forces CUs and drops residual in every picture
-       after the cut
+     - CBR with a cut from ``testsrc2`` to noise after three pictures. The
+       frame-bit guard ends every CTU of the picture of the cut forced, and
+       the largest frame step follows
    * - ``sao_nodbk``, ``sao_p010``
      - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
        and in Main 10 with QP groups of 8 and a cropped width (every case
