@@ -19,7 +19,8 @@ static int is_testbench_key(const char *k) {
                                "axis_backpressure", "row_sync", "row_pacing", "stream",
                                "ring",     "ring_size",        "ring_poll",      "soft_reset",
                                "hard_reset", "sim",            "max_cycles",     "progress",
-                               "report_s2", "true_vector",     "sao_used",       "draw"};
+                               "report_s2", "true_vector",     "sao_used",       "draw",
+                               "report_s4", "refresh_recovery", "aligned",       "roi_map"};
   for (size_t i = 0; i < sizeof(keys) / sizeof(keys[0]); i++)
     if (!strcmp(k, keys[i])) return 1;
   return 0;
