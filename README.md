@@ -61,7 +61,8 @@ What the RTL does today:
 
 The encoder runs end to end with SAO, fractional refinement and every
 rate-control mode. The C reference model is written from the same
-specification, including the S2 cycle guard and the S4 bin guard, and the
+specification, including the S2 cycle guard, the S4 bin guard, the
+frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
 tests pass today, and what is not built yet (one regular plus four bypass
