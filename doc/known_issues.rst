@@ -43,15 +43,6 @@ Failing tests
        frame step of at most six QP per picture cannot follow a cut. The two
        mosaic tests also reach MAX_SLOT 3,448 and 3,607. Stream, trace and
        decode equal the model.
-   * - model-cbr_cut_noise_rate, model-cbr_aq_p010_rate
-     - The model's own CBR streams miss the rate target (``make test-model``,
-       rate verdicts of the self-check). The picture of the cut to noise
-       takes 3,936 bits against a cap of 3,750, and in cbr_aq_p010 picture 4
-       takes 2,112 bits against 1,875. The frame-bit guard forces CUs in
-       these pictures, but its estimate counts a TU as 4 + 2·num_nz +
-       abs_sum bits, and sparse 16×16 and 32×32 TUs code 1.5 to 2.5 times
-       that (counted around each residual_coding in an instrumented copy of
-       the model).
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
      - The testbench trace prints wrong CTU positions for the CTUs of the
        first picture (for example x 56 where the model has 0), while every

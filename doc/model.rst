@@ -118,9 +118,10 @@ fail.
 Every CBR case also gets a rate verdict, printed as ``NAME_rate``. It passes
 when no picture after the first takes more than ``F + (F >> 2)`` bits on the
 stream and no ``V1`` after the first picture exceeds ``F``, which is the rate
-requirement. When ``make model-check`` was last run on this model, every case
-passed except ``cbr_aq_p010_rate`` and ``cbr_cut_noise_rate``, which are
-listed with their figures in the Known issues document.
+requirement. Every case and verdict passed when ``make model-check`` was
+last run on this model. Before the frame-bit guard counted the coded
+sub-block and zero significance flags of each TU, ``cbr_cut_noise`` took
+3,936 bits against a cap of 3,750 in the picture of the cut.
 
 What the model covers
 ---------------------

@@ -226,6 +226,12 @@ static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
   return 0;
 }
 
+/* Frame-bit estimate of the coded sub-block and zero significance flags of a TU */
+static long long sub_block_bits(int log2, const tq_stat_t *s) {
+  int sub_blocks = 1 << (2 * log2 - 4);
+  return 8LL * (s->num_nz < sub_blocks ? s->num_nz : sub_blocks);
+}
+
 /* Quantizes one block of the final pass, applies the guard and reconstructs it */
 static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int intra, int dst,
                        const int *pred, int16_t *levels, int level_stride, int cus_after) {
@@ -241,9 +247,10 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
     keep = 0;
   } else if (comp == 0 && !e->cu_checked) {
     keep = guard_keeps(e, log2, &st, cus_after);
+    if (keep) e->bit_estimate += sub_block_bits(log2, &st);
   } else {
     /* residual that the CU's rate did not count */
-    long long cost = 5 + 2LL * st.num_nz + st.abs_sum;
+    long long cost = 5 + 2LL * st.num_nz + st.abs_sum + sub_block_bits(log2, &st);
     if (e->bit_forced || e->bit_estimate + cost + 2LL * cus_after > e->rc.bit_allow) {
       e->bit_forced = 1;
     } else if (guard_keeps(e, log2, &st, cus_after)) {
