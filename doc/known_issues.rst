@@ -79,8 +79,8 @@ Features not built yet
   current CU's final pass. Without them I CTUs take more than their cycle
   guard charge, so S2 passes 2,850 cycles.
 - alr_md's side of the frame-bit guard. alr_rc gives every CTU its allowance
-  (``bit_allow``, Rate control document), but alr_md does not act on it, so the 1.25 times cap of CBR and the peak of capped VBR are not
-  guaranteed.
+  (``bit_allow``, Rate control document), but alr_md does not act on it, so
+  the 1.25 times cap of CBR and the peak of capped VBR are not guaranteed.
 - Column intra refresh. alr_fetch never sets the refresh limit, so
   refresh-band CTUs, the vector limit and the rule against temporal
   candidates from unrefreshed motion are not in effect.
