@@ -137,6 +137,8 @@ Features not built yet
 - The frame-bit guard in the C model. alr_md and alr_rc follow the Rate
   control document, but the model computes ``bit_allow`` without acting on
   it, so every test in which the guard acts differs from the model.
+  (``bit_allow``, Rate control document), but alr_md does not act on it, so
+  the 1.25 times cap of CBR and the peak of capped VBR are not guaranteed.
 - Column intra refresh. alr_fetch never sets the refresh limit, so
   refresh-band CTUs, the vector limit and the rule against temporal
   candidates from unrefreshed motion are not in effect.

@@ -30,9 +30,17 @@ Running it
 ``CONFIG`` is a test file (see the Verification page for its keys and for the
 formats of the files). The model reads the encoder keys, accepts the
 testbench keys without using them and stops with an error on any other key.
+A picture listed in ``reset_frames`` is coded as the first picture after a
+reset, and with ``roi`` set the offsets come from the map that ``roi_file``
+names (relative to the test file's folder when the path is not found as
+given), clamped to −51..51. Without ``roi_file`` the map is all zero.
 ``SOURCE.yuv`` holds the frames in the encoder's memory format at the coded
 size. The model writes ``OUT.hevc``, ``OUT.trace`` and ``OUT.yuv``, and exits
 with status 2 on a bad key, a short source or an internal consistency error.
+For each picture it prints one line with its coded bits as rate control
+counts them, its bytes on the stream and the virtual buffer ``V1`` after it::
+
+    picture 3 p bits 4064 stream_bytes 508 buffer 1064
 
 ``-r SEED`` before the arguments replaces every encoder decision by a random
 legal one: splits, PartModes including AMP, skip, merge indices, vectors far
@@ -76,12 +84,44 @@ the comparison itself::
      - Adaptive quantization at fixed QP, CBR with a cut from ``testsrc2``
        to black after four pictures, CBR and capped VBR with adaptive
        quantization in groups of 8 and 16
+   * - ``roi_cbr_p010``
+     - CBR in Main 10 with a random ROI map of offsets from −128 to 127 and
+       adaptive quantization in groups of 16
+   * - ``cbr_cut_noise``
+     - CBR with a cut from ``testsrc2`` to noise after three pictures. The
+       frame-bit guard ends every CTU of the picture of the cut forced, and
+       the largest frame step follows
    * - ``sao_nodbk``, ``sao_p010``
      - SAO chosen by the Loop filter rules on the undeblocked reconstruction,
        and in Main 10 with QP groups of 8 and a cropped width (every case
        without ``sao = 0`` also chooses SAO)
+   * - ``refresh_nv12``, ``refresh_pan``
+     - Column intra refresh one column wide until the band has wrapped and
+       swept again, and two columns wide in Main 10 on a pan whose vectors
+       point toward the band
 
-Every case passed when ``make model-check`` was last run on this model.
+Every refresh case also gets a recovery verdict, printed as ``NAME_recovery``
+(``dv/model/refresh_check.py``). The model encodes the source once more,
+mirrored left to right and inverted, and the first pictures of that stream
+are spliced in front of the rest of the case's stream, once after the IDR
+picture and once up to the first band wrap. A decoder of the spliced stream
+therefore joins with other samples and, at the wrap, other motion. ffmpeg's
+output must then equal the case's reconstruction in every later picture left
+of the band's right edge, less the four luma and two chroma columns that
+deblocking and SAO take from the unrefreshed side, and it must differ right
+of the band in the first picture after the join, or the check fails as
+proving nothing. Three deliberate test bugs, each applied to a copy of the
+model (reads past the refresh limit, blocked merge and AMVP entries used, and
+band-edge intra modes not excluded), each made ``refresh_nv12_recovery``
+fail.
+
+Every CBR case also gets a rate verdict, printed as ``NAME_rate``. It passes
+when no picture after the first takes more than ``F + (F >> 2)`` bits on the
+stream and no ``V1`` after the first picture exceeds ``F``, which is the rate
+requirement. Every case and verdict passed when ``make model-check`` was
+last run on this model. Before the frame-bit guard counted the coded
+sub-block and zero significance flags of each TU, ``cbr_cut_noise`` took
+3,936 bits against a cap of 3,750 in the picture of the cut.
 
 What the model covers
 ---------------------
@@ -99,10 +139,26 @@ The decision rules are those of the Rate control, Search window,
 Integer motion search, Rough intra search, Mode decision, Merge and AMVP,
 Interpolation and SATD, Transform and quantization, and Loop filter pages.
 That includes the fractional refinement, the cycle guard with the level it
-gives each CU (the last field of the ``cu`` trace line), the chroma TUs of
-split inter CUs and the SAO choice. The refinement is costed point by point
-as the Mode decision page states, so the model does not depend on the order
-or timing in which alr_fme returns the points. Rate control takes the bits of
+gives each CU (levels 0 to 6, the last two deciding inter-allowed CUs
+without the intra check and then without costs), the bin guard with its
+charges per picture type, the chroma
+TUs of split inter CUs and the SAO choice. The refinement is costed point by
+point as the Mode decision page states, so the model does not depend on the
+order or timing in which alr_fme returns the points.
+
+Column intra refresh follows the band position of each P picture. Band CTUs
+are intra-only with the rough search's split, refreshed CTUs clamp their
+predictor and leave out the search points that reach the refresh limit, every
+reference read of a refreshed CTU stays left of the limit, temporal-blocked
+PUs never use their blocked merge and AMVP entries, and the PUs at the top
+right of the last band column drop the intra modes that read unrefreshed
+samples.
+
+The frame-bit guard takes alr_rc's allowance per CTU and keeps alr_md's
+running estimate. It forces CUs to skip or to intra without residual, drops
+the chroma residual and the residual of intra-only CUs that no longer fits,
+and codes SAO off in a CTU that ends forced. A picture with half of its CTUs
+or more ended forced takes the largest frame step. Rate control takes the bits of
 each CTU as the Entropy coding page counts them, from the renormalization
 shifts of the model's own coder and the header bytes, and the model stops
 with an internal error when the CTU counts of a picture do not add up to
@@ -111,13 +167,6 @@ eight times its bytes without emulation prevention.
 What it leaves out
 ------------------
 
-* The model computes ``bit_allow`` for every CTU, and like alr_md its mode
-  decision does not act on it yet. The Mode decision page will give the
-  running bit estimate and where it is checked once the frame-bit guard is
-  built, so until then a CBR or capped VBR picture can exceed its cap on hard
-  content. ``roi`` uses an all-zero map.
-* The refresh band and the refresh limit are not applied, as the Search
-  window page states, so ``refresh_width`` has no effect.
 * The motion field in memory and the stream ring are not modelled, because
   no output of the model depends on them.
 * Frames with an AXI error response are encoded from the clean source. The
@@ -135,3 +184,9 @@ reads it another way.
    the 32×32 node is not split or the 16×16 node lies outside the picture.
 #. The ``sao`` line is written for every CTU, all zero when SAO is off.
 #. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.
+#. The frame-bit guard's rate R of an inter-allowed CU at cycle-guard level
+   6, which chooses without a residual pass, is 3 + PartMode bits + the PU
+   rates, with no ``R_coef``. The intra 2N×2N fallback of levels 5 and 6
+   counts 2 + PartMode bits + the mode bits of candidate 0 + 1. The luma
+   TUs of both are kept without a frame-bit check, like those of any other
+   inter-allowed CU.

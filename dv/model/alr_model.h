@@ -33,6 +33,9 @@ typedef struct {
   int idr_period, refresh_width;
   int force_idr[256];
   int num_force_idr;
+  int reset_frames[256]; /* frames encoded right after a soft or hard reset */
+  int num_reset_frames;
+  char roi_file[4096]; /* ROI map, one signed byte per CTU */
   int random_decisions; /* self-check only: legal random choices */
   unsigned seed;
 } config_t;
@@ -153,8 +156,9 @@ typedef struct {
 /* Rate-control state across CTUs and pictures */
 #define MAX_CTUS 2048
 typedef struct {
-  long long qf, v0, v0_next;
+  long long qf, v0, v0_next, v1;
   int have_previous, detect, changed, cut, q_prev;
+  int forced_ctus; /* CTUs that the frame-bit guard ended forced */
   long m32[MAX_CTUS];
   long long bits[MAX_CTUS], allow[MAX_CTUS];
 } rc_state_t;
@@ -162,7 +166,7 @@ typedef struct {
 typedef struct {
   int win_x, win_y;
   mv_t pmv;
-  int in_band, refresh_limited, refresh_limit_x;
+  int in_band, refresh_limited, refresh_limit_x, refresh_edge;
 } ctu_info_t;
 
 /* Stream-level state kept by the frame loop */
@@ -171,7 +175,9 @@ typedef struct {
   int bit_depth, qp_bd_offset;
   int ctu_cols, ctu_rows;
   int idr, slice_p, poc, slice_qp;
+  int frame_num, first_picture; /* coding index, and first picture after a reset */
   int tmvp_on;
+  int refresh_on, refresh_col, refresh_next; /* column intra refresh of the picture */
   picture_t src, rec, ref;
   picture_t dbk_work; /* deblocked neighbourhood of the CTU for SAO */
   blk_t *blk;
@@ -196,7 +202,11 @@ typedef struct {
   rc_state_t rcs;
   ctu_info_t info;
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
+  int *roi_map;   /* ROI offsets by coding index, NULL when ROI is off */
   int bin_used;
+  long long bit_estimate; /* frame-bit guard of the CTU */
+  int bit_forced;
+  int cu_checked, cu_no_residual;
 } enc_t;
 
 /* transform.c */
@@ -214,9 +224,9 @@ void inter_predict(enc_t *e, int comp, int x, int y, int w, int h, mv_t mv, int 
 
 /* mvpred.c */
 int merge_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
-               int part, int part_idx, mv_t *list);
-void amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
-               int part_idx, mv_t *list);
+               int part, int part_idx, mv_t *list, int *num_spatial);
+int amvp_list(enc_t *e, int xcb, int ycb, int ncb, int xpb, int ypb, int w, int h,
+              int part_idx, mv_t *list);
 
 /* loopfilter.c */
 void deblock_picture(enc_t *e, picture_t *pic);

@@ -5,7 +5,8 @@
 
 #include "alr_model.h"
 
-#define CU_CYCLES 97
+#define CU_CYCLES_P 93
+#define CU_CYCLES_I 38
 #define BIN_RESERVE 400
 #define BIN_BUDGET 2850
 
@@ -132,23 +133,48 @@ static int mode_bits(enc_t *e, int x, int y, int mode) {
 
 static long bitcost(enc_t *e, int bits) { return ((long)e->rc.ime_lambda * bits) >> 4; }
 
+/* Merge and AMVP lists of one PU, with the entries that it must not use */
+typedef struct {
+  mv_t merge[MAX_MERGE], amvp[2];
+  int merge_block, amvp_block;
+} pu_lists_t;
+
+/* In the last refreshed CTU column, the temporal entries of a PU whose
+   bottom-right block lies in the unrefreshed columns can differ in a decoder
+   that lost earlier slices, so they are blocked. */
+static void build_lists(enc_t *e, int x0, int y0, int n, int x, int y, int w, int h, int part,
+                        int part_idx, pu_lists_t *l) {
+  int merge_spatial, amvp_spatial;
+  merge_list(e, x0, y0, n, x, y, w, h, part, part_idx, l->merge, &merge_spatial);
+  amvp_spatial = amvp_list(e, x0, y0, n, x, y, w, h, part_idx, l->amvp);
+  l->merge_block = l->amvp_block = -1;
+  int xbr = x + w, ybr = y + h;
+  if (!e->info.refresh_limited || !e->tmvp_on) return;
+  if ((ybr >> CTU_LOG2) != e->ctu_y || xbr >= e->src.width || ybr >= e->src.height) return;
+  if (xbr < 32 * e->refresh_col) return;
+  l->merge_block = merge_spatial;
+  if (amvp_spatial < 2) l->amvp_block = amvp_spatial;
+}
+
 /* Rate of a PU coded with vector mv: lowest matching merge index, else the cheaper predictor */
-static int pu_rate(const mv_t *mlist, const mv_t *amvp, mv_t mv, int *merge_idx, int *mvp) {
+static int pu_rate(const pu_lists_t *l, mv_t mv, int *merge_idx, int *mvp) {
   for (int k = 0; k < MAX_MERGE; k++)
-    if (mlist[k].x == mv.x && mlist[k].y == mv.y) {
+    if (k != l->merge_block && l->merge[k].x == mv.x && l->merge[k].y == mv.y) {
       *merge_idx = k;
       return 1 + index_bits(k);
     }
+  const mv_t *amvp = l->amvp;
   int b0 = mvd_component_bits(mv.x - amvp[0].x) + mvd_component_bits(mv.y - amvp[0].y);
   int b1 = mvd_component_bits(mv.x - amvp[1].x) + mvd_component_bits(mv.y - amvp[1].y);
+  int second = l->amvp_block == 0 ? 1 : l->amvp_block == 1 ? 0 : b1 < b0;
   *merge_idx = -1;
-  *mvp = b1 < b0;
-  return 2 + (b1 < b0 ? b1 : b0);
+  *mvp = second;
+  return 2 + (second ? b1 : b0);
 }
 
 /* Half step, then quarter step, around the IME vector of one PU */
-static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const mv_t *mlist,
-                      const mv_t *amvp, int level) {
+static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const pu_lists_t *lists,
+                      int level) {
   static const int order[9] = {4, 0, 1, 2, 3, 5, 6, 7, 8};
   int pred[32 * 32];
   for (int step = 2; step >= 1; step--) {
@@ -160,7 +186,7 @@ static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const m
       mv_t v = {center.x + step * (k % 3 - 1), center.y + step * (k / 3 - 1)};
       if (!luma_in_window(e, x, y, w, h, v)) continue;
       inter_predict(e, 0, x, y, w, h, v, pred);
-      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(mlist, amvp, v, &m, &f));
+      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(lists, v, &m, &f));
       if (best < 0 || cost < best) {
         best = cost;
         best_mv = v;
@@ -185,18 +211,25 @@ static int tu_cycles(int log2, const tq_stat_t *s) {
   if (remaining > n) remaining = n;
   long flags = n < 8 * g ? n : 8 * g;
   long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + flags + g;
-  long bypass = (log2 - 1) / 2 + (n + 3 * g) / 4 + remaining + (capped + remaining) / 2;
+  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + remaining + (capped + remaining) / 2;
   long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
   return (int)(regular + bypass + idle);
 }
 
 static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
   int cycles = tu_cycles(log2, s);
-  if (e->bin_used + cycles + CU_CYCLES * cus_after + BIN_RESERVE <= BIN_BUDGET) {
+  int cu_cycles = e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
+  if (e->bin_used + cycles + cu_cycles * cus_after + BIN_RESERVE <= BIN_BUDGET) {
     e->bin_used += cycles;
     return 1;
   }
   return 0;
+}
+
+/* Frame-bit estimate of the coded sub-block and zero significance flags of a TU */
+static long long sub_block_bits(int log2, const tq_stat_t *s) {
+  int sub_blocks = 1 << (2 * log2 - 4);
+  return 8LL * (s->num_nz < sub_blocks ? s->num_nz : sub_blocks);
 }
 
 /* Quantizes one block of the final pass, applies the guard and reconstructs it */
@@ -209,7 +242,22 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
   for (int j = 0; j < n; j++)
     for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, comp, x + i, y + j) - pred[j * n + i];
   tq_forward(e, resid, log2, dst, qp, intra, q, &st);
-  int keep = st.cbf && guard_keeps(e, log2, &st, cus_after);
+  int keep = 0;
+  if (!st.cbf || e->cu_no_residual) {
+    keep = 0;
+  } else if (comp == 0 && !e->cu_checked) {
+    keep = guard_keeps(e, log2, &st, cus_after);
+    if (keep) e->bit_estimate += sub_block_bits(log2, &st);
+  } else {
+    /* residual that the CU's rate did not count */
+    long long cost = 5 + 2LL * st.num_nz + st.abs_sum + sub_block_bits(log2, &st);
+    if (e->bit_forced || e->bit_estimate + cost + 2LL * cus_after > e->rc.bit_allow) {
+      e->bit_forced = 1;
+    } else if (guard_keeps(e, log2, &st, cus_after)) {
+      keep = 1;
+      e->bit_estimate += cost;
+    }
+  }
   if (keep) {
     dequantize(q, coef, log2, qp, bd);
     inv_transform(coef, resid, log2, dst, bd);
@@ -393,6 +441,16 @@ static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
 static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
 static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
 
+/* Frame-bit guard on the rate of a CU's choice; returns 1 when the CU is forced */
+static int frame_guard_forces(enc_t *e, int rate, int cus_after) {
+  if (e->bit_forced || e->bit_estimate + rate + 2LL * cus_after > e->rc.bit_allow) {
+    e->bit_forced = 1;
+    return 1;
+  }
+  e->bit_estimate += rate;
+  return 0;
+}
+
 static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int n = 1 << cu->log2_size;
   int rx = cu->x8 * 8, ry = cu->y8 * 8;
@@ -414,9 +472,14 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int q = qp + off;
   long long lambda = e->rc.md_lambda;
   int azb_skip = 0;
-  e->bin_used += CU_CYCLES;
+  e->bin_used += e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
 
+  e->cu_checked = intra_only;
+  e->cu_no_residual = 0;
   if (intra_only) {
+    int nxn_bit = n == 8 && e->intra.nxn[node - 5];
+    cu->frame_guard = frame_guard_forces(e, nxn_bit ? 28 : 10, cus_after);
+    e->cu_no_residual = cu->frame_guard;
     cu->pred = PRED_INTRA;
     cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
     int cand4[4][3];
@@ -429,13 +492,16 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     tq_stat_t st;
     mv_t list[MAX_MERGE];
     unsigned long long j_best = 0;
-    int choice = -1, m_best = -1;
+    int choice = -1, m_best = -1, intra_mode = -1, level = cu->guard_level;
+    int rate[4] = {0, 0, 0, 0};
 
     /* skip candidates */
-    merge_list(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, list);
+    pu_lists_t skip_lists;
+    build_lists(e, x0, y0, n, x0, y0, n, n, PART_2Nx2N, 0, &skip_lists);
+    memcpy(list, skip_lists.merge, sizeof(list));
     long satd_best = 0, cost_best = -1;
     for (int m = 0; m < MAX_MERGE; m++) {
-      if (!luma_in_window(e, x0, y0, n, n, list[m])) continue;
+      if (m == skip_lists.merge_block || !luma_in_window(e, x0, y0, n, n, list[m])) continue;
       inter_predict(e, 0, x0, y0, n, n, list[m], pred);
       long satd = satd_block(e, x0, y0, n, n, pred);
       long cost = satd + bitcost(e, index_bits(m));
@@ -451,7 +517,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       if (satd_best < (long)azb_threshold(q) * (n / 8) * (n / 8)) {
         early_skip = 1;
         azb_skip = 1;
-      } else {
+      } else if (level < 6) {
         inter_predict(e, 0, x0, y0, n, n, list[m_best], pred);
         long long d_skip = 0;
         for (int j = 0; j < n; j++)
@@ -464,10 +530,10 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
         if (!st.cbf || st.pzb) {
           early_skip = 1;
         } else {
+          rate[CHOICE_MERGE] = 3 + 1 + 1 + index_bits(m_best) + tu_rate(&st);
           j_best = ((unsigned long long)d_skip << 6) + lambda * (1 + index_bits(m_best));
           choice = CHOICE_SKIP;
-          unsigned long long j_merge = ((unsigned long long)st.dist << 6) +
-                                       lambda * (3 + 1 + 1 + index_bits(m_best) + tu_rate(&st));
+          unsigned long long j_merge = ((unsigned long long)st.dist << 6) + lambda * rate[CHOICE_MERGE];
           if (j_merge < j_best) {
             j_best = j_merge;
             choice = CHOICE_MERGE;
@@ -476,6 +542,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       }
     }
 
+    if (m_best >= 0) rate[CHOICE_SKIP] = 1 + index_bits(m_best);
     cu_t inter = *cu;
     if (!early_skip) {
       /* searched vectors */
@@ -484,27 +551,29 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       inter.part = e->ime.part[node];
       for (int p = 0; p < num_parts(inter.part); p++) {
         int px, py, pw, ph;
-        mv_t mlist[MAX_MERGE], amvp[2];
+        pu_lists_t lists;
         part_geometry(inter.part, n, p, &px, &py, &pw, &ph);
-        merge_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, mlist);
-        amvp_list(e, x0, y0, n, x0 + px, y0 + py, pw, ph, p, amvp);
-        mv_t mv = refine_pu(e, x0 + px, y0 + py, pw, ph, e->ime.pu_mv[node][p], mlist, amvp,
-                            cu->guard_level);
+        build_lists(e, x0, y0, n, x0 + px, y0 + py, pw, ph, inter.part, p, &lists);
+        mv_t mv = refine_pu(e, x0 + px, y0 + py, pw, ph, e->ime.pu_mv[node][p], &lists, cu->guard_level);
         int m, f;
         inter.mv[p] = mv;
-        pu_bits += pu_rate(mlist, amvp, mv, &m, &f);
+        pu_bits += pu_rate(&lists, mv, &m, &f);
         if (m >= 0) {
           inter.merge_flag[p] = 1;
           inter.merge_idx[p] = m;
         } else {
           inter.mvp_flag[p] = f;
-          inter.mvd[p].x = mv.x - amvp[f].x;
-          inter.mvd[p].y = mv.y - amvp[f].y;
+          inter.mvd[p].x = mv.x - lists.amvp[f].x;
+          inter.mvd[p].y = mv.y - lists.amvp[f].y;
         }
         if (!luma_in_window(e, x0 + px, y0 + py, pw, ph, mv)) usable = 0;
         store_pu(e, x0 + px, y0 + py, pw, ph, mv);
       }
-      if (usable) {
+      if (usable && level >= 6) {
+        /* decided without costs: the searched vectors whenever they are usable */
+        rate[CHOICE_INTER] = 3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits;
+        choice = CHOICE_INTER;
+      } else if (usable) {
         int pred_y[32 * 32], block_pred[32 * 32];
         predict_inter(e, &inter, x0, y0, pred_y, NULL, NULL);
         int split = inter.part != PART_2Nx2N;
@@ -520,34 +589,49 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
           dist += st.dist;
           r_coef += tu_rate(&st);
         }
-        unsigned long long j_inter =
-            ((unsigned long long)dist << 6) +
-            lambda * (3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits + r_coef);
+        rate[CHOICE_INTER] = 3 + part_bits(inter.part, n, e->cfg->amp) + pu_bits + r_coef;
+        unsigned long long j_inter = ((unsigned long long)dist << 6) + lambda * rate[CHOICE_INTER];
         if (choice < 0 || j_inter < j_best) {
           j_best = j_inter;
           choice = CHOICE_INTER;
         }
       }
 
-      /* intra 2Nx2N */
-      int mode = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
-      intra_predict(e, 0, x0, y0, cu->log2_size, mode, pred);
-      for (int j = 0; j < n; j++)
-        for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
-      tq_forward(e, resid, cu->log2_size, 0, q, 1, levels, &st);
-      unsigned long long j_intra =
-          ((unsigned long long)st.dist << 6) +
-          lambda * (2 + (n == 8) + mode_bits(e, x0, y0, mode) + 1 + tu_rate(&st));
-      if (choice < 0 || j_intra < j_best) {
-        j_best = j_intra;
+      /* intra 2Nx2N, and at levels 5 and 6 the fallbacks without an intra check */
+      if (level < 5) {
+        intra_mode = refine_intra(e, x0, y0, cu->log2_size, cand, level);
+        intra_predict(e, 0, x0, y0, cu->log2_size, intra_mode, pred);
+        for (int j = 0; j < n; j++)
+          for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, 0, x0 + i, y0 + j) - pred[j * n + i];
+        tq_forward(e, resid, cu->log2_size, 0, q, 1, levels, &st);
+        rate[CHOICE_INTRA] = 2 + (n == 8) + mode_bits(e, x0, y0, intra_mode) + 1 + tu_rate(&st);
+        unsigned long long j_intra = ((unsigned long long)st.dist << 6) + lambda * rate[CHOICE_INTRA];
+        if (choice < 0 || j_intra < j_best) {
+          j_best = j_intra;
+          choice = CHOICE_INTRA;
+        }
+      } else if (choice < 0 && m_best >= 0) {
+        choice = CHOICE_SKIP;
+      } else if (choice < 0) {
+        intra_mode = cand[0];
+        rate[CHOICE_INTRA] = 2 + (n == 8) + mode_bits(e, x0, y0, intra_mode) + 1;
         choice = CHOICE_INTRA;
-        cu->luma_mode[0] = mode;
       }
     } else {
       choice = CHOICE_SKIP;
     }
 
+    /* frame-bit guard: a forced CU becomes skip, or intra without residual */
+    int forced = frame_guard_forces(e, rate[choice], cus_after);
+    if (forced && m_best >= 0) {
+      choice = CHOICE_SKIP;
+    } else if (forced) {
+      choice = CHOICE_INTRA;
+      e->cu_no_residual = 1;
+    }
+
     if (choice == CHOICE_INTRA) {
+      cu->luma_mode[0] = intra_mode;
       cu->pred = PRED_INTRA;
       cu->part = PART_2Nx2N;
       final_intra(e, cu, x0, y0, qp, cus_after, NULL, NULL);
@@ -566,7 +650,9 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       cu->mv[0] = list[m_best];
       final_inter(e, cu, x0, y0, qp, cus_after);
     }
+    cu->frame_guard = forced;
   }
+  e->cu_no_residual = 0;
 
   /* QP delta and QpY */
   int any = cu_any_cbf(cu);
@@ -583,11 +669,16 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
 }
 
 /* Cycle guard charges by log2 size 3, 4, 5 */
-enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 4, LOOP4 = 32, FINAL_NXN = 20, S2_BUDGET = 2850 };
-static const int skip_charge[3] = {36, 46, 116};
-static const int residual_charge[3] = {20, 26, 50};
-static const int cand3_charge[3] = {24, 42, 114};
-static const int final_charge[3] = {30, 50, 130};
+enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 6, LOOP4 = 48, FINAL_NXN = 24, S2_BUDGET = 2850 };
+enum { TOP_LEVEL = 6 };
+static const int skip_charge[3] = {56, 70, 150};
+static const int merge_res_charge[3] = {28, 35, 70};
+static const int inter_res_charge[3] = {30, 40, 70};
+static const int cand3_charge[3] = {24, 50, 160};
+static const int cand1_charge[3] = {12, 24, 60};
+static const int intra_res_charge[3] = {20, 35, 70};
+static const int final_charge[3] = {72, 130, 300};
+static const int final_skip_charge[3] = {24, 32, 100};
 
 static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 28; }
 
@@ -600,7 +691,9 @@ static int cu_charge(enc_t *e, int node, int log2, int level) {
     return CU_BASE + (level < 2) * cand3_charge[s] + final_charge[s];
   }
   int part = e->ime.part[node], n = 1 << log2;
-  int w = CU_BASE + skip_charge[s] + 3 * residual_charge[s] + (level < 2) * cand3_charge[s] + final_charge[s];
+  int w = CU_BASE + skip_charge[s] + final_charge[s] +
+          (level < 6) * (merge_res_charge[s] + inter_res_charge[s]) +
+          (level < 5) * (intra_res_charge[s] + (level < 2 ? cand3_charge[s] : cand1_charge[s]));
   for (int p = 0; p < num_parts(part); p++) {
     int px, py, pw, ph;
     part_geometry(part, n, p, &px, &py, &pw, &ph);
@@ -644,18 +737,20 @@ void md_ctu(enc_t *e) {
 
   t->num_cu = count;
   e->bin_used = 0;
+  e->bit_estimate = 80 * (e->ctu_x == 0);
+  e->bit_forced = 0;
   int log2[16], floor_after = 0, used = CTU_CHARGE;
   for (int i = 0; i < count; i++) {
     int nx, ny, size;
     node_geometry(nodes[i], &nx, &ny, &size);
     log2[i] = size == 32 ? 5 : size == 16 ? 4 : 3;
-    floor_after += cu_charge(e, nodes[i], log2[i], 4);
+    floor_after += cu_charge(e, nodes[i], log2[i], TOP_LEVEL);
   }
   for (int i = 0; i < count; i++) {
     int nx, ny, size, level;
     node_geometry(nodes[i], &nx, &ny, &size);
-    floor_after -= cu_charge(e, nodes[i], log2[i], 4);
-    for (level = 0; level < 4; level++)
+    floor_after -= cu_charge(e, nodes[i], log2[i], TOP_LEVEL);
+    for (level = 0; level < TOP_LEVEL; level++)
       if (used + cu_charge(e, nodes[i], log2[i], level) + floor_after <= S2_BUDGET) break;
     cu_t *cu = &t->cu[i];
     memset(cu, 0, sizeof(*cu));
@@ -664,8 +759,9 @@ void md_ctu(enc_t *e) {
     cu->log2_size = log2[i];
     cu->guard_level = level;
     if (md_cu(e, cu, nodes[i], count - 1 - i))
-      used += CU_BASE + skip_charge[log2[i] - 3] + final_charge[log2[i] - 3];
+      used += CU_BASE + skip_charge[log2[i] - 3] + final_skip_charge[log2[i] - 3];
     else
       used += cu_charge(e, nodes[i], log2[i], level);
   }
+  e->rcs.forced_ctus += e->bit_forced;
 }

@@ -58,6 +58,7 @@ void rc_frame_start(enc_t *e) {
   r->detect = !e->idr && c->rc_mode != RC_FIXED && r->have_previous;
   r->changed = 0;
   r->cut = 0;
+  r->forced_ctus = 0;
   memset(r->bits, 0, sizeof(long long) * ctu_count(e));
 }
 
@@ -70,6 +71,7 @@ void rc_frame_close(enc_t *e) {
   for (int n = 0; n < ctu_count(e); n++) total += r->bits[n];
   long long v1 = clip_low_wins(r->v0 + total - (c->rc_ctu_bits & 0xFFFFFF) * ctu_count(e), 0,
                                0xFFFFFFFFLL);
+  r->v1 = v1;
   r->have_previous = 1;
   if (c->rc_mode == RC_FIXED) {
     r->v0_next = 0;
@@ -79,7 +81,7 @@ void rc_frame_close(enc_t *e) {
   /* frame step from the bits against the next picture's aim */
   long long aim = f - (c->rc_mode == RC_CBR ? v1 >> 1 : v1 >> 3);
   int ratio = 8;
-  if (aim > 0) {
+  if (aim > 0 && 2 * r->forced_ctus < ctu_count(e)) {
     ratio = 0;
     for (int k = 0; k < 8; k++) ratio += 8 * total >= eighths[k] * aim;
   }
@@ -143,7 +145,8 @@ void rc_ctu(enc_t *e) {
   }
   r->q_prev = q;
 
-  /* adaptive offsets and the activity table */
+  /* ROI and adaptive offsets, and the activity table */
+  int roi = e->roi_map ? e->roi_map[n] : 0;
   long act[16], m16[4], m32 = 0;
   block_activity(e, act);
   for (int i = 0; i < 4; i++) {
@@ -154,26 +157,31 @@ void rc_ctu(enc_t *e) {
   for (int b = 0; b < 16; b++) {
     long mean = c->qg_depth == 0 ? m32 : c->qg_depth == 1 ? m16[b >> 2] : act[b];
     int aq = c->aq ? clip3(-3, 3, msb(mean) - 8) : 0;
-    e->rc.qg_qp[b] = legal(e, (long long)q + aq);
+    e->rc.qg_qp[b] = legal(e, (long long)q + roi + aq);
   }
   long previous = r->m32[n];
   r->m32[n] = m32;
   if (r->detect && (m32 >= 2 * previous + 64 || previous >= 2 * m32 + 64)) r->changed++;
 
-  e->rc.ctu_qp = legal(e, q);
+  e->rc.ctu_qp = legal(e, (long long)q + roi);
   e->rc.md_lambda = md_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
   e->rc.ime_lambda = ime_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
 
-  /* frame-bit allowance */
-  if (c->rc_mode == RC_FIXED) {
+  /* frame-bit allowance, with the row headers still to come kept back */
+  if (c->rc_mode == RC_FIXED || e->first_picture) {
     r->allow[n] = 0xFFFFFFFFLL;
   } else {
-    long long cap = c->rc_mode == RC_CBR ? f + (f >> 2) : peak;
-    long long reserve = 8LL * (total - n) + 80LL * (e->ctu_rows - 1 - e->ctu_y);
-    long long free_bits = cap - spent - reserve;
+    long long cap = peak;
+    if (c->rc_mode == RC_CBR) {
+      long long room = f + ctu_bits * total - r->v0;
+      cap = f + (f >> 2) < room ? f + (f >> 2) : room;
+    }
+    int first = e->ctu_x == 0;
+    int rows = e->ctu_rows - e->ctu_y - (first ? 0 : 1);
+    long long free_bits = cap - spent - (8LL * (total - n) + 80LL * rows);
     for (int m = n - 3; m < n; m++)
       if (m >= 0) free_bits -= r->allow[m];
-    long long a = 8 + ((free_bits > 0 ? free_bits : 0) >> 2);
+    long long a = 8 + 80 * first + ((free_bits > 0 ? free_bits : 0) >> 2);
     r->allow[n] = a < 0xFFFFFFFFLL ? a : 0xFFFFFFFFLL;
   }
   e->rc.bit_allow = r->allow[n];

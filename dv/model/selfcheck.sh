@@ -36,6 +36,10 @@ cases=(
   "cbr_cut       128   96 nv12 8 cut        0 rc_mode=cbr:rc_frame_bits=4000:rc_ctu_bits=333:qp=30:min_qp=20"
   "cbr_aq_p010    96   64 p010 5 mandelbrot 0 rc_mode=cbr:rc_frame_bits=1500:rc_ctu_bits=250:qp=36:aq=1:qg_depth=2"
   "vbr_aq        128   64 nv12 5 testsrc2   0 rc_mode=vbr:rc_frame_bits=3000:rc_ctu_bits=375:rc_peak_bits=6000:aq=1:qg_depth=1"
+  "cbr_cut_noise 128   96 nv12 7 cut_noise  0 rc_mode=cbr:rc_frame_bits=3000:rc_ctu_bits=250:qp=32:min_qp=20"
+  "roi_cbr_p010  128   96 p010 4 mandelbrot 0 rc_mode=cbr:rc_frame_bits=4000:rc_ctu_bits=333:qp=30:min_qp=-12:roi=1:aq=1:qg_depth=1"
+  "refresh_nv12  160   96 nv12 9 testsrc2   0 qp=30:refresh_width=1"
+  "refresh_pan   192   64 p010 6 pan        0 qp=32:refresh_width=2"
 )
 
 for entry in "${cases[@]}"; do
@@ -52,11 +56,29 @@ for entry in "${cases[@]}"; do
     fi
   } > "$dir/case.test"
 
+  # ROI map of random offsets, clamped by the model as alr_fetch clamps them
+  if grep -q "^roi = 1" "$dir/case.test"; then
+    python3 -c "import random, sys; random.seed(sys.argv[2]); open(sys.argv[1], 'wb').write(
+      bytes(random.randrange(256) for _ in range(int(sys.argv[3]))))" \
+      "$dir/roi.bin" "$name" $(( ((width + 31) / 32) * ((height + 31) / 32) ))
+    echo "roi_file = roi.bin" >> "$dir/case.test"
+  fi
+
   pix=nv12
   [ "$format" = p010 ] && pix=p010le
   graph="$source=size=${width}x${height}:rate=25"
   if [ "$source" = noise ]; then
     graph="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u"
+  fi
+  if [ "$source" = cut_noise ]; then
+    graph="testsrc2=size=${width}x${height}:rate=25:duration=0.12[a];"
+    graph+="color=c=gray:size=${width}x${height}:rate=25,noise=alls=100:allf=t+u[b];"
+    graph+="[a][b]concat=n=2:v=1:a=0"
+  fi
+  # Whole-sample pan whose vectors point right, toward the refresh band
+  if [ "$source" = pan ]; then
+    graph="mandelbrot=size=$((width + 64))x$((height + 32)):rate=25,"
+    graph+="crop=${width}:${height}:x='5*n':y='16-2*n'"
   fi
   if [ "$source" = cut ]; then
     graph="testsrc2=size=${width}x${height}:rate=25:duration=0.16[a];"
@@ -83,6 +105,38 @@ for entry in "${cases[@]}"; do
   else
     echo "FAIL $name ($(tail -n 1 "$dir/decode.log"))"
     failed=1
+  fi
+
+  # A decoder that joins at a band wrap with other pictures must recover the refreshed area
+  if grep -q "refresh_width = [1-9]" "$dir/case.test"; then
+    if python3 "$here/refresh_check.py" "$model" "$dir/case.test" "$dir/source.yuv" \
+        "$dir/model" > "$dir/refresh.log" 2>&1; then
+      echo "PASS ${name}_recovery"
+    else
+      echo "FAIL ${name}_recovery ($(tail -n 1 "$dir/refresh.log"))"
+      failed=1
+    fi
+  fi
+
+  # Rate target of CBR after the first picture: stream size within F + F/4, buffer within F
+  if grep -q "rc_mode = cbr" "$dir/case.test"; then
+    frame_bits=$(sed -n 's/^rc_frame_bits = //p' "$dir/case.test")
+    verdict=$(awk -v f="$frame_bits" '
+      /^picture / && $2 > 0 {
+        pictures++
+        if (8 * $7 > f + int(f / 4)) over = over " " $2 " (" 8 * $7 " bits)"
+        if ($9 > f) full = full " " $2 " (" $9 ")"
+      }
+      END {
+        if (!pictures) { print "no picture after the first"; exit }
+        if (over != "" || full != "") print "over 1.25 F in" over "; buffer over F in" full
+      }' "$dir/model.log")
+    if [ -z "$verdict" ]; then
+      echo "PASS ${name}_rate"
+    else
+      echo "FAIL ${name}_rate ($verdict)"
+      failed=1
+    fi
   fi
 done
 
