@@ -365,6 +365,14 @@ sets ``forced``, adds nothing, and is coded:
 * otherwise as intra 2N×2N with the mode that step 5 chose and no residual
   (every TU with cbf clear).
 
+At cycle guard levels 5 and 6 (Mode decision page, Cycle guard) the decision
+forms less, and R is what it did form. A CU decided at level 6 without costs
+as inter has R = 3 + the PartMode bits + the rates of its PUs, with no
+``R_coef``. A CU that falls back to intra 2N×2N with candidate 0 has R = 2 +
+[S = 8] + the mode bits of candidate 0 + 1, with no ``R_coef``. The luma TUs
+of both are treated like those of any unforced inter-allowed CU below, so
+they add their D only.
+
 In an inter-allowed CU forcing changes the choice only at step 6, because the
 AZB and merge-residual exits are skip already. Those CUs are still checked,
 so a skip CU can set ``forced`` and a skip CU after it carries the flag.
