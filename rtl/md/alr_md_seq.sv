@@ -889,7 +889,10 @@ module alr_md_seq
               j_merge_q <= CostMax;
               j_inter_q <= inter_ok_now ? '0 : CostMax;
               j_intra_q <= CostMax;
-              state_q   <= SDecide;
+              // One cycle in the cost states, so the frame-bit guard has
+              // registered the rate of this choice before SDecide reads it
+              cost_step_q <= 3'd7;
+              state_q   <= SDecideCost;
             end
           end
         end
@@ -964,6 +967,9 @@ module alr_md_seq
               state_q <= SFinIpCopy;
             end else if (no_intra_check) begin
               state_q <= SPuReq;
+              intra_r_q <= RateW'(3) + RateW'(cu.log2_size == 3'd3) + RateW'(mode_bits(
+                  cand_mode, mpm_q
+              ));
               if (skip_ok_q && !merge_pend_q && merge_zero_q) begin
                 choice_q <= PredSkip;
                 fin_cmd_q <= '0;
