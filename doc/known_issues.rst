@@ -121,7 +121,11 @@ Targets and budgets
   by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps and
   alr_md_guard by 53 ps. The synthesis of alr_tq with its registered inputs
   did not finish, so the 137 ps miss on the path from alr_md's transform job
-  register into alr_tq's 4×4 first stage is not re-measured.
+  register into alr_tq's 4×4 first stage is not re-measured. With column
+  intra refresh in, alr_mrg meets 2,500 ps by 18 ps, alr_intra_rough_decide
+  by 371 ps, alr_fetch_pmv by 437 ps and alr_ime_best by 724 ps, each
+  synthesized alone; alr_fetch, alr_ime and alr_intra_rough as a whole were
+  not synthesized again.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
   long_latency_1080p finished its first picture with a worst row latency of
