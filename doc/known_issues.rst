@@ -124,7 +124,7 @@ Targets and budgets
   register into alr_tq's 4×4 first stage is not re-measured. With column
   intra refresh in, alr_mrg meets 2,500 ps by 18 ps, alr_intra_rough_decide
   by 371 ps, alr_fetch_pmv by 437 ps and alr_ime_best by 724 ps, each
-  synthesized alone; alr_fetch, alr_ime and alr_intra_rough as a whole were
+  synthesized alone (``make synth SYN_TOP=NAME``); alr_fetch, alr_ime and alr_intra_rough as a whole were
   not synthesized again.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
