@@ -184,9 +184,3 @@ reads it another way.
    the 32×32 node is not split or the 16×16 node lies outside the picture.
 #. The ``sao`` line is written for every CTU, all zero when SAO is off.
 #. AzbThr(q) is 2·2^((q − 4)/6) rounded half up.
-#. The frame-bit guard's rate R of an inter-allowed CU at cycle-guard level
-   6, which chooses without a residual pass, is 3 + PartMode bits + the PU
-   rates, with no ``R_coef``. The intra 2N×2N fallback of levels 5 and 6
-   counts 2 + PartMode bits + the mode bits of candidate 0 + 1. The luma
-   TUs of both are kept without a frame-bit check, like those of any other
-   inter-allowed CU.
