@@ -150,16 +150,32 @@ exist because alr_ime (S1) and alr_fme (S2) both read at full rate.
 RAM macros
 ----------
 
-Arrays of up to 4,096 bits are flops. Every larger array is a single-port RAM
-behind the wrapper alr_ram_sp, which tiles it from the ASAP7 single-port macros
-(none of them has a write mask). The wrapper takes the tiling with the fewest
-macros and, among those, the one with the least macro area. The word may be
-split into whole macros of one shape and a last part in a narrower shape, so a
+RAMs sit behind two wrappers: alr_ram_sp (one port) and alr_ram_1r1w (one
+read and one write port). Each wrapper tiles its array from the ASAP7 macros
+of its kind, the single-port fakeram macros (none of them has a write mask)
+or the fakeregfile register files. It takes the tiling with the fewest macros
+and, among those, the one with the least macro area. The word may be split
+into whole macros of one shape and a last part in a narrower shape, so a
 source bank of 64 words of 320 bits is one fakeram7_64x256 and one
 fakeram7_128x64 (the upper 64 bits, half its depth unused) instead of two
-fakeram7_64x256. The simulation models of all single-port macros are listed in
-``rtl/macros_sim.f``, and the unit testbenches run with the macros the wrapper
-selects.
+fakeram7_64x256.
+
+A wrapper uses macros for every array of more than 4,096 bits. A smaller
+array becomes macros when it holds at least 1,024 bits and fills at least
+half of the bits of the macros its tiling takes. Anything else is built from
+flops. The rule keeps the many small tables and queues of the design in
+flops, where a macro would be mostly empty and would only add blockage to the
+floorplan, and it moves dense small arrays into macros, whose area is a
+fraction of the flops they replace. For example, a bank of alr_tq's transpose
+buffers (32 words of 32 bits, 1,024 bits) fills 70% of one
+fakeregfile_32x46 and becomes that macro, while alr_fetch's line of
+predictor vectors (120 words of 34 bits, 4,080 bits) would fill 49.8% of one
+fakeregfile_128x64 and stays in flops. Register-file macros leave a read of
+the word being written in the same cycle undefined, which an assertion of
+alr_ram_1r1w rules out, and their read data is only held for one cycle after
+the read. The simulation models of all macros are listed in
+``rtl/macros_sim.f``, and the unit testbenches run with the macros the
+wrappers select.
 
 Units arrange their banks so that the wrapper gets deep words where the access
 pattern allows. Ring A is read one row bank at a time, so in each of its slot
@@ -190,6 +206,10 @@ banks at once and keeps them apart.
      - Source bank copies (64 × 320, 8)
      - 1 fakeram7_64x256, 1 fakeram7_128x64
      - 16
+   * - alr_tq
+     - Transpose bank halves (32 × 32 with one read and one write port, 128)
+     - 1 fakeregfile_32x46
+     - 128
 
 ``make synth SYN_TOP=alr_fetch`` gives alr_fetch 64 macros (48 fakeram_256x128,
 8 fakeram7_64x256, 8 fakeram7_128x64), where the tiling by depth alone gave

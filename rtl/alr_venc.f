@@ -5,6 +5,7 @@ common/alr_fifo.sv
 common/alr_ram_sp.sv
 common/alr_ram_1r1w.sv
 common/alr_ram_macro.sv
+common/alr_ram_rf_macro.sv
 -F ctl/alr_ctl.f
 -F fetch/alr_fetch.f
 -F ime/alr_ime.f

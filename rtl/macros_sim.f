@@ -14,3 +14,6 @@ macros/fakeram_256x128.sv
 macros/fakeram7_256x256.sv
 macros/fakeram_512x8.sv
 macros/fakeram7_2048x39.sv
+macros/fakeregfile_32x46.sv
+macros/fakeregfile_64x64.sv
+macros/fakeregfile_128x64.sv

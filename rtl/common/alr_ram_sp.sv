@@ -1,9 +1,10 @@
-// Single-port RAM, read data one cycle after the enable. Arrays of up to
-// 4,096 bits are flops. Larger ones are tiled from ASAP7 single-port macros:
-// we take the tiling with the fewest macros and, among those, the least macro
-// area, where the last few bits of the word may sit in a narrower macro of
-// another shape. Macros have no write mask, so a partial write is a
-// read-modify-write in the owning unit.
+// Single-port RAM, read data one cycle after the enable. An array is tiled
+// from ASAP7 single-port macros when it holds more than 4,096 bits, or at
+// least 1,024 bits that fill at least half of the macro bits taken, and is
+// built from flops otherwise. We take the tiling with the fewest macros and,
+// among those, the least macro area, where the last few bits of the word may
+// sit in a narrower macro of another shape. Macros have no write mask, so a
+// partial write is a read-modify-write in the owning unit.
 `include "alr_assert.svh"
 
 module alr_ram_sp #(
@@ -22,7 +23,6 @@ module alr_ram_sp #(
 
   localparam int unsigned Bits = Width * Depth;
   localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam bit UseFlops = (Bits <= 4096);
 
   // Macro shapes, area in units of 0.001 um2
   localparam int unsigned NumShapes = 15;
@@ -115,7 +115,28 @@ module alr_ram_sp #(
     return best;
   endfunction
 
-  if (UseFlops) begin : g_flops
+  // Bits of every macro the tiling takes
+  function automatic longint unsigned tiling_bits(input int unsigned width,
+                                                  input int unsigned depth);
+    int unsigned tiling, main_shape, tail_shape, main_width;
+    longint unsigned bits;
+    tiling = best_tiling(width, depth);
+    main_shape = tiling / NumShapes;
+    tail_shape = tiling % NumShapes;
+    main_width = (width / shape_width(main_shape)) * shape_width(main_shape);
+    bits = longint'(macros_for(main_shape, main_width, depth)) *
+        shape_width(main_shape) * shape_depth(main_shape);
+    if (width > main_width) begin
+      bits += longint'(macros_for(tail_shape, width - main_width, depth)) *
+          shape_width(tail_shape) * shape_depth(tail_shape);
+    end
+    return bits;
+  endfunction
+
+  localparam bit UseMacros = (Bits > 4096) ||
+      ((Bits >= 1024) && (2 * longint'(Bits) >= tiling_bits(Width, Depth)));
+
+  if (!UseMacros) begin : g_flops
     logic [ Width-1:0] mem_q [Depth];
     logic [IndexW-1:0] index;
 

@@ -1,0 +1,33 @@
+// Simulation model of the ASAP7 macro fakeregfile_64x64 (not synthesized)
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem[64];
+
+  // Mask bits at one are written
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // The read data is only good in the cycle after a read, so a design that
+  // leans on it staying put sees unknown values
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+
+endmodule
