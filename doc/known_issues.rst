@@ -146,9 +146,6 @@ Area
   before SAO. The edge filters read and write a segment every cycle and the
   statistics and write-back read three whole rows, which single-port macros
   without write masks do not serve at that rate.
-- alr_tq's transpose buffers are 256 single-port banks of 32 entries by 16
-  bits behind the RAM wrapper. The wrapper builds arrays of up to 4,096 bits
-  from flops, so they are still about 131,000 bits of flops.
 - alr_md_store holds the source and reconstruction copies in flops with wide
   gather multiplexers.
 - The rough intra search runs four engines and finishes in 573 cycles where

@@ -191,16 +191,29 @@ block is written a beat at a time in raster order and read back a beat at a
 time in column order, so read beat j of an N×N block holds columns j·R to
 j·R + R − 1 with R = 32/N, column after column, each from row 0 down.
 
-A buffer has two sets of 32 single-port banks, each bank one sample wide
-and 32 entries deep, all behind the RAM wrapper. One set takes a block while
+The storage works on words of four samples. Word w of a pair of write beats
+(beats 2d and 2d + 1) holds lanes 2w and 2w + 1 of both beats, which is a 2×2
+tile of a 32×32 block and a pair of columns from two rows of a smaller one.
+Every word lies inside one pair of read beats too, so a word is written by two
+consecutive write beats and read by two consecutive read beats. A buffer has
+16 banks, and with M = N/2 and R = 32/N the word w = a·M + c of write pair d
+goes to bank a·M + ((c + R·d) mod M) at entry d. A write pair then fills
+each bank once, and a read pair takes one word from every bank at entries
+that differ from bank to bank. For example, with N = 32 write pair 5 (rows 10
+and 11) goes to entry 5 of banks 5 to 15 and 0 to 4, and read pair 3 (columns
+6 and 7) comes from entry (k − 3) mod 16 of bank k.
+
+Each bank keeps the two halves of its words in separate register-file RAMs
+(32 entries of 32 bits, one read and one write port), so the even beat of a
+write pair writes one RAM and the odd beat the other. Every read beat reads
+both RAMs of every bank and keeps the samples it needs, so the second beat of
+a read pair reads the same words again. The two sets of the ping-pong pair
+are the upper and lower 16 entries of each RAM. One set takes a block while
 the other is read, and a set is written again from the cycle after its last
-beat is read, so blocks of one size stream through at one beat per cycle. A
-short block that follows a long one waits for the long block to be read.
-Sample (r, c) of an N×N block is kept in bank ((r + c) mod N) + N·(r mod R)
-at entry ⌊r/R⌋. A write beat then puts its 32 samples into the 32 banks at
-one entry, and a read beat takes one sample from every bank at entries that
-differ from bank to bank. For example, with N = 32 row 5 goes to entry 5 of
-banks 5 to 31 and 0 to 4, and column 3 comes from entry r of bank r + 3.
+beat is read, so blocks of one size stream through at one beat per cycle and
+the latency is the same as with one bank per lane. A short block that follows
+a long one waits for the long block to be read. The 128 RAMs of alr_tq
+(four buffers of 32) are fakeregfile_32x46 macros.
 
 The bank data pass through a two-entry output queue, and a read is only
 issued when the queue has room for it, so the data on the bank ports is

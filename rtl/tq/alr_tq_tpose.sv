@@ -1,10 +1,10 @@
 // Transpose buffer between the two one-dimensional stages. Blocks are written a
 // beat at a time in raster order and read back a beat at a time in column
-// order, so read beat j holds columns j*R to j*R+R-1 with R = 32/N. The
-// storage is two sets of 32 single-port banks, one sample wide, used in turn:
-// one set takes a block while the other is read. Sample (r, c) of an N×N
-// block sits in bank ((r + c) mod N) + N*(r mod R) at address r/R, so a write
-// beat and a read beat each touch every bank exactly once.
+// order, so read beat j holds columns j*R to j*R+R-1 with R = 32/N. Each RAM
+// word holds a 2×2 tile of the block (two lanes of two consecutive beats), and
+// the tiles are skewed over 16 banks so that a write beat and a read beat touch
+// every bank once. The two sets of a ping-pong pair share each register-file
+// RAM as the top address bit: one set takes a block while the other is read.
 `include "alr_assert.svh"
 
 module alr_tq_tpose
@@ -24,9 +24,12 @@ module alr_tq_tpose
     output tq_meta_t  out_meta_o
 );
 
-  localparam int unsigned Banks = Lanes;
-  localparam int unsigned Entries = 32;
+  localparam int unsigned Banks = Lanes / 2;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned PairW = 4;
+  localparam int unsigned Entries = 2 << PairW;
   localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned WordW = 2 * CoefW;
 
   logic [1:0] full_q;
   logic wr_half_q;
@@ -42,7 +45,6 @@ module alr_tq_tpose
   // Read pipeline: bank read, then gather into a two-entry output queue that
   // always has room for the data on the bank ports
   logic read_valid_q;
-  logic read_half_q;
   logic [4:0] read_beat_q;
   tq_meta_t read_meta_q;
   logic out_pop;
@@ -102,91 +104,110 @@ module alr_tq_tpose
     end
   end
 
-  // Block width N and rows per beat R as shifts
+  // Shifts for an N×N block: R = 32/N rows per beat and M = N/2 words per
+  // row of the word grid
   function automatic logic [2:0] rows_log2(input logic [2:0] log2_size);
     return 3'(5) - log2_size;
   endfunction
 
-  // Bank inputs: a write beat goes to address beat in every bank, lane
-  // g*N + c of the beat into bank ((beat*R + g + c) mod N) + N*g
-  function automatic logic [4:0] write_lane(input logic [2:0] log2_size, input logic [4:0] beat,
-                                            input logic [4:0] bank);
-    logic [4:0] mask;
-    logic [4:0] group;
-    logic [4:0] col;
-    mask  = 5'((6'd1 << log2_size) - 6'd1);
-    group = bank >> log2_size;
-    col   = ((bank & mask) - (beat << rows_log2(log2_size)) - group) & mask;
-    return (group << log2_size) | col;
+  function automatic logic [2:0] words_log2(input logic [2:0] log2_size);
+    return log2_size - 3'(1);
   endfunction
 
-  // Read beat j takes from bank kk + N*p the sample of column j*R + h and row
-  // r, with h = (kk - p) mod R and r = (kk - j*R - h) mod N, at address r/R
-  function automatic logic [4:0] read_addr(input logic [2:0] log2_size, input logic [4:0] beat,
-                                           input logic [4:0] bank);
-    logic [4:0] mask;
-    logic [4:0] rows_mask;
-    logic [4:0] rank;
-    logic [4:0] part;
-    logic [4:0] col_group;
-    logic [4:0] row;
-    mask      = 5'((6'd1 << log2_size) - 6'd1);
-    rows_mask = 5'((6'd1 << rows_log2(log2_size)) - 6'd1);
-    rank      = bank & mask;
-    part      = bank >> log2_size;
-    col_group = (rank - part) & rows_mask;
-    row       = (rank - (beat << rows_log2(log2_size)) - col_group) & mask;
-    return row >> rows_log2(log2_size);
+  // Word taken by bank k from a write beat of pair d: word w holds lanes 2w
+  // and 2w+1, and bank a*M + r takes word a*M + ((r - R*d) mod M)
+  function automatic logic [BankW-1:0] write_word(
+      input logic [2:0] log2_size, input logic [PairW-1:0] pair, input logic [BankW-1:0] bank);
+    logic [BankW-1:0] mask;
+    logic [BankW-1:0] column;
+    mask   = BankW'((5'd1 << words_log2(log2_size)) - 5'd1);
+    column = ((bank & mask) - BankW'(pair << rows_log2(log2_size))) & mask;
+    return (bank & ~mask) | column;
   endfunction
 
-  // Gather: output lane h*N + r takes bank ((r + j*R + h) mod N) + N*(r mod R)
-  function automatic logic [4:0] read_bank(input logic [2:0] log2_size, input logic [4:0] beat,
-                                           input logic [4:0] lane);
-    logic [4:0] mask;
-    logic [4:0] rows_mask;
-    logic [4:0] col_group;
-    logic [4:0] row;
-    logic [4:0] rank;
-    mask      = 5'((6'd1 << log2_size) - 6'd1);
-    rows_mask = 5'((6'd1 << rows_log2(log2_size)) - 6'd1);
-    col_group = lane >> log2_size;
-    row       = lane & mask;
-    rank      = (row + (beat << rows_log2(log2_size)) + col_group) & mask;
-    return rank | ((row & rows_mask) << log2_size);
+  // Pair of write beats read by bank k for read pair j:
+  // ((k mod M) / R - j) mod (M / R)
+  function automatic logic [PairW-1:0] read_entry(
+      input logic [2:0] log2_size, input logic [PairW-1:0] pair, input logic [BankW-1:0] bank);
+    logic [BankW-1:0] mask;
+    mask = BankW'((5'd1 << words_log2(log2_size)) - 5'd1);
+    return PairW'((((bank & mask) >> rows_log2(
+        log2_size
+    )) - pair) & (mask >> rows_log2(
+        log2_size
+    )));
   endfunction
 
-  lane_vec_t wr_data;
-  logic [Banks-1:0][EntryW-1:0] rd_addr;
+  // Source of output lane h*N + row of read beat j: column x = j*R + h lies
+  // in word column x/2 at sample x mod 2, and the row picks the write pair,
+  // the half (which beat of the pair) and the row group inside the beat
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic             half;
+    logic sample;
+  } word_sel_t;
+
+  function automatic word_sel_t read_source(input logic [2:0] log2_size, input logic [4:0] beat,
+                                            input logic [4:0] lane);
+    logic [5:0] size_mask;
+    logic [5:0] group_mask;
+    logic [5:0] word_mask;
+    logic [5:0] row;
+    logic [5:0] column;
+    logic [5:0] pair;
+    logic [5:0] group;
+    word_sel_t sel;
+    size_mask = (6'd1 << log2_size) - 6'd1;
+    group_mask = (6'd1 << rows_log2(log2_size)) - 6'd1;
+    word_mask = (6'd1 << words_log2(log2_size)) - 6'd1;
+    row = 6'(lane) & size_mask;
+    column = (6'(beat) << rows_log2(log2_size)) + (6'(lane) >> log2_size);
+    pair = row >> (rows_log2(log2_size) + 3'd1);
+    group = row & group_mask;
+    sel.sample = column[0];
+    sel.half = row[rows_log2(log2_size)];
+    sel.bank = BankW'((group << words_log2(log2_size)) |
+                      (((column >> 1) + (pair << rows_log2(log2_size))) & word_mask));
+    return sel;
+  endfunction
+
+  // Banks. Bank k keeps its two halves in separate RAMs, so the even beat of a
+  // pair writes one and the odd beat the other, and every read beat reads both
+  // halves of every bank. Entry {set, pair} holds one word.
+  logic [PairW-1:0] wr_pair;
+  logic wr_odd;
+  logic [PairW-1:0] rd_pair;
+  logic [Banks-1:0][WordW-1:0] wr_word;
+  logic [Banks-1:0][EntryW-1:0] rd_entry;
+  logic [Banks-1:0][1:0][WordW-1:0] bank_rdata;
+
+  assign wr_pair = wr_beat_q[4:1];
+  assign wr_odd  = wr_beat_q[0];
+  assign rd_pair = rd_beat_q[4:1];
 
   always_comb begin
     for (int k = 0; k < int'(Banks); k++) begin
-      wr_data[k] = in_i[write_lane(in_meta_i.log2_size, wr_beat_q, 5'(k))];
-      rd_addr[k] = EntryW'(read_addr(meta_q[rd_half_q].log2_size, rd_beat_q, 5'(k)));
+      logic [BankW-1:0] word;
+      word        = write_word(in_meta_i.log2_size, wr_pair, BankW'(k));
+      wr_word[k]  = {in_i[2*word+1], in_i[2*word]};
+      rd_entry[k] = {rd_half_q, read_entry(meta_q[rd_half_q].log2_size, rd_pair, BankW'(k))};
     end
   end
 
-  // Two sets of banks; a set is only ever written or read in one cycle
-  lane_vec_t [1:0] set_rdata;
-
-  for (genvar set = 0; set < 2; set++) begin : g_set
-    logic set_write;
-    logic set_read;
-
-    assign set_write = wr_fire && (wr_half_q == 1'(set));
-    assign set_read  = rd_fire && (rd_half_q == 1'(set));
-
-    for (genvar k = 0; k < Banks; k++) begin : g_bank
-      alr_ram_sp #(
-          .Width(CoefW),
+  for (genvar k = 0; k < Banks; k++) begin : g_bank
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      alr_ram_1r1w #(
+          .Width(WordW),
           .Depth(Entries)
-      ) u_bank (
+      ) u_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .en_i   (set_write || set_read),
-          .we_i   (set_write),
-          .addr_i (set_write ? EntryW'(wr_beat_q) : rd_addr[k]),
-          .wdata_i(wr_data[k]),
-          .rdata_o(set_rdata[set][k])
+          .we_i   (wr_fire && (wr_odd == 1'(half))),
+          .waddr_i({wr_half_q, wr_pair}),
+          .wdata_i(wr_word[k]),
+          .re_i   (rd_fire),
+          .raddr_i(rd_entry[k]),
+          .rdata_o(bank_rdata[k][half])
       );
     end
   end
@@ -203,7 +224,6 @@ module alr_tq_tpose
 
   always_ff @(posedge clk_i) begin
     if (rd_fire) begin
-      read_half_q      <= rd_half_q;
       read_beat_q      <= rd_beat_q;
       read_meta_q      <= meta_q[rd_half_q];
       read_meta_q.last <= rd_last;
@@ -214,7 +234,9 @@ module alr_tq_tpose
 
   always_comb begin
     for (int l = 0; l < int'(Lanes); l++) begin
-      gathered[l] = set_rdata[read_half_q][read_bank(read_meta_q.log2_size, read_beat_q, 5'(l))];
+      word_sel_t sel;
+      sel = read_source(read_meta_q.log2_size, read_beat_q, 5'(l));
+      gathered[l] = bank_rdata[sel.bank][sel.half][sel.sample*CoefW+:CoefW];
     end
   end
 
@@ -275,8 +297,8 @@ module alr_tq_tpose
   // No entry is written before the block in it has been read, and no read
   // leaves the bank ports without a place in the output queue
   `ALR_ASSERT(tpose_no_overwrite, wr_fire |-> !full_q[wr_half_q])
+  `ALR_ASSERT(tpose_sets_apart, wr_fire && full_q[rd_half_q] |-> wr_half_q != rd_half_q)
   `ALR_ASSERT(tpose_read_room, read_valid_q |-> !(&queue_valid_q) || out_pop)
-  `ALR_ASSERT(tpose_one_access, !(wr_fire && rd_fire && wr_half_q == rd_half_q))
   `ALR_COVER(tpose_cover_overlap, wr_fire && rd_fire)
 
 endmodule
