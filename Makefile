@@ -166,6 +166,9 @@ test-model:
 
 # Synthesis of one block at the slow corner, outside CI: make synth SYN_TOP=alr_tq
 SYN_TOP ?= alr_venc
+# In the whole design the units stay modules, so each gets its own cells and area
+SYN_UNITS := alr_ctl alr_fetch alr_ime alr_intra alr_rc alr_fme alr_mrg alr_tq alr_md alr_lf alr_cabac
+SYN_KEEP ?= $(if $(filter alr_venc,$(SYN_TOP)),$(SYN_UNITS))
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD)/synth
