@@ -165,7 +165,7 @@ module alr_tq_tpose
     pair = row >> (rows_log2(log2_size) + 3'd1);
     group = row & group_mask;
     sel.sample = column[0];
-    sel.half = row[rows_log2(log2_size)];
+    sel.half = 1'(row >> rows_log2(log2_size));
     sel.bank = BankW'((group << words_log2(log2_size)) |
                       (((column >> 1) + (pair << rows_log2(log2_size))) & word_mask));
     return sel;
