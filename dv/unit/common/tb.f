@@ -4,5 +4,6 @@
 ../../../rtl/common/alr_ram_sp.sv
 ../../../rtl/common/alr_ram_1r1w.sv
 ../../../rtl/common/alr_ram_macro.sv
+../../../rtl/common/alr_ram_rf_macro.sv
 -F ../../../rtl/macros_sim.f
 tb_common.sv

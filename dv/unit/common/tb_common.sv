@@ -7,6 +7,8 @@ module tb_common;
   localparam int unsigned FifoDepth = 5;
   localparam int unsigned RamWidth = 100;
   localparam int unsigned RamDepth = 600;
+  localparam int unsigned RfWidth = 100;
+  localparam int unsigned RfDepth = 150;
   localparam int unsigned Cycles = 20000;
 
   logic clk = 1'b0;
@@ -67,6 +69,32 @@ module tb_common;
       .rdata_o(ram_rdata)
   );
 
+  // Register file deep and wide enough to tile macros in both directions
+  logic               rf_we;
+  logic [7:0]         rf_waddr;
+  logic [RfWidth-1:0] rf_wdata;
+  logic               rf_re;
+  logic [7:0]         rf_raddr;
+  logic [RfWidth-1:0] rf_rdata;
+  logic [RfWidth-1:0] rf_model[RfDepth];
+  logic               rf_written[RfDepth];
+  logic               rf_read_pending;
+  logic [7:0]         rf_read_addr;
+
+  alr_ram_1r1w #(
+      .Width(RfWidth),
+      .Depth(RfDepth)
+  ) u_rf (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .we_i   (rf_we),
+      .waddr_i(rf_waddr),
+      .wdata_i(rf_wdata),
+      .re_i   (rf_re),
+      .raddr_i(rf_raddr),
+      .rdata_o(rf_rdata)
+  );
+
   function automatic logic [RamWidth-1:0] random_word();
     logic [RamWidth-1:0] word;
     for (int i = 0; i < RamWidth; i += 32) begin
@@ -92,6 +120,16 @@ module tb_common;
     for (int i = 0; i < RamDepth; i++) begin
       ram_written[i] = 1'b0;
     end
+    rf_we = 1'b0;
+    rf_waddr = '0;
+    rf_wdata = '0;
+    rf_re = 1'b0;
+    rf_raddr = '0;
+    rf_read_pending = 1'b0;
+    rf_read_addr = '0;
+    for (int i = 0; i < RfDepth; i++) begin
+      rf_written[i] = 1'b0;
+    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -101,6 +139,12 @@ module tb_common;
       // Check the previous cycle's RAM read
       if (read_pending && ram_written[read_addr] && ram_rdata !== ram_model[read_addr]) begin
         $error("ram read at %0d: got %h, expected %h", read_addr, ram_rdata, ram_model[read_addr]);
+        errors++;
+      end
+
+      if (rf_read_pending && rf_written[rf_read_addr] && rf_rdata !== rf_model[rf_read_addr]) begin
+        $error("register file read at %0d: got %h, expected %h", rf_read_addr, rf_rdata,
+               rf_model[rf_read_addr]);
         errors++;
       end
 
@@ -126,6 +170,14 @@ module tb_common;
       ram_we = ($urandom_range(0, 99) < 40);
       ram_addr = 10'($urandom_range(0, RamDepth - 1));
       ram_wdata = random_word();
+      rf_we = ($urandom_range(0, 99) < 50);
+      rf_waddr = 8'($urandom_range(0, RfDepth - 1));
+      rf_wdata = RfWidth'(random_word());
+      rf_re = ($urandom_range(0, 99) < 60);
+      rf_raddr = 8'($urandom_range(0, RfDepth - 1));
+      if (rf_we && rf_re && rf_raddr == rf_waddr) begin
+        rf_raddr = 8'((int'(rf_raddr) + 1) % RfDepth);
+      end
 
       // Model update at the coming edge
       @(posedge clk);
@@ -134,6 +186,12 @@ module tb_common;
       if (ram_en && ram_we) begin
         ram_model[ram_addr] = ram_wdata;
         ram_written[ram_addr] = 1'b1;
+      end
+      rf_read_pending = rf_re;
+      rf_read_addr = rf_raddr;
+      if (rf_we) begin
+        rf_model[rf_waddr] = rf_wdata;
+        rf_written[rf_waddr] = 1'b1;
       end
       if (clear) begin
         fifo_model.delete();
