@@ -1,8 +1,6 @@
 // Register file with one read and one write port, read data one cycle after
-// the read enable. The array is tiled from the ASAP7 register-file macros when
-// it holds more than 4,096 bits, or at least 1,024 bits that fill at least half
-// of the macro bits taken, and is built from flops otherwise. Tiling follows
-// alr_ram_sp: fewest macros, then least area, with a narrower tail shape.
+// the read enable. Arrays are tiled from the ASAP7 register-file macros by the
+// rule of alr_ram_tiling.svh and built from flops otherwise.
 `include "alr_assert.svh"
 
 module alr_ram_1r1w #(
@@ -49,63 +47,10 @@ module alr_ram_1r1w #(
     endcase
   endfunction
 
-  function automatic int unsigned macros_for(input int unsigned shape, input int unsigned width,
-                                             input int unsigned depth);
-    return ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  function automatic longint unsigned tiling_cost(input int unsigned count,
-                                                  input longint unsigned area);
-    return (longint'(count) << 40) + area;
-  endfunction
-
-  function automatic int unsigned best_tiling(input int unsigned width, input int unsigned depth);
-    longint unsigned best_cost, cost, main_area, tail_area;
-    int unsigned best, full, rest, main_count, tail_count;
-    best_cost = '1;
-    best = 0;
-    for (int unsigned main_shape = 0; main_shape < NumShapes; main_shape++) begin
-      full = width / shape_width(main_shape);
-      rest = width - full * shape_width(main_shape);
-      main_count = full * ((depth + shape_depth(main_shape) - 1) / shape_depth(main_shape));
-      for (int unsigned tail_shape = 0; tail_shape < NumShapes; tail_shape++) begin
-        tail_count = (rest == 0) ? 0 : macros_for(tail_shape, rest, depth);
-        main_area = longint'(main_count) * shape_area(main_shape);
-        tail_area = longint'(tail_count) * shape_area(tail_shape);
-        cost = tiling_cost(main_count + tail_count, main_area + tail_area);
-        if (cost < best_cost) begin
-          best_cost = cost;
-          best = main_shape * NumShapes + tail_shape;
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  // Bits of every macro the tiling takes
-  function automatic longint unsigned tiling_bits(input int unsigned width,
-                                                  input int unsigned depth);
-    int unsigned tiling, main_shape, tail_shape, main_width;
-    longint unsigned bits;
-    tiling = best_tiling(width, depth);
-    main_shape = tiling / NumShapes;
-    tail_shape = tiling % NumShapes;
-    main_width = (width / shape_width(main_shape)) * shape_width(main_shape);
-    bits = longint'(macros_for(main_shape, main_width, depth)) *
-        shape_width(main_shape) * shape_depth(main_shape);
-    if (width > main_width) begin
-      bits += longint'(macros_for(tail_shape, width - main_width, depth)) *
-          shape_width(tail_shape) * shape_depth(tail_shape);
-    end
-    return bits;
-  endfunction
-
-  localparam bit UseMacros = (Bits > 4096) ||
-      ((Bits >= 1024) && (2 * longint'(Bits) >= tiling_bits(Width, Depth)));
+  `include "alr_ram_tiling.svh"
 
   if (!UseMacros) begin : g_flops
-    logic [ Width-1:0] mem_q      [Depth];
+    logic [ Width-1:0] mem_q       [Depth];
     logic [IndexW-1:0] write_index;
     logic [IndexW-1:0] read_index;
 
