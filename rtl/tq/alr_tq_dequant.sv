@@ -43,7 +43,7 @@ module alr_tq_dequant
   always_ff @(posedge clk_i) begin
     if (en) begin
       logic signed [ProdW-1:0] scale;
-      scale = ProdW'({level_scale(qp_mod6(in_meta_i.qp)), 4'd0}) <<< qp_div6(in_meta_i.qp);
+      scale = ProdW'({level_scale(in_meta_i.qp_rem), 4'd0}) <<< in_meta_i.qp_per;
       meta_q[0] <= in_meta_i;
       for (int l = 0; l < Lanes; l++) begin
         prod_q[l] <= ProdW'($signed(in_i[l])) * scale;
@@ -69,6 +69,7 @@ module alr_tq_dequant
   assign out_meta_o  = meta_q[1];
 
   `ALR_ASSERT_KNOWN(dequant_valid_known, in_valid_i)
-  `ALR_ASSERT(dequant_qp_range, in_valid_i |-> in_meta_i.qp <= 7'd63)
+  `ALR_ASSERT(dequant_qp_range,
+              in_valid_i |-> in_meta_i.qp_rem <= 3'd5 && in_meta_i.qp_per <= 4'd10)
 
 endmodule

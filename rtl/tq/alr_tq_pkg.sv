@@ -9,14 +9,17 @@ package alr_tq_pkg;
   localparam int unsigned AbsSumW = 20;
   localparam int unsigned NumNzW = 11;
 
-  // Sideband travelling with every beat
+  // Sideband travelling with every beat. The qp is split into qp / 6 and qp
+  // mod 6 when a block is admitted, which keeps the division off the paths
+  // into the multipliers.
   typedef struct packed {
-    logic [2:0]     log2_size;
-    logic [3:0]     bit_depth;
-    logic [QpW-1:0] qp;
-    logic           intra;
-    logic           dst;
-    logic           last;
+    logic [2:0] log2_size;
+    logic [3:0] bit_depth;
+    logic [3:0] qp_per;
+    logic [2:0] qp_rem;
+    logic       intra;
+    logic       dst;
+    logic       last;
   } tq_meta_t;
 
   typedef logic signed [Lanes-1:0][CoefW-1:0] lane_vec_t;
@@ -177,7 +180,8 @@ package alr_tq_pkg;
     tq_meta_t meta;
     meta.log2_size = log2_size;
     meta.bit_depth = bit_depth;
-    meta.qp        = qp;
+    meta.qp_per    = qp_div6(qp);
+    meta.qp_rem    = qp_mod6(qp);
     meta.intra     = intra;
     meta.dst       = dst;
     meta.last      = last;

@@ -56,7 +56,7 @@ module alr_tq_quant
         value = (CoefW + 1)'($signed(in_i[l]));
         magnitude = CoefW'(value < 0 ? -value : value);
         neg_q[l]  <= value < 0;
-        prod_q[l] <= ProdW'(magnitude) * ProdW'(quant_scale(qp_mod6(in_meta_i.qp)));
+        prod_q[l] <= ProdW'(magnitude) * ProdW'(quant_scale(in_meta_i.qp_rem));
       end
     end
   end
@@ -66,7 +66,7 @@ module alr_tq_quant
     if (en) begin
       logic [4:0] qbits;
       logic [ProdW-1:0] offset;
-      qbits = 5'd14 + 5'(qp_div6(meta_q[0].qp)) + 5'd15 - 5'(meta_q[0].bit_depth) -
+      qbits = 5'd14 + 5'(meta_q[0].qp_per) + 5'd15 - 5'(meta_q[0].bit_depth) -
           5'(meta_q[0].log2_size);
       offset = (meta_q[0].intra ? ProdW'(171) : ProdW'(85)) << (qbits - 5'd9);
       meta_q[1] <= meta_q[0];
@@ -85,6 +85,6 @@ module alr_tq_quant
   assign out_meta_o  = meta_q[1];
 
   `ALR_ASSERT_KNOWN(quant_valid_known, in_valid_i)
-  `ALR_ASSERT(quant_qp_range, in_valid_i |-> in_meta_i.qp <= 7'd63)
+  `ALR_ASSERT(quant_qp_range, in_valid_i |-> in_meta_i.qp_rem <= 3'd5 && in_meta_i.qp_per <= 4'd10)
 
 endmodule

@@ -56,7 +56,7 @@ module alr_tq_stats
       logic [5:0] nonzero;
       logic [AbsSumW-1:0] magnitude_sum;
       logic big;
-      scale = 40'({level_scale(qp_mod6(meta_i.qp)), 4'd0}) <<< qp_div6(meta_i.qp);
+      scale = 40'({level_scale(meta_i.qp_rem), 4'd0}) <<< meta_i.qp_per;
       nonzero = '0;
       magnitude_sum = '0;
       big = 1'b0;
