@@ -206,14 +206,34 @@ banks at once and keeps them apart.
      - Source bank copies (64 × 320, 8)
      - 1 fakeram7_64x256, 1 fakeram7_128x64
      - 16
+   * - alr_rc
+     - CTU activity by coding index (2,048 × 15, 1)
+     - 1 fakeram7_2048x39
+     - 1
    * - alr_tq
      - Transpose bank halves (32 × 32 with one read and one write port, 128)
      - 1 fakeregfile_32x46
      - 128
+   * - alr_md
+     - Coefficient banks (48 × 256, 6)
+     - 1 fakeram7_64x256
+     - 6
+   * - alr_md
+     - Reconstruction banks (64 × 320, 2)
+     - 1 fakeram7_64x256, 1 fakeram7_128x64
+     - 4
+   * - alr_md
+     - Row above, per CTU column (60 × 912, 1)
+     - 4 fakeram7_64x256
+     - 4
+   * - alr_lf
+     - Line buffer (241 × 915, 1)
+     - 4 fakeram7_256x256
+     - 4
 
-``make synth SYN_TOP=alr_fetch`` gives alr_fetch 64 macros (48 fakeram_256x128,
-8 fakeram7_64x256, 8 fakeram7_128x64), where the tiling by depth alone gave
-112.
+``make synth`` gives the whole design these 211 macros. In alr_fetch the
+tiling by width and depth takes 64 macros where the tiling by depth alone
+took 112.
 
 Arrays over 4,096 bits are kept in flops in these places, each for its
 access pattern:

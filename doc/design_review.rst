@@ -188,13 +188,16 @@ run that covers it, or says that it is still to be written.
        are read. With single-port macros a read and a write meet in one
        cycle and the transform runs at half rate.
      - medium
-     - Each transpose buffer is a ping-pong pair of single-port bank sets.
-       One set takes a block while the other is read, and a set is written
-       again only once its last beat has been read. Each set has 32 banks,
-       skewed so that a row write and a column read touch every bank once
-       (Transform document, Transpose buffers). An assertion checks that no
-       set is written while it holds an unread block, and another that a set
-       is never read and written in one cycle.
+     - Each transpose buffer is a ping-pong pair of bank sets in
+       register-file macros (one read and one write port), the two sets
+       being the two halves of every macro. One set takes a block while the
+       other is read, and a set is written again only once its last beat has
+       been read. Each word holds a 2×2 tile, and the tiles are skewed over 16
+       banks so that a row write and a column read touch every bank once
+       (Transform document, Transpose buffers). Assertions check that no set
+       is written while it holds an unread block, that a write never goes to
+       the set being read, and that no macro word is read and written in one
+       cycle.
      - alr_tq testbench: blocks of each size back to back at one beat per
        cycle in both directions, with the assertions.
    * - RR-5

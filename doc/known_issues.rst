@@ -109,14 +109,14 @@ Targets and budgets
   the model's i64_nv12 self-check case (testsrc2, QP 32) 4 of 39 coded luma
   TUs lose their residual. The guard sees only that a CU starts, not its
   kind. The 2,850-cycle budget holds only while both outputs keep up.
-- Synthesis of the whole design was not run on this state. Unit by unit at
-  the slow corner (``make synth SYN_TOP=NAME``, synthesis's own layout
-  estimate): alr_fme meets 2,500 ps by 17 ps (322,657 cells, 43,538
-  registers), alr_fetch by 0 ps (100,862 cells, 64 macros), alr_intra_rough
-  by 16 ps, alr_lf by 71 ps, alr_rc by 68 ps, alr_cabac by 18 ps and
-  alr_md_guard by 53 ps. The synthesis of alr_tq with its registered inputs
-  did not finish, so the 137 ps miss on the path from alr_md's transform job
-  register into alr_tq's 4×4 first stage is not re-measured.
+- The whole design meets 2,500 ps at the slow corner with only 10 ps to
+  spare by synthesis's own layout estimate (``make synth``), which the
+  layout can move by a few percent. The worst path runs from alr_md's
+  sequencer state into alr_fme's issue decode register. The previous miss on
+  the path from alr_md's transform job register into alr_tq's 4×4 first
+  stage is gone now that alr_tq registers its inputs. The figures per unit
+  are in the README. Place and route (``make pnr``) is not written yet, so
+  no corner has been timed after layout and hold is not checked.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
   long_latency_1080p finished its first picture with a worst row latency of
@@ -145,9 +145,17 @@ Area
   gives 43,087 registers and 256,958 cells, against 24,354 and 104,751
   before SAO. The edge filters read and write a segment every cycle and the
   statistics and write-back read three whole rows, which single-port macros
-  without write masks do not serve at that rate.
+  without write masks do not serve at that rate. The register-file macros do
+  have a write mask, and eight row banks (row mod 8) of whole 38-sample rows
+  would serve every access of the filters, the statistics, the write-back and
+  the load with one access per bank, but not the move of the six right
+  columns to the left at the start of a CTU, which touches every row. Such
+  banks would also use 5 of the 32 entries of each macro, so they would save
+  multiplexers rather than area, and every reader of the array would see its
+  data one cycle later. This has not been built.
 - alr_md_store holds the source and reconstruction copies in flops with wide
-  gather multiplexers.
+  gather multiplexers. alr_md is 1,717,099 of the 3,634,510 cells and
+  102,468 of the 361,917 registers of the whole design (``make synth``).
 - The rough intra search runs four engines and finishes in 573 cycles where
   S1 allows 2,300. One engine is estimated at about 2,105 cycles, which has
   not been measured.
@@ -168,6 +176,11 @@ Weaknesses found by probes or by reasoning
 - The cycle guard's charges are upper bounds only for P CTUs in the md unit
   test, and no assertion compares measured and charged cycles.
 - alr_md_seq is 1,246 lines, above the 600-line split.
+- The register-file macros (fakeregfile) take a write mask, which the
+  wrapper ties to all ones. The PDK's Liberty does not say which level of a
+  mask bit writes, and our simulation models take one as write. If the macro
+  writes on zero, every write to alr_tq's transpose buffers would be lost.
+  This must be checked against the macro's own documentation before layout.
 - Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
   alr_md_record, alr_md_seq, alr_md_store and alr_md_sres can pass the end
   of their arrays. Their indices are in range by construction but not

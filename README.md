@@ -90,7 +90,31 @@ otherwise. Misses are explained in the Known issues document.
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
 | Formal proofs passing | 14 | not run on this state | `make formal` |
 | Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | met, 10 ps to spare | `make synth` |
+
+Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
+cells with the RAM macros as library cells, with each unit kept as a module)
+gives the figures below. Area is in µm² and includes the macros. The worst
+path runs from alr_md's sequencer state (`u_md/u_seq.state_q`) to alr_fme's
+issue decode register (`u_fme/u_issue.dec_q`) and meets the 2,500 ps clock
+with 10 ps to spare, by synthesis's own layout estimate. The run took 30
+minutes on two threads and 11.9 GB of memory.
+
+| Unit | Cells | Registers | Macros | Area |
+|---|---|---|---|---|
+| alr_ctl | 7,415 | 1,829 | 0 | 1,218 |
+| alr_fetch | 99,544 | 20,720 | 64 | 95,420 |
+| alr_ime | 123,978 | 32,534 | 0 | 19,724 |
+| alr_intra | 530,620 | 56,271 | 0 | 72,355 |
+| alr_rc | 16,318 | 2,781 | 1 | 5,661 |
+| alr_fme | 318,070 | 43,516 | 0 | 45,350 |
+| alr_mrg | 2,807 | 513 | 0 | 390 |
+| alr_tq | 533,449 | 52,488 | 128 | 86,701 |
+| alr_md | 1,717,099 | 102,468 | 14 | 241,033 |
+| alr_lf | 255,475 | 43,063 | 4 | 48,080 |
+| alr_cabac | 29,403 | 5,732 | 0 | 4,261 |
+| Top level | 332 | 2 | 0 | 52 |
+| Whole design | 3,634,510 | 361,917 | 211 | 620,245 |
 
 ## Building and testing
 
