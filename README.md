@@ -45,8 +45,8 @@ What the RTL does today:
   four-CTU lag, with an IDR rule, scene-cut detection, adaptive quantization
   per quantization group, ROI offsets and the frame-bit allowance (alr_rc).
 - Forward and inverse transforms 4×4 to 32×32 with the 4×4 DST, flat
-  quantization, distortion and PZB statistics, banked transpose buffers and a
-  release handshake for the inverse path (alr_tq).
+  quantization, distortion and PZB statistics, transpose buffers in
+  register-file macros and a release handshake for the inverse path (alr_tq).
 - 8-tap luma and 4-tap chroma interpolation, the 8×8 SATD engine and the
   nine-point refinement command (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
