@@ -115,7 +115,9 @@ Targets and budgets
   sequencer state into alr_fme's issue decode register. The previous miss on
   the path from alr_md's transform job register into alr_tq's 4×4 first
   stage is gone now that alr_tq registers its inputs. The figures per unit
-  are in the README. Place and route (``make pnr``) is not written yet, so
+  are in the README. alr_tq alone (``make synth SYN_TOP=alr_tq``) now
+  finishes in under three minutes, with 548,520 cells, 53,538 registers,
+  128 macros and 41 ps to spare. Place and route (``make pnr``) is not written yet, so
   no corner has been timed after layout and hold is not checked.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
