@@ -208,6 +208,16 @@ Targets and budgets
   by 371 ps, alr_fetch_pmv by 437 ps and alr_ime_best by 724 ps, each
   synthesized alone (``make synth SYN_TOP=NAME``); alr_fetch, alr_ime and alr_intra_rough as a whole were
   not synthesized again.
+- The whole design meets 2,500 ps at the slow corner with only 10 ps to
+  spare by synthesis's own layout estimate (``make synth``), which the
+  layout can move by a few percent. The worst path runs from alr_md's
+  sequencer state into alr_fme's issue decode register. The previous miss on
+  the path from alr_md's transform job register into alr_tq's 4×4 first
+  stage is gone now that alr_tq registers its inputs. The figures per unit
+  are in the README. alr_tq alone (``make synth SYN_TOP=alr_tq``) now
+  finishes in under three minutes, with 548,520 cells, 53,538 registers,
+  128 macros and 41 ps to spare. Place and route (``make pnr``) is not written yet, so
+  no corner has been timed after layout and hold is not checked.
 - Full-size runs (``make test-long``) were made on the design before
   fractional refinement, SAO and rate control were merged.
   long_latency_1080p finished its first picture with a worst row latency of
@@ -236,12 +246,17 @@ Area
   gives 43,087 registers and 256,958 cells, against 24,354 and 104,751
   before SAO. The edge filters read and write a segment every cycle and the
   statistics and write-back read three whole rows, which single-port macros
-  without write masks do not serve at that rate.
-- alr_tq's transpose buffers are 256 single-port banks of 32 entries by 16
-  bits behind the RAM wrapper. The wrapper builds arrays of up to 4,096 bits
-  from flops, so they are still about 131,000 bits of flops.
+  without write masks do not serve at that rate. The register-file macros do
+  have a write mask, and eight row banks (row mod 8) of whole 38-sample rows
+  would serve every access of the filters, the statistics, the write-back and
+  the load with one access per bank, but not the move of the six right
+  columns to the left at the start of a CTU, which touches every row. Such
+  banks would also use 5 of the 32 entries of each macro, so they would save
+  multiplexers rather than area, and every reader of the array would see its
+  data one cycle later. This has not been built.
 - alr_md_store holds the source and reconstruction copies in flops with wide
-  gather multiplexers.
+  gather multiplexers. alr_md is 1,717,099 of the 3,634,510 cells and
+  102,468 of the 361,917 registers of the whole design (``make synth``).
 - The rough intra search runs four engines and finishes in 573 cycles where
   S1 allows 2,300. One engine is estimated at about 2,105 cycles, which has
   not been measured.
@@ -266,6 +281,14 @@ Weaknesses found by probes or by reasoning
   the margin of others. The closest margins seen are 7 cycles (8×8 two-PU
   CUs at level 5) and 9 cycles (8×8 2N×2N at level 6).
 - alr_md_seq is 1,340 lines, above the 600-line split.
+- The cycle guard's charges are upper bounds only for P CTUs in the md unit
+  test, and no assertion compares measured and charged cycles.
+- alr_md_seq is 1,246 lines, above the 600-line split.
+- The register-file macros (fakeregfile) take a write mask, which the
+  wrapper ties to all ones. The PDK's Liberty does not say which level of a
+  mask bit writes, and our simulation models take one as write. If the macro
+  writes on zero, every write to alr_tq's transpose buffers would be lost.
+  This must be checked against the macro's own documentation before layout.
 - Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
   alr_md_record, alr_md_seq, alr_md_store and alr_md_sres can pass the end
   of their arrays. Their indices are in range by construction but not

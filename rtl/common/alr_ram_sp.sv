@@ -1,9 +1,9 @@
-// Single-port RAM, read data one cycle after the enable. Arrays of up to
-// 4,096 bits are flops. Larger ones are tiled from ASAP7 single-port macros:
-// we take the tiling with the fewest macros and, among those, the least macro
-// area, where the last few bits of the word may sit in a narrower macro of
-// another shape. Macros have no write mask, so a partial write is a
-// read-modify-write in the owning unit.
+// Single-port RAM, read data one cycle after the enable. Arrays are tiled from
+// the ASAP7 single-port macros by the rule of alr_ram_tiling.svh and built from
+// flops otherwise. We take the tiling with the fewest macros and, among those,
+// the least macro area, where the last few bits of the word may sit in a
+// narrower macro of another shape. Macros have no write mask, so a partial
+// write is a read-modify-write in the owning unit.
 `include "alr_assert.svh"
 
 module alr_ram_sp #(
@@ -22,7 +22,6 @@ module alr_ram_sp #(
 
   localparam int unsigned Bits = Width * Depth;
   localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam bit UseFlops = (Bits <= 4096);
 
   // Macro shapes, area in units of 0.001 um2
   localparam int unsigned NumShapes = 15;
@@ -78,44 +77,9 @@ module alr_ram_sp #(
     endcase
   endfunction
 
-  function automatic int unsigned macros_for(input int unsigned shape, input int unsigned width,
-                                             input int unsigned depth);
-    return ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
+  `include "alr_ram_tiling.svh"
 
-  // Count in the upper bits, so fewer macros always win over less area
-  function automatic longint unsigned tiling_cost(input int unsigned count,
-                                                  input longint unsigned area);
-    return (longint'(count) << 40) + area;
-  endfunction
-
-  // Best tiling as {main shape, tail shape}. The main shape takes the whole
-  // macros that fit in the word and the tail shape the bits left over.
-  function automatic int unsigned best_tiling(input int unsigned width, input int unsigned depth);
-    longint unsigned best_cost, cost, main_area, tail_area;
-    int unsigned best, full, rest, main_count, tail_count;
-    best_cost = '1;
-    best = 0;
-    for (int unsigned main_shape = 0; main_shape < NumShapes; main_shape++) begin
-      full = width / shape_width(main_shape);
-      rest = width - full * shape_width(main_shape);
-      main_count = full * ((depth + shape_depth(main_shape) - 1) / shape_depth(main_shape));
-      for (int unsigned tail_shape = 0; tail_shape < NumShapes; tail_shape++) begin
-        tail_count = (rest == 0) ? 0 : macros_for(tail_shape, rest, depth);
-        main_area = longint'(main_count) * shape_area(main_shape);
-        tail_area = longint'(tail_count) * shape_area(tail_shape);
-        cost = tiling_cost(main_count + tail_count, main_area + tail_area);
-        if (cost < best_cost) begin
-          best_cost = cost;
-          best = main_shape * NumShapes + tail_shape;
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  if (UseFlops) begin : g_flops
+  if (!UseMacros) begin : g_flops
     logic [ Width-1:0] mem_q [Depth];
     logic [IndexW-1:0] index;
 
