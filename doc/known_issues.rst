@@ -44,11 +44,16 @@ Failing tests
        mosaic tests also reach MAX_SLOT 3,448 and 3,607. Stream, trace and
        decode equal the model.
    * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64
-     - The testbench trace prints wrong CTU positions for the CTUs of the
-       first picture (for example x 56 where the model has 0), while every
-       CU line, the stream and the decode equal the model. The position is
-       taken from the S4 token through a hierarchical reference. The cause is
-       not found.
+     - The SAO record in ``sao_param`` that alr_cabac reads keeps random
+       start values in some fields under Verilator, in every CTU of the run
+       (for example Cb band 7 with offsets 30, 26, 25 and 9 where the stream
+       codes band 19 with −2, 0, −4 and −4, and nonzero fields with SAO
+       off), against the SAO record table of the Loop filter page. The
+       stream, the decode and every CU line equal the model. The same binary
+       with every flop started at 0 gives a trace equal to the model, and so
+       does the simulator on bottom_64x80. The wrong CTU positions that these
+       tests showed before came from the S4 token, which the testbench no
+       longer reads.
    * - mutant-M13, M16, M18, M23, M30
      - Survive their catching tests. M13 (QP prediction) cannot show at fixed
        QP with an all-zero ROI map, so it needs an AQ or ROI top-level test.

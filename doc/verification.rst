@@ -41,6 +41,31 @@ Module                   Role
                          watchdog and the status file
 =======================  ====================================================
 
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+The testbench sees the design at its ports and, beyond them, at these nets of
+``alr_venc`` only, which the Internal interfaces page defines:
+
+=========================  ==================================================
+Net                        Used for
+=========================  ==================================================
+``slot_start``             Slot lengths and the trace's slot boundaries
+``tokens[1..4].valid``     Whether a slot holds a CTU past S0, and whether
+                           S4 holds one
+``tokens[4].syn_bank``,    The banks that alr_cabac reads
+``tokens[4].sao_bank``
+``syn_rd_valid``,          The CU records as alr_cabac reads them
+``syn_rd_idx``,
+``syn_rd_cu``
+``ctu_syn``, ``sao_param`` The CTU record and the SAO parameters
+=========================  ==================================================
+
+Every other field of a token is left alone. The position and index of a CTU
+in the trace are counted by the testbench, because CTUs reach S4 in raster
+order, one per slot that holds a valid S4 token, and the count restarts at
+every doorbell.
+
 Right after each block reset the main sequence reads the identification,
 control, status, ``PIC_SIZE``, ``QP``, ``CODING`` and ring pointer registers
 and compares their reset values, then programs the static registers, and then runs one picture at a
@@ -220,7 +245,9 @@ coding order, all frames in one file, one record a line:
 
 The RTL side of the trace is taken where alr_cabac reads the records, so it
 shows what is coded. The CTU record and the SAO parameters are sampled at the
-first record read of the slot, and each CU at the first read of its index. A
+first record read of the slot, and each CU at the first read of its index.
+``IDX`` counts the CTU records of the picture from 0, and ``X`` and ``Y`` are
+``IDX`` modulo and divided by the CTU columns. A
 CU that alr_cabac never reads in its slot is written as ``cu missing``, which
 makes the trace check fail at that line. The RTL prints the raw field values,
 so a field that does not apply must be written as 0 by alr_md.

@@ -6,7 +6,7 @@ module alr_tb_trace
     input logic             clk_i,
     input logic             rst_ni,
     input logic             slot_start_i,
-    input ctu_token_t       token_i,
+    input logic             token_valid_i,
     input logic             syn_rd_valid_i,
     input logic       [3:0] syn_rd_idx_i,
     input cu_syn_t          syn_rd_cu_i,
@@ -15,7 +15,8 @@ module alr_tb_trace
     input logic             flush_i
 );
 
-  ctu_token_t       current;
+  int               frame_ctus = 0;
+  int               current_idx;
   bit               pending = 0;
   bit               have_ctu = 0;
   ctu_syn_t         ctu_record;
@@ -176,9 +177,9 @@ module alr_tb_trace
     count = int'(ctu_record.num_cu);
     trace_lines.push_back($sformatf(
                           "ctu %0d x %0d y %0d split %0d %0d%0d%0d%0d ncu %0d",
-                          int'(current.ctu_idx),
-                          int'(current.ctu_x),
-                          int'(current.ctu_y),
+                          current_idx,
+                          current_idx % cfg.ctu_cols,
+                          current_idx / cfg.ctu_cols,
                           int'(ctu_record.split32),
                           int'(ctu_record.split16[0]),
                           int'(ctu_record.split16[1]),
@@ -187,7 +188,7 @@ module alr_tb_trace
                           count
                           ));
     if (count > MaxCusPerCtu) begin
-      tb_error($sformatf("CTU %0d claims %0d CUs", current.ctu_idx, count));
+      tb_error($sformatf("CTU %0d claims %0d CUs", current_idx, count));
       count = MaxCusPerCtu;
     end
     for (int i = 0; i < count; i++)
@@ -212,8 +213,10 @@ module alr_tb_trace
         pending = 0;
       end
 
-      if (slot_start_i && token_i.valid) begin
-        current  = token_i;
+      // CTUs reach the entropy stage in raster order, one per slot
+      if (slot_start_i && token_valid_i) begin
+        current_idx = frame_ctus;
+        frame_ctus++;
         pending  = 1;
         have_ctu = 0;
         foreach (cu_seen[i]) cu_seen[i] = 0;
@@ -229,6 +232,16 @@ module alr_tb_trace
       end
     end
   end
+
+  // Position count, restarted at every doorbell
+  function automatic void start_frame();
+    frame_ctus = 0;
+  endfunction
+
+  // Index of the last CTU that entered the entropy stage, for the watchdog
+  function automatic int last_ctu();
+    return frame_ctus - 1;
+  endfunction
 
   // Drop a CTU cut by a soft reset
   function automatic void discard();

@@ -227,12 +227,13 @@ module tb_top;
       .src_row_ready_o  (src_row_ready)
   );
 
-  // The probe reads the syntax buffer through the top's internal nets
+  // The probe reads the syntax buffer at the nets named on the Verification page. The CTU
+  // position is counted here, never taken from the token.
   alr_tb_trace u_trace (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .slot_start_i  (u_dut.slot_start),
-      .token_i       (u_dut.tokens[4]),
+      .token_valid_i (u_dut.tokens[4].valid),
       .syn_rd_valid_i(u_dut.syn_rd_valid),
       .syn_rd_idx_i  (u_dut.syn_rd_idx),
       .syn_rd_cu_i   (u_dut.syn_rd_cu),
@@ -245,7 +246,6 @@ module tb_top;
   longint slot_count = 0;
   longint last_slot_cycle = -1;
   longint tb_max_slot = 0;
-  ctu_token_t last_s4_token;
 
   // A slot of length L (start cycle counted as 0) is followed by the next pulse L + 1 cycles
   // later. When the new slot holds no CTU past S0, the pipeline may have sat empty waiting for
@@ -261,7 +261,6 @@ module tb_top;
         tb_max_slot = cycle - last_slot_cycle - 1;
       last_slot_cycle = cycle;
       slot_count++;
-      if (u_dut.tokens[4].valid) last_s4_token = u_dut.tokens[4];
     end
   end
 
@@ -814,6 +813,7 @@ module tb_top;
       frame_camera = camera;
       frame_index = frame;
       clear_reconstruction(rec_select);
+      u_trace.start_frame();
       memory.current_frame = frame;
       reg_write_addr(RegSrcYLo, region_base((camera % 2) ? RegionSrc1Y : RegionSrc0Y));
       reg_write_addr(RegSrcCLo, region_base((camera % 2) ? RegionSrc1C : RegionSrc0C));
@@ -902,7 +902,7 @@ module tb_top;
               frames_done,
               cfg.frames,
               slot_count,
-              last_s4_token.ctu_idx,
+              u_trace.last_ctu(),
               stream_bytes.size()
               ));
       tb_note(
