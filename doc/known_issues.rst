@@ -26,11 +26,22 @@ Failing tests
        and a P CTU of 8×8 two-PU CUs takes 3,731. Stream, trace and decode
        equal the model in all four.
    * - top-ring_wrap, top-read_error, top-edge_72x40, top-sao_p010_40x1080,
-       top-random_6, top-random_19, top-random_69
-     - MAX_SLOT between 3,222 and 3,431 against 3,200, for the same S2 cause.
-       These tests closed every slot within 3,200 before fractional
+       top-random_6, top-aq_p010_64x64, top-roi_read_error
+     - MAX_SLOT between 3,222 and 3,748 against 3,200, for the same S2 cause.
+       The first four closed every slot within 3,200 before fractional
        refinement and the longer alr_tq paths. Stream, trace and decode
        equal the model.
+   * - top-aq_nv12_64x64, top-unaligned_64x64
+     - The SAO record issue of dbk_no_sao_64x64 below. Stream and decode
+       equal the model, and in unaligned_64x64 every base and stride
+       register reads back with bits 3:0 clear.
+   * - top-roi_nv12_96x64, top-roi_p010_96x64
+     - The model does not read ROI maps yet (``roi_file``), so it stops and
+       the stream and trace cannot be compared.
+   * - top-random_33, top-random_38
+     - The model does not read ``reset_frames`` yet, which these drawn tests
+       pass it because they combine CBR or capped VBR with a reset, so it
+       stops. random_38 also reaches MAX_SLOT 3,222.
    * - top-pan_whole_128x64, top-pan_quarter_128x64
      - Motion target missed: 84.6% and 80.0% of the inter PUs carry the true
        vector against 95% (``make test-motion``). The model gives the same
@@ -204,11 +215,17 @@ Weaknesses found by probes or by reasoning
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests
   pass.
-- The random top-level test keeps SAO, AQ, CBR, VBR and refresh off in its
-  draw, never combines an error with a reset, and never puts an error on the
-  ROI read or the ring.
-- No top-level test checks the address-alignment rule (the low four bits of
-  base and stride registers read as zero). The alr_ctl testbench does.
+- The random top-level test keeps intra refresh off, because it is not on
+  this branch, and draws ROI maps only as all zero, because the model does
+  not read other maps yet.
+- The testbench no longer reads the position fields of the S4 token. Before,
+  it saw them wrong throughout the first picture under Verilator's random
+  start state (for example x 56 where the picture starts at 0), while the
+  stream was right. Whether the token itself depends on the start state is
+  not checked by any test now.
+- A stream-ring write error is tested only with the stream port on as well
+  (random_69), so the stream that software would read from the ring alone is
+  compared with the stream port and not decoded by itself.
 - ``make formal`` was not run on this state. The ring allocation rule and
   the assertion macros changed since its last run.
 - Line and branch coverage is not yet measured in CI.

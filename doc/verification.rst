@@ -47,19 +47,19 @@ Observation points
 The testbench sees the design at its ports and, beyond them, at these nets of
 ``alr_venc`` only, which the Internal interfaces page defines:
 
-=========================  ==================================================
-Net                        Used for
-=========================  ==================================================
-``slot_start``             Slot lengths and the trace's slot boundaries
-``tokens[1..4].valid``     Whether a slot holds a CTU past S0, and whether
-                           S4 holds one
-``tokens[4].syn_bank``,    The banks that alr_cabac reads
+============================  ===============================================
+Net                           Used for
+============================  ===============================================
+``slot_start``                Slot lengths and the trace's slot boundaries
+``tokens[1..4].valid``        Whether a slot holds a CTU past S0, and whether
+                              S4 holds one
+``tokens[4].syn_bank``,       The banks that alr_cabac reads
 ``tokens[4].sao_bank``
-``syn_rd_valid``,          The CU records as alr_cabac reads them
+``syn_rd_valid``,             The CU records as alr_cabac reads them
 ``syn_rd_idx``,
 ``syn_rd_cu``
-``ctu_syn``, ``sao_param`` The CTU record and the SAO parameters
-=========================  ==================================================
+``ctu_syn``, ``sao_param``    The CTU record and the SAO parameters
+============================  ===============================================
 
 Every other field of a token is left alone. The position and index of a CTU
 in the trace are counted by the testbench, because CTUs reach S4 in raster
@@ -299,6 +299,9 @@ Key                Default    Meaning
 ``refresh_width``  0          ``GOP.REFRESH_WIDTH`` in CTU columns
 ``force_idr``      (none)     Frames whose doorbell also sets
                               ``CMD.FORCE_IDR``
+``roi_map``        zero       ROI map in memory: ``zero``, ``const:V`` or
+                              ``random:LOW:HIGH`` (one value a CTU drawn from
+                              ``seed``)
 ``source``         testsrc2   How the input is made, see Sources
 ``seed``           1          Seed of the source generator and the testbench
 =================  =========  ===============================================
@@ -306,8 +309,17 @@ Key                Default    Meaning
 The runner passes the model a copy of the test file (``OUTDIR/model.test``)
 in which ``force_idr`` also lists every frame that the hardware must make IDR
 by itself: the frame encoded after a soft or hard reset and the frame after a
-frame with an error response. The testbench writes ``CMD.FORCE_IDR`` only for
-the frames of the original list, so those rules are checked in the RTL.
+frame with an error response. In CBR and capped VBR, ``reset_frames`` lists
+the frames encoded right after a reset, which the model treats like the first
+frame (in fixed QP the two kinds of IDR picture are coded alike). The testbench
+writes ``CMD.FORCE_IDR`` only for the frames of the original list, so those
+rules are checked in the RTL.
+
+With a ``roi_map`` other than ``zero`` the runner writes ``OUTDIR/roi.bin``,
+one signed byte per CTU in raster order with no padding, and adds
+``roi_file`` with its path to ``model.test``. The testbench copies the same
+bytes into the ROI buffer. Values outside −51 to 51 are written as they are,
+so the clamp of the Interface specification is exercised.
 
 Testbench keys
 ~~~~~~~~~~~~~~
@@ -349,6 +361,9 @@ Key                    Default     Meaning
 ``sao_used``           0           1 requires SAO to be on in some CTU
 ``draw``               0           1 draws every key the file leaves out from
                                    ``seed`` (see Random tests)
+``aligned``            1           0 writes every base and stride register with
+                                   bits 3:0 nonzero and checks that they read
+                                   back as zero
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -418,35 +433,46 @@ A test file with ``draw = 1`` takes every key that it leaves out from
   tall a quarter of the time in each direction, and a conformance window in
   three draws of ten,
 * NV12 or P010 and a QP anywhere in the legal range, down to −12 in Main 10,
-* deblocking, AMP, TMVP, ROI (with the all-zero map) and ``qg_depth`` 0 to 2,
+* SAO, deblocking, AMP, TMVP, ROI, adaptive quantization and ``qg_depth`` 0
+  to 2,
+* CBR or capped VBR in two draws of five, at 4 to 20 Mbit/s of a 1080p60
+  stream scaled to the picture, with ``min_qp``, ``max_qp`` and the initial
+  QP drawn inside the legal range,
 * an IDR period of 1 to 3 and a forced IDR, each in one draw of five,
 * a read latency of up to 150 cycles, ready and response delays of up to 8,
   up to 30% backpressure, and row sync with or without pacing,
-* at most one of: an error response (``SLVERR`` or ``DECERR`` on a source read,
-  or on a reconstruction or motion-field write, placed where the frame is sure
-  to touch it), a soft or hard reset at a random cycle of a random frame, or
-  the stream ring with or without the stream port.
+* one of these events, or none: an error response, a soft or hard reset at a
+  random cycle of a random frame, a reset together with an error response,
+  the stream ring with or without the stream port, or the ring with an error
+  response on every ring line of one frame.
 
-SAO, adaptive quantization, CBR, capped VBR and intra refresh stay off in the
-draw because they are not built yet, so the comparison would only show their
-absence. Each is turned on by adding it to ``BUILT`` in the script once it
-lands. Every drawn run is checked like any other test, so it is compared with
-the model and decoded by ffmpeg.
+An error response is ``SLVERR`` or ``DECERR`` on a source read, on the ROI
+read (when ROI is drawn), or on a reconstruction or motion-field write, placed
+where the frame is sure to touch it. The draw leaves two features out. ROI
+maps other than all zero wait until the model reads ``roi_file``, and intra
+refresh waits until it is built. Each is turned on by adding it (``roi_map``,
+``refresh``) to ``BUILT`` in the script. Every drawn run is checked like any
+other test, so it is compared with the model and decoded by ffmpeg.
 
 Every reset is followed at once by a register access. After ``rst_ni`` the
 first reset-value read is presented in the first cycle after the release, and
 after a soft reset the testbench reads ``CTRL`` in the cycle after the
 response of the ``CMD`` write.
 
+After a ring write error in frame F the ring holds the stream up to the
+failed line (at most 15 bytes before F begins, because a line can start in
+the previous picture) and then continues with the access unit after F. The
+testbench checks exactly that, and the stream port carries every byte.
+
 The suite runs four seeds, chosen for what they draw: ``random_6`` (a soft
-reset in a picture one CTU tall, QP 0), ``random_14`` (the ring alone, one CTU
-wide, Main 10 at QP −3), ``random_19`` (``DECERR`` on reconstruction writes)
-and ``random_69`` (``DECERR`` on source reads, a 24-line last CTU row). More
-seeds run
-outside CI with ``make test-random SEEDS="101 102 103"`` (101 to 110 by
-default), which writes the drawn files to ``build/random/``. ``python3
-dv/tests/cases/testfile.py show FILE`` prints the keys of any test file,
-drawn ones included.
+reset in a 248×24 picture, QP 0, SAO and ROI), ``random_14`` (``DECERR`` on
+motion-field writes in a 16×104 Main 10 picture at QP −3 with AQ),
+``random_19`` (a hard reset with AQ, ROI and row pacing) and ``random_69`` (a
+``DECERR`` on every ring line of frame 0 in Main 10, with AQ and ROI). More
+seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
+110 by default), which writes the drawn files to ``build/random/``.
+``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
+file, drawn ones included.
 
 Memory map
 ----------
@@ -471,28 +497,29 @@ Test plan
 The requirements name three invariants and five corner cases. The table
 gives the test that covers each and what is still to be written.
 
-=====================================  ========================  ============
-Invariant or corner case               Test                      State
-=====================================  ========================  ============
-CTUs flow in order through every       every test (trace order,  written
+=====================================  ==========================  ============
+Invariant or corner case               Test                        State
+=====================================  ==========================  ============
+CTUs flow in order through every       every test (trace order,    written
 stage                                  one segment per row)
-Vectors inside the picture padding     every P picture, through  written,
-and the refresh limit                  the stream and trace      refresh
-                                       against the model         limit not
-Decoder output equals the encoder's    every test                written
+Vectors inside the picture padding     every P picture, through    written,
+and the refresh limit                  the stream and trace        refresh
+                                       against the model           limit not
+Decoder output equals the encoder's    every test                  written
 reconstruction                         (``rtl_decode``)
-1080-line picture, last CTU row half   ``tall_64x1080``,         written
+1080-line picture, last CTU row half   ``tall_64x1080``,           written
 outside the conformance window         ``tall_32x1088_p010``
-Vectors pointing past the picture      ``edge_72x40``,           written, not
-edges                                  ``pan_96x64``             counted
-Intra refresh while motion comes from  refresh test on a pan     not written
+Vectors pointing past the picture      ``edge_72x40``,             written, not
+edges                                  ``pan_96x64``               counted
+Intra refresh while motion comes from  refresh test on a pan       not written
 the unrefreshed area                   toward the band
-CABAC carries through long             ``bins_noise_p010_64x64`` noise written,
-outstanding-bit runs                   (noise at QP −12)         flat not
-Reset in mid frame, encoding resuming  ``soft_reset``,           written
+CABAC carries through long             ``bins_noise_p010_64x64``   noise
+outstanding-bit runs                   (noise at QP −12)           written,
+                                                                   flat not
+Reset in mid frame, encoding resuming  ``soft_reset``,             written
 on the next IDR                        ``soft_reset_stream``,
                                        ``hard_reset``
-=====================================  ========================  ============
+=====================================  ==========================  ============
 
 The pans of ``edge_72x40`` and ``pan_96x64`` bring new content in from the
 picture edges, so their best vectors point past the edge, but no test counts
@@ -550,8 +577,21 @@ Test                          What it covers
                               noise at frame 3
 ``rc_cbr_mosaic_cut_4m``      CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
 ``rc_cbr_mosaic_cut_10m``     The same cut at 10 Mbit/s
+``aq_nv12_64x64``             Adaptive quantization with 8×8 quantization
+                              groups at QP 50 (offsets clamped at 51), Main
+``aq_p010_64x64``             Adaptive quantization with 16×16 groups at
+                              QP −10 (offsets clamped at −12), Main 10
+``roi_nv12_96x64``            ROI offsets of −128 to 127 (clamped to ±51) with
+                              AQ, Main
+``roi_p010_96x64``            ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
+                              groups, Main 10
+``roi_read_error``            ``DECERR`` on the ROI read of frame 1, frame 2
+                              IDR
+``unaligned_64x64``           Every base and stride register written with bits
+                              3:0 set, P010, ring and ROI read on
 ``random_6``, ``random_14``,  Drawn configurations (see Random tests)
-``random_19``, ``random_69``
+``random_19``, ``random_33``
+``random_38``, ``random_69``
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside
                               CI)
 ``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
@@ -579,11 +619,6 @@ model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
 These tests are still to be written, each when its feature exists:
 
-* An address-alignment test, once the rule for unaligned bases and strides
-  is given.
-* ROI with extreme offsets in Main and Main 10, and an error response on the
-  ROI read.
-* AQ with 16×16 and 8×8 quantization groups on content with many skips.
 * Intra refresh while motion comes from the unrefreshed area.
 * Temporal candidates from unrefreshed co-located motion inside the refreshed
   area: the co-located block of a refreshed CTU points into the unrefreshed
@@ -598,6 +633,7 @@ These tests are still to be written, each when its feature exists:
   at the lowest QP.
 * A reset while a register access is in flight, and a soft reset with the
   ring enabled.
+* A stream-ring write error with the ring as the only output.
 
 Mutants
 -------

@@ -76,6 +76,11 @@ if ! python3 "$cases/make_source.py" "$test_file" "$outdir/source.yuv"; then
   echo "source: FAILED (the source could not be made)"
   exit 1
 fi
+rm -f "$outdir/roi.bin"
+if ! python3 "$cases/testfile.py" roi-map "$test_file" "$outdir/roi.bin"; then
+  echo "source: FAILED (the ROI map could not be made)"
+  exit 1
+fi
 
 # Model
 echo "== model"
@@ -84,7 +89,7 @@ rm -f "$outdir"/model.* "$outdir"/rtl.* "$outdir"/*decoded.yuv
 mkdir -p "$root/build"
 if (cd "$root" && flock "$root/build/.model.lock" make -s model) > "$outdir/model-build.log" 2>&1 &&
   [ -x "$root/build/model/alr_model" ]; then
-  python3 "$cases/testfile.py" model-config "$test_file" > "$outdir/model.test"
+  python3 "$cases/testfile.py" model-config "$test_file" "$outdir/roi.bin" > "$outdir/model.test"
   if timeout "$wall_limit" "$root/build/model/alr_model" "$outdir/model.test" \
     "$outdir/source.yuv" "$outdir/model" > "$outdir/model.log" 2>&1; then
     model_state="ran"
@@ -140,8 +145,12 @@ EOF
     return 1
   }
   echo "== simulator run"
+  if [ "$dir" != "$outdir" ]; then
+    ln -sf "$outdir/source.yuv" "$dir/source.yuv"
+    [ -f "$outdir/roi.bin" ] && ln -sf "$outdir/roi.bin" "$dir/roi.bin"
+  fi
   # shellcheck disable=SC2086
-  (cd "$dir" && ln -sf "$outdir/source.yuv" source.yuv &&
+  (cd "$dir" &&
     timeout "$wall_limit" $command $plusargs > rtl.log 2>&1)
   finish_run $? "$dir"
 }

@@ -66,6 +66,8 @@ package alr_tb_pkg;
     int soft_reset_frame = -1;
     int soft_reset_cycles = 0;
     longint max_cycles = 2000000;
+    bit aligned = 1;
+    string roi_file = "";
     string source_file = "source.yuv";
     string out_prefix = "rtl";
 
@@ -115,6 +117,8 @@ package alr_tb_pkg;
       void'($value$plusargs("soft_reset_frame=%d", soft_reset_frame));
       void'($value$plusargs("soft_reset_cycles=%d", soft_reset_cycles));
       void'($value$plusargs("max_cycles=%d", max_cycles));
+      void'($value$plusargs("aligned=%d", aligned));
+      void'($value$plusargs("roi_file=%s", roi_file));
       void'($value$plusargs("source=%s", source_file));
       void'($value$plusargs("out=%s", out_prefix));
       if ($value$plusargs("force_idr=%s", list)) parse_frame_list(list);
@@ -164,6 +168,7 @@ package alr_tb_pkg;
     int err_frame[$];
     int err_hits_read[int];
     int err_hits_write[int];
+    int err_hits_ring[int];
 
     // Write windows: base, stride, row bytes, rows
     longint unsigned win_base[$];
@@ -250,6 +255,8 @@ package alr_tb_pkg;
         if (first < err_end[i] && first + 16 > err_start[i]) begin
           if (wr) err_hits_write[current_frame]++;
           else err_hits_read[current_frame]++;
+          if (wr && ((first - MapBase) >> RegionLog2) == longint'(RegionRing))
+            err_hits_ring[current_frame]++;
           return err_decode[i] ? AxiRespDecErr : AxiRespSlvErr;
         end
       end

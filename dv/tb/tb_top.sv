@@ -319,6 +319,7 @@ module tb_top;
   byte unsigned        ring_bytes             [$];
   logic         [31:0] ring_rdptr = '0;
   int                  frame_errors           [int];
+  int                  frame_first_byte       [int];
 
   // Register access
   task automatic reg_write(logic [AxilAddrW-1:0] addr, logic [31:0] value);
@@ -329,8 +330,28 @@ module tb_top;
     u_axil.read(addr, value);
   endtask
 
+  // With aligned = 0, bits 3:0 of a base or stride are written nonzero. They must read back as
+  // zero, and the block must use the value read back.
+  function automatic logic [31:0] low_bits();
+    return cfg.aligned ? 32'h0 : 32'($urandom_range(15, 1));
+  endfunction
+
+  task automatic reg_write_checked(logic [AxilAddrW-1:0] addr, logic [31:0] value);
+    logic [31:0] readback;
+    reg_write(addr, value | low_bits());
+    if (cfg.aligned) return;
+    reg_read(addr, readback);
+    if (readback !== (value & ~32'hF))
+      tb_error($sformatf(
+               "register 0x%03h reads 0x%08h after a write of 0x%08h with bits 3:0 set",
+               addr,
+               readback,
+               value
+               ));
+  endtask
+
   task automatic reg_write_addr(logic [AxilAddrW-1:0] low, longint unsigned addr);
-    reg_write(low, addr[31:0]);
+    reg_write_checked(low, addr[31:0]);
     reg_write(low + 4, addr[63:32]);
   endtask
 
@@ -408,19 +429,19 @@ module tb_top;
     reg_write(RegCoding,
               32'(cfg.sao) | (32'(cfg.dbk) << 1) | (32'(cfg.amp) << 2) |
               (32'(cfg.tmvp) << 3) | (32'(cfg.stream) << 4) | (32'(cfg.ring) << 5));
-    reg_write(RegSrcStride, 32'(cfg.stride));
+    reg_write_checked(RegSrcStride, 32'(cfg.stride));
     reg_write_addr(RegRec0YLo, region_base(RegionRec0Y));
     reg_write_addr(RegRec0CLo, region_base(RegionRec0C));
     reg_write_addr(RegRec1YLo, region_base(RegionRec1Y));
     reg_write_addr(RegRec1CLo, region_base(RegionRec1C));
-    reg_write(RegRecStride, 32'(cfg.stride));
+    reg_write_checked(RegRecStride, 32'(cfg.stride));
     reg_write_addr(RegMv0Lo, region_base(RegionMv0));
     reg_write_addr(RegMv1Lo, region_base(RegionMv1));
-    reg_write(RegMvStride, 32'(cfg.mv_stride));
+    reg_write_checked(RegMvStride, 32'(cfg.mv_stride));
     reg_write_addr(RegRoiLo, region_base(RegionRoi));
-    reg_write(RegRoiStride, 32'(roi_stride));
+    reg_write_checked(RegRoiStride, 32'(roi_stride));
     reg_write_addr(RegRingLo, region_base(RegionRing));
-    reg_write(RegRingSize, 32'(cfg.ring_size));
+    reg_write_checked(RegRingSize, 32'(cfg.ring_size));
     ring_rdptr = '0;
     reg_write(RegRingRdPtr, ring_rdptr);
     reg_write(RegCtrl, 32'h1 | (32'(cfg.row_sync) << 1));
@@ -428,6 +449,7 @@ module tb_top;
 
   function automatic void setup_memory();
     int roi_stride = ((cfg.ctu_cols + 15) / 16) * 16;
+    int roi_fd;
     string text;
     memory = new;
     for (int i = 0; i < 2; i++) begin
@@ -440,10 +462,23 @@ module tb_top;
     end
     if (cfg.ring) memory.add_window(region_base(RegionRing), cfg.ring_size, cfg.ring_size, 1);
 
-    // The ROI map is all zero
-    for (int y = 0; y < cfg.ctu_rows; y++)
-    for (int x = 0; x < roi_stride; x++)
-    memory.write_byte(region_base(RegionRoi) + y * roi_stride + x, 8'h00);
+    // ROI map from the runner's file, all zero without one
+    roi_fd = cfg.roi_file != "" ? $fopen(cfg.roi_file, "rb") : 0;
+    if (cfg.roi_file != "" && roi_fd == 0) tb_error($sformatf("cannot open %s", cfg.roi_file));
+    for (int y = 0; y < cfg.ctu_rows; y++) begin
+      for (int x = 0; x < roi_stride; x++) begin
+        int value = 0;
+        if (roi_fd != 0 && x < cfg.ctu_cols) begin
+          value = $fgetc(roi_fd);
+          if (value < 0) begin
+            tb_error($sformatf("%s is short", cfg.roi_file));
+            value = 0;
+          end
+        end
+        memory.write_byte(region_base(RegionRoi) + y * roi_stride + x, byte'(value));
+      end
+    end
+    if (roi_fd != 0) $fclose(roi_fd);
 
     // Error ranges from the runner: START:LENGTH:KIND:FRAME, hex, hex, 1 read 2 write 3 both,
     // plus 4 for DECERR in place of SLVERR
@@ -810,6 +845,7 @@ module tb_top;
 
       // Doorbell
       frame_first_nal = nal_mark;
+      frame_first_byte[frame] = stream_mark;
       frame_camera = camera;
       frame_index = frame;
       clear_reconstruction(rec_select);
@@ -886,6 +922,50 @@ module tb_top;
     finish_run(frames_done == cfg.frames ? "" : waiting_for);
   end
 
+  // The ring equals the stream, except that a ring write error in frame F drops the rest of F
+  // from the failed line on, and the ring goes on with the next access unit
+  function automatic void check_ring();
+    int cut = ring_bytes.size();
+    int resume = stream_bytes.size();
+    int error_frame = -1;
+    foreach (memory.err_hits_ring[f]) begin
+      error_frame = f;
+      break;
+    end
+    if (error_frame >= 0) begin
+      if (frame_first_byte.exists(error_frame + 1)) resume = frame_first_byte[error_frame+1];
+      cut = ring_bytes.size() - (stream_bytes.size() - resume);
+      if (cut < frame_first_byte[error_frame] - 15 || cut > resume) begin
+        tb_error($sformatf(
+                 "ring holds %0d bytes: after the ring error of frame %0d it should keep the stream up to a byte between %0d and %0d and go on from byte %0d",
+                 ring_bytes.size(),
+                 error_frame,
+                 frame_first_byte[error_frame] - 15,
+                 resume,
+                 resume
+                 ));
+        return;
+      end
+      tb_note($sformatf(
+              "ring error in frame %0d: the ring keeps %0d bytes of the frame's %0d",
+              error_frame,
+              cut - frame_first_byte[error_frame],
+              resume - frame_first_byte[error_frame]
+              ));
+    end else if (ring_bytes.size() != stream_bytes.size()) begin
+      tb_error($sformatf(
+               "ring holds %0d bytes, the stream %0d", ring_bytes.size(), stream_bytes.size()));
+      return;
+    end
+    for (int i = 0; i < ring_bytes.size(); i++) begin
+      int at = i < cut ? i : resume + (i - cut);
+      if (ring_bytes[i] != stream_bytes[at]) begin
+        tb_error($sformatf("ring byte %0d differs from stream byte %0d", i, at));
+        break;
+      end
+    end
+  endfunction
+
   // Watchdog: a hang fails the run
   always @(posedge clk) begin
     if (cycle > cfg.max_cycles) finish_run(waiting_for);
@@ -944,17 +1024,7 @@ module tb_top;
     fd = $fopen(stream_name, "wb");
     if (cfg.stream) begin
       foreach (stream_bytes[i]) $fwrite(fd, "%c", stream_bytes[i]);
-      if (cfg.ring && stuck == "") begin
-        if (ring_bytes.size() != stream_bytes.size())
-          tb_error($sformatf(
-                   "ring holds %0d bytes, the stream %0d", ring_bytes.size(), stream_bytes.size()));
-        foreach (ring_bytes[i]) begin
-          if (i < stream_bytes.size() && ring_bytes[i] != stream_bytes[i]) begin
-            tb_error($sformatf("ring differs from the stream at byte %0d", i));
-            break;
-          end
-        end
-      end
+      if (cfg.ring && stuck == "") check_ring();
     end else begin
       foreach (ring_bytes[i]) $fwrite(fd, "%c", ring_bytes[i]);
     end

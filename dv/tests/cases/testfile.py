@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Reads a top-level test file and turns it into testbench and model settings."""
+import random
 import sys
 
 sys.dont_write_bytecode = True
@@ -16,7 +17,8 @@ DEFAULTS = {
     "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
     "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
-    "true_vector": "0", "sao_used": "0", "report_s2": "0",
+    "true_vector": "0", "sao_used": "0", "report_s2": "0", "roi_map": "zero",
+    "aligned": "1",
 }
 
 ENCODER_KEYS = [
@@ -25,6 +27,8 @@ ENCODER_KEYS = [
     "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "force_idr", "source",
     "seed",
 ]
+
+ROI_FILE = "roi.bin"
 
 # Memory map of the testbench: one 16 MB region per buffer above 4 GB
 REGIONS = ["src0_y", "src0_c", "src1_y", "src1_c", "rec0_y", "rec0_c", "rec1_y", "rec1_c",
@@ -95,14 +99,32 @@ def model_idr_frames(keys):
     return sorted(frame for frame in frames if frame < int(keys["frames"]))
 
 
+def roi_values(keys):
+    """The ROI map as signed bytes in CTU raster order, or None for the all-zero map."""
+    name, *rest = keys["roi_map"].split(":")
+    if name == "zero":
+        return None
+    columns = -(-int(keys["width"]) // 32)
+    rows = -(-int(keys["height"]) // 32)
+    if name == "random":
+        low, high = (int(value) for value in rest)
+        rng = random.Random(int(keys["seed"]))
+        return [rng.randint(low, high) for _ in range(columns * rows)]
+    if name == "const":
+        return [int(rest[0])] * (columns * rows)
+    raise ValueError(f"unknown roi_map '{keys['roi_map']}'")
+
+
 def plusargs(keys, source, out):
     args = [f"+source={source}", f"+out={out}"]
+    if roi_values(keys) is not None:
+        args.append(f"+roi_file={ROI_FILE}")
     for key in ("width", "height", "conf_right", "conf_bottom", "frames", "qp", "min_qp",
                 "max_qp", "qg_depth", "rc_frame_bits", "rc_ctu_bits", "rc_peak_bits", "aq",
                 "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "seed",
                 "read_latency_max", "resp_delay_max", "axis_backpressure", "row_sync",
                 "row_pacing", "stream", "ring", "ring_size", "ring_poll", "max_cycles",
-                "progress"):
+                "progress", "aligned"):
         args.append(f"+{key}={int(keys[key], 0)}")
     args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
     if int(keys["report_s2"]):
@@ -118,13 +140,19 @@ def plusargs(keys, source, out):
     return args
 
 
-def model_config(keys):
+def model_config(keys, roi_path):
     lines = []
     for key in ENCODER_KEYS:
         value = keys[key]
         if key == "force_idr":
             value = ",".join(str(f) for f in model_idr_frames(keys))
         lines.append(f"{key} = {value}")
+    # Only rate control treats a picture after a reset differently from a forced IDR
+    if (keys["rc_mode"] != "fixed" and reset_frame(keys) is not None
+            and reset_frame(keys) < int(keys["frames"])):
+        lines.append(f"reset_frames = {reset_frame(keys)}")
+    if roi_values(keys) is not None:
+        lines.append(f"roi_file = {roi_path}")
     return "\n".join(lines) + "\n"
 
 
@@ -134,7 +162,12 @@ def main():
     if command == "plusargs":
         print(" ".join(plusargs(keys, sys.argv[3], sys.argv[4])))
     elif command == "model-config":
-        sys.stdout.write(model_config(keys))
+        sys.stdout.write(model_config(keys, sys.argv[3]))
+    elif command == "roi-map":
+        values = roi_values(keys)
+        if values is not None:
+            with open(sys.argv[3], "wb") as handle:
+                handle.write(bytes(value & 0xFF for value in values))
     elif command == "show":
         for key in sorted(keys):
             print(f"{key} = {keys[key]}")
