@@ -65,14 +65,32 @@ Failing tests
        does the simulator on bottom_64x80. The wrong CTU positions that these
        tests showed before came from the S4 token, which the testbench no
        longer reads.
-   * - mutant-M13, M16, M18, M23, M30
-     - Survive their catching tests. M13 (QP prediction) cannot show at fixed
-       QP with an all-zero ROI map, so it needs an AQ or ROI top-level test.
-       The test written for M18 (bottom_64x80) fails on the unchanged design.
-   * - mutant-M31, M32, M33, M34
-     - Drawn this round in place of M01, M03, M25 and M29, whose lines are
-       gone. They survive the unit tests of alr_mrg (through alr_md's
-       testbench), alr_lf, alr_rc and alr_md. No catching test yet.
+   * - mutant-M16
+     - Survives main_nv12_64x64, random_6 (248×24) and bottom_96x48 (16-line
+       last CTU row) with every check as on the unchanged design, although
+       its line would move a motion-field write address by two rows wherever
+       it acts. Yosys elaborates original and mutant alr_md_mvw to different
+       netlists, and a 4-step induction with Yosys left 382 of the 535
+       equivalence points unproven (the request address among them), so it
+       is neither caught nor shown equivalent.
+   * - mutant-M18
+     - Survives bottom_96x48, which was written for it (a last CTU row of 16
+       lines, flat bars and IDR every other picture), with every check as
+       on the unchanged design. bottom_64x80 fails on the unchanged design.
+   * - mutant-M23
+     - Survives main_nv12_64x64 and random_14 (static bars, DECERR on
+       motion-field writes) with every check as on the unchanged design.
+   * - mutant-M30
+     - Survives main_nv12_64x64 under Verilator and under the event
+       simulator, whose X values would show an out-of-range read. Yosys
+       elaborates original and mutant alr_fme_satd to different netlists, and
+       its equivalence proof did not finish in 15 minutes.
+   * - mutant-M32
+     - Survives main_nv12_64x64 and sao_no_dbk_64x64 (deblocking off) with
+       every check as on the unchanged design.
+   * - mutant-M33
+     - Survives aq_p010_64x64 and aq_nv12_64x64 (AQ on 16×16 and 8×8 groups)
+       with every check as on the unchanged design.
    * - mutant-M06, M20
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment, and Yosys elaborates the original and the mutant
@@ -142,12 +160,13 @@ Targets and budgets
   3,143, and then reached 3,284 in its second picture, over 3,200. Neither
   ran to its end, and neither has been run on the current design.
 - ``make ci`` took 37 minutes on 8 cores in a fresh clone, against the
-  half-hour aim, with ccache empty. Most of it is the Verilator build of the
-  top-level testbench for each of the eight mutants caught at the top level.
-  In that run the mutant runner looked for the top-level build in the wrong
-  folder and reported those eight as build errors. Their logs show M04, M17,
-  M22 and M28 caught and M13, M16, M23 and M30 surviving. The runner is
-  fixed, and its next run decides them itself.
+  half-hour aim, with ccache empty. Most of it was the Verilator build of the
+  top-level testbench for each mutant caught at the top level, because
+  Verilator's output groups made the mutant builds miss the compiler cache.
+  The top-level build now has no output groups and smaller files, and
+  ``make mutants MUTANT_IDS=M13`` took 1 minute 48 seconds with its clean
+  run, where one top-level build takes 7 to 11 minutes. ``make ci`` has not
+  been run again, so whether it now meets half an hour is not measured.
 - alr_ime's unit testbench still checked alr_rc's fixed-QP record in that
   run, so it failed, and M24 had no verdict. The testbench now checks only
   the early lambdas, with the crossed QP window of the Rate control page, and

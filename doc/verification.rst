@@ -555,6 +555,8 @@ Test                          What it covers
 ``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
                               latency bound
 ``bottom_64x80``              A last CTU row of 16 lines
+``bottom_96x48``              A last CTU row of 16 lines under flat bars, IDR
+                              every other picture (for mutant M18)
 ``sao_nv12_40x1080``          SAO and deblocking, 1080 lines, a width that is
                               not a multiple of 32, Main
 ``sao_p010_40x1080``          The same in Main 10
@@ -643,27 +645,46 @@ test bugs drawn by ``dv/mutants/draw.py``. The table is never redrawn. Each
 row keeps the test it was drawn against and gains a catching test after a
 comma once one is found. ``dv/mutants/run.py`` copies the tree, applies one
 mutant to the copy and runs the last test of the row under Verilator alone,
-either a unit test (``unit-NAME``) or a top-level test (``top-NAME``). The
-mutant is killed when that test fails. A build error or the wall-clock limit
-(30 minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the
-testbench's own cycle watchdog is one. The catching test must also pass on the
-unchanged tree in the same run, and a mutant whose test does not is reported
-as failed with no verdict. Only rows whose test is listed in
-``dv/mutants/enabled.txt`` run, which are the tests of the units whose own
-tests pass and the top-level tests that pass. ``make mutants`` runs them
-alone, and ``make ci`` after the tests.
+either a unit test (``unit-NAME``) or a top-level test (``top-NAME``).
 
-Eight alr_md and SATD mutants that their unit tests miss (M04, M13, M16,
-M17, M22, M23, M28 and M30) now run against a top-level test
-(``main_nv12_64x64``, ``tall_32x1088_p010`` or ``tall_64x1080``), chosen for
-where the changed line acts. M18 acts on a last CTU row of 16 lines, and
-``bottom_64x80``, written for it, fails on the unchanged design, so M18 has no
-catching test yet. Whether each of
-them is killed there has not been measured yet, so they stay in
-``dv/known_failures.txt``. M06 and M20 widen a part-select on the right-hand
-side of an assignment whose target keeps only the low bits, so the assigned
-value looks unchanged. This is reasoning only, and no equivalence check has
-been run on them.
+A unit mutant is killed when its test fails, and the test must pass on the
+unchanged tree in the same run. A top-level mutant is killed when a check of
+the runner that passed on the unchanged tree fails on the mutant. A
+top-level test that misses a target (``max_slot``, for example) can therefore
+still catch a fault in the checks it passes, and the runner names the checks
+that the mutant broke. The unchanged run must at least pass ``tb``, or the
+mutant has no verdict and fails. A build error or the wall-clock limit (30
+minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the testbench's
+own cycle watchdog is one.
+
+Only rows whose test is listed in ``dv/mutants/enabled.txt`` run. ``make
+mutants`` runs them alone and ``make ci`` after the tests.
+``MUTANT_IDS="M13 M16"`` limits a run to those rows, and ``MUTANT_WORKERS``
+sets how many mutants run at once (one per two cores by default).
+
+The catching tests of the mutants that their unit tests miss were chosen from
+what the changed line does at the ports:
+
+=======  ===========================  =========================================
+Mutant   Test                         What shows it
+=======  ===========================  =========================================
+M13      ``aq_nv12_64x64``            The QP predictor is reset at the wrong
+                                      time, so with AQ the coded QP deltas and
+                                      the decoded picture change (stream and
+                                      ``rtl_decode``)
+M31      ``main_nv12_64x64``          ``skip_last_q`` set where it is cleared
+                                      turns a skipped CU of a P picture into
+                                      an intra CU (stream, trace)
+M34      ``main_nv12_64x64``          Samples of a block are placed left of
+                                      its column in alr_md's store (stream,
+                                      trace, ``rtl_decode``)
+=======  ===========================  =========================================
+
+The rows that no test catches yet are listed in the Known issues document
+with what was run against them. M06 and M20 widen a part-select on the
+right-hand side of an assignment whose target keeps only the low bits, and
+Yosys elaborates the original and the mutant to identical netlists. No
+equivalence checker run has finished on them.
 
 Continuous integration
 ----------------------
@@ -683,3 +704,16 @@ that its changed line touches. The top-level testbench is built from the top
 of the tree with relative names for the same reason. For example, a mutant of
 alr_fme rebuilt the fme unit testbench in 30 seconds against 3 minutes 12
 seconds without the cache, on a loaded machine with two compile jobs.
+
+The top-level testbench is verilated with ``--output-groups 0`` and
+``--output-split 4000`` (functions split alike). By default Verilator
+concatenates its C++ files into as many groups as there are compile jobs, so
+the main build (one job per core) and a mutant build (two jobs) produced
+different files, and any changed line changed a whole group, so the cache
+never hit. Without groups and with the smaller split, the model is 260 files
+of at most 1.3 MB, and the mutant M13 changes exactly one of them (200 KB).
+``make mutants MUTANT_IDS=M13`` then took 1 minute 48 seconds in all, with
+the clean run of its test, Verilator's own run of about 45 seconds, the
+compile of that one file and the mutant's test run. The main top-level build
+took 7 minutes 39 seconds with two jobs on the shared machine. ``make ci``
+has not been run again since, so its new length is not measured.

@@ -24,11 +24,14 @@ build_testbench() {
     -newer "$testbench" | head -1)" ]; then
     stale=no
   fi
-  # Built from the top of the tree with relative names, so a mutant copy elsewhere produces the
-  # same C++ for every unchanged module and the compiler cache can reuse it
+  # Built from the top of the tree with relative names, no output groups and small C++ files,
+  # so a mutant copy elsewhere produces the same C++ for every unchanged module, and the
+  # compiler cache recompiles only the small file that holds the changed line
   if [ $stale = yes ] && ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" \
-    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${TB_VERILATOR_FLAGS:-} \
-    -F dv/tb/tb.f --top-module tb_top -Mdir "$build_dir") > "$log" 2>&1; then
+    --output-groups 0 --output-split 4000 --output-split-cfuncs 4000 \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+    ${TB_VERILATOR_FLAGS:-} -F dv/tb/tb.f --top-module tb_top \
+    -Mdir "$build_dir") > "$log" 2>&1; then
     flock -u 9
     return 1
   fi

@@ -2,13 +2,18 @@
 """Applies each mutant of mutants.tsv to a copy of the tree and runs its catching test.
 
 The last test in a row's test column is the one that runs: a unit test (unit-NAME) or a
-top-level test (top-NAME), both under Verilator only. A mutant is killed when its test builds
-and then fails. A build error or a wall-clock time-out is reported as such and counts as no
-kill, while the testbench's own cycle watchdog counts as a kill. The catching test must pass
-on the unchanged tree in the same run, otherwise the mutant has no verdict and fails.
+top-level test (top-NAME), both under Verilator only. A unit mutant is killed when its test
+builds and then fails, and the test must pass on the unchanged tree in the same run. A
+top-level mutant is killed when a check of the runner that passed on the unchanged tree in
+the same run fails on the mutant, so a test that misses a target can still catch a fault in
+what it does check. A build error or a wall-clock time-out is reported as such and counts as
+no kill, while the testbench's own cycle watchdog counts as a kill.
+MUTANT_IDS (for example "M13 M16") limits the run to those rows, and MUTANT_WORKERS sets how
+many mutants run at once (one per two cores by default).
 """
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -59,7 +64,18 @@ def run_unit(work, name):
     return "no verdict"
 
 
-def run_top(work, name):
+def check_verdicts(log):
+    """Check name to PASS or FAILED, from the verdict lines of a top-level run's log."""
+    verdicts = {}
+    if os.path.exists(log):
+        for line in open(log, errors="replace"):
+            match = re.match(r"^(\w+): (PASS|FAILED) ", line)
+            if match:
+                verdicts[match.group(1)] = match.group(2)
+    return verdicts
+
+
+def run_top(work, name, clean):
     # The runner starts in the copy, so every path handed to it must be absolute
     work = os.path.abspath(work)
     outdir = os.path.join(work, "build", "top", name)
@@ -76,10 +92,15 @@ def run_top(work, name):
         return "no verdict"
     if exit_code == "124":
         return "wall-clock time-out"
-    return "killed" if status != 0 else "survived"
+    mutant = check_verdicts(os.path.join(work, "run.log"))
+    # The mutant runs under Verilator alone, so the event simulator's checks are left out
+    broken = [check for check, verdict in clean.items()
+              if verdict == "PASS" and not check.startswith("simulator_")
+              and mutant.get(check) != "PASS"]
+    return f"killed ({', '.join(sorted(broken))})" if broken else "survived"
 
 
-def run_one(row, build):
+def run_one(row, build, clean):
     ident, unit, path, number, kind, operator, old, new, tests = row
     test = tests.split(",")[-1].strip()
     work = os.path.join(build, ident)
@@ -89,9 +110,9 @@ def run_one(row, build):
     if test.startswith("unit-"):
         outcome = run_unit(work, test[len("unit-"):])
     else:
-        outcome = run_top(work, test[len("top-"):])
-    if outcome == "killed":
-        return f"{ident}: killed by {test}", f"PASS mutant-{ident}"
+        outcome = run_top(work, test[len("top-"):], clean[test])
+    if outcome.startswith("killed"):
+        return f"{ident}: {outcome} by {test}", f"PASS mutant-{ident}"
     if outcome == "survived":
         return f"{ident}: survived {test}", f"FAIL mutant-{ident}"
     return f"{ident}: {outcome} in {test}, no kill", f"FAIL mutant-{ident}"
@@ -122,9 +143,13 @@ def main():
                     out.write("FAIL mutant-table\n")
                 sys.exit(1)
             rows.append(row)
+    chosen = os.environ.get("MUTANT_IDS", "").split()
+    if chosen:
+        rows = [row for row in rows if row[0] in chosen]
 
     # The clean run of every catching test, from this run's results or run here
     jobs = []
+    clean_checks = {}
     verdicts = clean_results(results)
     for row in rows:
         test = row[8].split(",")[-1].strip()
@@ -139,7 +164,13 @@ def main():
             subprocess.run(["make", "--no-print-directory", f"BUILD={os.path.dirname(results)}",
                             f"test-{test}"], check=False)
             verdicts = clean_results(results)
-        if any(verdicts.get(name) != "PASS" for name in clean):
+        if test.startswith("top-"):
+            log = os.path.join(os.path.dirname(results), "top", test[len("top-"):], "run.log")
+            clean_checks[test] = check_verdicts(log)
+            usable = clean_checks[test].get("tb") == "PASS"
+        else:
+            usable = all(verdicts.get(name) == "PASS" for name in clean)
+        if not usable:
             print(f"{row[0]}: no verdict, {test} fails on the unchanged tree")
             with open(results, "a") as out:
                 out.write(f"FAIL mutant-{row[0]}\n")
@@ -148,9 +179,10 @@ def main():
 
     # Top-level mutants first, because their builds take longest
     jobs.sort(key=lambda row: not row[8].split(",")[-1].strip().startswith("top-"))
-    workers = max(1, (os.cpu_count() or 2) // int(MUTANT_JOBS))
+    workers = int(os.environ.get("MUTANT_WORKERS", "0")) or max(
+        1, (os.cpu_count() or 2) // int(MUTANT_JOBS))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, build), jobs))
+        outcomes = list(pool.map(lambda row: run_one(row, build, clean_checks), jobs))
     outcomes.sort()
     with open(results, "a") as handle:
         for message, verdict in outcomes:

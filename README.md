@@ -89,7 +89,8 @@ otherwise. Misses are explained in the Known issues document.
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
 | Formal proofs passing | 14 | not run on this state | `make formal` |
-| Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
+| Mutants killed (two shown equivalent, one waived) | 30 | 18 in the last full run, four of them read from its logs and M24 run alone; since then M13, M31 and M34 by new top-level catching tests, run alone | `make mutants` |
+| Mutant build and run at the top level, M13 with its clean run | none | 1 min 48 s (a full top-level build takes 7 to 11 min) | `make mutants MUTANT_IDS=M13` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
 
 ## Building and testing
@@ -111,8 +112,8 @@ calls it.
 Other targets: `make test-unit-NAME`, `make test-top-NAME`, `make test-long`
 (full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
 random top-level test), `make test-motion` and `make test-rate` (the motion and
-rate targets), `make model`, `make model-check`, `make formal`, and
-`make synth SYN_TOP=NAME`.
+rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
+`make model`, `make model-check`, `make formal`, and `make synth SYN_TOP=NAME`.
 
 The proprietary tools are named only in `tools/`, whose README gives their
 versions and the step each one runs.
