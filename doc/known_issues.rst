@@ -151,14 +151,18 @@ Targets and budgets
   alr_md_guard by 53 ps. The synthesis of alr_tq with its registered inputs
   did not finish, so the 137 ps miss on the path from alr_md's transform job
   register into alr_tq's 4×4 first stage is not re-measured.
-- Full-size runs (``make test-long``) were made on the design before
-  fractional refinement, SAO and rate control were merged.
-  long_latency_1080p finished its first picture with a worst row latency of
-  127,073 cycles against (60 + 8) × 3,200 = 217,600, the partial last row
-  included, and a longest slot of 2,723. long_throughput_1080p (noise at QP
-  4) closed its first picture in 6,183,619 cycles with a longest slot of
-  3,143, and then reached 3,284 in its second picture, over 3,200. Neither
-  ran to its end, and neither has been run on the current design.
+- ``make test-top-long_latency_1080p`` (1920×1080, rows paced as a 60
+  frames/s camera, read latency up to 150 cycles, 20% output backpressure)
+  ran on this design through its first picture: every one of the 34 rows
+  left within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse. The
+  worst row was row 24 with 77,500 cycles, and the partial last row took
+  53,068. The longest slot seen at the slot pulses was 2,790 cycles. The
+  second picture was still running when these figures were taken, so the
+  test's own verdict and its ``MAX_SLOT`` read are not available.
+- long_throughput_1080p (noise at QP 4, every row ready) was not run on this
+  design. Its last figures come from the design before fractional
+  refinement, SAO and rate control: a longest slot of 3,143 in its first
+  picture and 3,284, over 3,200, in its second.
 - ``make ci`` took 37 minutes on 8 cores in a fresh clone, against the
   half-hour aim, with ccache empty. Most of it was the Verilator build of the
   top-level testbench for each mutant caught at the top level, because

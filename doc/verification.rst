@@ -104,7 +104,10 @@ The testbench checks these rules by itself:
 * Errors: every picture that received an error response has the matching
   ``ERR_STATUS`` bit.
 * Ring: the write pointer stays below ``RING_SIZE``, and the ring bytes equal
-  the stream bytes when both outputs are on.
+  the stream bytes when both outputs are on, with the cut that a ring write
+  error makes (see Random tests).
+* Registers: with ``aligned = 0``, every base and stride register reads back
+  with bits 3:0 clear after a write that set them.
 * Slots: ``MAX_SLOT`` is at least the longest slot seen at the slot pulses.
 * Row latency, with row pacing: from a row's ready pulse to the ``tlast`` of
   its slice segment, at most (CTU columns + 8) × 3,200 cycles.
@@ -464,11 +467,14 @@ failed line (at most 15 bytes before F begins, because a line can start in
 the previous picture) and then continues with the access unit after F. The
 testbench checks exactly that, and the stream port carries every byte.
 
-The suite runs four seeds, chosen for what they draw: ``random_6`` (a soft
+The suite runs six seeds, chosen for what they draw: ``random_6`` (a soft
 reset in a 248×24 picture, QP 0, SAO and ROI), ``random_14`` (``DECERR`` on
 motion-field writes in a 16×104 Main 10 picture at QP −3 with AQ),
-``random_19`` (a hard reset with AQ, ROI and row pacing) and ``random_69`` (a
-``DECERR`` on every ring line of frame 0 in Main 10, with AQ and ROI). More
+``random_19`` (a hard reset with AQ, ROI and row pacing), ``random_33`` (CBR
+in a 200×24 Main 10 picture, a hard reset in frame 0 and ``SLVERR`` on
+source reads of frame 1), ``random_38`` (capped VBR, ``DECERR`` on the ROI
+read of frame 0 and a soft reset in frame 1) and ``random_69`` (a ``DECERR``
+on every ring line of frame 0 in Main 10, with AQ and ROI). More
 seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
 110 by default), which writes the drawn files to ``build/random/``.
 ``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
