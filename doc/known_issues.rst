@@ -37,7 +37,9 @@ Failing tests
        register reads back with bits 3:0 clear.
    * - top-roi_nv12_96x64, top-roi_p010_96x64
      - The model does not read ROI maps yet (``roi_file``), so it stops and
-       the stream and trace cannot be compared.
+       the stream and trace cannot be compared. Both also reach MAX_SLOT
+       3,753 and 3,714 (S2), and the RTL stream decodes to its
+       reconstruction.
    * - top-random_33, top-random_38
      - The model does not read ``reset_frames`` yet, which these drawn tests
        pass it because they combine CBR or capped VBR with a reset, so it
@@ -95,8 +97,11 @@ Failing tests
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment, and Yosys elaborates the original and the mutant
        (alr_fme_filter, and alr_tq_stage for its four parameter sets) to
-       identical netlists. The equivalence checker and eqy did not finish on
-       them.
+       identical netlists. eqy with SymbiYosys (depth 10 per partition) on
+       M20's alr_tq_stage at its default parameters proved 757 of its 7,245
+       partitions equal, found none different, and was stopped at its
+       15-minute limit, so it gave no verdict. An earlier run of the
+       equivalence checker did not finish either, and it was not run again.
    * - mutant-M27
      - Waived: the line is in a simulation-only byte checker of the NAL
        packer, so the mutant leaves the design unchanged.
