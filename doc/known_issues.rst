@@ -162,8 +162,9 @@ Targets and budgets
   left within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse. The
   worst row was row 24 with 77,500 cycles, and the partial last row took
   53,068. The longest slot seen at the slot pulses was 2,790 cycles. The
-  second picture was still running when these figures were taken, so the
-  test's own verdict and its ``MAX_SLOT`` read are not available.
+  run was stopped in its second picture (a P picture) after rows 0 to 17,
+  which took up to 137,905 cycles (row 0) with a longest slot of 2,900, so
+  the test's own verdict and its ``MAX_SLOT`` read are not available.
 - long_throughput_1080p (noise at QP 4, every row ready) was not run on this
   design. Its last figures come from the design before fractional
   refinement, SAO and rate control: a longest slot of 3,143 in its first

@@ -84,8 +84,8 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,421 | `make test-unit-cabac` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,771 (missed) | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% output backpressure, first picture (partial last row 53,068) | 217,600 | 77,500 (partial run: first picture of two) | `make test-top-long_latency_1080p` |
-| Longest slot in that run, seen at the slot pulses | 3,200 | 2,790 (partial run) | `make test-top-long_latency_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% output backpressure, first picture (partial last row 53,068) | 217,600 | 77,500 in the first picture, 137,905 in rows 0 to 17 of the second (partial run) | `make test-top-long_latency_1080p` |
+| Longest slot in that run, seen at the slot pulses | 3,200 | 2,900 (partial run) | `make test-top-long_latency_1080p` |
 | Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
