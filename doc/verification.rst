@@ -41,6 +41,31 @@ Module                   Role
                          watchdog and the status file
 =======================  ====================================================
 
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+The testbench sees the design at its ports and, beyond them, at these nets of
+``alr_venc`` only, which the Internal interfaces page defines:
+
+============================  ===============================================
+Net                           Used for
+============================  ===============================================
+``slot_start``                Slot lengths and the trace's slot boundaries
+``tokens[1..4].valid``        Whether a slot holds a CTU past S0, and whether
+                              S4 holds one
+``tokens[4].syn_bank``,       The banks that alr_cabac reads
+``tokens[4].sao_bank``
+``syn_rd_valid``,             The CU records as alr_cabac reads them
+``syn_rd_idx``,
+``syn_rd_cu``
+``ctu_syn``, ``sao_param``    The CTU record and the SAO parameters
+============================  ===============================================
+
+Every other field of a token is left alone. The position and index of a CTU
+in the trace are counted by the testbench, because CTUs reach S4 in raster
+order, one per slot that holds a valid S4 token, and the count restarts at
+every doorbell.
+
 Right after each block reset the main sequence reads the identification,
 control, status, ``PIC_SIZE``, ``QP``, ``CODING`` and ring pointer registers
 and compares their reset values, then programs the static registers, and then runs one picture at a
@@ -79,7 +104,10 @@ The testbench checks these rules by itself:
 * Errors: every picture that received an error response has the matching
   ``ERR_STATUS`` bit.
 * Ring: the write pointer stays below ``RING_SIZE``, and the ring bytes equal
-  the stream bytes when both outputs are on.
+  the stream bytes when both outputs are on, with the cut that a ring write
+  error makes (see Random tests).
+* Registers: with ``aligned = 0``, every base and stride register reads back
+  with bits 3:0 clear after a write that set them.
 * Slots: ``MAX_SLOT`` is at least the longest slot seen at the slot pulses.
 * Row latency, with row pacing: from a row's ready pulse to the ``tlast`` of
   its slice segment, at most (CTU columns + 8) × 3,200 cycles.
@@ -222,7 +250,9 @@ coding order, all frames in one file, one record a line:
 
 The RTL side of the trace is taken where alr_cabac reads the records, so it
 shows what is coded. The CTU record and the SAO parameters are sampled at the
-first record read of the slot, and each CU at the first read of its index. A
+first record read of the slot, and each CU at the first read of its index.
+``IDX`` counts the CTU records of the picture from 0, and ``X`` and ``Y`` are
+``IDX`` modulo and divided by the CTU columns. A
 CU that alr_cabac never reads in its slot is written as ``cu missing``, which
 makes the trace check fail at that line. The RTL prints the raw field values,
 so a field that does not apply must be written as 0 by alr_md.
@@ -274,6 +304,9 @@ Key                Default    Meaning
 ``refresh_width``  0          ``GOP.REFRESH_WIDTH`` in CTU columns
 ``force_idr``      (none)     Frames whose doorbell also sets
                               ``CMD.FORCE_IDR``
+``roi_map``        zero       ROI map in memory: ``zero``, ``const:V`` or
+                              ``random:LOW:HIGH`` (one value a CTU drawn from
+                              ``seed``)
 ``source``         testsrc2   How the input is made, see Sources
 ``seed``           1          Seed of the source generator and the testbench
 =================  =========  ===============================================
@@ -281,8 +314,17 @@ Key                Default    Meaning
 The runner passes the model a copy of the test file (``OUTDIR/model.test``)
 in which ``force_idr`` also lists every frame that the hardware must make IDR
 by itself: the frame encoded after a soft or hard reset and the frame after a
-frame with an error response. The testbench writes ``CMD.FORCE_IDR`` only for
-the frames of the original list, so those rules are checked in the RTL.
+frame with an error response. In CBR and capped VBR, ``reset_frames`` lists
+the frames encoded right after a reset, which the model treats like the first
+frame (in fixed QP the two kinds of IDR picture are coded alike). The testbench
+writes ``CMD.FORCE_IDR`` only for the frames of the original list, so those
+rules are checked in the RTL.
+
+With a ``roi_map`` other than ``zero`` the runner writes ``OUTDIR/roi.bin``,
+one signed byte per CTU in raster order with no padding, and adds
+``roi_file`` with its path to ``model.test``. The testbench copies the same
+bytes into the ROI buffer. Values outside −51 to 51 are written as they are,
+so the clamp of the Interface specification is exercised.
 
 Testbench keys
 ~~~~~~~~~~~~~~
@@ -330,6 +372,9 @@ Key                    Default     Meaning
                                    refresh recovery)
 ``draw``               0           1 draws every key the file leaves out from
                                    ``seed`` (see Random tests)
+``aligned``            1           0 writes every base and stride register with
+                                   bits 3:0 nonzero and checks that they read
+                                   back as zero
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -399,35 +444,49 @@ A test file with ``draw = 1`` takes every key that it leaves out from
   tall a quarter of the time in each direction, and a conformance window in
   three draws of ten,
 * NV12 or P010 and a QP anywhere in the legal range, down to −12 in Main 10,
-* deblocking, AMP, TMVP, ROI (with the all-zero map) and ``qg_depth`` 0 to 2,
+* SAO, deblocking, AMP, TMVP, ROI, adaptive quantization and ``qg_depth`` 0
+  to 2,
+* CBR or capped VBR in two draws of five, at 4 to 20 Mbit/s of a 1080p60
+  stream scaled to the picture, with ``min_qp``, ``max_qp`` and the initial
+  QP drawn inside the legal range,
 * an IDR period of 1 to 3 and a forced IDR, each in one draw of five,
 * a read latency of up to 150 cycles, ready and response delays of up to 8,
   up to 30% backpressure, and row sync with or without pacing,
-* at most one of: an error response (``SLVERR`` or ``DECERR`` on a source read,
-  or on a reconstruction or motion-field write, placed where the frame is sure
-  to touch it), a soft or hard reset at a random cycle of a random frame, or
-  the stream ring with or without the stream port.
+* one of these events, or none: an error response, a soft or hard reset at a
+  random cycle of a random frame, a reset together with an error response,
+  the stream ring with or without the stream port, or the ring with an error
+  response on every ring line of one frame.
 
-SAO, adaptive quantization, CBR, capped VBR and intra refresh stay off in the
-draw because they are not built yet, so the comparison would only show their
-absence. Each is turned on by adding it to ``BUILT`` in the script once it
-lands. Every drawn run is checked like any other test, so it is compared with
-the model and decoded by ffmpeg.
+An error response is ``SLVERR`` or ``DECERR`` on a source read, on the ROI
+read (when ROI is drawn), or on a reconstruction or motion-field write, placed
+where the frame is sure to touch it. The draw leaves two features out. ROI
+maps other than all zero wait until the model reads ``roi_file``, and intra
+refresh waits until it is built. Each is turned on by adding it (``roi_map``,
+``refresh``) to ``BUILT`` in the script. Every drawn run is checked like any
+other test, so it is compared with the model and decoded by ffmpeg.
 
 Every reset is followed at once by a register access. After ``rst_ni`` the
 first reset-value read is presented in the first cycle after the release, and
 after a soft reset the testbench reads ``CTRL`` in the cycle after the
 response of the ``CMD`` write.
 
-The suite runs four seeds, chosen for what they draw: ``random_6`` (a soft
-reset in a picture one CTU tall, QP 0), ``random_14`` (the ring alone, one CTU
-wide, Main 10 at QP −3), ``random_19`` (``DECERR`` on reconstruction writes)
-and ``random_69`` (``DECERR`` on source reads, a 24-line last CTU row). More
-seeds run
-outside CI with ``make test-random SEEDS="101 102 103"`` (101 to 110 by
-default), which writes the drawn files to ``build/random/``. ``python3
-dv/tests/cases/testfile.py show FILE`` prints the keys of any test file,
-drawn ones included.
+After a ring write error in frame F the ring holds the stream up to the
+failed line (at most 15 bytes before F begins, because a line can start in
+the previous picture) and then continues with the access unit after F. The
+testbench checks exactly that, and the stream port carries every byte.
+
+The suite runs six seeds, chosen for what they draw: ``random_6`` (a soft
+reset in a 248×24 picture, QP 0, SAO and ROI), ``random_14`` (``DECERR`` on
+motion-field writes in a 16×104 Main 10 picture at QP −3 with AQ),
+``random_19`` (a hard reset with AQ, ROI and row pacing), ``random_33`` (CBR
+in a 200×24 Main 10 picture, a hard reset in frame 0 and ``SLVERR`` on
+source reads of frame 1), ``random_38`` (capped VBR, ``DECERR`` on the ROI
+read of frame 0 and a soft reset in frame 1) and ``random_69`` (a ``DECERR``
+on every ring line of frame 0 in Main 10, with AQ and ROI). More
+seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
+110 by default), which writes the drawn files to ``build/random/``.
+``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
+file, drawn ones included.
 
 Memory map
 ----------
@@ -545,6 +604,8 @@ Test                          What it covers
 ``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
                               latency bound
 ``bottom_64x80``              A last CTU row of 16 lines
+``bottom_96x48``              A last CTU row of 16 lines under flat bars, IDR
+                              every other picture (for mutant M18)
 ``sao_nv12_40x1080``          SAO and deblocking, 1080 lines, a width that is
                               not a multiple of 32, Main
 ``sao_p010_40x1080``          The same in Main 10
@@ -567,8 +628,21 @@ Test                          What it covers
                               noise at frame 3
 ``rc_cbr_mosaic_cut_4m``      CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
 ``rc_cbr_mosaic_cut_10m``     The same cut at 10 Mbit/s
+``aq_nv12_64x64``             Adaptive quantization with 8×8 quantization
+                              groups at QP 50 (offsets clamped at 51), Main
+``aq_p010_64x64``             Adaptive quantization with 16×16 groups at
+                              QP −10 (offsets clamped at −12), Main 10
+``roi_nv12_96x64``            ROI offsets of −128 to 127 (clamped to ±51) with
+                              AQ, Main
+``roi_p010_96x64``            ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
+                              groups, Main 10
+``roi_read_error``            ``DECERR`` on the ROI read of frame 1, frame 2
+                              IDR
+``unaligned_64x64``           Every base and stride register written with bits
+                              3:0 set, P010, ring and ROI read on
 ``random_6``, ``random_14``,  Drawn configurations (see Random tests)
-``random_19``, ``random_69``
+``random_19``, ``random_33``
+``random_38``, ``random_69``
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside
                               CI)
 ``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
@@ -596,11 +670,6 @@ model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
 These tests are still to be written, each when its feature exists:
 
-* An address-alignment test, once the rule for unaligned bases and strides
-  is given.
-* ROI with extreme offsets in Main and Main 10, and an error response on the
-  ROI read.
-* AQ with 16×16 and 8×8 quantization groups on content with many skips.
 * Stale row credits after software rings late: the camera finishes frame N
   and starts frame N+1 before the doorbell of N, so the picture must bind
   the newest frame and drop the older credits.
@@ -611,6 +680,7 @@ These tests are still to be written, each when its feature exists:
   at the lowest QP.
 * A reset while a register access is in flight, and a soft reset with the
   ring enabled.
+* A stream-ring write error with the ring as the only output.
 
 Mutants
 -------
@@ -620,26 +690,49 @@ test bugs drawn by ``dv/mutants/draw.py``. The table is never redrawn. Each
 row keeps the test it was drawn against and gains a catching test after a
 comma once one is found. ``dv/mutants/run.py`` copies the tree, applies one
 mutant to the copy and runs the last test of the row under Verilator alone,
-either a unit test (``unit-NAME``) or a top-level test (``top-NAME``). The
-mutant is killed when that test fails. A build error or the wall-clock limit
-(30 minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the
-testbench's own cycle watchdog is one. The catching test must also pass on the
-unchanged tree in the same run, and a mutant whose test does not is reported
-as failed with no verdict. Only rows whose test is listed in
-``dv/mutants/enabled.txt`` run, which are the tests of the units whose own
-tests pass and the top-level tests that pass. ``make mutants`` runs them
-alone, and ``make ci`` after the tests.
+either a unit test (``unit-NAME``) or a top-level test (``top-NAME``).
 
-Eight alr_md and SATD mutants that their unit tests miss (M04, M13, M16,
-M17, M22, M23, M28 and M30) now run against a top-level test
-(``main_nv12_64x64``, ``tall_32x1088_p010`` or ``tall_64x1080``), chosen for
-where the changed line acts. Whether each of them is killed there has not
-been measured yet, so they stay in ``dv/known_failures.txt``. M18 is killed
-by the rough intra unit test since that test gained its band-edge rows (run
-alone against it with ``dv/mutants/run.py``). M06 and M20 widen a part-select on the right-hand
-side of an assignment whose target keeps only the low bits, so the assigned
-value looks unchanged. This is reasoning only, and no equivalence check has
-been run on them.
+A unit mutant is killed when its test fails, and the test must pass on the
+unchanged tree in the same run. A top-level mutant is killed when a check of
+the runner that passed on the unchanged tree fails on the mutant. A
+top-level test that misses a target (``max_slot``, for example) can therefore
+still catch a fault in the checks it passes, and the runner names the checks
+that the mutant broke. The unchanged run must at least pass ``tb``, or the
+mutant has no verdict and fails. A build error or the wall-clock limit (30
+minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the testbench's
+own cycle watchdog is one.
+
+Only rows whose test is listed in ``dv/mutants/enabled.txt`` run. ``make
+mutants`` runs them alone and ``make ci`` after the tests.
+``MUTANT_IDS="M13 M16"`` limits a run to those rows, and ``MUTANT_WORKERS``
+sets how many mutants run at once (one per two cores by default).
+
+The catching tests of the mutants that their unit tests miss were chosen from
+what the changed line does at the ports:
+
+=======  ===========================  =========================================
+Mutant   Test                         What shows it
+=======  ===========================  =========================================
+M13      ``aq_nv12_64x64``            The QP predictor is reset at the wrong
+                                      time, so with AQ the coded QP deltas and
+                                      the decoded picture change (stream and
+                                      ``rtl_decode``)
+M31      ``main_nv12_64x64``          ``skip_last_q`` set where it is cleared
+                                      turns a skipped CU of a P picture into
+                                      an intra CU (stream, trace)
+M34      ``main_nv12_64x64``          Samples of a block are placed left of
+                                      its column in alr_md's store (stream,
+                                      trace, ``rtl_decode``)
+=======  ===========================  =========================================
+
+The rows that no test catches yet are listed in the Known issues document
+with what was run against them. M06 and M20 widen a part-select on the
+right-hand side of an assignment whose target keeps only the low bits, and
+Yosys elaborates the original and the mutant to identical netlists. No
+equivalence checker run has finished on them.
+
+M18 is killed by the rough intra unit test since that test gained its
+band-edge rows (run alone against it with ``dv/mutants/run.py``).
 
 Continuous integration
 ----------------------
@@ -659,3 +752,16 @@ that its changed line touches. The top-level testbench is built from the top
 of the tree with relative names for the same reason. For example, a mutant of
 alr_fme rebuilt the fme unit testbench in 30 seconds against 3 minutes 12
 seconds without the cache, on a loaded machine with two compile jobs.
+
+The top-level testbench is verilated with ``--output-groups 0`` and
+``--output-split 4000`` (functions split alike). By default Verilator
+concatenates its C++ files into as many groups as there are compile jobs, so
+the main build (one job per core) and a mutant build (two jobs) produced
+different files, and any changed line changed a whole group, so the cache
+never hit. Without groups and with the smaller split, the model is 260 files
+of at most 1.3 MB, and the mutant M13 changes exactly one of them (200 KB).
+``make mutants MUTANT_IDS=M13`` then took 1 minute 48 seconds in all, with
+the clean run of its test, Verilator's own run of about 45 seconds, the
+compile of that one file and the mutant's test run. The main top-level build
+took 7 minutes 39 seconds with two jobs on the shared machine. ``make ci``
+has not been run again since, so its new length is not measured.

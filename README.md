@@ -105,6 +105,9 @@ otherwise. Misses are explained in the Known issues document.
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, first picture, before this round's S2 work | 217,600 | 127,073 | `make test-long` |
 | Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 61.2% and 58.6% (missed) | `make test-top` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% output backpressure, first picture (partial last row 53,068) | 217,600 | 77,500 in the first picture, 137,905 in rows 0 to 17 of the second (partial run) | `make test-top-long_latency_1080p` |
+| Longest slot in that run, seen at the slot pulses | 3,200 | 2,900 (partial run) | `make test-top-long_latency_1080p` |
+| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 32 | 23 against a model changed to the seven-level cycle guard, which the committed model does not have yet | `make test-top` |
 | Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
@@ -139,6 +142,9 @@ minutes on two threads and 11.9 GB of memory.
 | alr_cabac | 29,403 | 5,732 | 0 | 4,261 |
 | Top level | 332 | 2 | 0 | 52 |
 | Whole design | 3,634,510 | 361,917 | 211 | 620,245 |
+| Mutants killed (two shown equivalent, one waived) | 30 | 18 in the last full run, four of them read from its logs and M24 run alone; since then M13, M31 and M34 by new top-level catching tests, run alone | `make mutants` |
+| Mutant build and run at the top level, M13 with its clean run | none | 1 min 48 s (a full top-level build takes 7 to 11 min) | `make mutants MUTANT_IDS=M13` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
 
 ## Building and testing
 
@@ -159,8 +165,8 @@ calls it.
 Other targets: `make test-unit-NAME`, `make test-top-NAME`, `make test-long`
 (full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
 random top-level test), `make test-motion` and `make test-rate` (the motion and
-rate targets), `make model`, `make model-check`, `make formal`, and
-`make synth SYN_TOP=NAME`.
+rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
+`make model`, `make model-check`, `make formal`, and `make synth SYN_TOP=NAME`.
 
 The proprietary tools are named only in `tools/`, whose README gives their
 versions and the step each one runs.
