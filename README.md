@@ -60,30 +60,21 @@ What the RTL does today:
   four bypass bins per cycle, parameter sets, dependent slice segments, NAL
   packing, the AXI4-Stream output and the stream ring with its write-error
   rule and status bit (alr_cabac).
-- CABAC with all syntax the encoder produces, parameter sets, dependent slice
-  segments, NAL packing, the AXI4-Stream output and the stream ring with its
-  write-error rule (alr_cabac).
 - Column intra refresh: intra-only band CTUs, the refresh limit on every
   reference read with the predictor clamp and the search points left out,
   blocked temporal merge and AMVP entries in the last refreshed column, and
   the band-edge intra modes (alr_fetch, alr_ime, alr_mrg, alr_md and the
   rough intra search).
 
-The encoder runs end to end with SAO, fractional refinement and every
-rate-control mode. The C reference model is written from the same
-specification, including the S2 cycle guard, the S4 bin guard, the
-frame-bit guard and column intra refresh, and the
+The encoder runs end to end with SAO, fractional refinement, every
+rate-control mode, AQ, ROI maps and column intra refresh. The C reference
+model is written from the same specification, including the S2 cycle guard,
+the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
-tests pass today, and what is not built yet (the speculative 4×4 intra
-loop, alr_md's side of the frame-bit guard, column intra refresh), is in the
+tests fail today, and what is not built yet (the speculative 4×4 intra loop,
+a shared reference fetch for the refinement, place and route), is in the
 Known issues document.
-tests pass today, and what is not built yet (one regular plus four bypass
-bins per cycle in alr_cabac, the speculative 4×4 intra loop, column intra
-refresh, the frame-bit guard in the model), is in the Known issues
-document.
-bins per cycle in alr_cabac, the speculative 4×4 intra loop, alr_md's side
-of the frame-bit guard), is in the Known issues document.
 
 ## Measured results
 
@@ -95,29 +86,26 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 573 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst top-level test | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
+| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,286 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,771 (missed) | `make test` |
-| S4 cycles per CTU, longest in the unit test | 2,850 | 2,421 | `make test-unit-cabac` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 2,582 | `make test-top` |
-| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 12,693 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, first picture, before this round's S2 work | 217,600 | 127,073 | `make test-long` |
-| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 61.2% and 58.6% (missed) | `make test-top` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% output backpressure, first picture (partial last row 53,068) | 217,600 | 77,500 in the first picture, 137,905 in rows 0 to 17 of the second (partial run) | `make test-top-long_latency_1080p` |
-| Longest slot in that run, seen at the slot pulses | 3,200 | 2,900 (partial run) | `make test-top-long_latency_1080p` |
-| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
-| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 2,165% (missed) | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 32 | 23 against a model changed to the seven-level cycle guard, which the committed model does not have yet | `make test-top` |
-| Inter PUs with the true vector, whole-sample and quarter-sample pans | 95% | 84.6% and 80.0% (missed) | `make test-motion` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,354 in refresh_pan_p010_200x96 (missed), at most 2,559 in every other test | `make test` |
+| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,910 | `make test-top-latency_64x256` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, first picture (partial last row 53,068), design before this round's S2 changes | 217,600 | 77,500, run stopped in the second picture | `make test-top-long_latency_1080p` |
+| Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 31 | 11 | `make test` |
-| Formal proofs passing | 14 | not run on this state | `make formal` |
-| Mutants killed (two shown equivalent, one waived) | 30 | 18, four read from the run's logs and M24 run alone | `make mutants` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 46 | 34 | `make test` |
+| Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
+| Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
+| Mutants killed (two shown equivalent, one waived) | 30 | 22, with M06 and M20 shown equivalent and M27 waived; five survive | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met, 10 ps to spare | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 361,917 (missed) | `make synth` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 50 min 16 s (missed) | `.ci/run` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, with each unit kept as a module)
@@ -125,7 +113,12 @@ gives the figures below. Area is in µm² and includes the macros. The worst
 path runs from alr_md's sequencer state (`u_md/u_seq.state_q`) to alr_fme's
 issue decode register (`u_fme/u_issue.dec_q`) and meets the 2,500 ps clock
 with 10 ps to spare, by synthesis's own layout estimate. The run took 30
-minutes on two threads and 11.9 GB of memory.
+minutes on two threads and 11.9 GB of memory. It was made on the design
+with this round's storage and timing changes of alr_tq but before the
+changes to alr_md, alr_cabac, alr_rc and the refresh units were merged.
+Synthesized alone at the slow corner (`make synth SYN_TOP=NAME`), the
+changed blocks meet 2,500 ps by 0 ps (alr_cabac), 6 ps (alr_md_fguard), 13
+ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc).
 
 | Unit | Cells | Registers | Macros | Area |
 |---|---|---|---|---|
@@ -142,9 +135,6 @@ minutes on two threads and 11.9 GB of memory.
 | alr_cabac | 29,403 | 5,732 | 0 | 4,261 |
 | Top level | 332 | 2 | 0 | 52 |
 | Whole design | 3,634,510 | 361,917 | 211 | 620,245 |
-| Mutants killed (two shown equivalent, one waived) | 30 | 18 in the last full run, four of them read from its logs and M24 run alone; since then M13, M31 and M34 by new top-level catching tests, run alone | `make mutants` |
-| Mutant build and run at the top level, M13 with its clean run | none | 1 min 48 s (a full top-level build takes 7 to 11 min) | `make mutants MUTANT_IDS=M13` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | not run on this state (last run: misses by 137 ps) | `make synth` |
 
 ## Building and testing
 
@@ -168,7 +158,7 @@ random top-level test), `make test-motion` and `make test-rate` (the motion and
 rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
 `make model`, `make model-check`, `make formal`, and `make synth SYN_TOP=NAME`.
 
-The proprietary tools are named only in `tools/`, whose README gives their
+The simulator, synthesis, router and equivalence checker are named only in `tools/`, whose README gives their
 versions and the step each one runs.
 
 ## Layout
