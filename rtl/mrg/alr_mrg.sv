@@ -191,10 +191,13 @@ module alr_mrg
       end
     end
     count = num_spatial_q;
-    if (col_avail_q) begin
+    // The count is checked because before the first request it holds its start
+    // value, and Verilator writes an element past the list over the variables
+    // that follow res_d in its model
+    if (col_avail_q && count < 3'(NumMergeCand)) begin
       res_d.merge[count] = col_mv_q;
     end
-    if (temporal_blocked_q) begin
+    if (temporal_blocked_q && count < 3'(NumMergeCand)) begin
       res_d.merge_block[count] = 1'b1;
     end
 
@@ -303,6 +306,7 @@ module alr_mrg
                            cfg_i.ring_size, skip_stat_i.mv, skip_stat_i.cost};
 
   `ALR_ASSERT(mrg_skip_count, skip_stat_valid_i |-> stat_idx_q < 3'(NumMergeCand))
+  `ALR_ASSERT(mrg_spatial_count, stage1_valid_q |-> num_spatial_q < 3'(NumMergeCand))
   `ALR_ASSERT_KNOWN(mrg_req_valid_known, req_valid_i)
   `ALR_ASSERT_KNOWN(mrg_res_known, res_valid_o ? res_o : '0)
   `ALR_COVER(mrg_cover_azb, skip_done_o && skip_res_o.azb)
