@@ -154,66 +154,30 @@ module alr_lf
   end
 
   // Line buffer
-  logic                       lb_en;
-  logic                       lb_we;
-  logic       [LineAddrW-1:0] lb_addr;
-  line_word_t                 lb_wdata;
-  line_word_t                 lb_rdata;
-  logic                       lb_rd_pend_q;
-  logic       [          2:0] lb_rd_word_q;
-  logic                       lb_rd_issue;
-  logic                       lb_wr_issue;
-  logic       [LineAddrW-1:0] lb_base;
+  logic             lb_wr_issue;
+  logic             lb_rd_valid;
+  logic       [2:0] lb_rd_word;
+  line_word_t       lb_rdata;
 
-  assign lb_base = LineAddrW'({tok_q.ctu_x, 2'b00});
-  assign lb_rd_issue = (state_q == LfLoad) && (lb_cnt_q < 3'(WordsPerCtu));
-  assign lb_wr_issue = (state_q == LfWrite) && (lb_cnt_q < (tok_q.row_last ? 3'd5 : 3'd4));
-  assign lb_en = lb_rd_issue || lb_wr_issue;
-  assign lb_we = lb_wr_issue;
-  assign lb_addr = lb_base + LineAddrW'(lb_cnt_q);
-
-  alr_ram_sp #(
-      .Width($bits(line_word_t)),
-      .Depth(LineWords)
-  ) u_line (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (lb_en),
-      .we_i   (lb_we),
-      .addr_i (lb_addr),
-      .wdata_i(lb_wdata),
-      .rdata_o(lb_rdata)
+  alr_lf_line u_line (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .load_i    (state_q == LfLoad),
+      .write_i   (state_q == LfWrite),
+      .ctu_x_i   (tok_q.ctu_x),
+      .row_last_i(tok_q.row_last),
+      .word_i    (lb_cnt_q),
+      .luma_i    (lb_luma),
+      .chroma_i  (lb_chroma),
+      .sao_i     (own_sao_q),
+      .qp_y_i    (edge_data.qp_y),
+      .left_qp_i (prev_qp_q[3]),
+      .wr_issue_o(lb_wr_issue),
+      .rd_valid_o(lb_rd_valid),
+      .rd_word_o (lb_rd_word),
+      .rdata_o   (lb_rdata)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lb_rd_pend_q <= 1'b0;
-      lb_rd_word_q <= '0;
-    end else begin
-      lb_rd_pend_q <= lb_rd_issue && !clear_i;
-      lb_rd_word_q <= lb_cnt_q;
-    end
-  end
-
-  // Words for the row below: lines 28 to 31 of this CTU, vertically filtered,
-  // and the QpY of the bottom blocks
-  function automatic qp_t qp_at(input logic signed [15:0][6:0] qp_y, input logic [1:0] block_row,
-                                input logic [1:0] block_col);
-    return qp_y[{block_row, block_col}];
-  endfunction
-
-  always_comb begin
-    lb_wdata = '0;
-    lb_wdata.luma = lb_luma;
-    lb_wdata.chroma = lb_chroma;
-    lb_wdata.sao = (lb_cnt_q == '0) ? own_sao_q : '0;
-    for (int k = 0; k < WordsPerCtu; k++) begin
-      if (lb_cnt_q == 3'(k)) begin
-        lb_wdata.qp_left  = (k == 0) ? prev_qp_q[3] : qp_at(edge_data.qp_y, 2'd3, 2'((k + 3) % 4));
-        lb_wdata.qp_right = qp_at(edge_data.qp_y, 2'd3, 2'(k % 4));
-      end
-    end
-  end
 
   // Edge operations
   logic              op_valid;
@@ -236,117 +200,37 @@ module alr_lf
 
   assign op_valid = ((state_q == LfVert) || (state_q == LfHorz)) && !issue_done_q;
 
-  // Operation order: vertical luma (seg, edge) and chroma (comp, edge, pair) from
-  // the count, horizontal luma (edge, seg + 1) and chroma (comp, edge, pair + 1)
-  // from a group and segment count
-  always_comb begin
-    op = '0;
-    chroma_op = '0;
-    if (state_q == LfHorz) begin
-      op.horizontal = 1'b1;
-      op.edge_idx = hgrp_q;
-      op.seg = hseg_q;
-      chroma_op.horizontal = 1'b1;
-      chroma_op.comp_cr = hgrp_q[1];
-      chroma_op.edge_idx = {1'b0, hgrp_q[0]};
-      chroma_op.seg = hseg_q;
-    end else begin
-      op.edge_idx = op_cnt_q[1:0];
-      op.seg = {1'b0, op_cnt_q[4:2]};
-      chroma_op.comp_cr = op_cnt_q[4];
-      chroma_op.edge_idx = {1'b0, op_cnt_q[3]};
-      chroma_op.seg = {1'b0, op_cnt_q[2:0]};
-    end
-  end
+  alr_lf_edge u_edge (
+      .dbk_en_i     (cfg_i.dbk_en),
+      .width_i      (cfg_i.width),
+      .height_i     (cfg_i.height),
+      .ctu_x_i      (tok_q.ctu_x),
+      .ctu_y_i      (tok_q.ctu_y),
+      .row_last_i   (tok_q.row_last),
+      .edge_data_i  (edge_data),
+      .prev_bs_h7_i (prev_bs_h7_q),
+      .prev_bs_h6_i (prev_bs_h6_q),
+      .prev_qp_i    (prev_qp_q),
+      .above_qp_i   (above_qp_q),
+      .horizontal_i (state_q == LfHorz),
+      .op_cnt_i     (op_cnt_q[4:0]),
+      .hgrp_i       (hgrp_q),
+      .hseg_i       (hseg_q),
+      .luma_op_o    (op),
+      .luma_bs_o    (luma_bs),
+      .luma_qp_p_o  (luma_qp_p),
+      .luma_qp_q_o  (luma_qp_q),
+      .chroma_op_o  (chroma_op),
+      .chroma_bs_o  (chroma_bs),
+      .chroma_qp_p_o(chroma_qp_p),
+      .chroma_qp_q_o(chroma_qp_q)
+  );
 
-  // Filter on/off and QpY for both sides
   logic [12:0] ctu_px;
   logic [12:0] ctu_py;
 
   assign ctu_px = 13'({tok_q.ctu_x, 5'd0});
   assign ctu_py = 13'({tok_q.ctu_y, 5'd0});
-
-  // Horizontal operations number their segment from 0, the lagging columns of
-  // the left CTU, so segment t of this CTU is col - 1
-  always_comb begin
-    logic       on;
-    logic [1:0] e;
-    logic [1:0] e_up;
-    logic [2:0] sg;
-    logic [3:0] col;
-    logic [2:0] t;
-    e = op.edge_idx;
-    e_up = e - 1'b1;
-    sg = op.seg[2:0];
-    col = op.seg;
-    t = 3'(col - 1'b1);
-    on = 1'b0;
-    luma_bs = 2'd0;
-    luma_qp_p = '0;
-    luma_qp_q = '0;
-    if (!op.horizontal) begin
-      on = cfg_i.dbk_en && (e != '0 || tok_q.ctu_x != '0) &&
-           (ctu_px + 13'({e, 3'd0}) < 13'(cfg_i.width)) &&
-           (ctu_py + 13'({sg, 2'd0}) < 13'(cfg_i.height));
-      luma_bs = on ? edge_data.bs_v[e][sg] : 2'd0;
-      luma_qp_q = qp_at(edge_data.qp_y, sg[2:1], e);
-      luma_qp_p = (e == '0) ? prev_qp_q[sg[2:1]] : qp_at(edge_data.qp_y, sg[2:1], e_up);
-    end else begin
-      on = cfg_i.dbk_en && (e != '0 || tok_q.ctu_y != '0) &&
-           (col != '0 || tok_q.ctu_x != '0) && (col != 4'd8 || tok_q.row_last) &&
-           (ctu_py + 13'({e, 3'd0}) < 13'(cfg_i.height)) &&
-           (col == '0 || ctu_px + 13'({t, 2'd0}) < 13'(cfg_i.width));
-      if (col == '0) begin
-        luma_bs   = on ? prev_bs_h7_q[e] : 2'd0;
-        luma_qp_q = prev_qp_q[e];
-        luma_qp_p = (e == '0) ? above_qp_q[0][0] : prev_qp_q[e_up];
-      end else begin
-        luma_bs   = on ? edge_data.bs_h[e][t] : 2'd0;
-        luma_qp_q = qp_at(edge_data.qp_y, e, t[2:1]);
-        luma_qp_p = (e == '0) ? above_qp_q[col[3:1]][col[0]] : qp_at(edge_data.qp_y, e_up, t[2:1]);
-      end
-    end
-  end
-
-  // Chroma edges sit on luma edges 0 and 2, and a chroma segment takes the
-  // bS of the even luma segment at twice its position
-  always_comb begin
-    logic       on;
-    logic       e;
-    logic [2:0] pair;
-    logic [3:0] col;
-    logic [2:0] t;
-    e = chroma_op.edge_idx[0];
-    pair = chroma_op.seg[2:0];
-    col = chroma_op.seg;
-    t = 3'(col - 1'b1);
-    on = 1'b0;
-    chroma_bs = 2'd0;
-    chroma_qp_p = '0;
-    chroma_qp_q = '0;
-    if (!chroma_op.horizontal) begin
-      on = cfg_i.dbk_en && (e || tok_q.ctu_x != '0) &&
-           (ctu_px + 13'({e, 4'd0}) < 13'(cfg_i.width)) &&
-           (ctu_py + 13'({pair, 2'd0}) < 13'(cfg_i.height));
-      chroma_bs = on ? edge_data.bs_v[{e, 1'b0}][{pair[2:1], 1'b0}] : 2'd0;
-      chroma_qp_q = qp_at(edge_data.qp_y, pair[2:1], {e, 1'b0});
-      chroma_qp_p = e ? qp_at(edge_data.qp_y, pair[2:1], 2'd1) : prev_qp_q[pair[2:1]];
-    end else begin
-      on = cfg_i.dbk_en && (e || tok_q.ctu_y != '0) &&
-           (col != '0 || tok_q.ctu_x != '0) && (col != 4'd8 || tok_q.row_last) &&
-           (ctu_py + 13'({e, 4'd0}) < 13'(cfg_i.height)) &&
-           (col == '0 || ctu_px + 13'({t, 2'd0}) < 13'(cfg_i.width));
-      if (col == '0) begin
-        chroma_bs   = on ? prev_bs_h6_q[e] : 2'd0;
-        chroma_qp_q = prev_qp_q[{e, 1'b0}];
-        chroma_qp_p = e ? prev_qp_q[1] : above_qp_q[0][0];
-      end else begin
-        chroma_bs   = on ? edge_data.bs_h[{e, 1'b0}][{t[2:1], 1'b0}] : 2'd0;
-        chroma_qp_q = qp_at(edge_data.qp_y, {e, 1'b0}, t[2:1]);
-        chroma_qp_p = e ? qp_at(edge_data.qp_y, 2'd1, t[2:1]) : above_qp_q[col[3:1]][col[0]];
-      end
-    end
-  end
 
   alr_lf_luma u_luma (
       .clk_i      (clk_i),
@@ -395,8 +279,8 @@ module alr_lf
       .rec_valid_i     (rd_pend_q[1]),
       .rec_idx_i       (rd_idx_q[1]),
       .rec_data_i      (rec_rd_data_i),
-      .line_valid_i    (lb_rd_pend_q),
-      .line_word_idx_i (lb_rd_word_q),
+      .line_valid_i    (lb_rd_valid),
+      .line_word_idx_i (lb_rd_word),
       .line_word_i     (lb_rdata),
       .luma_op_i       (op),
       .luma_blk_o      (luma_blk),
@@ -612,10 +496,10 @@ module alr_lf
           if (lb_cnt_q != 3'(WordsPerCtu)) begin
             lb_cnt_q <= lb_cnt_q + 1'b1;
           end
-          if (lb_rd_pend_q) begin
-            above_qp_q[lb_rd_word_q] <= {lb_rdata.qp_right, lb_rdata.qp_left};
+          if (lb_rd_valid) begin
+            above_qp_q[lb_rd_word] <= {lb_rdata.qp_right, lb_rdata.qp_left};
           end
-          if (lb_rd_pend_q && lb_rd_word_q == '0) begin
+          if (lb_rd_valid && lb_rd_word == '0) begin
             up_sao_q <= lb_rdata.sao;
             up_left_sao_q <= up_sao_q.comp;
           end

@@ -46,6 +46,12 @@ package alr_lf_pkg;
 
   typedef sao_stat_t [SaoCats-1:0] sao_comp_stat_t;
 
+  // QpY of the 8x8 block at a block row and column of the CTU
+  function automatic qp_t qp_at(input qp_t [15:0] qp_y, input logic [1:0] block_row,
+                                input logic [1:0] block_col);
+    return qp_y[{block_row, block_col}];
+  endfunction
+
   function automatic logic [4:0] sao_band(input logic [PixW-1:0] value, input logic ten_bit);
     return 5'(value >> (ten_bit ? 5 : 3));
   endfunction
