@@ -808,6 +808,43 @@ module tb_lf;
     rd_pipe[0] <= rec_rd;
   end
 
+  // Reconstruction reads of the CTU in the stage: the token's bank, and every
+  // row of each component exactly once
+  int rec_rd_bank = 0;
+  int rec_rd_count[3][32];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && rec_rd_valid) begin
+      int rows;
+      rows = (rec_rd.comp == CompY) ? 32 : 16;
+      if (int'(rec_rd.bank) != rec_rd_bank) begin
+        fail($sformatf("reconstruction read of bank %0d", rec_rd.bank));
+      end
+      if (int'(rec_rd.comp) > 2 || int'(rec_rd.row) >= rows) begin
+        fail($sformatf("reconstruction read of component %0d row %0d", rec_rd.comp, rec_rd.row));
+      end else begin
+        rec_rd_count[rec_rd.comp][rec_rd.row]++;
+      end
+    end
+  end
+
+  function automatic void check_rec_reads(input string name, input int idx);
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int row = 0; row < ((comp == 0) ? 32 : 16); row++) begin
+        if (rec_rd_count[comp][row] != 1) begin
+          fail($sformatf(
+               "%s: CTU %0d read component %0d row %0d %0d times",
+               name,
+               idx,
+               comp,
+               row,
+               rec_rd_count[comp][row]
+               ));
+        end
+      end
+    end
+  endfunction
+
   always_comb begin
     rec_rd_data = 'x;
     if (rd_pipe_valid[1]) begin
@@ -1069,6 +1106,8 @@ module tb_lf;
         t.rec_bank = idx[0];
         t.src_bank = 2'(idx);
         t.sao_bank = idx[0];
+        rec_rd_bank = int'(t.rec_bank);
+        foreach (rec_rd_count[comp, row]) rec_rd_count[comp][row] = 0;
         @(negedge clk_i);
         slot_start = 1'b1;
         tokens = '0;
@@ -1094,6 +1133,7 @@ module tb_lf;
           end
         end
         if (cyc - begin_cyc > max_ctu_cycles) max_ctu_cycles = cyc - begin_cyc;
+        check_rec_reads(name, idx);
         if (sao_param[idx%2] !== model_sao[idx]) begin
           fail($sformatf(
                "%s: CTU %0d SAO parameters %h, expected %h",
