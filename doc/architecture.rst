@@ -254,6 +254,13 @@ access pattern:
    * - Candidate lists of the 4×4 engine (64 PUs × 3 × 26 bits)
      - Up to eight PUs update their lists in one cycle, and the split decision
        reads every list at once.
+   * - Luma work array of alr_lf (38 × 38 samples, 14,440 bits)
+     - Each cycle of the edge phases reads and writes a segment of four rows
+       by eight columns (vertical edges) or eight rows by four columns
+       (horizontal edges), and the SAO statistics and write-back read three
+       whole rows at once. A register-file layout for this is described in
+       the Known issues document (Area) but not built yet. The two chroma
+       arrays hold 4,000 bits each.
 
 Memory
 ------

@@ -21,18 +21,6 @@ Failing tests
      - Motion target missed: 25 of 34 inter PUs (73.5%) carry the true
        quarter-sample vector (5, −3) against 95%. The model gives the same
        vectors (see Targets and budgets).
-   * - top-dbk_no_sao_64x64, top-bottom_64x80, top-pan_96x64,
-       top-aq_nv12_64x64, top-unaligned_64x64, top-edge_72x40,
-       top-latency_64x256, top-refresh_pan_nv12_256x64, top-random_38
-     - The SAO record that the testbench reads at its observation point (the
-       bank that the S4 token names) differs from the model in some fields of
-       the first CTUs under Verilator's random start state, while the stream,
-       the decode and every CU line equal the model. With every flop started
-       at 0, and in the event simulator, the trace equals the model.
-       edge_72x40 and latency_64x256 passed in an earlier run of the same
-       design built differently, so which of these tests fail depends on the
-       build. In unaligned_64x64 every base and stride register reads back
-       with bits 3:0 clear. The cause is not found (see Weaknesses).
    * - top-random_33
      - Rate target missed in its drawn CBR configuration: picture 2, an IDR
        picture forced by the read error in picture 1, takes 192% of 1.25
@@ -58,9 +46,6 @@ Failing tests
        simulator. Yosys elaborates original and mutant alr_fme_satd to
        different netlists, and its equivalence proof did not finish in 15
        minutes.
-   * - mutant-M32
-     - Survives main_nv12_64x64 and sao_no_dbk_64x64 (deblocking off) with
-       every check as on the unchanged design.
    * - mutant-M33
      - Survives aq_p010_64x64 and aq_nv12_64x64 (AQ on 16×16 and 8×8 groups)
        with every check as on the unchanged design.
@@ -157,18 +142,28 @@ Targets and budgets
   figures, from the design before fractional refinement, SAO and rate
   control, are a longest slot of 3,143 in its first picture and 3,284, over
   3,200, in its second.
-- ``make ci`` took 50 minutes 16 seconds on 8 cores in a fresh clone with an empty compiler cache, against the half-hour aim. The tests took about 35 minutes and the mutants about 16, of which alr_ime's unit testbench build for M24 took about 9. In that run edge_72x40, latency_64x256 and refresh_pan_nv12_256x64 failed on the SAO observation issue and were not yet listed, so the run failed. They had passed in an earlier run of the same design, and this list names them since.
+- ``make ci`` took 50 minutes 16 seconds on 8 cores in a fresh clone with an empty compiler cache, against the half-hour aim. The tests took about 35 minutes and the mutants about 16, of which alr_ime's unit testbench build for M24 took about 9. In that run edge_72x40, latency_64x256 and refresh_pan_nv12_256x64 failed on a corrupted SAO record in the testbench and were not yet listed, so the run failed. The cause was an out-of-range write in alr_mrg (see Weaknesses), and with its fix the three pass (``make test-top-NAME``).
 
 Area
 ----
 
 - alr_lf keeps its working CTU in 22,440 flops (a 38×38 luma and two 20×20
-  chroma arrays). The edge filters read and write a segment every cycle and
-  the statistics and write-back read three whole rows, which single-port
-  macros without write masks do not serve at that rate. Eight register-file
-  row banks would serve every access but the move of the six right columns
-  to the left at the start of a CTU, would fill 5 of the 32 entries of each
-  macro, and would delay every reader by a cycle, so they were not built.
+  chroma arrays), so its 14,440-bit luma array breaks the rule that arrays
+  over 4,096 bits become macros. The edge filters read and write a segment
+  every cycle in both directions, and the statistics and write-back read
+  three whole rows. A layout that serves this from register files is worked
+  out but not built. Luma would be stored as words of four samples of one
+  row in 16 fakeregfile_32x46 banks, chosen by the row modulo 8 and by the
+  parity of the four-column group, so that a vertical segment (four rows of
+  two groups) and a horizontal one (eight rows of one group) each read one
+  word from eight different banks and write the same words back whole.
+  Columns would be addressed circularly (the physical group is the logical
+  group plus 8 per CTU, modulo 10), so the six left columns are never
+  moved. Every reader gets its data a cycle later, a 32-sample row takes
+  four cycles to load instead of one, and the statistics and write-back
+  would keep a window of three rows in flops and read one new row in five
+  cycles. We estimate the stage at about 1,550 cycles against its budget of
+  2,000, but this was not built or measured.
 - alr_md_store holds the source and reconstruction copies in flops with wide
   gather multiplexers.
 - The rough intra search runs four engines and finishes in 573 cycles where
@@ -183,13 +178,16 @@ Weaknesses found by probes or by reasoning
   mask bit writes, and our simulation models take one as write. If the macro
   writes on zero, every write to alr_tq's transpose buffers would be lost.
   This must be checked against the macro's own documentation before layout.
-- Under Verilator's random start state, the SAO record and, before the
-  testbench stopped reading them, the position fields of the S4 token seen
-  through the testbench's observation points were wrong in the first
-  picture, while the stream was right. Reading alr_ctl_sched and alr_lf
-  shows every token and SAO register reset, and the event simulator and a
-  zero start state give the model's trace, so the cause may lie in how the
-  testbench's hierarchical references are scheduled. It is not found.
+- Verilator writes an element select of a packed array whose index lies past
+  the end of the array outside the variable, over whatever variable follows
+  it in its C++ model, where the language ignores such a write. alr_mrg's
+  merge list was written this way before its first request, with a count
+  that starts at a random value, and that overwrote the testbench's copy of
+  the SAO record in nine top-level tests until the index was range checked.
+  The design was not searched for other writes whose index can leave its
+  array. The wrong token positions that the trace once read in the first
+  picture may have had the same cause in another build, which was not
+  checked.
 - Verilator was seen to zero-extend a size cast of a signed element select of
   a signed packed array inside a packed struct, where the event simulator
   sign-extends. alr_lf and the testbenches extend SAO offsets by hand. No

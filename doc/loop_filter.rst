@@ -370,6 +370,7 @@ or one pair of chroma rows, so 160 cycles for 27 luma and 13 chroma steps
 component plus 8, which is 134 cycles in Main and 206 in Main 10. The
 write-back takes one cycle per beat and request, one cycle of SAO per row and
 the handshake with the memory port. ``make test-unit-lf`` measured at most
-1,262 cycles from the slot pulse to done under the simulator (seed 1), with
+1,219 cycles from the slot pulse to done under the simulator and 1,257 under
+Verilator (seed 1), with
 SAO on in all but two of its pictures, 10 to 60% random backpressure on the
 write requests and beats and response delays of up to 120 cycles.

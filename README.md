@@ -88,7 +88,7 @@ otherwise. Misses are explained in the Known issues document.
 | S1 rough intra search cycles per CTU | 2,300 | 573 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,286 | `make test-unit-md` |
-| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
+| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,219 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,354 in refresh_pan_p010_200x96 (missed), at most 2,559 in every other test | `make test` |
@@ -102,7 +102,7 @@ otherwise. Misses are explained in the Known issues document.
 | Top-level tests equal to the model and to ffmpeg's decode, within every target | all 46 | 34 | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
-| Mutants killed (two shown equivalent, one waived) | 30 | 22, with M06 and M20 shown equivalent and M27 waived; five survive | `make mutants` |
+| Mutants killed (two shown equivalent, one waived) | 30 | 23, with M06 and M20 shown equivalent and M27 waived; four survive (M32 killed by its unit test since, with `MUTANT_IDS=M32`) | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met, 10 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 361,917 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 50 min 16 s (missed) | `.ci/run` |
@@ -118,7 +118,11 @@ with this round's storage and timing changes of alr_tq but before the
 changes to alr_md, alr_cabac, alr_rc and the refresh units were merged.
 Synthesized alone at the slow corner (`make synth SYN_TOP=NAME`), the
 changed blocks meet 2,500 ps by 0 ps (alr_cabac), 6 ps (alr_md_fguard), 13
-ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc).
+ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc). alr_lf synthesized
+alone (`make synth SYN_TOP=alr_lf`) gives 257,487 cells, 43,087 registers and
+4 macros and meets 2,500 ps by 98 ps, the same figures before and after its
+split into smaller modules. Its work array is still in flops (Known issues,
+Area).
 
 | Unit | Cells | Registers | Macros | Area |
 |---|---|---|---|---|
