@@ -1,8 +1,8 @@
 // Rough intra mode search of the S1 CTU on source samples. The CTU, the
 // source line above it and the right column of the previous CTU are held in
-// flops, and four engines (one per PU size) search their PUs in parallel once
-// the last luma row has arrived. The CU split and N×N choice follow from the
-// engines' best SADs when rate control has supplied its lambda.
+// flops, and one engine searches the PUs of every size in turn once the last
+// luma row has arrived. The CU split and N×N choice follow from the
+// engine's best SADs when rate control has supplied its lambda.
 `include "alr_assert.svh"
 
 module alr_intra_rough
@@ -44,19 +44,52 @@ module alr_intra_rough
   /* verilator lint_on UNUSEDSIGNAL */
   assign token = tokens_i[1];
 
-  // Source CTU, the line above and the previous CTU's right column
-  logic [CtuSize-1:0][CtuSize-1:0][PixW-1:0] src_q;
+  // Source CTU in a register file, read a row per cycle by the engine. Rows
+  // 3, 7, .. 27 and columns 3, 7, .. 31 hold every neighbour inside the CTU
+  // and are also kept in flops, because the neighbour gather reads a whole
+  // row and parts of several columns at once.
+  logic source_write;
+  logic source_read;
+  logic [StepW-1:0] source_row;
+  logic [CtuSize-1:0][PixW-1:0] source_data;
+  logic [NumNbrRows-1:0][CtuSize-1:0][PixW-1:0] rows_q;
+  logic [NumNbrRowSlots-1:0][CtuSize-1:0][PixW-1:0] rows_padded;
+  logic [NumNbrColumns-1:0][CtuSize-1:0][PixW-1:0] columns_q;
   logic [SrcAboveLen-1:0][PixW-1:0] above_q;
   logic [CtuSize-1:0][PixW-1:0] left_q;
 
+  assign source_write = src_s1_valid_i && src_s1_i.kind == SrcRowY;
+
+  // Row 31 is never a neighbour, and its slot stays zero so that every row
+  // index lands inside the array
+  assign rows_padded[NumNbrRows-1:0] = rows_q;
+  assign rows_padded[NumNbrRowSlots-1] = '0;
+
+  alr_ram_1r1w #(
+      .Width(CtuSize * PixW),
+      .Depth(CtuSize)
+  ) u_source (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (source_write),
+      .waddr_i(src_s1_i.row),
+      .wdata_i(src_s1_i.pix[CtuSize-1:0]),
+      .re_i   (source_read),
+      .raddr_i(source_row),
+      .rdata_o(source_data)
+  );
+
   always_ff @(posedge clk_i) begin
     if (slot_start_i && token.valid) begin
-      for (int r = 0; r < CtuSize; r++) begin
-        left_q[r] <= src_q[r][CtuSize-1];
-      end
+      left_q <= columns_q[NumNbrColumns-1];
     end
-    if (src_s1_valid_i && src_s1_i.kind == SrcRowY) begin
-      src_q[src_s1_i.row] <= src_s1_i.pix[CtuSize-1:0];
+    if (source_write) begin
+      if (src_s1_i.row[1:0] == 2'd3 && src_s1_i.row != 5'(CtuSize - 1)) begin
+        rows_q[src_s1_i.row[4:2]] <= src_s1_i.pix[CtuSize-1:0];
+      end
+      for (int c = 0; c < NumNbrColumns; c++) begin
+        columns_q[c][src_s1_i.row] <= src_s1_i.pix[4*c+3];
+      end
     end
     if (src_s1_valid_i && src_s1_i.kind == SrcRowAbove) begin
       above_q <= src_s1_i.pix;
@@ -96,33 +129,28 @@ module alr_intra_rough
     end
   end
 
-  // Engines
-  logic start_engines;
-  logic start_engines_q;
-  logic [3:0] engine_done;
-  logic [3:0] done_seen_q;
+  // Engine
+  logic start_engine;
+  logic start_engine_q;
+  logic engine_done;
+  logic done_seen_q;
   cand_t [0:0][2:0] cand32;
   cand_t [3:0][2:0] cand16;
   cand_t [15:0][2:0] cand8;
   cand_t [63:0][2:0] cand4;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [0:0] inside32;
-  logic [3:0] inside16;
-  logic [15:0] inside8;
-  logic [63:0] inside4;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start_engines = src_s1_valid_i && src_s1_i.kind == SrcRowY &&
-                         src_s1_i.row == 5'(CtuSize - 1) && state_q == StLoad;
+  assign start_engine = source_write && src_s1_i.row == 5'(CtuSize - 1) && state_q == StLoad;
 
-  alr_intra_rough_engine #(
-      .Log2Size(5)
-  ) u_engine32 (
+  alr_intra_rough_engine u_engine (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
-      .start_i      (start_engines_q),
-      .src_i        (src_q),
+      .start_i      (start_engine_q),
+      .rows_i       (rows_padded),
+      .columns_i    (columns_q),
+      .src_read_o   (source_read),
+      .src_row_o    (source_row),
+      .src_data_i   (source_data),
       .above_i      (above_q),
       .left_i       (left_q),
       .left_avail_i (left_avail_q),
@@ -130,69 +158,11 @@ module alr_intra_rough
       .width_left_i (width_left_q),
       .height_left_i(height_left_q),
       .default_i    (default_q),
-      .done_o       (engine_done[3]),
-      .cand_o       (cand32),
-      .inside_o     (inside32)
-  );
-
-  alr_intra_rough_engine #(
-      .Log2Size(4)
-  ) u_engine16 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .start_i      (start_engines_q),
-      .src_i        (src_q),
-      .above_i      (above_q),
-      .left_i       (left_q),
-      .left_avail_i (left_avail_q),
-      .top_avail_i  (top_avail_q),
-      .width_left_i (width_left_q),
-      .height_left_i(height_left_q),
-      .default_i    (default_q),
-      .done_o       (engine_done[2]),
-      .cand_o       (cand16),
-      .inside_o     (inside16)
-  );
-
-  alr_intra_rough_engine #(
-      .Log2Size(3)
-  ) u_engine8 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .start_i      (start_engines_q),
-      .src_i        (src_q),
-      .above_i      (above_q),
-      .left_i       (left_q),
-      .left_avail_i (left_avail_q),
-      .top_avail_i  (top_avail_q),
-      .width_left_i (width_left_q),
-      .height_left_i(height_left_q),
-      .default_i    (default_q),
-      .done_o       (engine_done[1]),
-      .cand_o       (cand8),
-      .inside_o     (inside8)
-  );
-
-  alr_intra_rough_engine #(
-      .Log2Size(2)
-  ) u_engine4 (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .start_i      (start_engines_q),
-      .src_i        (src_q),
-      .above_i      (above_q),
-      .left_i       (left_q),
-      .left_avail_i (left_avail_q),
-      .top_avail_i  (top_avail_q),
-      .width_left_i (width_left_q),
-      .height_left_i(height_left_q),
-      .default_i    (default_q),
-      .done_o       (engine_done[0]),
-      .cand_o       (cand4),
-      .inside_o     (inside4)
+      .done_o       (engine_done),
+      .cand32_o     (cand32),
+      .cand16_o     (cand16),
+      .cand8_o      (cand8),
+      .cand4_o      (cand4)
   );
 
   // Split and NxN
@@ -211,7 +181,7 @@ module alr_intra_rough
     for (int p = 0; p < 4; p++) sad16[p] = cand16[p][0].cost;
   end
 
-  assign decide_start = (state_q == StSearch) && (done_seen_q == '1) && rc_seen_q;
+  assign decide_start = (state_q == StSearch) && done_seen_q && rc_seen_q;
 
   // Corner PUs of a band-edge CTU, raster indices
   cand_t [NumEdgePus-1:0][2:0] edge_cand;
@@ -250,7 +220,7 @@ module alr_intra_rough
     state_d = state_q;
     unique case (state_q)
       StIdle:   if (slot_start_i && token.valid) state_d = StLoad;
-      StLoad:   if (start_engines) state_d = StSearch;
+      StLoad:   if (start_engine) state_d = StSearch;
       StSearch: if (decide_start) state_d = StDecide;
       StDecide: if (decide_valid) state_d = StDone;
       StDone:   state_d = StIdle;
@@ -261,19 +231,19 @@ module alr_intra_rough
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-      start_engines_q <= 1'b0;
-      done_seen_q <= '0;
+      start_engine_q <= 1'b0;
+      done_seen_q <= 1'b0;
       rc_seen_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= StIdle;
-      start_engines_q <= 1'b0;
-      done_seen_q <= '0;
+      start_engine_q <= 1'b0;
+      done_seen_q <= 1'b0;
       rc_seen_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      start_engines_q <= start_engines;
+      start_engine_q <= start_engine;
       if (slot_start_i) begin
-        done_seen_q <= '0;
+        done_seen_q <= 1'b0;
         rc_seen_q   <= 1'b0;
       end else begin
         done_seen_q <= done_seen_q | engine_done;

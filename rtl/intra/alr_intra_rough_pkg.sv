@@ -5,12 +5,55 @@ package alr_intra_rough_pkg;
   localparam int unsigned ModeW = 6;
   localparam int unsigned NumCoarse = 11;
   localparam int unsigned NumFine = 4;
-  localparam int unsigned GapCycles = 32;
-  localparam int unsigned LineCycles = 32;
-  localparam int unsigned FineStart = NumCoarse * LineCycles + GapCycles;
-  localparam int unsigned TotalCycles = FineStart + NumFine * LineCycles;
   localparam int unsigned ModePlanar = 0;
   localparam int unsigned ModeDc = 1;
+
+  // Engine geometry. A size code is log2 of the PU size minus 2, and one step
+  // is one 32-sample line of the engine.
+  localparam int unsigned Lanes = alr_pkg::CtuSize;
+  localparam int unsigned NumSizes = 4;
+  localparam int unsigned SizeW = 2;
+  localparam int unsigned MaxSlots = Lanes / 4;
+  localparam int unsigned StepW = 5;
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned TopLen = 2 * Lanes;
+  localparam int unsigned MainLen = 4 * Lanes;
+  localparam int unsigned MainIndexW = 7;
+  localparam int unsigned NumNbrRows = Lanes / 4 - 1;
+  localparam int unsigned NumNbrRowSlots = Lanes / 4;
+  localparam int unsigned NumNbrColumns = Lanes / 4;
+
+  // Passes: the coarse pass of every size, then the fine pass of every size
+  localparam int unsigned NumPasses = 2 * NumSizes;
+  localparam int unsigned PassW = 3;
+
+  typedef struct packed {
+    logic                           active;
+    logic                           last;
+    logic                           coarse;
+    logic [SizeW-1:0]               size;
+    logic [MaxSlots-1:0]            valid;
+    logic [MaxSlots-1:0][ModeW-1:0] mode;
+    logic [StepW-1:0]               step;
+  } ctl_t;
+
+  // Largest PUs first, so the fine pass of a size never follows its own coarse pass
+  function automatic logic [SizeW-1:0] pass_size(input logic [SizeW-1:0] pass);
+    return SizeW'(NumSizes - 1) - pass;
+  endfunction
+
+  function automatic logic [2:0] log2_size(input logic [SizeW-1:0] size);
+    return 3'(size) + 3'd2;
+  endfunction
+
+  function automatic logic [StepW-1:0] size_mask(input logic [SizeW-1:0] size);
+    return StepW'((4 << size) - 1);
+  endfunction
+
+  function automatic logic [StepW-1:0] line_of(input logic [StepW-1:0] step,
+                                               input logic [SizeW-1:0] size);
+    return step & size_mask(size);
+  endfunction
 
   typedef enum logic [1:0] {
     KindPlanar = 2'd0,
