@@ -230,10 +230,17 @@ banks at once and keeps them apart.
      - Line buffer (241 × 915, 1)
      - 4 fakeram7_256x256
      - 4
+   * - alr_intra
+     - Source CTU of the rough search (32 × 320 with one read and one write
+       port, 1)
+     - 5 fakeregfile_64x64
+     - 5
 
-``make synth`` gives the whole design these 211 macros. In alr_fetch the
-tiling by width and depth takes 64 macros where the tiling by depth alone
-took 112.
+The last whole-design ``make synth`` gave 211 macros, before the rough intra
+search moved its source CTU into register files. ``make synth
+SYN_TOP=alr_intra`` gives that unit its five, so the table adds up to 216.
+In alr_fetch the tiling by width and depth takes 64 macros where the tiling
+by depth alone took 112.
 
 Arrays over 4,096 bits are kept in flops in these places, each for its
 access pattern:
@@ -247,13 +254,11 @@ access pattern:
    * - Source CTU of alr_ime (10,240 bits) and its reference array
      - The SAD array reads every source sample in every cycle and shifts the
        reference rows, which no RAM port can do.
-   * - Source CTU of the rough intra search (10,240 bits)
-     - Each engine reads a whole row or a whole column of 32 samples per
-       cycle, and horizontal modes read columns, so the array must be readable
-       in both directions.
-   * - Candidate lists of the 4×4 engine (64 PUs × 3 × 26 bits)
-     - Up to eight PUs update their lists in one cycle, and the split decision
-       reads every list at once.
+   * - Candidate lists of the 4×4 PUs in the rough intra search (64 PUs × 3
+       × 26 bits)
+     - Eight 4×4 PUs finish their SAD in the same cycle and each compares it
+       with its own three entries, and the split decision and the result
+       record read every list at once.
 
 Memory
 ------

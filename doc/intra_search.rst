@@ -136,7 +136,7 @@ of this encoder (strong intra smoothing on):
   p[N−2][−1] at 16×16 and 32×32, and to p[N−1][−1] at 8×8 where they are not
   filtered, so they stay safe.
 
-The exclusion is applied to the three candidates that the engines deliver,
+The exclusion is applied to the three candidates that the engine delivers,
 after the search, so the coarse and fine passes run as above. For a
 restricted PU, the excluded modes are removed from its candidates, the others
 keep their order, and the modes 1, 26 and 10 follow in this order, each only
@@ -196,11 +196,17 @@ runs on every CTU.
 Timing
 ------
 
-Each PU size has its own engine, and the four engines run at the same time.
-An engine predicts one line of 32 samples per cycle: one row or column of a
-32×32 PU, or the same line of 2, 4 or 8 PUs side by side. Horizontal modes
-(2 to 17) are predicted column by column, the others row by row. One mode
-slot takes 32 cycles for every size.
+One engine searches every PU size, taking the sizes in turn. It predicts one
+line of 32 samples per cycle: one row of a 32×32 PU, or the same row of 2, 4
+or 8 PUs side by side. Every mode is predicted row by row, horizontal modes
+included, because the SAD of a PU does not depend on the order of its
+samples. One mode slot covers every PU of the size in 32 cycles, whatever the
+size.
+
+The engine first runs the coarse pass of every size (32×32, 16×16, 8×8, 4×4),
+then the fine pass of every size in the same order. The fine pass of a size
+starts three passes after its coarse pass ended, so the best coarse angles
+that it reads are long settled, and no gap is needed between the passes.
 
 .. list-table::
    :header-rows: 1
@@ -209,14 +215,24 @@ slot takes 32 cycles for every size.
      - Cycles
    * - Source CTU arriving (above line and 32 luma rows)
      - up to 37 after the slot pulse
-   * - Coarse pass, 11 mode slots
-     - 352
-   * - Gap, so that the last coarse SADs are in before the fine pass reads them
-     - 32
-   * - Fine pass, 4 mode slots
-     - 128
-   * - Engine pipeline and the split decision
-     - about 20
+   * - Coarse passes, 4 sizes × 11 mode slots
+     - 1,408
+   * - Fine passes, 4 sizes × 4 mode slots
+     - 512
+   * - Engine pipeline, the split decision and the record
+     - 24
 
-``make test-unit-intra_rough`` measured at most 573 cycles from the slot
-pulse to ``done`` over its CTUs, against the 2,300 cycles of S1.
+``make test-unit-intra_rough`` measured at most 1,981 cycles from the slot
+pulse to ``done`` over its CTUs (rows 0 to 4 and the last row of a 1080-line
+picture, with column 0, the right picture edge and band-edge CTUs among
+them), against the 2,300 cycles of S1.
+
+Storage
+-------
+
+The source CTU is written into a register file (alr_ram_1r1w) as its rows
+arrive, and the engine reads one row per cycle. Rows 3, 7, .. 27 and columns
+3, 7, .. 31 are kept in flops as well, because they hold every neighbour
+that a PU takes from inside the CTU (the row above and the column left of
+each PU, whose positions are multiples of 4). Column 31 becomes the left
+column of the next CTU at its slot pulse.

@@ -125,6 +125,11 @@ Targets and budgets
   102 luma TUs that carry levels. The idle table of the Entropy coding
   document was not tightened after the pairing of bypass bins. The budget
   holds only while both outputs keep up.
+- The rough intra search takes at most 1,981 cycles per CTU against the
+  2,300 of S1 (``make test-unit-intra_rough``), with one engine that takes
+  the PU sizes in turn. The integer search does not run in I pictures, so
+  there S1 lasts as long as the rough search, and a slot in which no other
+  stage is longer (the first slots of a picture) takes about 1,981 cycles.
 - The bin guard's CTU reserve of 400 cycles covers SAO, split flags, the
   segment end, context initialization, headers and the tail. The share of
   headers and tail is measured (at most 181 cycles beyond the charges in
@@ -140,7 +145,9 @@ Targets and budgets
   this round's alr_md, alr_cabac, alr_rc and refresh changes (README). The
   whole design was not synthesized again after they were merged. Synthesized
   alone, alr_intra_rough_decide meets by 371 ps, alr_fetch_pmv by 437 ps and
-  alr_ime_best by 724 ps with refresh in.
+  alr_ime_best by 724 ps with refresh in. alr_intra with its single rough
+  search engine meets by 26 ps (``make synth SYN_TOP=alr_intra``), with the
+  worst path inside the prediction engine's generator.
 - Registers: 361,917 in the whole design against the aim of fewer than half
   of the 458,000 before the area work (``make synth``). alr_md alone is
   1,717,099 of the 3,634,510 cells and 102,468 of the registers.
@@ -171,9 +178,6 @@ Area
   macro, and would delay every reader by a cycle, so they were not built.
 - alr_md_store holds the source and reconstruction copies in flops with wide
   gather multiplexers.
-- The rough intra search runs four engines and finishes in 573 cycles where
-  S1 allows 2,300. Its engines are specialised by PU size, so fewer engines
-  would need a size chosen at run time. This is not built.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------

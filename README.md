@@ -85,7 +85,7 @@ otherwise. Misses are explained in the Known issues document.
 |---|---|---|---|
 | S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
-| S1 rough intra search cycles per CTU | 2,300 | 573 | `make test-unit-intra_rough` |
+| S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,286 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
@@ -119,6 +119,14 @@ changes to alr_md, alr_cabac, alr_rc and the refresh units were merged.
 Synthesized alone at the slow corner (`make synth SYN_TOP=NAME`), the
 changed blocks meet 2,500 ps by 0 ps (alr_cabac), 6 ps (alr_md_fguard), 13
 ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc).
+
+The rough intra search now runs one engine for every PU size and keeps its
+source CTU in five register-file macros. Synthesized alone with `make synth
+SYN_TOP=alr_intra`, alr_intra had 537,053 cells, 56,965 registers and an area
+of 72,833 with four engines, and has 344,721 cells, 36,038 registers and an
+area of 47,879 (macros included) after the change. It meets 2,500 ps by 26 ps
+(6 ps before). The alr_intra row of the table below is still the one from the
+whole-design run.
 
 | Unit | Cells | Registers | Macros | Area |
 |---|---|---|---|---|
