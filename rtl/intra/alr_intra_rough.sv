@@ -303,6 +303,7 @@ module alr_intra_rough
       rough_left_is_previous,
       slot_start_i && token.valid && token.ctu_x != '0 |-> last_x_q == token.ctu_x - CtuColW'(1) && last_y_q == token.ctu_y)
   `ALR_ASSERT(rough_no_slot_while_busy, slot_start_i && token.valid |-> state_q == StIdle)
+  `ALR_ASSERT(rough_source_still_in_search, state_q == StSearch |-> !source_write)
   `ALR_ASSERT_KNOWN(rough_state_known, state_q)
   `ALR_ASSERT_KNOWN(rough_done_known, done_o)
   `ALR_COVER(rough_left_edge, state_q == StSearch && !left_avail_q)
