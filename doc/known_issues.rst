@@ -147,7 +147,11 @@ Targets and budgets
   alone, alr_intra_rough_decide meets by 371 ps, alr_fetch_pmv by 437 ps and
   alr_ime_best by 724 ps with refresh in. alr_intra with its single rough
   search engine meets by 26 ps (``make synth SYN_TOP=alr_intra``), with the
-  worst path inside the prediction engine's generator.
+  worst path inside the prediction engine's generator, and
+  alr_intra_rough alone meets by 7 ps (``make synth
+  SYN_TOP=alr_intra_rough``, from the pass's PU size to a planar product).
+  Synthesis estimates that both would have about 1 ns to spare if built for
+  speed, so the small margins come from its area recovery.
 - Registers: 361,917 in the whole design against the aim of fewer than half
   of the 458,000 before the area work (``make synth``). alr_md alone is
   1,717,099 of the 3,634,510 cells and 102,468 of the registers.
