@@ -51,6 +51,8 @@ Module                 Fault                                               Proof
 
 The first and third gave a counterexample trace from reset. The other two
 failed the induction step without a trace from reset within the proof depth.
+The ring fault was planted again in ring A with 5 slot banks and failed
+formal-ring-evict_a the same way.
 
 Results
 -------
@@ -58,7 +60,13 @@ Results
 The results below are those of the last ``make formal`` run, in which every
 proof passed. On an eight-core machine the fourteen proofs took about three
 minutes together, and the longest one (``formal-ctl-bounded``) about 180
-seconds.
+seconds. The three ring proofs were run again by themselves after ring A
+moved to 5 slot banks, with the same tasks of ``formal/ring.sby``, and passed.
+On a machine loaded by other jobs they took 325 seconds (evict_a) and 468
+seconds (evict_b), above the 300-second limit of ``make formal``. The evict_b
+proof of the earlier ring had not finished after 8 minutes on the same
+machine at the same time, so the time comes from the load, but on a busy
+machine ``FORMAL_TIME_LIMIT`` must be raised or those proofs fail on time.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +115,7 @@ seconds.
      - No RAM write lands in a slot that a live window holds, outside the
        newest window's own fill run, and no allocation reaches into a held
        slot
-     - ring A logic, 16 slots
+     - ring A logic, 15 slots
      - smtbmc bitwuzla
      - k-induction, 2
      - PASS
@@ -119,7 +127,7 @@ seconds.
      - PASS
    * - formal-ring-reach
      - Cover: a reusing allocation while two windows are live
-     - ring A logic, 16 slots
+     - ring A logic, 15 slots
      - smtbmc yices
      - 24
      - PASS
@@ -212,8 +220,8 @@ this proof.
 Search ring
 -----------
 
-The ring proofs take ``alr_fetch_ring`` with fewer slots (16 for ring A, 24
-for ring B) and a RAM model whose read data is free, because ownership does
+The ring proofs take ``alr_fetch_ring`` with fewer slots (15 for ring A in
+its 5 slot banks, 24 for ring B in its 8) and a RAM model whose read data is free, because ownership does
 not depend on the stored samples. The harness allocates and writes as
 ``alr_fetch_seq`` does. An allocation comes only while the ring is idle and
 no write is offered, asks for fewer slots than are free, keeps every window
@@ -233,10 +241,16 @@ tie the masks and the checker's copy of the windows to the ring's own
 descriptors, write pointer and used count, and the harness asserts that
 every write waiting in a bank queue belongs to the fill run.
 
-Note that at full size the windows held never fill a ring (two windows of at
-most 14 slots in 32 for ring A, three in 48 for ring B). The small rings here
-could fill, so the harness keeps one slot free, which is what the ring's own
-``never_full`` assertion requires.
+The allocation rule is the one of the Search window document (Ring
+organisation): a new run must be shorter than the number of free slots, so one
+slot always stays free and the ring is never full. ``alr_fetch_seq`` allocates
+only under that condition, ``alr_fetch_ring`` asserts it on every allocation
+(``alloc_fits``) and checks that the used count stays below the ring size
+(``never_full``), and the harness assumes exactly the same condition. The
+exact-fill case is therefore excluded by design on both sides and is not
+proved. At full size the rule never delays an allocation, because two windows
+of at most 14 slots take 28 of ring A's 30 slots and three take 42 of ring B's
+48.
 
 Arithmetic coder
 ----------------
@@ -291,12 +305,6 @@ Open points
 
 These were found while writing the proofs and are not failures of a proof.
 
-* ``alr_fetch_seq`` allocates when the new slots are at most the free slots,
-  while ``alr_fetch_ring`` asserts that the ring is never full. An allocation
-  that leaves exactly zero free slots passes the first rule and breaks the
-  second. At full size it cannot happen, because the windows held never
-  reach the ring size, and the small rings of the proof avoid it by
-  assumption. One of the two rules should change so that they agree.
 * The arithmetic coder takes commands until the terminating bin with
   ``row_end`` reaches stage C, and drops the low update of up to two
   commands that follow it into the pipeline before the flush starts. This is

@@ -182,7 +182,8 @@ Weaknesses found by probes or by reasoning
   wrapper ties to all ones. The PDK's Liberty does not say which level of a
   mask bit writes, and our simulation models take one as write. If the macro
   writes on zero, every write to alr_tq's transpose buffers would be lost.
-  This must be checked against the macro's own documentation before layout.
+  This must be checked against the macro's own documentation before layout
+  (Architecture, RAM macros).
 - Under Verilator's random start state, the SAO record and, before the
   testbench stopped reading them, the position fields of the S4 token seen
   through the testbench's observation points were wrong in the first
@@ -241,8 +242,14 @@ Weaknesses found by probes or by reasoning
 - Only refresh_tmvp_nv12_192x64 exercises the blocked temporal entries. The
   refresh recovery check decodes from one refresh start and against a
   decoder that made up the missing reference picture.
-- The ring proof's environment and alr_fetch's allocation both leave one
-  ring slot free, so the exact-fill case is neither allowed nor proved.
+- The ring proofs assume the allocation rule of the Search window document
+  (a new run is shorter than the free slots, so one slot always stays free).
+  That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
+  assertion in simulation only, not by a proof.
+- On a machine loaded by other jobs the ring proofs took 325 seconds
+  (formal-ring-evict_a) and 468 seconds (formal-ring-evict_b), above the
+  300-second limit of ``make formal``, so they fail on time there unless
+  ``FORMAL_TIME_LIMIT`` is raised.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests

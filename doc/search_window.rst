@@ -217,7 +217,7 @@ Both rings store the window in column groups of 8 luma columns aligned to the
 picture (group ``g`` holds columns ``8g`` to ``8g+7``, and ``g`` is negative
 left of the picture). Group ``g`` also holds chroma columns ``4g`` to ``4g+3``
 in ring B. A window uses groups ``win_x >> 3`` to ``(win_x + 103) >> 3``, 13 or
-14 of them. Each ring is a circle of slots, one group per slot: ring A has 32
+14 of them. Each ring is a circle of slots, one group per slot: ring A has 30
 slots of 72 luma rows, ring B 48 slots of 72 luma rows and 36 rows of
 interleaved Cb and Cr.
 
@@ -235,29 +235,33 @@ Reuse changes which reads are made, never what the readers see.
 
 In IDR pictures the window is placed and allocated as usual, but none of its
 rows are fetched, because alr_ime skips the search and alr_md codes every CU as
-intra. Ring reads of an IDR window return undefined data.
+intra. Nothing of the reference picture is read in an IDR picture (alr_fetch
+page, Work in S0), and ring reads of an IDR window return undefined data.
 
 Each ring keeps a write pointer (the slot after the newest run) and a release
 pointer (the first slot of the oldest unreleased window). ``ringa_release``
 and ``ringb_release`` retire the oldest window, and its slots up to the start of
-the next window become free. alr_fetch allocates a new run only when it fits in
-the free slots, and writes only into the slots of that run, so a slot between
-the release pointer and the write pointer is never overwritten. A run must leave
-at least one slot free, so the ring is never full and a write pointer equal to
-the release pointer always means an empty ring. Two windows of 14 groups take
-28 of ring A's 32 slots and three take 42 of ring B's 48, so the rule never
-delays a full-size picture. In normal
-operation ring A holds the windows of S1 and S0 and ring B those of S2, S1 and
-S0, 42 slots at most, so allocation never waits.
+the next window become free. alr_fetch allocates a new run only when it is
+shorter than the number of free slots, and writes only into the slots of that
+run, so a slot between the release pointer and the write pointer is never
+overwritten. One slot therefore always stays free: the ring is never full, and
+a write pointer equal to the release pointer always means an empty ring. The
+ring asserts this on every allocation, and the ring proofs (Formal proofs,
+Search ring) assume exactly this allocation rule. In normal operation ring A
+holds the windows of S1 and S0 and ring B those of S2, S1 and S0. Two windows
+of 14 groups take 28 of ring A's 30 slots and three take 42 of ring B's 48, so
+allocation never waits in a full-size picture.
 
-The slots are spread over 8 slot banks (``slot mod 8``) and 4 row banks (``row
-mod 4``) of single-port RAM, with 80-bit words of 8 samples. A ring A read
-uses 5 slot banks of one row bank and a ring B read 4 (luma) or 7 (chroma) slot
-banks of all four row banks. The reader always wins. Each slot bank has its own
-4-entry write queue, which writes its oldest entry in any cycle when the reader
-leaves that bank alone. Consecutive groups of a row go to different slot banks,
-so even a reader that reads every cycle only delays the fill a little (see the
-budget in the alr_fetch page).
+The slots are spread over slot banks (``slot mod 5`` in ring A, ``slot mod
+8`` in ring B) and 4 row banks (``row mod 4``) of single-port RAM, with 80-bit
+words of 8 samples. A ring A read uses all 5 slot banks of one row bank and a
+ring B read 4 (luma) or 7 (chroma) slot banks of all four row banks. The
+reader always wins. Each slot bank has its own 4-entry write queue, which
+writes its oldest entry in any cycle when the reader leaves that bank alone.
+Consecutive groups of a row go to different slot banks, so even a reader that
+reads every cycle only delays the fill a little (see the budget in the
+alr_fetch page). In ring A a write also goes through while the reader uses
+the other RAM of its slot bank (Architecture, RAM macros).
 
 A request addresses the oldest unreleased window, also in the cycle in which
 that window's release pulse arrives. Requests made with no window in the ring

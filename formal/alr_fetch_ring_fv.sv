@@ -98,8 +98,7 @@ module alr_fetch_ring_fv
     if (rst_ni) begin
       if (alloc_valid_i) begin
         assume (!clear_i && idle && !wr_valid_i && (count < 3'(MaxWindows)));
-        // The ring is never filled completely. At full size the windows held
-        // never reach the ring size, while the small ring here could fill up.
+        // An allocation always leaves one slot free, as the sequencer allocates
         assume (alloc_count_i < free && alloc_base_i < SlotW'(Slots));
         assume (32'(ahead(alloc_base_i, wr_ptr)) + 32'(alloc_count_i) <= MaxSpan);
         if (!newest_valid) begin
@@ -124,6 +123,18 @@ module alr_fetch_ring_fv
 
   // Support for induction: every write waiting in a bank queue belongs to the fill
   // run, and the queue pointers agree with its count
+  localparam int unsigned SlotBanks = RingB ? RingBSlotBanks : RingASlotBanks;
+
+  // Slot is one of the slots of slot bank sb
+  function automatic logic bank_slot(input logic [SlotW-1:0] sb, input logic [SlotW-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      found |= (slot == SlotW'(s)) && (sb == SlotW'(s % SlotBanks));
+    end
+    return found;
+  endfunction
+
   for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_queue_check
     always_comb begin
       if (rst_ni) begin
@@ -135,7 +146,7 @@ module alr_fetch_ring_fv
           entry = ring_wr_t'(u_dut.g_queue[sb].u_queue.mem_q[
               2'(u_dut.g_queue[sb].u_queue.rd_ptr_q + 2'(i))]);
           if (3'(i) < u_dut.g_queue[sb].u_queue.count_q) begin
-            assert ((entry.slot[2:0] == 3'(sb)) && (entry.slot < SlotW'(Slots)));
+            assert (bank_slot(SlotW'(sb), entry.slot) && (entry.slot < SlotW'(Slots)));
             assert (u_dut.u_ring_sva.fill_run[entry.slot[$clog2(Slots)-1:0]]);
           end
         end

@@ -2,7 +2,8 @@
 module alr_fetch_ring_sva
   import alr_fetch_pkg::*;
 #(
-    parameter int unsigned Slots = RingASlots
+    parameter int unsigned Slots     = RingASlots,
+    parameter int unsigned SlotBanks = RingASlotBanks
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -231,7 +232,8 @@ module alr_fetch_ring_sva
 endmodule
 
 bind alr_fetch_ring alr_fetch_ring_sva #(
-    .Slots(Slots)
+    .Slots    (Slots),
+    .SlotBanks(SlotBanks)
 ) u_ring_sva (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

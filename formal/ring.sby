@@ -17,8 +17,8 @@ evict_b: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-evict_a: read_slang -D SYNTHESIS -I common -G Slots=16 -G RingB=0 alr_pkg.sv alr_fetch_pkg.sv alr_fifo.sv alr_ram_sp_fv.sv alr_fetch_ring.sv alr_fetch_ring_sva.sv alr_fetch_ring_fv.sv --top alr_fetch_ring_fv
-reach: read_slang -D SYNTHESIS -I common -G Slots=16 -G RingB=0 alr_pkg.sv alr_fetch_pkg.sv alr_fifo.sv alr_ram_sp_fv.sv alr_fetch_ring.sv alr_fetch_ring_sva.sv alr_fetch_ring_fv.sv --top alr_fetch_ring_fv
+evict_a: read_slang -D SYNTHESIS -I common -G Slots=15 -G RingB=0 alr_pkg.sv alr_fetch_pkg.sv alr_fifo.sv alr_ram_sp_fv.sv alr_fetch_ring.sv alr_fetch_ring_sva.sv alr_fetch_ring_fv.sv --top alr_fetch_ring_fv
+reach: read_slang -D SYNTHESIS -I common -G Slots=15 -G RingB=0 alr_pkg.sv alr_fetch_pkg.sv alr_fifo.sv alr_ram_sp_fv.sv alr_fetch_ring.sv alr_fetch_ring_sva.sv alr_fetch_ring_fv.sv --top alr_fetch_ring_fv
 evict_b: read_slang -D SYNTHESIS -I common -G Slots=24 -G RingB=1 alr_pkg.sv alr_fetch_pkg.sv alr_fifo.sv alr_ram_sp_fv.sv alr_fetch_ring.sv alr_fetch_ring_sva.sv alr_fetch_ring_fv.sv --top alr_fetch_ring_fv
 prep -top alr_fetch_ring_fv
 flatten

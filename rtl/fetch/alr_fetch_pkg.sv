@@ -7,13 +7,15 @@ package alr_fetch_pkg;
   // 4 Cb and 4 Cr columns below it in ring B
   localparam int unsigned GroupSamples = 8;
   localparam int unsigned WordW = GroupSamples * PixW;
-  localparam int unsigned RingASlots = 32;
+  localparam int unsigned RingASlots = 30;
   localparam int unsigned RingBSlots = 48;
   localparam int unsigned SlotW = 6;
   localparam int unsigned RingRowW = 7;
   localparam int unsigned ChromaRowBase = WinHeight;
   localparam int unsigned ChromaWinHeight = WinHeight / 2;
-  localparam int unsigned SlotBanks = 8;
+  localparam int unsigned RingASlotBanks = 5;
+  localparam int unsigned RingBSlotBanks = 8;
+  localparam int unsigned SlotBankW = 3;
   localparam int unsigned RowBanks = 4;
   localparam int unsigned MaxWindows = 4;
 

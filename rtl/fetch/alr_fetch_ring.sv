@@ -1,17 +1,19 @@
-// One search ring. Slots of one column group are spread over 8 slot banks and
-// 4 row banks of single-port RAM, so a read touches at most 7 slot banks, and
-// each slot bank has a short write queue that drains whenever the reader
-// leaves that bank alone. Windows are kept as runs of slots between the release
-// pointer and the write pointer, and the reader addresses the oldest one.
+// One search ring. Slots of one column group are spread over the slot banks
+// (slot modulo their count) and 4 row banks of single-port RAM, so a read
+// touches at most 7 slot banks, and each slot bank has a short write queue
+// that drains whenever the reader leaves that bank alone. Windows are kept as
+// runs of slots between the release pointer and the write pointer, and the
+// reader addresses the oldest one.
 `include "alr_assert.svh"
 
 module alr_fetch_ring
   import alr_pkg::*;
   import alr_fetch_pkg::*;
 #(
-    parameter int unsigned Slots = RingASlots,
-    parameter bit          RingB = 1'b0,
-    parameter int unsigned OutW  = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t)
+    parameter int unsigned Slots     = RingASlots,
+    parameter bit          RingB     = 1'b0,
+    parameter int unsigned SlotBanks = RingB ? RingBSlotBanks : RingASlotBanks,
+    parameter int unsigned OutW      = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,7 +48,9 @@ module alr_fetch_ring
 
   localparam int unsigned RowsPerSlot = RingB ? (WinHeight + ChromaWinHeight) : WinHeight;
   localparam int unsigned RowsPerBank = RowsPerSlot / RowBanks;
-  localparam int unsigned BankDepth = (Slots / SlotBanks) * RowsPerBank;
+  localparam int unsigned SlotsPerBank = Slots / SlotBanks;
+  localparam int unsigned IndexW = (SlotsPerBank > 1) ? $clog2(SlotsPerBank) : 1;
+  localparam int unsigned BankDepth = SlotsPerBank * RowsPerBank;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned ReadSlots = RingB ? 7 : 5;
   localparam int unsigned ReadRows = RingB ? RingBRows : 1;
@@ -58,9 +62,51 @@ module alr_fetch_ring
     return (value >= (SlotW + 1)'(Slots)) ? SlotW'(value - (SlotW + 1)'(Slots)) : SlotW'(value);
   endfunction
 
-  function automatic logic [BankAddrW-1:0] bank_addr(input logic [SlotW-1:0] slot,
+  // Slot bank and position inside it. With a power-of-two bank count these
+  // are bit fields of the slot, otherwise constant tables over the slot number.
+  localparam bit BanksPow2 = (SlotBanks & (SlotBanks - 1)) == 0;
+
+  function automatic logic [SlotBankW-1:0] slot_bank(input logic [SlotW-1:0] slot);
+    logic [SlotBankW-1:0] bank;
+    bank = '0;
+    if (BanksPow2) begin
+      bank = SlotBankW'(slot & SlotW'(SlotBanks - 1));
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (slot == SlotW'(s)) begin
+          bank = SlotBankW'(s % SlotBanks);
+        end
+      end
+    end
+    return bank;
+  endfunction
+
+  function automatic logic [IndexW-1:0] slot_index(input logic [SlotW-1:0] slot);
+    logic [IndexW-1:0] index;
+    index = '0;
+    if (BanksPow2) begin
+      index = IndexW'(slot >> $clog2(SlotBanks));
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (slot == SlotW'(s)) begin
+          index = IndexW'(s / SlotBanks);
+        end
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [SlotBankW-1:0] bank_plus(input logic [SlotBankW-1:0] bank,
+                                                     input logic [SlotBankW-1:0] step);
+    logic [SlotBankW:0] sum;
+    sum = (SlotBankW + 1)'(bank) + (SlotBankW + 1)'(step);
+    return (sum >= (SlotBankW + 1)'(SlotBanks)) ? SlotBankW'(sum - (SlotBankW + 1)'(SlotBanks)) :
+        SlotBankW'(sum);
+  endfunction
+
+  function automatic logic [BankAddrW-1:0] bank_addr(input logic [IndexW-1:0] index,
                                                      input logic [RingRowW-1:0] row);
-    return BankAddrW'(32'(slot >> 3) * RowsPerBank + 32'(row >> 2));
+    return BankAddrW'(32'(index) * RowsPerBank + 32'(row >> 2));
   endfunction
 
   // Window descriptors, oldest at the head
@@ -144,7 +190,7 @@ module alr_fetch_ring
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .clear_i     (clear_i),
-        .push_valid_i(wr_valid_i && (wr_i.slot[2:0] == 3'(sb))),
+        .push_valid_i(wr_valid_i && (slot_bank(wr_i.slot) == SlotBankW'(sb))),
         .push_ready_o(q_ready[sb]),
         .push_data_i (wr_i),
         .pop_valid_o (q_valid[sb]),
@@ -154,7 +200,7 @@ module alr_fetch_ring
     );
   end
 
-  assign wr_ready_o = q_ready[wr_i.slot[2:0]];
+  assign wr_ready_o = q_ready[slot_bank(wr_i.slot)];
   assign idle_o = (q_valid == '0);
 
   logic unused_count;
@@ -165,6 +211,8 @@ module alr_fetch_ring
   logic [          4:0]                              first_off;
   logic [          2:0]                              sub;
   logic [    SlotW-1:0]                              first_slot;
+  logic [SlotBankW-1:0]                              first_bank;
+  logic [   IndexW-1:0]                              first_index;
   logic [ RingRowW-1:0]                              first_row;
   logic [          2:0]                              limit;
   logic [SlotBanks-1:0][RowBanks-1:0]                rd_act;
@@ -184,22 +232,31 @@ module alr_fetch_ring
       first_row = RingRowW'(rd_y_i);
       limit     = RingB ? 3'd4 : 3'd5;
     end
-    first_slot = wrap((SlotW + 1)'(head_desc.base) + (SlotW + 1)'(first_off));
+    first_slot  = wrap((SlotW + 1)'(head_desc.base) + (SlotW + 1)'(first_off));
+    first_bank  = slot_bank(first_slot);
+    first_index = slot_index(first_slot);
 
+    // Banks below the first one hold the next slots of the request, one
+    // position further on
     for (int sb = 0; sb < SlotBanks; sb++) begin
-      logic [      2:0] k;
-      logic [SlotW-1:0] slot;
-      k = 3'(sb) - first_slot[2:0];
-      slot = wrap((SlotW + 1)'(first_slot) + (SlotW + 1)'(k));
+      logic [SlotBankW:0] k;
+      logic [ IndexW-1:0] index;
+      if (SlotBankW'(sb) >= first_bank) begin
+        k = (SlotBankW + 1)'(sb) - (SlotBankW + 1)'(first_bank);
+        index = first_index;
+      end else begin
+        k = (SlotBankW + 1)'(sb + SlotBanks) - (SlotBankW + 1)'(first_bank);
+        index = (first_index == IndexW'(SlotsPerBank - 1)) ? '0 : first_index + 1'b1;
+      end
       for (int rb = 0; rb < RowBanks; rb++) begin
         logic [         1:0] j;
         logic [RingRowW-1:0] row;
         j = 2'(rb) - first_row[1:0];
         row = first_row + RingRowW'(j);
         // Rows past the slot hold nothing a reader uses, so they are not read
-        rd_act[sb][rb] = rd_valid_i && ({1'b0, k} < {1'b0, limit}) && (RingB || (j == 2'd0)) &&
+        rd_act[sb][rb] = rd_valid_i && (k < (SlotBankW + 1)'(limit)) && (RingB || (j == 2'd0)) &&
             (32'(row) < RowsPerSlot);
-        rd_addr[sb][rb] = bank_addr(slot, row);
+        rd_addr[sb][rb] = bank_addr(index, row);
       end
     end
   end
@@ -221,7 +278,7 @@ module alr_fetch_ring
 
   for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_slot_bank
     logic [BankAddrW-1:0] wr_addr;
-    assign wr_addr = bank_addr(q_head[sb].slot, q_head[sb].row);
+    assign wr_addr = bank_addr(slot_index(q_head[sb].slot), q_head[sb].row);
 
     if (RingB) begin : g_row_banks
       for (genvar rb = 0; rb < RowBanks; rb++) begin : g_row_bank
@@ -279,12 +336,12 @@ module alr_fetch_ring
   end
 
   // Gather the words of the request in slot and row order
-  logic       rd_valid_q;
-  logic [2:0] first_sb_q;
-  logic [1:0] first_rb_q;
-  logic [2:0] sub_q;
-  logic       chroma_q;
-  logic       cr_q;
+  logic                 rd_valid_q;
+  logic [SlotBankW-1:0] first_sb_q;
+  logic [          1:0] first_rb_q;
+  logic [          2:0] sub_q;
+  logic                 chroma_q;
+  logic                 cr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,7 +354,7 @@ module alr_fetch_ring
     end else begin
       rd_valid_q <= rd_valid_i && !clear_i;
       if (rd_valid_i) begin
-        first_sb_q <= first_slot[2:0];
+        first_sb_q <= first_bank;
         first_rb_q <= first_row[1:0];
         sub_q      <= sub;
         chroma_q   <= RingB && rd_chroma_i;
@@ -311,7 +368,12 @@ module alr_fetch_ring
   always_comb begin
     for (int k = 0; k < ReadSlots; k++) begin
       for (int j = 0; j < ReadRows; j++) begin
-        words[k][j] = bank_rdata[3'(first_sb_q+3'(k))][2'(first_rb_q+2'(j))];
+        words[k][j] = '0;
+        for (int sb = 0; sb < SlotBanks; sb++) begin
+          if (bank_plus(first_sb_q, SlotBankW'(k)) == SlotBankW'(sb)) begin
+            words[k][j] = bank_rdata[sb][2'(first_rb_q+2'(j))];
+          end
+        end
       end
     end
   end
