@@ -22,10 +22,15 @@ steps for that CTU:
 3. It walks the list of reads: the ROI rows, the co-located motion rows, the
    source line above the CTU, and then the window rows and source rows
    interleaved, nine window rows to four source rows, so that the short source
-   reads hide behind the long window reads. IDR pictures have no window rows
-   (Search window, Ring organisation).
+   reads hide behind the long window reads.
 4. It reports ``done`` once the last beat has been unpacked and every write
    into the rings and the source bank has been made.
+
+In an IDR picture the list has no window rows and no co-located motion rows,
+so nothing is read from the reference picture or from the motion field,
+because no unit uses either. The window is still placed and allocated in both
+rings (Search window, Ring organisation), and every co-located entry is
+unavailable.
 
 Every read is a job of one picture row. The sequencer turns a job into an
 address (``base + row * stride + 16 * first_beat``) in a three-stage pipeline
@@ -198,7 +203,8 @@ runs under Verilator and the simulator with fixed seeds and checks:
 
 * every ring A and ring B read, source port read and broadcast record, and
   ``info_s1`` and ``info_s2`` of every CTU;
-* NV12 and P010, IDR and P pictures, ROI on and off;
+* NV12 and P010, IDR and P pictures, ROI on and off, and that no read of an
+  IDR picture falls in the reference picture or the motion field;
 * CTU rows 31 to 33 of a 200×1080 picture (the partial last row and a width
   that is not a multiple of 32), pictures one and two CTUs wide, and a frame in
   which some IME vectors never arrive;

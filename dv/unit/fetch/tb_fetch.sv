@@ -289,10 +289,14 @@ module tb_fetch;
             (araddr[11:4] + arlen) > 255 || araddr[3:0] != 0) begin
           fail($sformatf("bad AR addr %h len %0d size %0d", araddr, arlen, arsize));
         end
-        // The reference is not read in IDR pictures
+        // Neither the reference nor its motion field is read in IDR pictures
         if (cfg.idr && araddr >= AxiAddrW'(cfg.ref_y_base) &&
             araddr < AxiAddrW'(cfg.ref_c_base + 40'(cfg.rec_stride) * 40'(cfg.height))) begin
           fail($sformatf("reference read at %h in an IDR picture", araddr));
+        end
+        if (cfg.idr && araddr >= AxiAddrW'(cfg.mv_rd_base) &&
+            araddr < AxiAddrW'(cfg.mv_rd_base + 40'(cfg.mv_stride) * 40'((cfg.height + 15) / 16))) begin
+          fail($sformatf("co-located motion read at %h in an IDR picture", araddr));
         end
         read_q.push_back(burst);
         reads_out++;
