@@ -221,8 +221,8 @@ Search ring
 -----------
 
 The ring proofs take ``alr_fetch_ring`` with fewer slots (15 for ring A in
-its 5 slot banks, 24 for ring B in its 8) and a RAM model whose read data is free, because ownership does
-not depend on the stored samples. The harness allocates and writes as
+its 5 slot banks, 24 for ring B in its 8) and a RAM model whose read data is
+free, because ownership does not depend on the stored samples. The harness allocates and writes as
 ``alr_fetch_seq`` does. An allocation comes only while the ring is idle and
 no write is offered, asks for fewer slots than are free, keeps every window
 within 14 slots, and either starts fresh at the write pointer or reuses the
