@@ -91,7 +91,7 @@ Buffers between stages
    * - Search ring A (luma)
      - S0
      - S1
-     - 32 column groups
+     - 30 column groups
      - alr_fetch
    * - Search ring B (luma and chroma)
      - S0
@@ -177,63 +177,142 @@ the read. The simulation models of all macros are listed in
 ``rtl/macros_sim.f``, and the unit testbenches run with the macros the
 wrappers select.
 
-Units arrange their banks so that the wrapper gets deep words where the access
-pattern allows. Ring A is read one row bank at a time, so in each of its slot
-banks row banks 0 and 2 share one RAM of 144 words and row banks 1 and 3
-another. A write waits while the reader uses its RAM, and a reader that steps
-down the rows (as alr_ime does) leaves each RAM free every other cycle. One
-RAM for all four row banks would take as many macros and would stall the fill
-for as long as the reader stays in one column. Ring B reads all four row
-banks at once and keeps them apart.
+Register-file write mask
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fakeregfile macros have a write mask input (``wmask_in``, as wide as the
+word), and alr_ram_rf_macro ties every bit of it to one because every write
+is a whole word. The PDK's Liberty declares the mask as a bus written at the
+write address on the write clock, but it does not say whether a mask bit of
+one or of zero lets its data bit through, and our simulation models take one
+as write. If the macro writes on zero, every write to alr_tq's 128 transpose
+macros is lost, and the tests would not show it because they run on our
+models. This is open and must be settled from the macro's own documentation
+before layout. The single-port fakeram macros have no mask, so their use is
+not affected.
+
+Combining banks
+~~~~~~~~~~~~~~~
+
+A wrapper sees one array at a time, so units arrange their banks to give it
+deep words wherever the access pattern allows. Two banks can share one RAM
+when no cycle ever needs both, and a write that loses to the reader simply
+waits in its queue.
+
+Ring A is read one row at a time, and a read always takes five consecutive
+groups. We therefore give it exactly 5 slot banks (30 slots, six per bank) and
+put row banks 0 and 2 of a slot bank in one RAM and row banks 1 and 3 in
+another, 216 words each. A read uses the RAM of its row parity in all five
+slot banks, and a write goes through to the RAM of the other parity. alr_ime
+steps down or up one row per cycle, so it leaves every RAM free in every
+other cycle, and the fill keeps its pace. ``make test-unit-fetch`` gives the
+same S0 cycles with 5 slot banks as with the earlier 8, in every case of the
+budget table of the alr_fetch page. One RAM for all four row banks of a slot
+bank would need 432 words, two macros again, and would stall the fill for as
+long as the reader stays in one column.
+
+Ring B reads all four row banks at once, and a chroma read takes 7 slot
+banks, so its 32 RAMs of 162 words stay apart. With 7 slot banks instead of 8
+a chroma read would block every RAM of the ring, and the fill would stop for
+as long as alr_fme reads chroma. The source bank copies cannot share RAMs
+either: copy 1 of two banks is free of conflicts only while every slot carries
+a CTU, and an empty token in S0 breaks that pattern.
+
+Macros in use
+~~~~~~~~~~~~~
+
+The table lists every array that the wrappers build from macros. The fill is
+the share of the macro bits that the array uses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 34 16
+   :widths: 14 36 28 10 12
 
    * - Unit
      - Array (words × bits, instances)
      - Macros per instance
+     - Fill
      - Macros
    * - alr_fetch
-     - Ring A row bank pairs (144 × 80, 16)
+     - Ring A row bank pairs (216 × 80, 10)
      - 1 fakeram_256x128
-     - 16
+     - 53%
+     - 10
    * - alr_fetch
      - Ring B banks (162 × 80, 32)
      - 1 fakeram_256x128
+     - 40%
      - 32
    * - alr_fetch
      - Source bank copies (64 × 320, 8)
      - 1 fakeram7_64x256, 1 fakeram7_128x64
+     - 83%
      - 16
    * - alr_rc
      - CTU activity by coding index (2,048 × 15, 1)
      - 1 fakeram7_2048x39
+     - 38%
      - 1
    * - alr_tq
      - Transpose bank halves (32 × 32 with one read and one write port, 128)
      - 1 fakeregfile_32x46
+     - 70%
      - 128
    * - alr_md
      - Coefficient banks (48 × 256, 6)
      - 1 fakeram7_64x256
+     - 75%
      - 6
    * - alr_md
      - Reconstruction banks (64 × 320, 2)
      - 1 fakeram7_64x256, 1 fakeram7_128x64
+     - 83%
      - 4
    * - alr_md
      - Row above, per CTU column (60 × 912, 1)
      - 4 fakeram7_64x256
+     - 84%
      - 4
    * - alr_lf
      - Line buffer (241 × 915, 1)
      - 4 fakeram7_256x256
+     - 84%
      - 4
 
-``make synth`` gives the whole design these 211 macros. In alr_fetch the
-tiling by width and depth takes 64 macros where the tiling by depth alone
-took 112.
+Per unit this gives the counts below. No other unit uses the wrappers with
+macros.
+
+=========== ======== =================================================
+Unit        Macros   Measured by
+=========== ======== =================================================
+alr_fetch   58       ``make synth SYN_TOP=alr_fetch``
+alr_tq      128      ``make synth`` (whole design)
+alr_md      14       ``make synth`` (whole design)
+alr_lf      4        ``make synth`` (whole design)
+alr_rc      1        ``make synth`` (whole design)
+Total       205
+=========== ======== =================================================
+
+The last ``make synth`` of the whole design counted 211 macros, with alr_fetch
+at 64 (16 RAMs of 144 words for ring A). The total of 205 adds up the units
+and has not been measured by a whole-design run.
+
+Registers
+~~~~~~~~~
+
+alr_ime and alr_fetch keep no array of more than 4,096 bits in flops except
+the ones in the table below. In alr_ime (33,256 registers alone, ``make synth
+SYN_TOP=alr_ime``) the reference array is about a third of the registers,
+followed by the SAD tree's pipeline (7,809), the best cost and point of every
+PU with the point costs (7,725), the decision's part costs (2,847), the
+sampled source (2,560 bits, four samples of every 4×4 block) and the output
+record (1,272). In alr_fetch the largest arrays are the line of predictor
+vectors (4,080 bits, see above), the ring write queues (4 entries of up to
+93 bits per slot bank, 1,860 bits for ring A and 2,880 for ring B), the four
+above lines of the source banks (2,600 bits), the job queue (1,056 bits) and
+the two ROI lines (1,024 bits). These figures count the registers that
+``make synth SYN_TOP=alr_fetch`` keeps (19,978 in all). Each is below 4,096 bits and below half of a macro, so
+the wrapper rule keeps them in flops.
 
 Arrays over 4,096 bits are kept in flops in these places, each for its
 access pattern:
@@ -244,9 +323,11 @@ access pattern:
 
    * - Array
      - Reason
-   * - Source CTU of alr_ime (10,240 bits) and its reference array
-     - The SAD array reads every source sample in every cycle and shifts the
-       reference rows, which no RAM port can do.
+   * - Reference array of alr_ime (33 × 32 samples, 10,560 bits)
+     - It feeds 256 absolute differences in every cycle, one sample of every
+       4×4 block for each of its four rows, and moves by a whole row or
+       column per cycle as the search steps. No RAM port reads 256 samples
+       at scattered positions or shifts its contents, so it stays in flops.
    * - Source CTU of the rough intra search (10,240 bits)
      - Each engine reads a whole row or a whole column of 32 samples per
        cycle, and horizontal modes read columns, so the array must be readable

@@ -136,6 +136,25 @@ ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc).
 | Top level | 332 | 2 | 0 | 52 |
 | Whole design | 3,634,510 | 361,917 | 211 | 620,245 |
 
+alr_fetch and alr_ime were also synthesized alone at the slow corner (`make
+synth SYN_TOP=alr_fetch` and `SYN_TOP=alr_ime`), before and after ring A of
+alr_fetch moved to 5 slot banks of two RAMs each (Architecture document, RAM
+macros). alr_ime's RTL did not change, and its figures are the
+same in both runs. Slack is by synthesis's own layout estimate. Synthesis
+spends spare time on area, so a slack of a few picoseconds is what it leaves
+on a block that is not short of time: its own guess for a build for speed is
+about 1,070 ps to spare in alr_fetch and 1,390 ps in alr_ime. The latest path
+of alr_fetch runs from the window origin in the sequencer to ring B's used
+count, through the allocation, in both runs. The whole-design table above
+predates the ring A change.
+
+| Unit alone | Cells | Registers | Macros | Area | Slack at 2,500 ps |
+|---|---|---|---|---|---|
+| alr_fetch, before | 101,279 | 20,956 | 64 | 95,705 | 31 ps |
+| alr_fetch, after | 98,508 | 19,978 | 58 | 86,943 | 1 ps |
+| alr_ime, before | 125,517 | 33,256 | 0 | 20,187 | 17 ps |
+| alr_ime, after | 125,517 | 33,256 | 0 | 20,187 | 17 ps |
+
 ## Building and testing
 
 The test command is
