@@ -302,17 +302,17 @@ Registers
 
 alr_ime and alr_fetch keep no array of more than 4,096 bits in flops except
 the ones in the table below. In alr_ime (33,256 registers alone, ``make synth
-SYN_TOP=alr_ime``) the reference array is about a third of the registers,
-followed by the SAD tree's pipeline (7,809), the best cost and point of every
-PU with the point costs (7,725), the decision's part costs (2,847), the
-sampled source (2,560 bits, four samples of every 4×4 block) and the output
-record (1,272). In alr_fetch the largest arrays are the line of predictor
-vectors (4,080 bits, see above), the ring write queues (4 entries of up to
-93 bits per slot bank, 1,860 bits for ring A and 2,880 for ring B), the four
-above lines of the source banks (2,600 bits), the job queue (1,056 bits) and
-the two ROI lines (1,024 bits). These figures count the registers that
-``make synth SYN_TOP=alr_fetch`` keeps (19,978 in all). Each is below 4,096 bits and below half of a macro, so
-the wrapper rule keeps them in flops.
+SYN_TOP=alr_ime``) the reference array takes 10,560, about a third, followed by
+the SAD tree's pipeline (7,809), the best cost and point of every PU with the
+point costs (7,725), the decision (2,847), the sampled source (2,560 bits,
+four samples of every 4×4 block) and the output record (1,272). In alr_fetch
+(19,978 registers alone, ``make synth SYN_TOP=alr_fetch``) the largest arrays
+are the line of predictor vectors (4,080 bits, see above), the ring write
+queues (4 entries of up to 93 bits per slot bank, 1,860 bits for ring A and
+2,880 for ring B), the four above lines of the source banks (2,600 bits), the
+job queue (1,056 bits) and the two ROI lines (1,024 bits). Each is below
+4,096 bits and would fill less than half of the macros it needs, so it stays
+in flops as the wrapper rule has it.
 
 Arrays over 4,096 bits are kept in flops in these places, each for its
 access pattern:
