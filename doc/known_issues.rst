@@ -40,10 +40,16 @@ Failing tests
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
    * - top-refresh_pan_p010_200x96
-     - MAX_SLOT 3,354 against 3,200. The stage that sets it was not
-       identified. S2 stays within its cycle guard charge, which an assertion
-       checks. Stream, trace, decode and the refresh recovery check equal the
-       model.
+     - MAX_SLOT 3,354 against 3,200, set by S0. A monitor of the stages'
+       done pulses, which is not in the repository, showed alr_fetch reporting
+       done last in every slot over 3,000 cycles (up to 3,354, CTUs of rows 1
+       and 2) while S1 ended at 2,215 and S2 by 2,148, against S0's budget of
+       2,400. The cause inside alr_fetch is not found. One candidate, not
+       checked, is the fill of ring B waiting behind alr_fme's reads, which
+       always win, since the unit testbench's ring B reader moves at random
+       and never holds one column for long. The figure is the same with ring
+       A in 5 slot banks. Stream, trace, decode and the refresh recovery
+       check equal the model.
    * - mutant-M16
      - Survives main_nv12_64x64, random_6 (248×24) and bottom_96x48 (16-line
        last CTU row) with every check as on the unchanged design, although
