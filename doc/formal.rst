@@ -222,7 +222,8 @@ Search ring
 
 The ring proofs take ``alr_fetch_ring`` with fewer slots (15 for ring A in
 its 5 slot banks, 24 for ring B in its 8) and a RAM model whose read data is
-free, because ownership does not depend on the stored samples. The harness allocates and writes as
+free, because ownership does not depend on the stored samples. The harness
+allocates and writes as
 ``alr_fetch_seq`` does. An allocation comes only while the ring is idle and
 no write is offered, asks for fewer slots than are free, keeps every window
 within 14 slots, and either starts fresh at the write pointer or reuses the
@@ -232,14 +233,17 @@ once its writes have landed, because a window is released in a later slot
 than its fill.
 
 The checker follows the windows from the ring's allocation and release
-ports. It keeps a mask
-of the slots held by live windows and a mask of the newest fill run. A RAM
+ports. It keeps a mask of the slots held by live windows and a mask of the
+newest fill run. A RAM
 write (a queue entry leaving for its bank) must land in the fill run and
 outside every slot that an older window still holds, and an allocation must
 not reach into either mask. Supporting assertions let k-induction close. They
 tie the masks and the checker's copy of the windows to the ring's own
 descriptors, write pointer and used count, and the harness asserts that
-every write waiting in a bank queue belongs to the fill run.
+every write waiting in a bank queue belongs to the fill run. The checker is
+also bound into the alr_fetch unit testbench (its file list names it), where
+its properties run as concurrent assertions on the full-size rings, and
+``make test-unit-fetch`` passed with it under Verilator and the simulator.
 
 The allocation rule is the one of the Search window document (Ring
 organisation): a new run must be shorter than the number of free slots, so one
@@ -312,9 +316,6 @@ These were found while writing the proofs and are not failures of a proof.
   an empty pipeline. No assertion checks that order today.
 * The bank proof covers the token fields. Whether each unit indexes its
   buffer with its own stage's field is left to simulation.
-* The ring checker runs in the proofs only. The alr_fetch unit test passed
-  with it bound in, but the file list of that testbench does not include it
-  yet.
 * The unbounded scheduler proofs assume the picture-start rule of
   ``alr_ctl``. The whole unit is checked for 24 cycles only, which does not
   reach a second picture, so that rule is covered beyond it by the unit test
