@@ -28,10 +28,16 @@ Failing tests
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
    * - top-refresh_pan_p010_200x96
-     - MAX_SLOT 3,354 against 3,200. The stage that sets it was not
-       identified. S2 stays within its cycle guard charge, which an assertion
-       checks. Stream, trace, decode and the refresh recovery check equal the
-       model.
+     - MAX_SLOT 3,354 against 3,200, set by S0. A monitor of the stages'
+       done pulses, which is not in the repository, showed alr_fetch reporting
+       done last in every slot over 3,000 cycles (up to 3,354, CTUs of rows 1
+       and 2) while S1 ended at 2,215 and S2 by 2,148, against S0's budget of
+       2,400. The cause inside alr_fetch is not found. One candidate, not
+       checked, is the fill of ring B waiting behind alr_fme's reads, which
+       always win, since the unit testbench's ring B reader moves at random
+       and never holds one column for long. The figure is the same with ring
+       A in 5 slot banks. Stream, trace, decode and the refresh recovery
+       check equal the model.
    * - mutant-M16
      - Survives main_nv12_64x64, random_6 (248×24) and bottom_96x48 (16-line
        last CTU row) with every check as on the unchanged design, although
@@ -185,7 +191,8 @@ Weaknesses found by probes or by reasoning
   wrapper ties to all ones. The PDK's Liberty does not say which level of a
   mask bit writes, and our simulation models take one as write. If the macro
   writes on zero, every write to alr_tq's transpose buffers would be lost.
-  This must be checked against the macro's own documentation before layout.
+  This must be checked against the macro's own documentation before layout
+  (Architecture, RAM macros).
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows
   it in its C++ model, where the language ignores such a write. alr_mrg's
@@ -247,8 +254,14 @@ Weaknesses found by probes or by reasoning
 - Only refresh_tmvp_nv12_192x64 exercises the blocked temporal entries. The
   refresh recovery check decodes from one refresh start and against a
   decoder that made up the missing reference picture.
-- The ring proof's environment and alr_fetch's allocation both leave one
-  ring slot free, so the exact-fill case is neither allowed nor proved.
+- The ring proofs assume the allocation rule of the Search window document
+  (a new run is shorter than the free slots, so one slot always stays free).
+  That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
+  assertion in simulation only, not by a proof.
+- On a machine loaded by other jobs the ring proofs took 325 seconds
+  (formal-ring-evict_a) and 468 seconds (formal-ring-evict_b), above the
+  300-second limit of ``make formal``, so they fail on time there unless
+  ``FORMAL_TIME_LIMIT`` is raised.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests
