@@ -194,19 +194,16 @@ Weaknesses found by probes or by reasoning
   a signed packed array inside a packed struct, where the event simulator
   sign-extends. alr_lf and the testbenches extend SAO offsets by hand. No
   lint rule catches the case elsewhere.
-- alr_md_seq (1,379 lines), alr_cabac_resid and alr_cabac_bin are above the
-  600-line split.
+- alr_cabac_resid and alr_cabac_bin are above the 600-line split.
 - Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
-  alr_md_record, alr_md_seq, alr_md_store and alr_md_sres can pass the end
+  alr_md_record, alr_md_pu, alr_md_store and alr_md_sres can pass the end
   of their arrays. Their indices are in range by construction but not
   provably.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
-- alr_md_seq forms the rate of its RD choice for the frame-bit guard with a
-  copy of the conditions of that choice, so the two must change together.
-  At cycle guard level 6 the choice is made without costs, and the sequencer
-  passes one cycle through its cost states so that the guard sees the
-  choice's rate.
+- At cycle guard level 6 the choice is made without costs, and the sequencer
+  still passes one cycle through its cost states so that the frame-bit guard
+  has registered the rate of the choice before the decision reads it.
 - The SAO statistics of a CTU leave out its last five luma columns and rows
   (three chroma), except at the right and bottom picture edges, because
   those samples are not final while the CTU is in S3.

@@ -677,6 +677,35 @@ the strip took beats. A wide TU followed at once by a narrower one leaves
 strips waiting, and a queue of four strips covers the worst case (the last
 strip of a 32×32 TU followed by 4×4 blocks).
 
+Sequencer blocks
+----------------
+
+The S2 sequencer (``alr_md_seq``) is one state machine whose state every
+other block of the sequencer decodes. The state machine owns the CU's choice
+and the counters that pace the engine commands and transform jobs. The
+other blocks keep the data of their own step and follow the state.
+
+===================  =====================================================
+Block                Work
+===================  =====================================================
+``alr_md_fsm``       CU walk, state machine, choice, final-pass counters
+``alr_md_pu``        Merge requests, skip check start, refinement steps and
+                     the coding of each searched vector
+``alr_md_ipu``       MPM lists, candidate refinement, intra modes and their
+                     coding, intra prediction commands and the copy of kept
+                     candidate predictions
+``alr_md_decide``    Evaluation statistics, cost unit, the RD pick and the
+                     rate of that pick for the frame-bit guard
+``alr_md_budget``    Cycle guard level of each CU and what it drops, and in
+                     simulation the cycles of each CU against its charge
+``alr_md_cmd``       FME commands and transform jobs of the current state
+``alr_md_record``    Syntax record and 4×4 facts of the finished CU
+===================  =====================================================
+
+The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
+the rate that the guard sees is always the rate of the choice that the costs
+make.
+
 Cycle budget
 ------------
 

@@ -14,6 +14,11 @@ alr_md_record.sv
 alr_md_cmd.sv
 alr_md_refine.sv
 alr_md_cguard.sv
+alr_md_budget.sv
+alr_md_decide.sv
+alr_md_pu.sv
+alr_md_ipu.sv
+alr_md_fsm.sv
 alr_md_seq.sv
 alr_md_syn.sv
 alr_md_coef.sv

@@ -802,7 +802,7 @@ module tb_md;
         end
         if (slot_cycles > worst) worst = slot_cycles;
         $display("frame %0d ctu %0d: %0d cycles, %0d charged", frame, ctu_s2, slot_cycles,
-                 u_dut.u_seq.cg_used);
+                 u_dut.u_seq.u_budget.used);
         repeat (4) @(posedge clk);
         check_ctu(ctu_s2, tokens[2].syn_bank, intra_pic);
       end
