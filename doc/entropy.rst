@@ -9,19 +9,24 @@ port, into the stream ring in memory, or both.
 
 The unit is a chain of decoupled blocks:
 
-======================  =====================================================
-Block                   Work
-======================  =====================================================
-``alr_cabac``           Slot control, FIFOs, ``done_o``, CTU bits, row done
-``alr_cabac_bin``       CU syntax, SAO syntax and neighbour contexts
-``alr_cabac_tu``        Transform tree of one CU (cbf flags, QP delta)
-``alr_cabac_resid``     Residual coding of one transform block
-``alr_cabac_arith``     Context store and arithmetic coder
-``alr_cabac_hdr``       Parameter sets and slice segment headers
-``alr_cabac_nal``       Byte runs, emulation prevention and 8-byte packing
-``alr_cabac_axis``      AXI4-Stream writer
-``alr_cabac_ring``      Stream ring writer
-======================  =====================================================
+=========================  =====================================================
+Block                      Work
+=========================  =====================================================
+``alr_cabac``              Slot control, FIFOs, ``done_o``, CTU bits, row done
+``alr_cabac_bin``          CU and SAO syntax sequence, bypass strings
+``alr_cabac_bin_cmd``      Bin command of each binarizer state
+``alr_cabac_bin_nbr``      Split depth and skip flag of the neighbour blocks
+``alr_cabac_tu``           Transform tree of one CU (cbf flags, QP delta)
+``alr_cabac_resid``        Residual coding of one transform block
+``alr_cabac_resid_map``    First pass over the sub-blocks, prefetch of levels
+``alr_cabac_resid_ctx``    Levels in scan order, last position, contexts
+``alr_cabac_resid_rem``    Codewords of the remaining levels
+``alr_cabac_arith``        Context store and arithmetic coder
+``alr_cabac_hdr``          Parameter sets and slice segment headers
+``alr_cabac_nal``          Byte runs, emulation prevention and 8-byte packing
+``alr_cabac_axis``         AXI4-Stream writer
+``alr_cabac_ring``         Stream ring writer
+=========================  =====================================================
 
 Between the binarizer and the coder sits a 32-entry bin FIFO, so the
 binarizer can run ahead while the coder works through a long run of bins.

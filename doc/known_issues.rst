@@ -194,7 +194,6 @@ Weaknesses found by probes or by reasoning
   a signed packed array inside a packed struct, where the event simulator
   sign-extends. alr_lf and the testbenches extend SAO offsets by hand. No
   lint rule catches the case elsewhere.
-- alr_cabac_resid and alr_cabac_bin are above the 600-line split.
 - Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
   alr_md_record, alr_md_pu, alr_md_store and alr_md_sres can pass the end
   of their arrays. Their indices are in range by construction but not

@@ -3,13 +3,13 @@
 // Each state sends at most one command a cycle, and a regular bin followed by
 // a bypass string carries the string's first group. The transform tree of a
 // CU is handed to alr_cabac_tu, which drives the command port until it is
-// done. The split depth and skip flag of the left column and the row above
-// are kept here for context selection.
+// done.
 `include "alr_assert.svh"
 
 module alr_cabac_bin
   import alr_pkg::*;
   import alr_cabac_pkg::*;
+  import alr_cabac_bin_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
@@ -38,40 +38,6 @@ module alr_cabac_bin
     output bin_cmd_t cmd_o
 );
 
-  typedef enum logic [5:0] {
-    BIdle,
-    BStart,
-    BSaoMergeLeft,
-    BSaoMergeUp,
-    BSaoType,
-    BSaoOffset,
-    BSaoTail,
-    BCuRead,
-    BCuWait,
-    BSplit32,
-    BSplit16,
-    BSkip,
-    BPredMode,
-    BPart,
-    BPrevIntra,
-    BIntraMode,
-    BChroma,
-    BMergeFlag,
-    BMergeIdx,
-    BMvdGt0X,
-    BMvdGt0Y,
-    BMvdGt1X,
-    BMvdGt1Y,
-    BMvdY,
-    BMvp,
-    BRqt,
-    BTreeStart,
-    BTree,
-    BCuDone,
-    BEnd,
-    BStr
-  } bin_state_e;
-
   bin_state_e state_q;
   bin_state_e ret_q;
   // Only some fields of this shared record are used here
@@ -91,43 +57,20 @@ module alr_cabac_bin
   assign p_slice = (cfg_i.slice_type == SliceP);
 
   // Bypass string
-  logic [   StrW-1:0]           str_q;
-  logic [StrLenW-1:0]           str_len_q;
-
-  // Neighbour contexts: depth in bits 2:1 and skip in bit 0 of each 8x8
-  logic [        3:0][3:0][2:0] cur_q;
-  logic [        3:0][2:0]      left_q;
-  logic [        3:0][2:0]      above_q;
-  logic [        3:0][2:0]      above_rd;
-  logic                         above_load_q;
-
-  // Row above, 64 entries for the 60 CTU columns so that every address is in range
-  alr_ram_1r1w #(
-      .Width(12),
-      .Depth(64)
-  ) u_above (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (state_q == BEnd && cmd_ready_i),
-      .waddr_i(token_q.ctu_x),
-      .wdata_i(cur_q[3]),
-      .re_i   (start_i),
-      .raddr_i(token_i.ctu_x),
-      .rdata_o(above_rd)
-  );
+  logic [   StrW-1:0] str_q;
+  logic [StrLenW-1:0] str_len_q;
 
   // Current CU
-  logic [ 1:0] x8;
-  logic [ 1:0] y8;
-  logic [ 2:0] log2_size;
-  logic [10:0] cu_x0;
-  logic [10:0] cu_y0;
-  logic        is_skip;
-  logic        is_intra;
-  logic [ 2:0] num_pu;
-  logic        node32_inside;
-  logic        node16_inside;
-  logic [ 1:0] cu_depth;
+  logic [        1:0] x8;
+  logic [        1:0] y8;
+  logic [        2:0] log2_size;
+  logic [       10:0] cu_x0;
+  logic [       10:0] cu_y0;
+  logic               is_skip;
+  logic               is_intra;
+  logic [        2:0] num_pu;
+  logic               node32_inside;
+  logic               node16_inside;
 
   assign x8 = cu_q.x8;
   assign y8 = cu_q.y8;
@@ -141,7 +84,6 @@ module alr_cabac_bin
                          ({token_q.ctu_y, 5'd0} + 12'd32 <= {1'b0, cfg_i.height});
   assign node16_inside = ({1'b0, cu_x0[10:4], 4'd0} + 12'd16 <= {1'b0, cfg_i.width}) &&
                          ({1'b0, cu_y0[10:4], 4'd0} + 12'd16 <= {1'b0, cfg_i.height});
-  assign cu_depth = 2'(3'd5 - log2_size);
 
   // Next state of the CU prologue that sends a bin, so that states with
   // nothing to send cost no cycle. In BCuWait the record is still arriving.
@@ -180,24 +122,30 @@ module alr_cabac_bin
     end
   end
 
-  // Left and above neighbours of the CU
-  logic       left_avail;
-  logic       above_avail;
-  logic [2:0] left_cell;
-  logic [2:0] above_cell;
+  // Split depth and skip flag of the neighbours
   logic [1:0] split_ctx32;
   logic [1:0] split_ctx16;
   logic [1:0] skip_ctx;
 
-  assign left_avail = (x8 != '0) || (token_q.ctu_x != '0);
-  assign above_avail = (y8 != '0) || (token_q.ctu_y != '0);
-  assign left_cell = (x8 != '0) ? cur_q[y8][x8-2'd1] : left_q[y8];
-  assign above_cell = (y8 != '0) ? cur_q[y8-2'd1][x8] : above_q[x8];
-  assign split_ctx32 = {1'b0, left_avail && (left_cell[2:1] > 2'd0)} +
-                       {1'b0, above_avail && (above_cell[2:1] > 2'd0)};
-  assign split_ctx16 = {1'b0, left_avail && (left_cell[2:1] > 2'd1)} +
-                       {1'b0, above_avail && (above_cell[2:1] > 2'd1)};
-  assign skip_ctx = {1'b0, left_avail && left_cell[0]} + {1'b0, above_avail && above_cell[0]};
+  alr_cabac_bin_nbr u_nbr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_i),
+      .ctu_start_i  ((state_q == BIdle) && start_i),
+      .start_ctu_x_i(token_i.ctu_x),
+      .ctu_x_i      (token_q.ctu_x),
+      .ctu_y_i      (token_q.ctu_y),
+      .cu_done_i    (state_q == BCuDone),
+      .ctu_done_i   ((state_q == BEnd) && cmd_ready_i),
+      .x8_i         (x8),
+      .y8_i         (y8),
+      .log2_size_i  (log2_size),
+      .skip_i       (is_skip),
+      .split_ctx32_o(split_ctx32),
+      .split_ctx16_o(split_ctx16),
+      .skip_ctx_o   (skip_ctx)
+  );
 
   // Sequencing counters
   logic      [1:0] sao_comp_q;
@@ -223,92 +171,6 @@ module alr_cabac_bin
                    6'(sao_comp.offset[sao_index_q]);
   assign sao_merged = (sao_i.merge_left && (token_q.ctu_x != '0)) ||
                       (sao_i.merge_up && (token_q.ctu_y != '0));
-
-  // Motion vector difference of the current PU
-  logic signed [15:0] mvd_x;
-  logic signed [15:0] mvd_y;
-  logic        [15:0] mvd_abs_x;
-  logic        [15:0] mvd_abs_y;
-
-  assign mvd_x = cu_q.mvd[pu_q[0]].x;
-  assign mvd_y = cu_q.mvd[pu_q[0]].y;
-  assign mvd_abs_x = mvd_x[15] ? 16'(-mvd_x) : 16'(mvd_x);
-  assign mvd_abs_y = mvd_y[15] ? 16'(-mvd_y) : 16'(mvd_y);
-
-  // Bypass strings that follow a regular bin
-  bin_str_t merge_str;
-  bin_str_t chroma_str;
-  bin_str_t mvd_x_str;
-  bin_str_t mvd_y_str;
-  bin_str_t mvd_first_str;
-  bin_str_t pair_rest;
-  logic     intra_last_pu;
-
-  assign merge_str = unary_string(6'(cu_q.merge_idx[pu_q[0]]) - 6'd1, 6'd3);
-  assign chroma_str = fixed_string(8'(cu_q.chroma_pred_mode), 4'd2);
-  assign mvd_x_str = (mvd_abs_x > 16'd1) ? eg_string(
-      17'(mvd_abs_x - 16'd2), 2'd1, 1'b1, mvd_x[15]
-  ) : {mvd_x[15], {(StrW - 1) {1'b0}}, StrLenW'(1)};
-  assign mvd_y_str = (mvd_abs_y > 16'd1) ? eg_string(
-      17'(mvd_abs_y - 16'd2), 2'd1, 1'b1, mvd_y[15]
-  ) : {mvd_y[15], {(StrW - 1) {1'b0}}, StrLenW'(1)};
-  assign mvd_first_str = (mvd_x != '0) ? mvd_x_str : mvd_y_str;
-  assign intra_last_pu = (3'(pu_q) + 3'd1 == num_pu);
-
-  // The prefix of the first intra mode comes with the last prev_intra_luma_pred_flag
-  bin_str_t intra_first_str;
-
-  assign intra_first_str = cu_q.prev_intra_flag[0] ? unary_string(
-      6'(cu_q.mpm_idx[0]), 6'd2
-  ) : fixed_string(
-      8'(cu_q.rem_mode[0]), 4'd5
-  );
-
-  // What is left of the string after the pair, sent from BStr
-  always_comb begin
-    case (state_q)
-      BPrevIntra: pair_rest = string_rest(intra_first_str);
-      BMvdGt1X: pair_rest = string_rest(mvd_x_str);
-      default: pair_rest = string_rest(mvd_first_str);
-    endcase
-  end
-
-  // Part mode bins: intra 8x8 takes one, inter up to four
-  logic     part_horizontal;
-  logic     part_symmetric;
-  logic     part_last_bin;
-  bin_cmd_t part_cmd;
-
-  assign part_horizontal = (cu_q.part == Part2NxN) || (cu_q.part == Part2NxnU) ||
-                           (cu_q.part == Part2NxnD);
-  assign part_symmetric = (cu_q.part == Part2NxN) || (cu_q.part == PartNx2N);
-
-  always_comb begin
-    part_cmd = regular_bin(CtxPartMode, 1'b0);
-    part_last_bin = 1'b1;
-    if (is_intra) begin
-      part_cmd = regular_bin(CtxPartMode, cu_q.part == Part2Nx2N);
-    end else begin
-      case (bin_index_q)
-        3'd0: begin
-          part_cmd = regular_bin(CtxPartMode, cu_q.part == Part2Nx2N);
-          part_last_bin = (cu_q.part == Part2Nx2N);
-        end
-        3'd1: begin
-          part_cmd = regular_bin(CtxPartMode + 1, part_horizontal);
-          part_last_bin = (log2_size == 3'd3) || !cfg_i.amp_en;
-        end
-        // The AMP position bin travels with the bin before it
-        default: begin
-          part_cmd = regular_bin(CtxPartMode + 3, part_symmetric);
-          if (!part_symmetric) begin
-            part_cmd.count = 3'd1;
-            part_cmd.bypass_value = {3'd0, (cu_q.part == Part2NxnD) || (cu_q.part == PartnRx2N)};
-          end
-        end
-      endcase
-    end
-  end
 
   // Transform tree
   logic     tu_done;
@@ -336,115 +198,47 @@ module alr_cabac_bin
   logic           emit_valid;
   bin_cmd_t       emit_cmd;
   logic     [2:0] str_count;
+  logic           part_last_bin;
+  bin_str_t       pair_rest;
+  logic           intra_last_pu;
+  logic           mvd_x_nz;
+  logic           mvd_y_nz;
+  bin_str_t       mvd_y_str;
 
   assign str_count = (str_len_q > StrLenW'(4)) ? 3'd4 : 3'(str_len_q);
 
-  always_comb begin
-    emit_valid = 1'b0;
-    emit_cmd   = '0;
-    case (state_q)
-      BStart: begin
-        emit_valid = 1'b1;
-        emit_cmd.kind = CmdStart;
-        emit_cmd.init_ctx = (token_q.ctu_y == '0);
-      end
-      BSaoMergeLeft: begin
-        emit_valid = (token_q.ctu_x != '0);
-        emit_cmd   = regular_bin(CtxSaoMerge, sao_i.merge_left);
-      end
-      BSaoMergeUp: begin
-        emit_valid = (token_q.ctu_y != '0) && !(sao_i.merge_left && (token_q.ctu_x != '0));
-        emit_cmd   = regular_bin(CtxSaoMerge, sao_i.merge_up);
-      end
-      BSaoType: begin
-        emit_valid = (sao_comp_q != 2'd2);
-        emit_cmd   = regular_bin(CtxSaoType, sao_type != SaoOff);
-        if (sao_type != SaoOff) begin
-          emit_cmd.count = 3'd1;
-          emit_cmd.bypass_value = {3'd0, (sao_type == SaoEdge)};
-        end
-      end
-      BSplit32: begin
-        emit_valid = (x8 == '0) && (y8 == '0) && node32_inside;
-        emit_cmd   = regular_bin(CtxSplit + 32'(split_ctx32), log2_size < 3'd5);
-      end
-      BSplit16: begin
-        emit_valid = (log2_size <= 3'd4) && !x8[0] && !y8[0] && node16_inside;
-        emit_cmd   = regular_bin(CtxSplit + 32'(split_ctx16), log2_size < 3'd4);
-      end
-      BSkip: begin
-        emit_valid = p_slice;
-        emit_cmd   = regular_bin(CtxSkip + 32'(skip_ctx), is_skip);
-      end
-      BPredMode: begin
-        emit_valid = p_slice;
-        emit_cmd   = regular_bin(CtxPredMode, is_intra);
-      end
-      BPart: begin
-        emit_valid = !is_intra || (log2_size == 3'd3);
-        emit_cmd   = part_cmd;
-      end
-      BPrevIntra: begin
-        emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxPrevIntra, cu_q.prev_intra_flag[pu_q]);
-        if (intra_last_pu) emit_cmd = regular_pair(emit_cmd, intra_first_str);
-      end
-      BChroma: begin
-        emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxChromaPred, cu_q.chroma_pred_mode != 3'd4);
-        if (cu_q.chroma_pred_mode != 3'd4) emit_cmd = regular_pair(emit_cmd, chroma_str);
-      end
-      BMergeFlag: begin
-        emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxMergeFlag, cu_q.merge_flag[pu_q[0]]);
-      end
-      BMergeIdx: begin
-        emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxMergeIdx, cu_q.merge_idx[pu_q[0]] != '0);
-        if (cu_q.merge_idx[pu_q[0]] != '0) emit_cmd = regular_pair(emit_cmd, merge_str);
-      end
-      BMvdGt0X: begin
-        emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxMvdG0, mvd_x != '0);
-      end
-      BMvdGt0Y: begin
-        emit_valid = 1'b1;
-        emit_cmd   = regular_bin(CtxMvdG0, mvd_y != '0);
-      end
-      // The last greater-1 flag carries the first group of the first string
-      BMvdGt1X: begin
-        emit_valid = (mvd_x != '0);
-        emit_cmd   = regular_bin(CtxMvdG1, mvd_abs_x > 16'd1);
-        if (mvd_y == '0) emit_cmd = regular_pair(emit_cmd, mvd_x_str);
-      end
-      BMvdGt1Y: begin
-        emit_valid = (mvd_y != '0);
-        emit_cmd   = regular_pair(regular_bin(CtxMvdG1, mvd_abs_y > 16'd1), mvd_first_str);
-      end
-      BMvp: begin
-        emit_valid = !is_skip && !cu_q.merge_flag[pu_q[0]];
-        emit_cmd   = regular_bin(CtxMvpFlag, cu_q.mvp_flag[pu_q[0]]);
-      end
-      BRqt: begin
-        emit_valid = !((cu_q.part == Part2Nx2N) && cu_q.merge_flag[0]);
-        emit_cmd   = regular_bin(CtxRqtRootCbf, cu_q.rqt_root_cbf);
-      end
-      BEnd: begin
-        emit_valid = 1'b1;
-        emit_cmd.kind = CmdTerm;
-        emit_cmd.bin = token_q.row_last;
-        emit_cmd.ctu_end = 1'b1;
-        emit_cmd.row_end = token_q.row_last;
-      end
-      BStr: begin
-        emit_valid = (str_len_q != '0);
-        emit_cmd.kind = CmdBypass;
-        emit_cmd.count = str_count;
-        emit_cmd.bypass_value = 4'(str_q[StrW-1-:4] >> (3'd4 - str_count));
-      end
-      default: ;
-    endcase
-  end
+  alr_cabac_bin_cmd u_cmd (
+      .state_i         (state_q),
+      .ctu_x_i         (token_q.ctu_x),
+      .ctu_y_i         (token_q.ctu_y),
+      .row_last_i      (token_q.row_last),
+      .amp_en_i        (cfg_i.amp_en),
+      .p_slice_i       (p_slice),
+      .sao_merge_left_i(sao_i.merge_left),
+      .sao_merge_up_i  (sao_i.merge_up),
+      .sao_comp_i      (sao_comp_q),
+      .sao_type_i      (sao_type),
+      .cu_i            (cu_q),
+      .pu_i            (pu_q),
+      .bin_index_i     (bin_index_q),
+      .num_pu_i        (num_pu),
+      .node32_inside_i (node32_inside),
+      .node16_inside_i (node16_inside),
+      .split_ctx32_i   (split_ctx32),
+      .split_ctx16_i   (split_ctx16),
+      .skip_ctx_i      (skip_ctx),
+      .str_head_i      (str_q[StrW-1-:4]),
+      .str_len_i       (str_len_q),
+      .str_count_i     (str_count),
+      .emit_valid_o    (emit_valid),
+      .emit_cmd_o      (emit_cmd),
+      .part_last_bin_o (part_last_bin),
+      .pair_rest_o     (pair_rest),
+      .intra_last_pu_o (intra_last_pu),
+      .mvd_x_nz_o      (mvd_x_nz),
+      .mvd_y_nz_o      (mvd_y_nz),
+      .mvd_y_str_o     (mvd_y_str)
+  );
 
   assign cmd_valid_o = (state_q == BTree) ? tu_cmd_valid : emit_valid;
   assign cmd_o = (state_q == BTree) ? tu_cmd : emit_cmd;
@@ -465,30 +259,19 @@ module alr_cabac_bin
       cu_q <= '0;
       str_q <= '0;
       str_len_q <= '0;
-      cur_q <= '0;
-      left_q <= '0;
-      above_q <= '0;
-      above_load_q <= 1'b0;
       sao_comp_q <= '0;
       sao_index_q <= '0;
       bin_index_q <= '0;
       pu_q <= '0;
     end else if (clear_i) begin
       state_q <= BIdle;
-      above_load_q <= 1'b0;
     end else begin
-      above_load_q <= start_i;
-      if (above_load_q) begin
-        above_q <= above_rd;
-      end
-
       case (state_q)
         BIdle: begin
           if (start_i) begin
             token_q <= token_i;
             num_cu_q <= num_cu_i;
             cu_idx_q <= '0;
-            cur_q <= '0;
             sao_comp_q <= '0;
             state_q <= (token_i.ctu_x == '0) ? BStart : cfg_i.sao_en ? BSaoMergeLeft : BCuRead;
           end
@@ -608,7 +391,7 @@ module alr_cabac_bin
         BMvdGt1X: begin
           if (step) begin
             state_q <= BMvdGt1Y;
-            if (emit_valid && (mvd_y == '0)) begin
+            if (emit_valid && !mvd_y_nz) begin
               state_q <= BMvp;
               if (pair_rest.len != '0) begin
                 {str_q, str_len_q} <= pair_rest;
@@ -622,10 +405,10 @@ module alr_cabac_bin
           if (step) begin
             state_q <= BMvp;
             if (emit_valid) begin
-              state_q <= (mvd_x != '0) ? BMvdY : BMvp;
+              state_q <= mvd_x_nz ? BMvdY : BMvp;
               if (pair_rest.len != '0) begin
                 {str_q, str_len_q} <= pair_rest;
-                ret_q <= (mvd_x != '0) ? BMvdY : BMvp;
+                ret_q <= mvd_x_nz ? BMvdY : BMvp;
                 state_q <= BStr;
               end
             end
@@ -633,7 +416,7 @@ module alr_cabac_bin
         end
         BMvdY: begin
           state_q <= BMvp;
-          if (mvd_y != '0) begin
+          if (mvd_y_nz) begin
             {str_q, str_len_q} <= mvd_y_str;
             state_q <= BStr;
             ret_q <= BMvp;
@@ -664,14 +447,6 @@ module alr_cabac_bin
         BTree: if (tu_done) state_q <= BCuDone;
 
         BCuDone: begin
-          for (int y = 0; y < 4; y++) begin
-            for (int x = 0; x < 4; x++) begin
-              if ((2'(x) >> (log2_size - 3'd3)) == (x8 >> (log2_size - 3'd3)) &&
-                  (2'(y) >> (log2_size - 3'd3)) == (y8 >> (log2_size - 3'd3))) begin
-                cur_q[y][x] <= {cu_depth, is_skip};
-              end
-            end
-          end
           // The next record is read here, so it arrives in BCuWait
           cu_idx_q <= cu_idx_q + 4'd1;
           state_q  <= (5'(cu_idx_q) + 5'd1 == num_cu_q) ? BEnd : BCuWait;
@@ -679,7 +454,6 @@ module alr_cabac_bin
 
         BEnd: begin
           if (cmd_ready_i) begin
-            left_q  <= {cur_q[3][3], cur_q[2][3], cur_q[1][3], cur_q[0][3]};
             state_q <= BIdle;
           end
         end
