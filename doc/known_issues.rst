@@ -52,7 +52,10 @@ Failing tests
        unproven, so it is neither caught nor shown equivalent.
    * - mutant-M23
      - Survives main_nv12_64x64 and random_14 (static bars, DECERR on
-       motion-field writes) with every check as on the unchanged design.
+       motion-field writes) with every check as on the unchanged design. The
+       line is the reset value of the zero merge residual flag, and reading
+       the sequencer shows that every CU start clears the flag before any
+       state reads it, so the mutant looks equivalent. No proof was run.
    * - mutant-M30
      - Survives main_nv12_64x64 under Verilator and under the event
        simulator. Yosys elaborates original and mutant alr_fme_satd to
