@@ -143,7 +143,11 @@ Targets and budgets
   this round's alr_md, alr_cabac, alr_rc and refresh changes (README). The
   whole design was not synthesized again after they were merged. Synthesized
   alone, alr_intra_rough_decide meets by 371 ps, alr_fetch_pmv by 437 ps and
-  alr_ime_best by 724 ps with refresh in.
+  alr_ime_best by 724 ps with refresh in. alr_md synthesized alone after the
+  split of its sequencer (``make synth SYN_TOP=alr_md``) misses 2,500 ps by
+  4 ps. Its latest path runs from alr_md_tu's job register
+  (``u_tu.gen_job_q``) to the transform input port (``tqf_in_o``), outside
+  the sequencer, and the estimate includes buffers at the ports.
 - Registers: 361,917 in the whole design against the aim of fewer than half
   of the 458,000 before the area work (``make synth``). alr_md alone is
   1,717,099 of the 3,634,510 cells and 102,468 of the registers.

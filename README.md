@@ -118,7 +118,10 @@ with this round's storage and timing changes of alr_tq but before the
 changes to alr_md, alr_cabac, alr_rc and the refresh units were merged.
 Synthesized alone at the slow corner (`make synth SYN_TOP=NAME`), the
 changed blocks meet 2,500 ps by 0 ps (alr_cabac), 6 ps (alr_md_fguard), 13
-ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc).
+ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc). After the split of
+its sequencer, alr_md alone has 1,630,131 cells and 107,280 registers and
+misses 2,500 ps by 4 ps, on a path from alr_md_tu to its transform input
+port (`make synth SYN_TOP=alr_md`, 53 minutes on two threads).
 
 | Unit | Cells | Registers | Macros | Area |
 |---|---|---|---|---|
