@@ -46,7 +46,10 @@ Failing tests
        unproven, so it is neither caught nor shown equivalent.
    * - mutant-M23
      - Survives main_nv12_64x64 and random_14 (static bars, DECERR on
-       motion-field writes) with every check as on the unchanged design.
+       motion-field writes) with every check as on the unchanged design. The
+       line is the reset value of the zero merge residual flag, and reading
+       the sequencer shows that every CU start clears the flag before any
+       state reads it, so the mutant looks equivalent. No proof was run.
    * - mutant-M30
      - Survives main_nv12_64x64 under Verilator and under the event
        simulator. Yosys elaborates original and mutant alr_fme_satd to
@@ -143,6 +146,11 @@ Targets and budgets
   SYN_TOP=alr_intra_rough``, from the pass's PU size to a planar product).
   Synthesis estimates that both would have about 1 ns to spare if built for
   speed, so the small margins come from its area recovery.
+  alr_ime_best by 724 ps with refresh in. alr_md synthesized alone after the
+  split of its sequencer (``make synth SYN_TOP=alr_md``) misses 2,500 ps by
+  4 ps. Its latest path runs from alr_md_tu's job register
+  (``u_tu.gen_job_q``) to the transform input port (``tqf_in_o``), outside
+  the sequencer, and the estimate includes buffers at the ports.
 - Registers: 361,917 in the whole design against the aim of fewer than half
   of the 458,000 before the area work (``make synth``). alr_md alone is
   1,717,099 of the 3,634,510 cells and 102,468 of the registers.
@@ -207,19 +215,15 @@ Weaknesses found by probes or by reasoning
   a signed packed array inside a packed struct, where the event simulator
   sign-extends. alr_lf and the testbenches extend SAO offsets by hand. No
   lint rule catches the case elsewhere.
-- alr_md_seq (1,379 lines), alr_cabac_resid and alr_cabac_bin are above the
-  600-line split.
 - Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
-  alr_md_record, alr_md_seq, alr_md_store and alr_md_sres can pass the end
+  alr_md_record, alr_md_pu, alr_md_store and alr_md_sres can pass the end
   of their arrays. Their indices are in range by construction but not
   provably.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
-- alr_md_seq forms the rate of its RD choice for the frame-bit guard with a
-  copy of the conditions of that choice, so the two must change together.
-  At cycle guard level 6 the choice is made without costs, and the sequencer
-  passes one cycle through its cost states so that the guard sees the
-  choice's rate.
+- At cycle guard level 6 the choice is made without costs, and the sequencer
+  still passes one cycle through its cost states so that the frame-bit guard
+  has registered the rate of the choice before the decision reads it.
 - The SAO statistics of a CTU leave out its last five luma columns and rows
   (three chroma), except at the right and bottom picture edges, because
   those samples are not final while the CTU is in S3.
