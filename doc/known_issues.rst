@@ -146,7 +146,7 @@ Targets and budgets
   SYN_TOP=alr_intra_rough``, from the pass's PU size to a planar product).
   Synthesis estimates that both would have about 1 ns to spare if built for
   speed, so the small margins come from its area recovery.
-  alr_ime_best by 724 ps with refresh in. alr_md synthesized alone after the
+  alr_md synthesized alone after the
   split of its sequencer (``make synth SYN_TOP=alr_md``) misses 2,500 ps by
   4 ps. Its latest path runs from alr_md_tu's job register
   (``u_tu.gen_job_q``) to the transform input port (``tqf_in_o``), outside

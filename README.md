@@ -131,7 +131,7 @@ of 72,833 with four engines, and has 344,721 cells, 36,038 registers and an
 area of 47,879 (macros included) after the change. It meets 2,500 ps by 26 ps
 (6 ps before). The alr_intra row of the table below is still the one from the
 whole-design run.
-ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc). After the split of
+After the split of
 its sequencer, alr_md alone has 1,630,131 cells and 107,280 registers and
 misses 2,500 ps by 4 ps, on a path from alr_md_tu to its transform input
 port (`make synth SYN_TOP=alr_md`, 53 minutes on two threads).
