@@ -10,19 +10,29 @@ RTL_F := rtl/alr_venc.f
 MACRO_F := rtl/macros_sim.f
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 ALL_TOP_TESTS := $(patsubst dv/tests/%.test,%,$(wildcard dv/tests/*.test))
-# The longest tests start first, so they do not finish last
-LONGEST_TESTS := sao_nv12_40x1080 sao_p010_40x1080 tall_64x1080 tall_32x1088_p010 \
-                 $(filter rc_%,$(ALL_TOP_TESTS)) latency_64x256
-TOP_TESTS := $(filter $(ALL_TOP_TESTS),$(LONGEST_TESTS)) \
-             $(filter-out long_% $(LONGEST_TESTS),$(ALL_TOP_TESTS))
 LONG_TESTS := $(filter long_%,$(ALL_TOP_TESTS))
+# Longest expected run first, so the last minutes of a run are not spent on one long test.
+# A test missing from the ordered list still runs, after the others.
+ORDERED_TESTS := $(filter-out $(LONG_TESTS),$(shell python3 dv/test_order.py dv/tests/*.test))
+TOP_TESTS := $(ORDERED_TESTS) $(filter-out $(ORDERED_TESTS) $(LONG_TESTS),$(ALL_TOP_TESTS))
 MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique
+# No output groups and small C++ files, so that a mutant's copy recompiles only the file that
+# holds its changed line. Groups would follow the job count and hold half the model each.
+SPLIT_FLAGS := --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
 
-# Unit testbenches build side by side, two compile jobs each
+# Unit testbenches build side by side, two compile jobs each, and behind the top-level
+# testbench, which every top-level test and mutant waits for
 UNIT_JOBS ?= 2
+UNIT_NICE ?= 5
+# The unit testbenches' stimulus compiles to very large functions, which take 2.5 times as
+# long at -Os, Verilator's default, as at -O1, while the unit runs are short
+UNIT_OPT ?= -O1
+# Longest builds first. A unit not named here follows the others.
+UNIT_ORDER := ime lf cabac fetch intra_rough ctl md fme tq
+UNITS_BY_LENGTH := $(filter $(UNITS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNITS))
 
 # Compiler cache for the Verilator builds. A mutant copy differs from the tree in one line, so
 # it reuses the objects of every unchanged module. Paths are taken relative to the tree, and
@@ -32,28 +42,62 @@ export OBJCACHE
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+# ccache keys on the locale variables. Python sets LC_CTYPE for its children when no locale
+# is set (as under CI), so the builds that the mutant runner starts missed every object of
+# the main build. One value for every job keeps the keys equal.
+export LC_CTYPE := C.UTF-8
 
-.PHONY: all ci lint elab test test-units test-top test-model test-long mutants clean
+# Wall-clock and CPU time of one job, printed and kept for the summary's list of the longest.
+# The CPU time is that of every process the job waited for, from the shell's own "times",
+# which must run in the job's shell and not in a subshell.
+JOB_START = start=$$(date +%s)
+job_time = times > $(BUILD)/times.$$$$; \
+  echo "time $(1) $$(($$(date +%s) - start)) s cpu $$(awk 'NR == 2 { \
+    split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+    printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $(BUILD)/times.$$$$) s" | \
+  tee -a $(BUILD)/times.txt; rm -f $(BUILD)/times.$$$$
+
+# Mutants as ID:TEST, TEST being the last test of the row. Only rows whose test is enabled
+# build and run; the others report that they were not run.
+MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF == 9 { count = split($$9, tests, ","); \
+  gsub(/ /, "", tests[count]); print $$1 ":" tests[count] }' dv/mutants/mutants.tsv)
+MUTANT_IDS ?= $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+mutant_test = $(word 2,$(subst :, ,$(filter $(1):%,$(MUTANT_ROWS))))
+ENABLED_MUTANTS := $(foreach id,$(MUTANT_IDS),$(if $(filter $(call mutant_test,$(id)),$(MUTANT_TESTS)),$(id)))
+TOP_MUTANTS := $(foreach id,$(ENABLED_MUTANTS),$(if $(filter top-%,$(call mutant_test,$(id))),$(id)))
+UNIT_MUTANTS := $(filter-out $(TOP_MUTANTS),$(ENABLED_MUTANTS))
+
+.PHONY: all ci ci-jobs lint elab test test-units test-top test-model test-long mutants clean
 .PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix test-top-,$(ALL_TOP_TESTS))
+.PHONY: $(addprefix unit-build-,$(UNITS)) $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS)))
+.PHONY: $(addprefix test-unit-,$(addsuffix -sim,$(UNITS)))
+.PHONY: mutant-table $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-run-,$(MUTANT_IDS))
 
 all: lint elab test
 
-# What CI runs: lint and elaboration beside every test, then the mutants of
-# the units whose own tests pass, with one summary at the end. Lint and
-# elaboration go into the results, so a failure there fails the run.
+# What CI runs: lint and elaboration beside every test and the mutants of the units whose own
+# tests pass, in one make, with one summary at the end. Lint and elaboration go into the
+# results, so a failure there fails the run.
 ci:
-	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) top-build test-units test-top test-model \
-	  check-lint check-elab
-	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
-	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) ci-jobs
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
+
+# Make starts runnable jobs in this order. The top-level build comes first because every
+# top-level test waits for it, then the unit builds, then the longest runs.
+ci-jobs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) \
+  $(addprefix mutant-run-,$(TOP_MUTANTS)) $(addprefix test-top-,$(TOP_TESTS)) \
+  test-model check-lint check-elab $(addprefix test-unit-,$(UNITS_BY_LENGTH)) \
+  $(addprefix mutant-run-,$(UNIT_MUTANTS)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
 
 .PHONY: check-lint check-elab
 check-lint check-elab: check-%:
 	@mkdir -p $(BUILD)
-	@if $(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1; \
+	@$(JOB_START); \
+	if $(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1; \
 	  then echo "PASS $*" >> $(BUILD)/results.txt; \
-	  else echo "FAIL $*" >> $(BUILD)/results.txt; fi
+	  else echo "FAIL $*" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,$*)
 
 lint:
 	verilator --lint-only -Wall -F $(MACRO_F) -F $(RTL_F) --top-module alr_venc
@@ -63,32 +107,48 @@ elab:
 	$(ELAB_CMD)
 
 test:
-	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	-@$(MAKE) --no-print-directory -k -j $(JOBS) top-build test-units test-top test-model
-	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) \
+	  test-top test-model test-units
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
 
-test-units: $(addprefix test-unit-,$(UNITS))
+test-units: $(addprefix test-unit-,$(UNITS_BY_LENGTH))
 
 test-top: $(addprefix test-top-,$(TOP_TESTS))
 
-# Unit testbench: dv/unit/NAME/tb.f with top tb_NAME, under Verilator and, unless
-# UNIT_SIM=0 (the mutant runs), the simulator
-UNIT_SIM ?= 1
-$(addprefix test-unit-,$(UNITS)): test-unit-%:
+# Unit testbench: dv/unit/NAME/tb.f with top tb_NAME, under Verilator and the simulator.
+# The two runs write their streams to folders of their own, because they may overlap.
+$(addprefix test-unit-,$(UNITS)): test-unit-%: test-unit-%-verilator test-unit-%-sim
+
+# The binary is removed first, so a failed build never leaves an older one to run
+$(addprefix unit-build-,$(UNITS)): unit-build-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@if verilator $(VERILATOR_FLAGS) -j $(UNIT_JOBS) -F dv/unit/$*/tb.f --top-module tb_$* \
-	      -Mdir $(BUILD)/unit/$*/vl > $(BUILD)/unit/$*/vl-build.log 2>&1 && \
+	@$(JOB_START); rm -f $(BUILD)/unit/$*/vl/Vtb_$*; \
+	nice -n $(UNIT_NICE) verilator $(VERILATOR_FLAGS) $(SPLIT_FLAGS) -j $(UNIT_JOBS) \
+	  -MAKEFLAGS "OPT_FAST=$(UNIT_OPT)" \
+	  -F dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$*/vl \
+	  > $(BUILD)/unit/$*/vl-build.log 2>&1; \
+	$(call job_time,unit-build-$*)
+
+$(addprefix test-unit-,$(addsuffix -verilator,$(UNITS))): test-unit-%-verilator: unit-build-%
+	@$(JOB_START); \
+	if [ -x $(BUILD)/unit/$*/vl/Vtb_$* ] && \
 	    $(BUILD)/unit/$*/vl/Vtb_$* +seed=$(SEED) +verilator+seed+$(SEED) \
-	      > $(BUILD)/unit/$*/vl-run.log 2>&1 && \
+	      +stream_dir=$(BUILD)/unit/$*/vl-out > $(BUILD)/unit/$*/vl-run.log 2>&1 && \
 	    grep -q "TEST PASSED" $(BUILD)/unit/$*/vl-run.log; \
 	  then echo "PASS unit-$*-verilator" >> $(BUILD)/results.txt; \
-	  else echo "FAIL unit-$*-verilator" >> $(BUILD)/results.txt; fi
-	@if [ "$(UNIT_SIM)" = 1 ]; then \
-	  if $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*) \
-	      > $(BUILD)/unit/$*/sim-run.log 2>&1 && \
+	  else echo "FAIL unit-$*-verilator" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,unit-$*-verilator)
+
+$(addprefix test-unit-,$(addsuffix -sim,$(UNITS))): test-unit-%-sim:
+	@mkdir -p $(BUILD)/unit/$*
+	@$(JOB_START); \
+	if $(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*) \
+	      +stream_dir=$(BUILD)/unit/$*/sim-out > $(BUILD)/unit/$*/sim-run.log 2>&1 && \
 	    grep -q "TEST PASSED" $(BUILD)/unit/$*/sim-run.log; \
 	  then echo "PASS unit-$*-sim" >> $(BUILD)/results.txt; \
-	  else echo "FAIL unit-$*-sim" >> $(BUILD)/results.txt; fi; fi
+	  else echo "FAIL unit-$*-sim" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,unit-$*-sim)
 
 # Full-size and long top-level runs (dv/tests/long_*.test), outside CI
 test-long:
@@ -124,45 +184,83 @@ random-seed-%: top-build
 
 # One-line RTL mutants (deliberate test bugs) against their catching tests
 mutants:
-	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt
-	@python3 dv/mutants/run.py dv/mutants/mutants.tsv $(BUILD)/mutants $(BUILD)/results.txt $(MUTANT_TESTS)
-	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix mutant-run-,$(TOP_MUTANTS)) \
+	  $(addprefix mutant-run-,$(UNIT_MUTANTS)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
+
+# A mutant builds after the clean build of its testbench, so the compiler cache holds every
+# unchanged file, and is judged after the clean run of its test. A row naming a test that does
+# not exist gets no prerequisite and fails in the runner.
+define mutant_rules
+mutant-run-$(1): $(if $(filter unit-%,$(2)),$(addprefix unit-build-,$(filter $(patsubst unit-%,%,$(2)),$(UNITS))),top-build)
+mutant-$(1): mutant-run-$(1) $(if $(filter unit-%,$(2)),$(addsuffix -verilator,$(addprefix test-unit-,$(filter $(patsubst unit-%,%,$(2)),$(UNITS)))),$(addprefix test-top-,$(filter $(patsubst top-%,%,$(2)),$(ALL_TOP_TESTS))))
+endef
+$(foreach id,$(ENABLED_MUTANTS),$(eval $(call mutant_rules,$(id),$(call mutant_test,$(id)))))
+
+$(addprefix mutant-run-,$(MUTANT_IDS)): mutant-run-%:
+	@mkdir -p $(BUILD)/mutants
+	@$(JOB_START); \
+	python3 dv/mutants/run.py run dv/mutants/mutants.tsv $(BUILD)/mutants $*; \
+	$(call job_time,mutant-$*)
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	@python3 dv/mutants/run.py verdict dv/mutants/mutants.tsv $(BUILD)/mutants \
+	  $(BUILD)/results.txt $* $(MUTANT_TESTS)
+
+mutant-table:
+	@mkdir -p $(BUILD)
+	@python3 dv/mutants/run.py table dv/mutants/mutants.tsv $(BUILD)/results.txt
 
 # The top-level testbench, built once with every core before the top-level tests start.
 # A failed build is a result of its own, and each test then fails on it too.
 .PHONY: top-build
 top-build:
 	@mkdir -p $(BUILD)/top
-	@if ! bash dv/run_top.sh --build $(BUILD)/top; then \
-	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi
+	@$(JOB_START); \
+	if ! JOBS=$(JOBS) bash dv/run_top.sh --build $(BUILD)/top; then \
+	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,top-build)
 
 # Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
 $(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%: top-build
 	@mkdir -p $(BUILD)/top/$*
-	@if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
+	@$(JOB_START); \
+	if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
 	  then echo "PASS top-$*" >> $(BUILD)/results.txt; \
-	  else echo "FAIL top-$*" >> $(BUILD)/results.txt; fi
+	  else echo "FAIL top-$*" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,top-$*)
 
 clean:
 	rm -rf $(BUILD)
 
-# C reference model
+# C reference model, built once however many top-level tests ask for it
+MODEL_SOURCES := $(wildcard dv/model/*.c dv/model/*.h)
 .PHONY: model model-check
-model:
+model: build/model/alr_model
+
+build/model/alr_model: $(MODEL_SOURCES)
 	@mkdir -p build/model
-	gcc -O2 -std=c11 -Wall -Werror -o build/model/alr_model dv/model/*.c -lm
+	gcc -O2 -std=c11 -Wall -Werror -o $@.new $(filter %.c,$^) -lm
+	@mv $@.new $@
 
 # Model alone against ffmpeg on generated sources
 model-check: model
 	bash dv/model/selfcheck.sh build/model/check
 
-# The same self-check as test results
+# The same self-check as test results. The top-level runner builds the model under the same
+# lock. A self-check that stops without a verdict line fails as a whole.
 test-model:
-	@mkdir -p $(BUILD)
-	@if $(MAKE) --no-print-directory model > $(BUILD)/model-build.log 2>&1; then \
-	  bash dv/model/selfcheck.sh $(BUILD)/model-check | \
-	    awk '/^(PASS|FAIL) /{print $$1 " model-" $$2}' >> $(BUILD)/results.txt; \
-	else echo "FAIL model-build" >> $(BUILD)/results.txt; fi
+	@mkdir -p $(BUILD) build
+	@$(JOB_START); \
+	if flock build/.model.lock $(MAKE) --no-print-directory model > $(BUILD)/model-build.log 2>&1; then \
+	  bash dv/model/selfcheck.sh $(BUILD)/model-check > $(BUILD)/model-check.log 2>&1; \
+	  status=$$?; \
+	  awk '/^(PASS|FAIL) /{print $$1 " model-" $$2}' $(BUILD)/model-check.log >> $(BUILD)/results.txt; \
+	  if [ $$status != 0 ] && ! grep -q '^FAIL ' $(BUILD)/model-check.log; then \
+	    echo "FAIL model-selfcheck" >> $(BUILD)/results.txt; fi; \
+	else echo "FAIL model-build" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,model-selfcheck)
 
 # Synthesis of one block at the slow corner, outside CI: make synth SYN_TOP=alr_tq
 SYN_TOP ?= alr_venc

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Applies each mutant of mutants.tsv to a copy of the tree and runs its catching test.
+"""Applies one mutant of mutants.tsv to a copy of the tree and runs its catching test.
 
 The last test in a row's test column is the one that runs: a unit test (unit-NAME) or a
 top-level test (top-NAME), both under Verilator only. A unit mutant is killed when its test
@@ -8,10 +8,14 @@ top-level mutant is killed when a check of the runner that passed on the unchang
 the same run fails on the mutant, so a test that misses a target can still catch a fault in
 what it does check. A build error or a wall-clock time-out is reported as such and counts as
 no kill, while the testbench's own cycle watchdog counts as a kill.
-MUTANT_IDS (for example "M13 M16") limits the run to those rows, and MUTANT_WORKERS sets how
-many mutants run at once (one per two cores by default).
+
+The Makefile runs each mutant as two jobs, so the mutant's build and test overlap the clean
+run of the same test:
+  run.py table TABLE RESULTS                   every row must have its nine fields
+  run.py run TABLE BUILD ID                    copy, mutate, build and run the test
+  run.py verdict TABLE BUILD RESULTS ID TESTS  compare with the clean run, write the verdict
+TESTS are the tests that mutants may run against (dv/mutants/enabled.txt).
 """
-import concurrent.futures
 import os
 import re
 import shutil
@@ -21,6 +25,34 @@ import sys
 COPY = ["rtl", "dv", "formal", "sw", "tools", "Makefile"]
 MUTANT_JOBS = "2"
 TOP_WALL_LIMIT = "1800"
+# Make's own variables stay out of the copy's make, which runs with its own job count
+MAKE_VARIABLES = ["MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"]
+
+
+def read_table(table):
+    """Rows of the table, or None when a row does not have its nine fields."""
+    rows = []
+    with open(table) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            row = line.rstrip("\n").split("\t")
+            if len(row) != 9:
+                print(f"mutants.tsv: row not understood: {line.strip()}")
+                return None
+            rows.append(row)
+    return rows
+
+
+def find_row(table, ident):
+    for row in read_table(table) or []:
+        if row[0] == ident:
+            return row
+    return None
+
+
+def catching_test(row):
+    return row[8].split(",")[-1].strip()
 
 
 def copy_tree(work):
@@ -47,12 +79,19 @@ def apply(work, path, number, old, new):
     return True
 
 
+def child_environment(**extra):
+    env = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
+    env.update(extra)
+    return env
+
+
 def run_unit(work, name):
     log = os.path.join(work, "make.log")
     with open(log, "w") as handle:
         subprocess.run(["make", "--no-print-directory", "BUILD=build", f"JOBS={MUTANT_JOBS}",
-                        "UNIT_SIM=0", f"test-unit-{name}"],
-                       cwd=work, stdout=handle, stderr=subprocess.STDOUT, check=False)
+                        f"UNIT_JOBS={MUTANT_JOBS}", f"test-unit-{name}-verilator"],
+                       cwd=work, env=child_environment(), stdout=handle,
+                       stderr=subprocess.STDOUT, check=False)
     if not os.path.exists(os.path.join(work, "build", "unit", name, "vl", f"Vtb_{name}")):
         return "build error"
     results = os.path.join(work, "build", "results.txt")
@@ -75,15 +114,15 @@ def check_verdicts(log):
     return verdicts
 
 
-def run_top(work, name, clean):
+def run_top(work, name):
     # The runner starts in the copy, so every path handed to it must be absolute
     work = os.path.abspath(work)
     outdir = os.path.join(work, "build", "top", name)
-    env = dict(os.environ, JOBS=MUTANT_JOBS, TOP_SIM="verilator",
-               TOP_WALL_LIMIT=os.environ.get("MUTANT_WALL_LIMIT", TOP_WALL_LIMIT))
+    env = child_environment(JOBS=MUTANT_JOBS, TOP_SIM="verilator",
+                            TOP_WALL_LIMIT=os.environ.get("MUTANT_WALL_LIMIT", TOP_WALL_LIMIT))
     with open(os.path.join(work, "run.log"), "w") as handle:
-        status = subprocess.run(["bash", "dv/run_top.sh", name, outdir], cwd=work, env=env,
-                                stdout=handle, stderr=subprocess.STDOUT, check=False).returncode
+        subprocess.run(["bash", "dv/run_top.sh", name, outdir], cwd=work, env=env,
+                       stdout=handle, stderr=subprocess.STDOUT, check=False)
     if not os.path.exists(os.path.join(work, "build", "top", "tb-verilator", "Vtb_top")):
         return "build error"
     try:
@@ -92,30 +131,34 @@ def run_top(work, name, clean):
         return "no verdict"
     if exit_code == "124":
         return "wall-clock time-out"
-    mutant = check_verdicts(os.path.join(work, "run.log"))
-    # The mutant runs under Verilator alone, so the event simulator's checks are left out
-    broken = [check for check, verdict in clean.items()
-              if verdict == "PASS" and not check.startswith("simulator_")
-              and mutant.get(check) != "PASS"]
-    return f"killed ({', '.join(sorted(broken))})" if broken else "survived"
+    return "ran"
 
 
-def run_one(row, build, clean):
-    ident, unit, path, number, kind, operator, old, new, tests = row
-    test = tests.split(",")[-1].strip()
-    work = os.path.join(build, ident)
-    copy_tree(work)
-    if not apply(work, path, number, old, new):
-        return f"{ident}: line gone from {path}:{number}", f"FAIL mutant-{ident}"
-    if test.startswith("unit-"):
-        outcome = run_unit(work, test[len("unit-"):])
+def outcome_path(build, ident):
+    return os.path.join(build, f"{ident}.outcome")
+
+
+def command_run(table, build, ident):
+    """Writes the outcome of the mutant's own run beside its copy."""
+    os.makedirs(build, exist_ok=True)
+    row = find_row(table, ident)
+    if row is None:
+        outcome = f"no row {ident} in the table"
     else:
-        outcome = run_top(work, test[len("top-"):], clean[test])
-    if outcome.startswith("killed"):
-        return f"{ident}: {outcome} by {test}", f"PASS mutant-{ident}"
-    if outcome == "survived":
-        return f"{ident}: survived {test}", f"FAIL mutant-{ident}"
-    return f"{ident}: {outcome} in {test}, no kill", f"FAIL mutant-{ident}"
+        _, _, path, number, _, _, old, new, _ = row
+        test = catching_test(row)
+        work = os.path.join(build, ident)
+        copy_tree(work)
+        if not apply(work, path, number, old, new):
+            outcome = f"line gone from {path}:{number}"
+        elif test.startswith("unit-"):
+            outcome = run_unit(work, test[len("unit-"):])
+        elif test.startswith("top-"):
+            outcome = run_top(work, test[len("top-"):])
+        else:
+            outcome = f"test {test} is neither a unit nor a top-level test"
+    with open(outcome_path(build, ident), "w") as handle:
+        handle.write(outcome + "\n")
 
 
 def clean_results(results):
@@ -128,66 +171,73 @@ def clean_results(results):
     return verdicts
 
 
-def main():
-    table, build, results = sys.argv[1], sys.argv[2], sys.argv[3]
-    enabled = set(sys.argv[4:])
-    rows = []
-    with open(table) as handle:
-        for line in handle:
-            if line.startswith("#") or not line.strip():
-                continue
-            row = line.rstrip("\n").split("\t")
-            if len(row) != 9:
-                print(f"mutants.tsv: row not understood: {line.strip()}")
-                with open(results, "a") as out:
-                    out.write("FAIL mutant-table\n")
-                sys.exit(1)
-            rows.append(row)
-    chosen = os.environ.get("MUTANT_IDS", "").split()
-    if chosen:
-        rows = [row for row in rows if row[0] in chosen]
+def judge(row, build, results):
+    """Message and PASS or FAIL for one mutant whose own run has finished."""
+    ident = row[0]
+    test = catching_test(row)
+    try:
+        outcome = open(outcome_path(build, ident)).read().strip()
+    except FileNotFoundError:
+        outcome = "no outcome written"
+    if outcome.startswith("line gone"):
+        return f"{ident}: {outcome}", "FAIL"
 
-    # The clean run of every catching test, from this run's results or run here
-    jobs = []
-    clean_checks = {}
+    # The clean run of the same test in this run decides whether the mutant can be judged
     verdicts = clean_results(results)
-    for row in rows:
-        test = row[8].split(",")[-1].strip()
-        if test not in enabled:
-            print(f"{row[0]}: not run, {test} is not yet in the suite")
-            continue
-        if test.startswith("unit-"):
-            clean = [f"{test}-verilator"]
-        else:
-            clean = [test]
-        if any(name not in verdicts for name in clean):
-            subprocess.run(["make", "--no-print-directory", f"BUILD={os.path.dirname(results)}",
-                            f"test-{test}"], check=False)
-            verdicts = clean_results(results)
-        if test.startswith("top-"):
-            log = os.path.join(os.path.dirname(results), "top", test[len("top-"):], "run.log")
-            clean_checks[test] = check_verdicts(log)
-            usable = clean_checks[test].get("tb") == "PASS"
-        else:
-            usable = all(verdicts.get(name) == "PASS" for name in clean)
-        if not usable:
-            print(f"{row[0]}: no verdict, {test} fails on the unchanged tree")
-            with open(results, "a") as out:
-                out.write(f"FAIL mutant-{row[0]}\n")
-            continue
-        jobs.append(row)
+    if test.startswith("top-"):
+        log = os.path.join(os.path.dirname(results), "top", test[len("top-"):], "run.log")
+        clean = check_verdicts(log)
+        usable = clean.get("tb") == "PASS"
+    else:
+        clean = {}
+        usable = verdicts.get(f"{test}-verilator") == "PASS"
+    if not usable:
+        return f"{ident}: no verdict, {test} fails on the unchanged tree", "FAIL"
 
-    # Top-level mutants first, because their builds take longest
-    jobs.sort(key=lambda row: not row[8].split(",")[-1].strip().startswith("top-"))
-    workers = int(os.environ.get("MUTANT_WORKERS", "0")) or max(
-        1, (os.cpu_count() or 2) // int(MUTANT_JOBS))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, build, clean_checks), jobs))
-    outcomes.sort()
+    if outcome == "ran":
+        mutant = check_verdicts(os.path.join(build, ident, "run.log"))
+        # The mutant runs under Verilator alone, so the event simulator's checks are left out
+        broken = [check for check, verdict in clean.items()
+                  if verdict == "PASS" and not check.startswith("simulator_")
+                  and mutant.get(check) != "PASS"]
+        outcome = f"killed ({', '.join(sorted(broken))})" if broken else "survived"
+    if outcome.startswith("killed"):
+        return f"{ident}: {outcome} by {test}", "PASS"
+    if outcome == "survived":
+        return f"{ident}: survived {test}", "FAIL"
+    return f"{ident}: {outcome} in {test}, no kill", "FAIL"
+
+
+def command_verdict(table, build, results, ident, enabled):
+    row = find_row(table, ident)
+    if row is None:
+        print(f"{ident}: no such row in the table")
+        verdict = "FAIL"
+    elif catching_test(row) not in enabled:
+        print(f"{ident}: not run, {catching_test(row)} is not yet in the suite")
+        return
+    else:
+        message, verdict = judge(row, build, results)
+        print(message)
     with open(results, "a") as handle:
-        for message, verdict in outcomes:
-            print(message)
-            handle.write(verdict + "\n")
+        handle.write(f"{verdict} mutant-{ident}\n")
+
+
+def main():
+    command, arguments = sys.argv[1], sys.argv[2:]
+    if command == "table":
+        table, results = arguments
+        if read_table(table) is None:
+            with open(results, "a") as handle:
+                handle.write("FAIL mutant-table\n")
+            sys.exit(1)
+    elif command == "run":
+        command_run(*arguments)
+    elif command == "verdict":
+        command_verdict(*arguments[:4], set(arguments[4:]))
+    else:
+        print(f"unknown command {command}")
+        sys.exit(2)
 
 
 if __name__ == "__main__":
