@@ -157,7 +157,27 @@ Targets and budgets
   figures, from the design before fractional refinement, SAO and rate
   control, are a longest slot of 3,143 in its first picture and 3,284, over
   3,200, in its second.
-- ``make ci`` took 50 minutes 16 seconds on 8 cores in a fresh clone with an empty compiler cache, against the half-hour aim. The tests took about 35 minutes and the mutants about 16, of which alr_ime's unit testbench build for M24 took about 9. In that run edge_72x40, latency_64x256 and refresh_pan_nv12_256x64 failed on the SAO observation issue and were not yet listed, so the run failed. They had passed in an earlier run of the same design, and this list names them since.
+- ``make ci`` was not run in a fresh clone after the changes to the run
+  described in the Verification document, because the shared machine stayed
+  at a load average of 30 to 45 on its 8 cores. Its length on 8 cores is
+  estimated at 24 minutes, and at 29 if every job needs 20% more CPU time
+  than measured. This is an estimate, not a measurement. It schedules the
+  jobs in the order make starts them, with the CPU time of each build and
+  mutant as measured on the loaded machine with two jobs (``make mutants
+  MUTANT_IDS=M24``, ``make mutants MUTANT_IDS=M31`` and ``make test-units``)
+  and the length of each top-level test in the last full run, on the design
+  of that run. The CPU time of
+  all jobs adds up to about 187 minutes, so the run cannot be shorter than 23
+  minutes on 8 cores.
+- The last full run, before these changes, took 50 minutes 16 seconds on 8
+  cores in a fresh clone with an empty compiler cache. By the file times in
+  its build folder, the tests ended after 22 minutes and the mutants took the
+  other 28. Seven top-level mutants recompiled the whole model because of the
+  locale key in the compiler cache, and M24 took 9 minutes 38 seconds, most
+  of it recompiling half of alr_ime's unit testbench. In that run edge_72x40, latency_64x256 and
+  refresh_pan_nv12_256x64 failed on the SAO observation issue and were not
+  yet listed, so the run failed. They had passed in an earlier run of the
+  same design, and this list names them since.
 
 Area
 ----

@@ -703,9 +703,12 @@ minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the testbench's
 own cycle watchdog is one.
 
 Only rows whose test is listed in ``dv/mutants/enabled.txt`` run. ``make
-mutants`` runs them alone and ``make ci`` after the tests.
-``MUTANT_IDS="M13 M16"`` limits a run to those rows, and ``MUTANT_WORKERS``
-sets how many mutants run at once (one per two cores by default).
+mutants`` runs them with the clean builds and runs they need, and ``make ci``
+runs them beside the tests. ``MUTANT_IDS="M13 M16"`` limits a run to those
+rows. Each mutant is two make jobs. ``mutant-run-ID`` copies the tree,
+applies the line and runs the test once the clean build of that testbench is
+done, and ``mutant-ID`` writes the verdict once the clean run of the test is
+done too.
 
 The catching tests of the mutants that their unit tests miss were chosen from
 what the changed line does at the ports:
@@ -737,31 +740,73 @@ band-edge rows (run alone against it with ``dv/mutants/run.py``).
 Continuous integration
 ----------------------
 
-``make ci`` runs lint, the elaboration check and every unit and top-level test
-of the suite at once (``make -j`` with one job per core), then the mutants,
-and prints one summary. Lint and the elaboration check write a result line
-like the tests, so a failure there fails the run. Each unit testbench is built
-with two compile jobs, because eleven of them build side by side. The
-top-level testbench is built once with one job per core and every top-level
-test runs on that build.
+``make ci`` runs lint, the elaboration check, the model's self-checks, every
+unit and top-level test and the mutants in one ``make -j`` with one job per
+core, and prints one summary. Lint and the elaboration check write a result
+line like the tests, so a failure there fails the run. No phase waits for
+another, and a job starts as soon as what it needs is built.
+
+Whenever a job slot frees up, make starts the first runnable job in this
+order:
+
+1. The top-level testbench build, with one compile job per core. Every
+   top-level test and top-level mutant runs on this one build.
+2. The unit testbench builds, longest first (alr_ime's, then alr_lf's and
+   alr_cabac's), with two compile jobs each. They run at a lower priority
+   (``nice``), so they take the cores that the top-level build leaves idle
+   without slowing it.
+3. The top-level mutants, then the top-level tests, longest expected run
+   first. ``dv/test_order.py`` sorts the test files by ``max_cycles`` and then
+   by the CTUs they code, so a new test file finds its place without a
+   Makefile edit.
+4. The model's self-checks, lint, the elaboration check, the unit test runs
+   and the unit mutants.
+
+A unit test is two jobs, the Verilator run after its build and the simulator
+run, which needs no Verilator build and starts at once. The two write the
+stream of the CABAC unit test to folders of their own. The simulator runs
+every unit testbench and one top-level test, ``main_nv12_64x64``
+(``sim = both``). In the ``make ci`` run of 50 minutes described in the Known
+issues document, its simulator run took 29 seconds with its own compile,
+against 44 seconds for the Verilator run of the same test, and the unit
+testbenches took 1 to 31 seconds each in the simulator, so the simulator adds
+little to the run.
+
+Every job prints a line such as ``time unit-build-lf 517 s cpu 439 s`` when
+it ends, with its wall-clock time and the CPU time of the processes it ran. The summary lists the ten longest jobs and the CPU time of all of them,
+which divided by the number of cores is the shortest the run can be.
+
+Compiler cache
+~~~~~~~~~~~~~~
 
 Every Verilator build goes through ccache when it is installed (``.ci/run``
 installs it). The cache lives in ``build/ccache`` and is keyed without the
 folder, so the copy of the tree that a mutant runs in recompiles only the C++
-that its changed line touches. The top-level testbench is built from the top
-of the tree with relative names for the same reason. For example, a mutant of
-alr_fme rebuilt the fme unit testbench in 30 seconds against 3 minutes 12
-seconds without the cache, on a loaded machine with two compile jobs.
+that its changed line touches. Builds run from the top of the tree with
+relative names for the same reason.
 
-The top-level testbench is verilated with ``--output-groups 0`` and
-``--output-split 4000`` (functions split alike). By default Verilator
-concatenates its C++ files into as many groups as there are compile jobs, so
-the main build (one job per core) and a mutant build (two jobs) produced
-different files, and any changed line changed a whole group, so the cache
-never hit. Without groups and with the smaller split, the model is 260 files
-of at most 1.3 MB, and the mutant M13 changes exactly one of them (200 KB).
-``make mutants MUTANT_IDS=M13`` then took 1 minute 48 seconds in all, with
-the clean run of its test, Verilator's own run of about 45 seconds, the
-compile of that one file and the mutant's test run. The main top-level build
-took 7 minutes 39 seconds with two jobs on the shared machine. ``make ci``
-has not been run again since, so its new length is not measured.
+Both the top-level and the unit testbenches are verilated with
+``--output-groups 0`` and ``--output-split 4000`` (functions split alike). By
+default Verilator concatenates its C++ files into as many groups as there are
+compile jobs, so any changed line changed a whole group. The top-level model
+is about 260 files of at most 1.3 MB, and a mutant changes one or two of
+them. ``make mutants MUTANT_IDS=M31`` recompiled 2 of the 268 files of the
+top-level model, and ``make mutants MUTANT_IDS=M24`` 1 of the 73 files of
+alr_ime's unit testbench, whose mutant took 79 seconds with two jobs on the
+shared machine against 9 minutes 38 seconds in the 50-minute run.
+
+ccache also keys on the locale variables. Python sets ``LC_CTYPE`` for the
+programs it starts when no locale is set, as under CI, so the builds that the
+mutant runner started missed every object of the main build. In the
+50-minute run seven of the twelve top-level mutants recompiled the whole
+model, about 5 minutes each. The Makefile sets ``LC_CTYPE`` for every job to
+avoid this.
+
+Unit testbenches are compiled at ``-O1`` (``UNIT_OPT``) instead of
+Verilator's ``-Os``. Their stimulus becomes a few very large functions (a
+dozen files of 3.8 MB in alr_ime's testbench), and one of them took 56
+seconds of CPU time at ``-Os`` against 22 at ``-O1``. The top-level
+testbench stays at ``-Os``, because its run time outweighs its build.
+
+The model is built once, under a lock, however many top-level tests ask for
+it.
