@@ -84,11 +84,13 @@ ci:
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
 
 # Make starts runnable jobs in this order. The top-level build comes first because every
-# top-level test waits for it, then the unit builds, then the longest runs.
+# top-level test waits for it, then the unit builds, then the mutants and the longest runs.
+# A mutant that adds or removes a variable recompiles its whole testbench, so the mutants
+# start early rather than end the run.
 ci-jobs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) \
-  $(addprefix mutant-run-,$(TOP_MUTANTS)) $(addprefix test-top-,$(TOP_TESTS)) \
-  test-model check-lint check-elab $(addprefix test-unit-,$(UNITS_BY_LENGTH)) \
-  $(addprefix mutant-run-,$(UNIT_MUTANTS)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
+  $(addprefix mutant-run-,$(TOP_MUTANTS)) $(addprefix mutant-run-,$(UNIT_MUTANTS)) \
+  $(addprefix test-top-,$(TOP_TESTS)) test-model check-lint check-elab \
+  $(addprefix test-unit-,$(UNITS_BY_LENGTH)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
 
 .PHONY: check-lint check-elab
 check-lint check-elab: check-%:
