@@ -160,15 +160,18 @@ Targets and budgets
 - ``make ci`` was not run in a fresh clone after the changes to the run
   described in the Verification document, because the shared machine stayed
   at a load average of 30 to 45 on its 8 cores. Its length on 8 cores is
-  estimated at 24 minutes, and at 29 if every job needs 20% more CPU time
-  than measured. This is an estimate, not a measurement. It schedules the
-  jobs in the order make starts them, with the CPU time of each build and
-  mutant as measured on the loaded machine with two jobs (``make mutants
-  MUTANT_IDS=M24``, ``make mutants MUTANT_IDS=M31`` and ``make test-units``)
-  and the length of each top-level test in the last full run, on the design
-  of that run. The CPU time of
-  all jobs adds up to about 187 minutes, so the run cannot be shorter than 23
-  minutes on 8 cores.
+  estimated at 28 minutes, just inside the half-hour aim, and at 34 minutes,
+  over it, if every job needs 20% more CPU time than measured. This is an
+  estimate, not a measurement. It schedules the jobs in the order make starts
+  them, with the CPU time of each build and mutant as measured on the loaded
+  machine with two jobs (``make test-units``, ``make mutants`` with
+  ``MUTANT_IDS`` set to M24, M31, and M02, M09, M11 and M19) and the length
+  of each top-level test in the last full run, on the design of that run.
+  Mutants not measured are taken to recompile one file, except M06, M19, M20,
+  M22, M30 and M33, which are taken to recompile their whole testbench. The
+  CPU time of all jobs adds up to about 225 minutes, so the run cannot be
+  shorter than 28 minutes on 8 cores, and further cuts must lower the CPU
+  time rather than the order.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the

@@ -755,12 +755,13 @@ order:
    alr_cabac's), with two compile jobs each. They run at a lower priority
    (``nice``), so they take the cores that the top-level build leaves idle
    without slowing it.
-3. The top-level mutants, then the top-level tests, longest expected run
-   first. ``dv/test_order.py`` sorts the test files by ``max_cycles`` and then
-   by the CTUs they code, so a new test file finds its place without a
-   Makefile edit.
-4. The model's self-checks, lint, the elaboration check, the unit test runs
-   and the unit mutants.
+3. The top-level mutants and then the unit mutants, each as soon as the clean
+   build of its testbench is done.
+4. The top-level tests, longest expected run first. ``dv/test_order.py``
+   sorts the test files by ``max_cycles`` and then by the CTUs they code, so
+   a new test file finds its place without a Makefile edit.
+5. The model's self-checks, lint, the elaboration check and the unit test
+   runs.
 
 A unit test is two jobs, the Verilator run after its build and the simulator
 run, which needs no Verilator build and starts at once. The two write the
@@ -794,6 +795,12 @@ them. ``make mutants MUTANT_IDS=M31`` recompiled 2 of the 268 files of the
 top-level model, and ``make mutants MUTANT_IDS=M24`` 1 of the 73 files of
 alr_ime's unit testbench, whose mutant took 79 seconds with two jobs on the
 shared machine against 9 minutes 38 seconds in the 50-minute run.
+
+A mutant that adds or removes a variable of the model, such as a changed loop
+bound or width, changes the header that every C++ file includes and so
+recompiles the whole testbench. M19 did so in alr_lf's unit testbench (7
+minutes of CPU time), and M22, M30 and M33 did so at the top level in the
+50-minute run, which is why the mutants start ahead of the top-level tests.
 
 ccache also keys on the locale variables. Python sets ``LC_CTYPE`` for the
 programs it starts when no locale is set, as under CI, so the builds that the

@@ -105,7 +105,7 @@ otherwise. Misses are explained in the Known issues document.
 | Mutants killed (two shown equivalent, one waived) | 30 | 22, with M06 and M20 shown equivalent and M27 waived; five survive | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met, 10 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 361,917 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores, estimated from parts measured on the loaded shared machine (not run) | 30 min | about 24 min (50 min 16 s before the changes to the run) | `.ci/run`, parts from `make test-units` and `make mutants` |
+| `make ci` in a fresh clone on 8 cores, estimated from parts measured on the loaded shared machine (not run) | 30 min | about 28 min, 34 min with 20% more CPU time than measured (50 min 16 s before the changes to the run) | `.ci/run`, parts from `make test-units` and `make mutants` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, with each unit kept as a module)
