@@ -254,7 +254,7 @@ module alr_tb_axi_mem
         outside = memory.outside_windows(line, beat.strb);
         if (outside != 0 && outside_reported < MaxReported) begin
           tb_error($sformatf(
-                   "write outside the picture, ring or motion field at 0x%010h strb %04h",
+                   "write outside the picture's reconstruction and motion field and the ring at 0x%010h strb %04h",
                    line << BeatLog2,
                    outside
                    ));

@@ -100,10 +100,14 @@ module alr_tb_axil_master
     unlock();
   endtask
 
-  task automatic read(input logic [AxilAddrW-1:0] addr, output logic [31:0] data);
+  // With at_once set the address is driven in the current time step, so a call right after a
+  // reset release or a write response puts it on the port for the very next clock edge
+  task automatic read(input logic [AxilAddrW-1:0] addr, output logic [31:0] data,
+                      input bit at_once = 1'b0);
     int unsigned waited = 0;
+    if (at_once && busy) tb_error($sformatf("register read 0x%03h could not start at once", addr));
     lock();
-    @(posedge clk_i);
+    if (!at_once) @(posedge clk_i);
     araddr_o  <= addr;
     arvalid_o <= 1'b1;
     rready_o  <= 1'b1;

@@ -170,11 +170,14 @@ package alr_tb_pkg;
     int err_hits_write[int];
     int err_hits_ring[int];
 
-    // Write windows: base, stride, row bytes, rows
+    // Write windows: base, stride, row bytes, rows and group. A window of a group other than
+    // the active one takes no write, so a picture may write only the buffers it selects.
     longint unsigned win_base[$];
     longint unsigned win_stride[$];
     longint unsigned win_row_bytes[$];
     longint unsigned win_rows[$];
+    int win_group[$];
+    int active_group = -1;
 
     function void write_byte(longint unsigned addr, byte unsigned value);
       longint unsigned line = addr >> 4;
@@ -264,7 +267,8 @@ package alr_tb_pkg;
     endfunction
 
     function void add_window(longint unsigned base, longint unsigned stride,
-                             longint unsigned row_bytes, longint unsigned rows);
+                             longint unsigned row_bytes, longint unsigned rows, int group = -1);
+      win_group.push_back(group);
       win_base.push_back(base);
       win_stride.push_back(stride);
       win_row_bytes.push_back(row_bytes);
@@ -278,6 +282,7 @@ package alr_tb_pkg;
         longint unsigned addr = (line << 4) + lane;
         if (!strb[lane]) continue;
         for (int i = 0; i < win_base.size(); i++) begin
+          if (active_group >= 0 && win_group[i] >= 0 && win_group[i] != active_group) continue;
           if (addr >= win_base[i] && addr < win_base[i] + win_stride[i] * win_rows[i] &&
               (addr - win_base[i]) % win_stride[i] < win_row_bytes[i]) begin
             outside[lane] = 1'b0;

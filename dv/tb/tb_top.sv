@@ -313,6 +313,7 @@ module tb_top;
   int                  latency_failures = 0;
   longint              latency_bound;
   bit                  reset_done = 0;
+  bit                  reset_settled = 0;
   bit                  hard_reset = 0;
   int                  reset_frame = -1;
   int                  reset_cycles = 0;
@@ -326,8 +327,9 @@ module tb_top;
     u_axil.write(addr, value);
   endtask
 
-  task automatic reg_read(logic [AxilAddrW-1:0] addr, output logic [31:0] value);
-    u_axil.read(addr, value);
+  task automatic reg_read(logic [AxilAddrW-1:0] addr, output logic [31:0] value,
+                          input bit at_once = 1'b0);
+    u_axil.read(addr, value, at_once);
   endtask
 
   // With aligned = 0, bits 3:0 of a base or stride are written nonzero. They must read back as
@@ -355,7 +357,8 @@ module tb_top;
     reg_write(low + 4, addr[63:32]);
   endtask
 
-  // Reset values of the register map; the first read is presented right after reset
+  // Reset values of the register map. Called right after a reset release, the first read is on
+  // the port for the first clock edge after it.
   task automatic check_reset_values();
     logic [AxilAddrW-1:0] offsets[] = '{
         RegId,
@@ -395,7 +398,7 @@ module tb_top;
     };
     logic [31:0] value;
     foreach (offsets[i]) begin
-      reg_read(offsets[i], value);
+      reg_read(offsets[i], value, i == 0);
       if (value !== expected[i])
         tb_error($sformatf(
                  "register 0x%03h reads 0x%08h after reset, expected 0x%08h",
@@ -409,8 +412,6 @@ module tb_top;
   // Static configuration, written after every reset
   task automatic program_registers();
     int roi_stride = ((cfg.ctu_cols + 15) / 16) * 16;
-
-    check_reset_values();
 
     reg_write(RegIrqEnable, 32'h5);
     reg_write(RegPicSize, 32'(cfg.width) | (32'(cfg.height) << 16));
@@ -455,10 +456,10 @@ module tb_top;
     for (int i = 0; i < 2; i++) begin
       region_e luma = i ? RegionRec1Y : RegionRec0Y;
       region_e chroma = i ? RegionRec1C : RegionRec0C;
-      memory.add_window(region_base(luma), cfg.stride, cfg.row_bytes, cfg.height);
-      memory.add_window(region_base(chroma), cfg.stride, cfg.row_bytes, cfg.height / 2);
+      memory.add_window(region_base(luma), cfg.stride, cfg.row_bytes, cfg.height, i);
+      memory.add_window(region_base(chroma), cfg.stride, cfg.row_bytes, cfg.height / 2, i);
       memory.add_window(region_base(i ? RegionMv1 : RegionMv0), cfg.mv_stride,
-                        ((cfg.width + 15) / 16) * 8, (cfg.height + 15) / 16);
+                        ((cfg.width + 15) / 16) * 8, (cfg.height + 15) / 16, i);
     end
     if (cfg.ring) memory.add_window(region_base(RegionRing), cfg.ring_size, cfg.ring_size, 1);
 
@@ -740,19 +741,26 @@ module tb_top;
             stream_bytes.size()
             ));
     reset_done = 1;
+
+    // The next access is on the port for the first clock edge after the reset and must
+    // complete normally. The register port is held through a block reset, so no access of the
+    // main sequence is cut by it. Nothing blocks between the release of the port and the read,
+    // so no other process takes the port in between.
     if (hard_reset) begin
       void'(u_sink.mark_cut());
+      u_axil.lock();
       apply_reset(20);
+      u_axil.unlock();
+      check_reset_values();
     end else begin
       reg_write(RegCmd, 32'h4);
       void'(u_sink.mark_cut());
-
-      // The next access follows in the first cycle after the reset and must complete normally
-      reg_read(RegCtrl, value);
+      reg_read(RegCtrl, value, 1'b1);
       if (value !== (32'h1 | (32'(cfg.row_sync) << 1)))
         tb_error($sformatf("CTRL reads 0x%08h right after the soft reset", value));
     end
     u_trace.discard();
+    reset_settled = 1;
   endtask
 
   // Remove what the frame cut by a reset left on the stream and in the trace
@@ -817,6 +825,7 @@ module tb_top;
 
     apply_reset(20);
     waiting_for = "register access after reset";
+    check_reset_values();
     program_registers();
 
     while (frame < cfg.frames) begin
@@ -851,6 +860,7 @@ module tb_top;
       clear_reconstruction(rec_select);
       u_trace.start_frame();
       memory.current_frame = frame;
+      memory.active_group = int'(rec_select);
       reg_write_addr(RegSrcYLo, region_base((camera % 2) ? RegionSrc1Y : RegionSrc0Y));
       reg_write_addr(RegSrcCLo, region_base((camera % 2) ? RegionSrc1C : RegionSrc0C));
       reg_write(RegCmd, 32'h1 | (cfg.force_idr.exists(frame) ? 32'h2 : 32'h0));
@@ -866,6 +876,7 @@ module tb_top;
 
       wait_frame_done(done);
       if (reset_done && frame == reset_frame) begin
+        wait (reset_settled);
         if (hard_reset) begin
           frames_since_reset = 0;
           program_registers();
@@ -878,6 +889,7 @@ module tb_top;
         ring_bytes.delete();
         reset_frame = -1;
         reset_done  = 0;
+        reset_settled = 0;
         continue;
       end
       if (!done) break;
