@@ -3,9 +3,8 @@
 import random
 import sys
 
-# Features that the draw turns on. Intra refresh joins once the RTL has it, and ROI maps
-# other than all zero once the model reads them (Verification, Random tests).
-BUILT = {"sao", "dbk", "amp", "tmvp", "roi", "qg_depth", "aq", "cbr", "vbr"}
+# Features that the draw turns on
+BUILT = {"sao", "dbk", "amp", "tmvp", "roi", "qg_depth", "aq", "cbr", "vbr", "roi_map", "refresh"}
 
 SOURCES = ["testsrc2", "mandelbrot", "smptehdbars", "pan", "noise", "mosaic"]
 CTU = 32
@@ -98,8 +97,32 @@ def rate_control(rng, keys, width, height):
     keys["qp"] = str(rng.randint(int(keys["min_qp"]), int(keys["max_qp"])))
 
 
+def refresh(late, keys, width):
+    """A band of 1 to half the CTU columns, now and then up to one column past the picture. The
+    register is written before the first picture, which is IDR, and again only after a block
+    reset, so the width changes only together with an IDR picture (Search window, Intra
+    refresh)."""
+    columns = -(-width // CTU)
+    if late.random() < 0.75:
+        keys["refresh_width"] = str(late.randint(1, max(1, columns // 2)))
+    else:
+        keys["refresh_width"] = str(late.randint(1, columns + 1))
+
+
+def recovery_runs(keys, width):
+    """Whether the refresh recovery check has a cycle to judge: no picture but the first is
+    IDR, and the band of picture 1 or 2 reaches the last column."""
+    columns = -(-width // CTU)
+    band = int(keys.get("refresh_width", "0"))
+    idr_events = ("idr_period", "force_idr", "soft_reset", "hard_reset", "error_ranges")
+    return band > 0 and not any(name in keys for name in idr_events) and 2 * band >= columns
+
+
 def config(seed):
     rng = random.Random(seed)
+    # Features that joined the draw later take their own generator, so every key drawn before
+    # them stays as it was for every seed
+    late = random.Random(f"late-{seed}")
     frames = 3
     keys = {"seed": str(seed), "frames": str(frames), "sim": "verilator"}
     keys["width"] = str(size(rng, 256))
@@ -117,12 +140,12 @@ def config(seed):
     for name in ("sao", "dbk", "amp", "tmvp", "roi", "aq"):
         keys[name] = str(rng.randint(0, 1)) if name in BUILT else "0"
     keys["qg_depth"] = str(rng.randint(0, 2)) if "qg_depth" in BUILT else "0"
-    if keys["roi"] == "1" and "roi_map" in BUILT and rng.random() < 0.7:
-        keys["roi_map"] = rng.choice(["random:-128:127", "random:-8:8", "const:-51", "const:51"])
+    if keys["roi"] == "1" and "roi_map" in BUILT and late.random() < 0.7:
+        keys["roi_map"] = late.choice(["random:-128:127", "random:-8:8", "const:-51", "const:51"])
     if rng.random() < 0.4 and BUILT & {"cbr", "vbr"}:
         rate_control(rng, keys, width, height)
-    if "refresh" in BUILT and rng.random() < 0.4:
-        keys["refresh_width"] = str(rng.randint(1, max(1, -(-width // CTU) // 2)))
+    if "refresh" in BUILT and late.random() < 0.4:
+        refresh(late, keys, width)
     if rng.random() < 0.2:
         keys["idr_period"] = str(rng.randint(1, 3))
     if rng.random() < 0.2:
@@ -157,6 +180,9 @@ def config(seed):
                 f"{'d' if rng.random() < 0.5 else ''}w@{error_frame}"
         else:
             keys["error_ranges"] = error_range(rng, keys, error_frame)
+
+    if recovery_runs(keys, width):
+        keys["refresh_recovery"] = "1"
 
     # Watchdog: twice the longest slots of every frame, plus camera pacing
     rows = -(-height // CTU)
