@@ -45,35 +45,60 @@ Failing tests
        checks. Stream, trace, decode and the refresh recovery check equal the
        model.
    * - mutant-M16
-     - Survives main_nv12_64x64, random_6 (248×24) and bottom_96x48 (16-line
-       last CTU row) with every check as on the unchanged design, although
-       its line would move a motion-field write address by two rows wherever
-       it acts. A 4-step induction with Yosys left the request address
-       unproven, so it is neither caught nor shown equivalent.
+     - Survives main_nv12_64x64, random_6, bottom_96x48 and
+       tmvp_halves_96x64 (two motion-field rows per CTU that differ, run
+       under the event simulator) with every check as on the unchanged
+       design, including the check that a picture writes only the buffers
+       it selects. eqcheck finds the mutated alr_md_mvw different from the
+       unchanged RTL at its ports, also with the request and beat payloads
+       counted only while valid, a start only while idle and no clear or
+       error response, so it is not equivalent. Its counterexample answers
+       writes that were never issued, so the difference may be out of reach
+       from the top level, but no property rules that out.
    * - mutant-M23
-     - Survives main_nv12_64x64 and random_14 (static bars, DECERR on
-       motion-field writes) with every check as on the unchanged design.
-   * - mutant-M30
-     - Survives main_nv12_64x64 under Verilator and under the event
-       simulator. Yosys elaborates original and mutant alr_fme_satd to
-       different netlists, and its equivalence proof did not finish in 15
-       minutes.
+     - Survives main_nv12_64x64 and random_14, and under the event simulator
+       s2_inter_8x8_64x64 (8×8 CUs, most at cycle guard level 6, where the
+       merge residual is not run) and pan_quarter_128x64, with every check
+       as on the unchanged design. The mutated alr_md_seq synthesizes to a netlist
+       other than the unchanged one, so it is not equivalent, and eqcheck
+       gave no verdict within an hour. No catching test was found.
+   * - mutant-M30, M33
+     - Equivalent to the design. eqcheck proves the mutated alr_rc_activity
+       (M33, the one parameter set in use) equal to the unchanged RTL from
+       reset. For alr_fme_satd (M30) the proof ran out of its hour with 208
+       points undecided, but the mutant and the unchanged module synthesize
+       to byte-identical netlists for both parameter sets in use, and the
+       reference of the mutant has no read past the end of an array.
    * - mutant-M32
      - Survives main_nv12_64x64 and sao_no_dbk_64x64 (deblocking off) with
        every check as on the unchanged design.
-   * - mutant-M33
-     - Survives aq_p010_64x64 and aq_nv12_64x64 (AQ on 16×16 and 8×8 groups)
-       with every check as on the unchanged design.
    * - mutant-M06, M20
      - Equivalent to the design: the widened select is cut back to the same
-       bits on assignment, and Yosys elaborates the original and the mutant
-       (alr_fme_filter, and alr_tq_stage for its four parameter sets) to
-       identical netlists. eqy on M20's alr_tq_stage proved 757 of its 7,245
-       partitions equal, found none different, and stopped at its 15-minute
-       limit without a verdict.
+       bits on assignment. The mutant and the unchanged module synthesize to
+       byte-identical netlists (alr_fme_filter, and alr_tq_stage for each of
+       its four parameter sets). eqcheck of the mutated alr_fme_filter
+       against its RTL was stopped after 8 minutes for lack of memory on the
+       shared machine and was not run again.
    * - mutant-M27
      - Waived: the line is in a simulation-only byte checker of the NAL
        packer, so the mutant leaves the design unchanged.
+
+Random seeds
+------------
+
+Seeds 102, 117, 121, 127, 137, 138, 144, 146, 150, 153 and 154, chosen
+because they draw intra refresh, an ROI map or a reset, were run one by one
+through the top-level runner under the event simulator, with the testbench
+whose first register read follows every reset at once. All eleven passed
+every check they run (stream, trace and reconstruction equal to the model,
+ffmpeg's decode, ``MAX_SLOT`` at most 2,526, and for seed 138 the refresh
+recovery check), so no seed fails. ``make test-random`` was not used,
+because it runs Verilator and the Verilator build of the top-level testbench
+did not finish on the shared machine in the time available. So no seed, and
+none of ``tmvp_halves_96x64``, ``random_138`` and ``random_153``, has run
+under Verilator's random start state yet. Of the earlier tests only
+``main_nv12_64x64`` was run with this testbench (event simulator, every
+check passes).
 
 Features not built yet
 ----------------------
@@ -247,8 +272,6 @@ Weaknesses found by probes or by reasoning
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests
   pass.
-- The random top-level draw keeps intra refresh off and draws ROI maps only
-  as all zero.
 - A stream-ring write error is tested only with the stream port on as well
   (random_69), so the stream software would read from the ring alone is not
   decoded by itself.

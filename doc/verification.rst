@@ -82,8 +82,9 @@ The testbench checks these rules by itself:
   inside one 4 KB page, one read ID and one write ID, at most 16 reads
   outstanding, ``WLAST`` on exactly the last beat, valid and payload held
   until ready, and no request during reset.
-* Memory writes: no byte is written outside the picture of a reconstruction
-  buffer, outside the motion field or outside the ring.
+* Memory writes: a picture writes no byte outside the picture area of the
+  reconstruction buffers and the motion field that it selects (``REC_SEL``),
+  or outside the ring.
 * Row credits: with ``ROW_SYNC`` set, no read request reaches a source line
   whose row-ready pulse has not yet been given.
 * Stream: ``tkeep`` contiguous from byte 0 and short only with ``tlast``,
@@ -446,6 +447,11 @@ A test file with ``draw = 1`` takes every key that it leaves out from
 * NV12 or P010 and a QP anywhere in the legal range, down to −12 in Main 10,
 * SAO, deblocking, AMP, TMVP, ROI, adaptive quantization and ``qg_depth`` 0
   to 2,
+* with ROI, a map other than all zero in seven draws of ten: random offsets
+  of −128 to 127 or of −8 to 8, or every CTU at −51 or at 51,
+* intra refresh in two draws of five, with a band of 1 to half the CTU
+  columns, and in one draw of four up to one column more than the picture
+  has,
 * CBR or capped VBR in two draws of five, at 4 to 20 Mbit/s of a 1080p60
   stream scaled to the picture, with ``min_qp``, ``max_qp`` and the initial
   QP drawn inside the legal range,
@@ -459,30 +465,47 @@ A test file with ``draw = 1`` takes every key that it leaves out from
 
 An error response is ``SLVERR`` or ``DECERR`` on a source read, on the ROI
 read (when ROI is drawn), or on a reconstruction or motion-field write, placed
-where the frame is sure to touch it. The draw leaves two features out. ROI
-maps other than all zero wait until the model reads ``roi_file``, and intra
-refresh waits until it is built. Each is turned on by adding it (``roi_map``,
-``refresh``) to ``BUILT`` in the script. Every drawn run is checked like any
+where the frame is sure to touch it. Every drawn run is checked like any
 other test, so it is compared with the model and decoded by ffmpeg.
 
-Every reset is followed at once by a register access. After ``rst_ni`` the
-first reset-value read is presented in the first cycle after the release, and
-after a soft reset the testbench reads ``CTRL`` in the cycle after the
-response of the ``CMD`` write.
+``GOP.REFRESH_WIDTH`` is written with the static registers before the first
+picture and again only after a block reset, so the band width changes only
+together with an IDR picture, as the Search window page requires. The draw
+adds ``refresh_recovery = 1`` when the check has a refresh cycle to judge,
+that is when no reset, error response, ``idr_period`` or ``force_idr`` makes
+a later picture IDR and the band of picture 1 or 2 reaches the last CTU
+column. The ROI map and refresh draws come from a generator of their own, so
+every other key of a seed is drawn as before they joined. The seeds of the
+suite drawn before then keep ``refresh_width = 0`` and ``roi_map = zero`` in
+their files.
+
+Every reset is followed at once by a register access, which must complete
+normally. After ``rst_ni``, at the start and in mid frame alike, the address
+of the first reset-value read is driven on the falling clock edge that
+releases the reset, so the block sees it at the first rising edge after the
+release. After a soft reset the address of a ``CTRL`` read is driven at the
+edge that takes the response of the ``CMD`` write, so the block sees it at
+the next edge. The register port is held by the testbench through a block
+reset, so no access of the main sequence is cut by it, and a read that cannot
+start at once is an error.
 
 After a ring write error in frame F the ring holds the stream up to the
 failed line (at most 15 bytes before F begins, because a line can start in
 the previous picture) and then continues with the access unit after F. The
 testbench checks exactly that, and the stream port carries every byte.
 
-The suite runs six seeds, chosen for what they draw: ``random_6`` (a soft
+The suite runs eight seeds, chosen for what they draw: ``random_6`` (a soft
 reset in a 248×24 picture, QP 0, SAO and ROI), ``random_14`` (``DECERR`` on
 motion-field writes in a 16×104 Main 10 picture at QP −3 with AQ),
 ``random_19`` (a hard reset with AQ, ROI and row pacing), ``random_33`` (CBR
 in a 200×24 Main 10 picture, a hard reset in frame 0 and ``SLVERR`` on
 source reads of frame 1), ``random_38`` (capped VBR, ``DECERR`` on the ROI
-read of frame 0 and a soft reset in frame 1) and ``random_69`` (a ``DECERR``
-on every ring line of frame 0 in Main 10, with AQ and ROI). More
+read of frame 0 and a soft reset in frame 1), ``random_69`` (a ``DECERR``
+on every ring line of frame 0 in Main 10, with AQ and ROI), ``random_138``
+(a refresh band of 2 columns in a 32×112 picture, wider than the picture,
+with the recovery check) and ``random_153`` (a random ROI map of −128 to 127
+in a 56×32 Main 10 picture at QP 42, with ``SLVERR`` on reconstruction
+writes of frame 0). More
 seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
 110 by default), which writes the drawn files to ``build/random/``.
 ``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
@@ -620,6 +643,10 @@ Test                          What it covers
                               inter PUs, longest S2 reported
 ``s2_amp_128x64``             ``blocks`` source asking for 2N×nU, longest S2
                               reported
+``tmvp_halves_96x64``         ``blocks`` source whose 16-row halves of every
+                              32×32 block move apart, so the two motion-field
+                              rows of a CTU differ and the temporal
+                              candidates of the next picture read both
 ``bins_noise_p010_64x64``     Noise at QP −12 in Main 10, the most bins per CTU
 ``rc_cbr_static_20m``         CBR on a static picture at the per-CTU rate of
                               20 Mbit/s at 1080p60 (163 bits a CTU)
@@ -643,6 +670,7 @@ Test                          What it covers
 ``random_6``, ``random_14``,  Drawn configurations (see Random tests)
 ``random_19``, ``random_33``
 ``random_38``, ``random_69``
+``random_138``, ``random_153``
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside
                               CI)
 ``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
@@ -726,10 +754,43 @@ M34      ``main_nv12_64x64``          Samples of a block are placed left of
 =======  ===========================  =========================================
 
 The rows that no test catches yet are listed in the Known issues document
-with what was run against them. M06 and M20 widen a part-select on the
-right-hand side of an assignment whose target keeps only the low bits, and
-Yosys elaborates the original and the mutant to identical netlists. No
-equivalence checker run has finished on them.
+with what was run against them, and the comment lines at the end of the
+table give each its verdict. A row is taken as equivalent when the
+equivalence checker proves the mutated module equal to the unchanged RTL
+from reset, or, where that proof does not finish, when the mutated and the
+unchanged module synthesize to byte-identical netlists and no bit that the
+mutant reads past the end of a vector or array reaches a register (M06 and
+M20 read such bits and cut them off on assignment, M30 reads none). Both are
+run by the equivalence
+script of the tool include (its README), once for every parameter set that
+the design uses:
+
+=======  ====================  ==============================================
+Mutant   Module                Result
+=======  ====================  ==============================================
+M06      alr_fme_filter        identical netlists (the widened select is cut
+                               back on assignment)
+M20      alr_tq_stage          identical netlists for each of its four
+                               parameter sets
+M30      alr_fme_satd          identical netlists for ``TagW`` 2 and 10, no
+                               read past an array end; the proof ran out of
+                               its hour with 208 points undecided
+M33      alr_rc_activity       proved equal from reset
+M16      alr_md_mvw            different at the ports, also through the
+                               harness ``formal/equiv/alr_md_mvw_seen.sv``
+                               (payloads only while valid, and with
+                               ``Quiet`` a start only while idle and no
+                               clear or error response)
+M23      alr_md_seq            different netlists, proof undecided after an
+                               hour; survives ``s2_inter_8x8_64x64`` and
+                               ``pan_quarter_128x64`` as well
+=======  ====================  ==============================================
+
+``tmvp_halves_96x64`` was written for M16: every CTU has two motion-field
+rows that differ, so a row written to the wrong place changes the temporal
+candidates of the next picture, and a picture may write only the buffers it
+selects. M16 survives it (run under the event simulator), as it survives
+``main_nv12_64x64``.
 
 M18 is killed by the rough intra unit test since that test gained its
 band-edge rows (run alone against it with ``dv/mutants/run.py``).

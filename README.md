@@ -99,10 +99,10 @@ otherwise. Misses are explained in the Known issues document.
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 46 | 34 | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 49 | 34 of the 46 of the last full run; tmvp_halves_96x64, random_138 and random_153 pass alone under the event simulator | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
-| Mutants killed (two shown equivalent, one waived) | 30 | 22, with M06 and M20 shown equivalent and M27 waived; five survive | `make mutants` |
+| Mutants killed (four shown equivalent, one waived) | 30 | 22, with M06, M20, M30 and M33 shown equivalent (equivalence script of `tools/`) and M27 waived; M16, M23 and M32 survive | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met, 10 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 361,917 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 50 min 16 s (missed) | `.ci/run` |
