@@ -96,9 +96,9 @@ recovery check), so no seed fails. ``make test-random`` was not used,
 because it runs Verilator and the Verilator build of the top-level testbench
 did not finish on the shared machine in the time available. So no seed, and
 none of ``tmvp_halves_96x64``, ``random_138`` and ``random_153``, has run
-under Verilator's random start state yet. Of the earlier tests only
-``main_nv12_64x64`` was run with this testbench (event simulator, every
-check passes).
+under Verilator's random start state yet. Of the earlier tests,
+``main_nv12_64x64``, ``hard_reset`` and ``soft_reset`` were run with this
+testbench (event simulator), and every check passes.
 
 Features not built yet
 ----------------------
