@@ -38,6 +38,12 @@ lie left of ``refresh_limit_x``: for luma 32·ctu_x + x + (mv.x >> 2) + w + 3
 ``refresh_limit_x``. A command outside the window returns only its
 ``fme_stat_t`` with ``in_window`` clear and no prediction beats.
 
+The engine registers the CTU's offsets against its window, so ``info_s2_i``
+and ``token_i`` must hold their values for at least one cycle before a
+command is offered and until the last command of the CTU has been accepted.
+alr_md meets this, because its first command comes several cycles after the
+slot starts, and an assertion checks it.
+
 For example, the integer search point (dx, dy) = (32, −16) of a 32×32 CU
 uses window sample (68, 4) for its top-left and is in the window, also at
 any fraction to its right or below, while a merge candidate one sample

@@ -63,11 +63,44 @@ module alr_fme_issue
     logic [CtuRowW-1:0] ctu_y;
   } place_t;
 
+  // Offsets of the CTU against its window, so that a command's window
+  // check adds its own position to one registered constant
+  typedef struct packed {
+    logic signed [CoordW-1:0] luma_x;
+    logic signed [CoordW-1:0] luma_y;
+    logic signed [CoordW-1:0] luma_right;
+    logic signed [CoordW-1:0] chroma_x;
+    logic signed [CoordW-1:0] chroma_y;
+    logic signed [CoordW-1:0] chroma_right;
+    logic signed [CoordW-1:0] limit;
+    logic                     limited;
+  } offset_t;
+
+  function automatic offset_t offsets(input place_t place);
+    offset_t o;
+    logic signed [CoordW-1:0] luma_x, luma_y, chroma_x, chroma_y, win_x, win_y;
+    luma_x = CoordW'(place.ctu_x) <<< 5;
+    luma_y = CoordW'(place.ctu_y) <<< 5;
+    chroma_x = CoordW'(place.ctu_x) <<< 4;
+    chroma_y = CoordW'(place.ctu_y) <<< 4;
+    win_x = CoordW'(place.win_x);
+    win_y = CoordW'(place.win_y);
+    o.luma_x = luma_x - win_x;
+    o.luma_y = luma_y - win_y;
+    o.luma_right = luma_x + CoordW'(3);
+    o.chroma_x = chroma_x - (win_x >>> 1);
+    o.chroma_y = chroma_y - (win_y >>> 1);
+    o.chroma_right = chroma_x + CoordW'(1);
+    o.limit = CoordW'(place.refresh_limit_x);
+    o.limited = place.refresh_limited;
+    return o;
+  endfunction
+
   // The refinement step is read where the points are made
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic decoded_t decode(input fme_cmd_t cmd, input place_t place);
+  function automatic decoded_t decode(input fme_cmd_t cmd, input offset_t offset);
     decoded_t d;
-    logic signed [CoordW-1:0] pic_x, pic_y, win_x, win_y, rel_x, rel_y, right, limit;
+    logic signed [CoordW-1:0] blk_x, blk_y, rel_x, rel_y, right;
     logic signed [CoordW-1:0] width, height;
     logic in_window;
     d.chroma    = (cmd.op == FmeOpPredChroma);
@@ -78,15 +111,12 @@ module alr_fme_issue
     d.mv        = cmd.mv;
     width       = d.chroma ? CoordW'(cmd.w >> 1) : CoordW'(cmd.w);
     height      = d.chroma ? CoordW'(cmd.h >> 1) : CoordW'(cmd.h);
-    limit       = CoordW'(place.refresh_limit_x);
     if (d.chroma) begin
-      pic_x = (CoordW'(place.ctu_x) <<< 4) + CoordW'(cmd.x >> 1) + CoordW'(cmd.mv.x >>> 3);
-      pic_y = (CoordW'(place.ctu_y) <<< 4) + CoordW'(cmd.y >> 1) + CoordW'(cmd.mv.y >>> 3);
-      win_x = CoordW'(place.win_x) >>> 1;
-      win_y = CoordW'(place.win_y) >>> 1;
-      rel_x = pic_x - win_x;
-      rel_y = pic_y - win_y;
-      right = ((pic_x + width + CoordW'(1)) <<< 1) + CoordW'(1);
+      blk_x = CoordW'(cmd.x >> 1) + CoordW'(cmd.mv.x >>> 3);
+      blk_y = CoordW'(cmd.y >> 1) + CoordW'(cmd.mv.y >>> 3);
+      rel_x = blk_x + offset.chroma_x;
+      rel_y = blk_y + offset.chroma_y;
+      right = ((blk_x + width + offset.chroma_right) <<< 1) + CoordW'(1);
       in_window = (rel_x >= 1) && (rel_x + width + 2 <= 52) && (rel_y >= 1)
           && (rel_y + height + 2 <= 36);
       d.frac_x = cmd.mv.x[2:0];
@@ -95,11 +125,11 @@ module alr_fme_issue
       d.origin_y = WinCoordW'(rel_y - 1);
       d.fetch_groups = 4'((height + CoordW'(3)) >>> 2) + 4'd1;
     end else begin
-      pic_x = (CoordW'(place.ctu_x) <<< 5) + CoordW'(cmd.x) + CoordW'(cmd.mv.x >>> 2);
-      pic_y = (CoordW'(place.ctu_y) <<< 5) + CoordW'(cmd.y) + CoordW'(cmd.mv.y >>> 2);
-      rel_x = pic_x - CoordW'(place.win_x);
-      rel_y = pic_y - CoordW'(place.win_y);
-      right = pic_x + width + CoordW'(3);
+      blk_x = CoordW'(cmd.x) + CoordW'(cmd.mv.x >>> 2);
+      blk_y = CoordW'(cmd.y) + CoordW'(cmd.mv.y >>> 2);
+      rel_x = blk_x + offset.luma_x;
+      rel_y = blk_y + offset.luma_y;
+      right = blk_x + width + offset.luma_right;
       in_window = (rel_x >= 3) && (rel_x + width + 4 <= 104) && (rel_y >= 3)
           && (rel_y + height + 4 <= 72);
       d.frac_x = {1'b0, cmd.mv.x[1:0]};
@@ -108,7 +138,7 @@ module alr_fme_issue
       d.origin_y = WinCoordW'(rel_y - 3);
       d.fetch_groups = 4'((height + CoordW'(3)) >>> 2) + 4'd2;
     end
-    if (place.refresh_limited && right >= limit) begin
+    if (offset.limited && right >= offset.limit) begin
       in_window = 1'b0;
     end
     d.width      = width[5:0];
@@ -148,8 +178,9 @@ module alr_fme_issue
     return p;
   endfunction
 
-  place_t place;
-  logic   unused_place;
+  place_t  place;
+  offset_t offset_q;
+  logic    unused_place;
 
   assign place.win_x = info_i.win_x;
   assign place.win_y = info_i.win_y;
@@ -163,6 +194,11 @@ module alr_fme_issue
                           token_i.frame_first, token_i.frame_last, token_i.src_bank,
                           token_i.sres_bank, token_i.rec_bank, token_i.syn_bank,
                           token_i.sao_bank};
+
+  // The place changes with the S2 token, cycles before the first command
+  always_ff @(posedge clk_i) begin
+    offset_q <= offsets(place);
+  end
 
   decoded_t dec_q;
   logic busy_q;
@@ -253,9 +289,9 @@ module alr_fme_issue
   assign accept_cmd = (cmd_i.op == FmeOpRefine) ? refine_point(cmd_i, '0) : cmd_i;
 
   always_comb begin
-    accept_dec = decode(accept_cmd, place);
+    accept_dec = decode(accept_cmd, offset_q);
     accept_dec.mv = cmd_i.mv;
-    point_dec = decode(refine_point(refine_cmd_q, point_q + 4'd1), place);
+    point_dec = decode(refine_point(refine_cmd_q, point_q + 4'd1), offset_q);
     point_dec.mv = refine_cmd_q.mv;
   end
 
@@ -334,6 +370,7 @@ module alr_fme_issue
   assign active = rst_ni && !clear_i;
 
   `ALR_ASSERT_HANDSHAKE(fme_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, active)
+  `ALR_ASSERT(fme_place_settled, (cmd_valid_i || busy_q) |-> offset_q == offsets(place))
   `ALR_ASSERT(
       fme_cmd_size_legal,
       cmd_valid_i |-> cmd_i.w inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && cmd_i.h inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && (32'(cmd_i.x) + 32'(cmd_i.w) <= 32) && (32'(cmd_i.y) + 32'(cmd_i.h) <= 32))

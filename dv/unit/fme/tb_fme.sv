@@ -309,6 +309,8 @@ module tb_fme;
     limit = 32 * ctu_x + rnd(40, 70);
     info.refresh_limited = 1'(phase_limited);
     info.refresh_limit_x = 13'(limit);
+    // The place settles a cycle before the first command, as the S2 token does in alr_md
+    @(negedge clk);
   endtask
 
   task automatic make_cmds(input int count);
