@@ -215,6 +215,10 @@ banks at once and keeps them apart.
      - 1 fakeregfile_32x46
      - 128
    * - alr_md
+     - Source pairs of the working store (64 × 20, 16)
+     - 1 fakeram_64x20
+     - 16
+   * - alr_md
      - Coefficient banks (48 × 256, 6)
      - 1 fakeram7_64x256
      - 6
@@ -254,6 +258,31 @@ access pattern:
    * - Candidate lists of the 4×4 engine (64 PUs × 3 × 26 bits)
      - Up to eight PUs update their lists in one cycle, and the split decision
        reads every list at once.
+   * - Reconstruction of alr_md's working store (20,480 bits)
+     - In one cycle a beat of up to 32 samples is written (a prediction, or a
+       residual added to the stored prediction) while a transform pass reads
+       a beat, the intra neighbours read a row and a column, and the top half
+       may be copied out a row at a time. Single-port macros serve one of
+       these per cycle. Register files would need a RAM per reader, and
+       words of more than two samples for a macro of at least half use,
+       which the beats of 2-sample chroma AMP blocks can only write with a
+       write mask that the wrapper does not offer.
+   * - Luma copy of alr_md's source for the intra candidates (10,240 bits)
+     - The candidate SATD reads an 8×8 tile (640 bits) every cycle beside the
+       transform passes. Sixteen 2-sample RAMs give a tile in two cycles, and
+       RAMs that give it in one would be about a quarter used.
+   * - Candidate strips of alr_md_icand (2 × 8 rows × 320 bits)
+     - A prediction beat of up to four rows is written into one strip while
+       an 8×8 tile of the other is read in every cycle. A RAM per row would
+       hold two words.
+   * - Search results of the last three CTUs in alr_md (3 × 3,186 bits)
+     - The sequencer reads vectors, candidates and QPs of any CU of the CTU
+       in the same cycle as it decides, from fields all over the record.
+   * - Level FIFO of alr_md_tu (16 × 514 bits) and strip queue of
+       alr_md_coef (4 × 2,064 bits)
+     - alr_tq's level beats cannot be stalled and the inverse path and the
+       coefficient RAMs take them the cycle they leave the queue head, which
+       a RAM's read latency would delay.
 
 Memory
 ------

@@ -677,6 +677,39 @@ the strip took beats. A wide TU followed at once by a narrower one leaves
 strips waiting, and a queue of four strips covers the worst case (the last
 strip of a 32×32 TU followed by 4×4 blocks).
 
+Working store
+-------------
+
+The working store holds the CTU's source and, in the same layout, its
+reconstruction, which first takes each block's prediction and then has the
+inverse residual added in place. Rows 0 to 31 are luma, 32 to 47 Cb and 48
+to 63 Cr, 32 samples wide (chroma rows use the low 16).
+
+The source for the transform passes sits in 16 single-port RAMs of 64 words,
+each word a pair of samples. The pairs of a row are rotated across the RAMs
+by the row's low bits, so that a loaded row and every TU beat (one row of 32,
+two rows of 16, or four rows of 8 or 4 samples) meet each RAM once. Pair p
+(columns 2p and 2p + 1) of row r sits in RAM::
+
+    b = 4 * ((p[3:2] + {r[0], r[1]}) mod 4) + (p[1:0] xor {r[2], 0})
+
+at address r. alr_md_tu tells the store which beat it will present in the
+next cycle, and the store reads that beat's words a cycle ahead, so the
+residual leaves at the same cycle as it would from flops. The load writes a
+row into every RAM and no transform job starts before the load is done, so
+the two never meet. The intra candidates read an 8×8 luma tile of the source
+every cycle while the load and the transform passes run, and take it from a
+luma copy in flops.
+
+The reconstruction is written by one beat a cycle (prediction, candidate
+copy or residual) while the transform passes, the intra neighbours and the
+copy into the reconstruction bank read it, so it stays in flops (see the
+Architecture document). A beat is rotated by its first row before it is
+stored, so that sample (r, c) of the store takes lane
+((r mod rows per beat) · w) + (c mod w) of the rotated beat, where w is the
+block width. A residual beat reads its prediction rows first, as a TU beat
+does, and adds to them lane by lane.
+
 Cycle budget
 ------------
 

@@ -199,7 +199,6 @@ module alr_md
   logic               [                          4:0]                          sd_y;
   logic                                                                        sd_4x4;
   alr_fme_pkg::blk8_t                                                          sd_src;
-  alr_fme_pkg::blk8_t                                                          sd_pred;
   logic                                                                        satd_valid;
   logic               [       alr_fme_pkg::SatdW-1:0]                          satd;
   logic               [                          3:0][alr_fme_pkg::Satd4W-1:0] satd4;
@@ -468,6 +467,8 @@ module alr_md
   blk_place_t                            rw_place;
   logic       [ 4:0]                     rw_beat;
   coef_beat_t                            rw_data;
+  blk_place_t                            tu_next_place;
+  logic       [ 4:0]                     tu_next_beat;
   blk_place_t                            tu_place;
   logic       [ 4:0]                     tu_beat;
   pred_beat_t                            tu_src;
@@ -507,6 +508,8 @@ module alr_md
       .wr_place_i      (store_wr_place),
       .wr_beat_i       (store_wr_beat),
       .wr_data_i       (store_wr_data),
+      .tu_next_place_i (tu_next_place),
+      .tu_next_beat_i  (tu_next_beat),
       .tu_place_i      (tu_place),
       .tu_beat_i       (tu_beat),
       .tu_src_o        (tu_src),
@@ -515,7 +518,6 @@ module alr_md
       .sd_y_i          (sd_y),
       .sd_4x4_i        (sd_4x4),
       .sd_src_o        (sd_src),
-      .sd_pred_o       (sd_pred),
       .nb_comp_i       (nb_comp),
       .nb_x_i          (nb_x),
       .nb_y_i          (nb_y),
@@ -739,6 +741,8 @@ module alr_md
       .job_i           (job),
       .idle_o          (tu_idle),
       .gen_idle_o      (tu_gen_idle),
+      .tu_next_place_o (tu_next_place),
+      .tu_next_beat_o  (tu_next_beat),
       .tu_place_o      (tu_place),
       .tu_beat_o       (tu_beat),
       .tu_src_i        (tu_src),
@@ -986,12 +990,14 @@ module alr_md
   assign end_busy = ctu_end || copy_busy || copy_busy_q || mvw_busy || !coef_idle || edge_valid;
 
   logic unused_md;
-  assign unused_md = ^{satd4, cand_busy, sd_pred, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
+  assign unused_md = ^{satd4, cand_busy, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
 
   // alr_tq takes every release at once, because it has room for more than S2 keeps in flight
   `ALR_ASSERT(md_release_taken, tqi_release_valid_o |-> tqi_release_ready_i)
   `ALR_ASSERT(md_one_store_writer, $onehot0({pred_wr_valid, rw_valid, copy_valid}))
   `ALR_ASSERT(md_one_ipred_source, !(cand_cmd_valid && seq_ipred_valid))
+  // A kept candidate is copied after the cycle its choice is made
+  `ALR_ASSERT(md_copy_after_choice, copy_valid |-> $past(cand_done))
   `ALR_ASSERT_KNOWN(md_done_known, done_o)
   `ALR_ASSERT(md_release_with_done, ringb_release_o == done_o)
 

@@ -271,18 +271,30 @@ module alr_md_icand
       best = 2'd2;
     end
     unique case (best)
-      2'd0: begin
-        best_o = cands_q[0];
-        best_pred_o = kept_q[0];
-      end
-      2'd1: begin
-        best_o = cands_q[1];
-        best_pred_o = kept_q[1];
-      end
-      default: begin
-        best_o = cands_q[2];
-        best_pred_o = kept_q[2];
-      end
+      2'd0: best_o = cands_q[0];
+      2'd1: best_o = cands_q[1];
+      default: best_o = cands_q[2];
+    endcase
+  end
+
+  // The kept prediction is copied no earlier than the cycle after done, so
+  // it follows a registered choice, which keeps the cost compare off the
+  // store's write path
+  logic [1:0] best_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_q <= '0;
+    end else begin
+      best_q <= best;
+    end
+  end
+
+  always_comb begin
+    unique case (best_q)
+      2'd0: best_pred_o = kept_q[0];
+      2'd1: best_pred_o = kept_q[1];
+      default: best_pred_o = kept_q[2];
     endcase
   end
 
@@ -292,6 +304,11 @@ module alr_md_icand
       icand_no_strip_overrun,
       beat_valid_i |-> !ready_q[fill_q] || (ready_q[fill_q] && fill_q == drain_strip_q && drain_q + 3'd1 == tiles_per_strip))
   `ALR_ASSERT(icand_beats_expected, beat_valid_i |-> busy_q)
+  `ALR_ASSERT(icand_choice_registered, done_o && $past(done_o) |-> best_q == best)
+  // The store's tile gather relies on tiles aligned to their size
+  `ALR_ASSERT(
+      icand_tile_aligned,
+      satd_valid_o |-> sd_x_o[1:0] == '0 && sd_y_o[1:0] == '0 && (sd_4x4_o || (!sd_x_o[2] && !sd_y_o[2])))
   `ALR_ASSERT(icand_candidate_range, beat_valid_i |-> beat_cand_q < 2'd3)
   `ALR_ASSERT(icand_tag_range, satd_valid_i |-> satd_tag_i < 2'd3)
 

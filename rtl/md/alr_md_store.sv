@@ -42,7 +42,9 @@ module alr_md_store
     input logic       [4:0] wr_beat_i,
     input coef_beat_t       wr_data_i,
 
-    // TU beat gather
+    // TU beat gather, addressed a cycle ahead
+    input  blk_place_t       tu_next_place_i,
+    input  logic       [4:0] tu_next_beat_i,
     input  blk_place_t       tu_place_i,
     input  logic       [4:0] tu_beat_i,
     output pred_beat_t       tu_src_o,
@@ -53,7 +55,6 @@ module alr_md_store
     input  logic  [4:0] sd_y_i,
     input  logic        sd_4x4_i,
     output blk8_t       sd_src_o,
-    output blk8_t       sd_pred_o,
 
     // Intra neighbours of a TU, registered
     input  comp_e                             nb_comp_i,
@@ -70,8 +71,8 @@ module alr_md_store
 
   typedef logic [StoreRows-1:0][CtuSize-1:0][PixW-1:0] store_t;
 
-  store_t src_q;
   store_t rec_q;
+  logic [LumaRows-1:0][CtuSize-1:0][PixW-1:0] luma_q;
   logic [63:0][PixW-1:0] left_q;
 
   function automatic logic [5:0] row_base(input comp_e comp);
@@ -80,6 +81,19 @@ module alr_md_store
       CompCr:  return 6'd48;
       default: return 6'd0;
     endcase
+  endfunction
+
+  // Source bank of a sample pair, and the pair a bank holds in a row
+  localparam int unsigned PairBanks = CtuSize / 2;
+  localparam int unsigned SrcPair = 2;
+  localparam int unsigned SrcAddrW = $clog2(StoreRows);
+
+  function automatic logic [3:0] src_bank(input logic [2:0] row, input logic [3:0] pair);
+    return {2'(pair[3:2] + {row[0], row[1]}), pair[1:0] ^ {row[2], 1'b0}};
+  endfunction
+
+  function automatic logic [3:0] src_pair(input logic [2:0] row, input logic [3:0] bank);
+    return {2'(bank[3:2] - {row[0], row[1]}), bank[1:0] ^ {row[2], 1'b0}};
   endfunction
 
   // Source load, one row a cycle
@@ -120,9 +134,75 @@ module alr_md_store
   assign load_done_o = !loading_q;
   assign luma_rows_o = (!loading_q || ret_count_q >= 7'd32) ? 6'd32 : 6'(ret_count_q);
 
+  // Source banks for the transform passes. Bank b holds one sample pair of
+  // every row, and the pairs of a row are rotated across the banks by the
+  // row's low bits, so every TU beat and every loaded row meets each bank once.
+  logic                                         src_wr;
+  logic [PairBanks-1:0]                         src_rd;
+  logic [PairBanks-1:0][SrcAddrW-1:0]           src_addr;
+  logic [PairBanks-1:0][ SrcPair-1:0][PixW-1:0] src_wdata;
+  logic [PairBanks-1:0][ SrcPair-1:0][PixW-1:0] src_rdata;
+
+  assign src_wr = src_data_valid_i && loading_q;
+
+  logic [5:0] next_row0;
+
+  assign next_row0 = row_base(
+      tu_next_place_i.comp
+  ) + 6'(tu_next_place_i.y) + 6'(tu_next_beat_i * 5'(6'd32 >> tu_next_place_i.log2_w));
+
+  always_comb begin
+    logic [2:0] next_log2;
+    logic [3:0] pair_lo;
+    logic [4:0] pairs;
+    logic [2:0] rows;
+    logic [5:0] row;
+    logic [3:0] pair;
+    next_log2 = tu_next_place_i.log2_w;
+    pair_lo = 4'(tu_next_place_i.x >> 1);
+    pairs = 5'((6'd1 << next_log2) >> 1);
+    rows = (next_log2 >= 3'd5) ? 3'd1 : (next_log2 == 3'd4) ? 3'd2 : 3'd4;
+    row = '0;
+    pair = '0;
+    for (int b = 0; b < PairBanks; b++) begin
+      src_rd[b] = 1'b0;
+      src_addr[b] = '0;
+      src_wdata[b] = '0;
+      if (src_wr) begin
+        src_addr[b]  = ret_count_q[5:0];
+        src_wdata[b] = src_data_i[2*src_pair(ret_count_q[2:0], 4'(b))+:SrcPair];
+      end else begin
+        for (int k = 0; k < 4; k++) begin
+          row  = next_row0 + 6'(k);
+          pair = src_pair(row[2:0], 4'(b));
+          if (3'(k) < rows && 5'(4'(pair - pair_lo)) < pairs) begin
+            src_rd[b]   = 1'b1;
+            src_addr[b] = row;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < PairBanks; b++) begin : g_src
+    alr_ram_sp #(
+        .Width(SrcPair * PixW),
+        .Depth(StoreRows)
+    ) u_src (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (src_wr || src_rd[b]),
+        .we_i   (src_wr),
+        .addr_i (src_addr[b]),
+        .wdata_i(src_wdata[b]),
+        .rdata_o(src_rdata[b])
+    );
+  end
+
+  // Luma copy for the SATD tiles of the intra candidates
   always_ff @(posedge clk_i) begin
-    if (src_data_valid_i && loading_q) begin
-      src_q[ret_count_q[5:0]] <= src_data_i;
+    if (src_wr && ret_count_q < 7'(LumaRows)) begin
+      luma_q[ret_count_q[4:0]] <= src_data_i;
     end
   end
 
@@ -135,58 +215,101 @@ module alr_md_store
     end
   end
 
-  // Beat scatter
+  // Beat scatter. A residual beat first gathers its stored prediction, rows
+  // first as the TU gather does, and adds to it lane by lane. The beat is
+  // then rotated by its first row, so that store sample (r, c) always takes
+  // lane ((r mod rows per beat) << log2 w) + (c mod w), one lane per width.
   logic [4:0] wr_rows_per_beat;
   logic [5:0] wr_row0;
+  logic [5:0] wr_base;
+  logic [5:0] wr_end;
   logic [PixW:0] max_value;
+  logic [3:0][CtuSize-1:0][PixW-1:0] wr_rec_rows;
+  pix_row_t wr_value;
+  pix_row_t wr_rotated;
+  logic [4:0] wr_turn;
+  logic [StoreRows-1:0] wr_row_en;
+  logic [CtuSize-1:0] wr_col_en;
 
   assign wr_rows_per_beat = 5'(6'd32 >> wr_place_i.log2_w);
   assign wr_row0 = 6'(wr_place_i.y) + 6'(wr_beat_i * wr_rows_per_beat);
+  assign wr_base = row_base(wr_place_i.comp);
+  assign wr_end = 6'(wr_place_i.y) + wr_place_i.h;
   assign max_value = (PixW + 1)'((1 << bit_depth_i) - 1);
+  assign wr_turn = 5'(wr_row0 << wr_place_i.log2_w);
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      wr_rec_rows[k] = rec_q[6'(wr_base+wr_row0+6'(k))];
+    end
+    for (int i = 0; i < CtuSize; i++) begin
+      logic [1:0] k;
+      logic [4:0] col;
+      logic signed [CoefW:0] sum;
+      k = 2'(i >> wr_place_i.log2_w);
+      col = wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1));
+      sum = $signed({1'b0, 6'd0, wr_rec_rows[k][col]}) +
+          $signed({wr_data_i[i][CoefW-1], wr_data_i[i]});
+      if (!wr_add_i) begin
+        wr_value[i] = wr_data_i[i][PixW-1:0];
+      end else if (sum < 0) begin
+        wr_value[i] = '0;
+      end else if (sum > $signed({6'd0, max_value})) begin
+        wr_value[i] = max_value[PixW-1:0];
+      end else begin
+        wr_value[i] = sum[PixW-1:0];
+      end
+    end
+    for (int j = 0; j < CtuSize; j++) begin
+      wr_rotated[j] = wr_value[5'(5'(j)-wr_turn)];
+    end
+    for (int r = 0; r < StoreRows; r++) begin
+      logic [5:0] row;
+      row = 6'(r) - wr_base;
+      wr_row_en[r] = (6'(r) >= wr_base) && (row < ((wr_base == 6'd0) ? 6'd32 : 6'd16)) &&
+          (row >= wr_row0) && ({1'b0, row} < {1'b0, wr_row0} + 7'(wr_rows_per_beat)) &&
+          (row < wr_end);
+    end
+    for (int c = 0; c < CtuSize; c++) begin
+      wr_col_en[c] = (5'(c) >= wr_place_i.x) &&
+          (6'(c) < 6'(wr_place_i.x) + (6'd1 << wr_place_i.log2_w));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (wr_valid_i) begin
-      for (int i = 0; i < CtuSize; i++) begin
-        logic [5:0] row;
-        logic [4:0] col;
-        logic signed [CoefW:0] sum;
-        logic [PixW-1:0] value;
-        row = wr_row0 + 6'(i >> wr_place_i.log2_w);
-        col = wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1));
-        if (row < 6'(wr_place_i.y) + wr_place_i.h) begin
-          if (wr_add_i) begin
-            sum = $signed({1'b0, 6'd0, rec_q[row_base(wr_place_i.comp)+row][col]}) +
-                $signed({wr_data_i[i][CoefW-1], wr_data_i[i]});
-            if (sum < 0) begin
-              value = '0;
-            end else if (sum > $signed({6'd0, max_value})) begin
-              value = max_value[PixW-1:0];
-            end else begin
-              value = sum[PixW-1:0];
-            end
-          end else begin
-            value = wr_data_i[i][PixW-1:0];
+      for (int r = 0; r < StoreRows; r++) begin
+        for (int c = 0; c < CtuSize; c++) begin
+          if (wr_row_en[r] && wr_col_en[c]) begin
+            unique case (wr_place_i.log2_w)
+              3'd1: rec_q[r][c] <= wr_rotated[{r[3:0], c[0]}];
+              3'd2: rec_q[r][c] <= wr_rotated[{r[2:0], c[1:0]}];
+              3'd3: rec_q[r][c] <= wr_rotated[{r[1:0], c[2:0]}];
+              3'd4: rec_q[r][c] <= wr_rotated[{r[0], c[3:0]}];
+              default: rec_q[r][c] <= wr_rotated[c];
+            endcase
           end
-          rec_q[row_base(wr_place_i.comp)+row][col] <= value;
         end
       end
     end
   end
 
-  // TU beat gather: rows first, then lanes
+  // TU beat gather: rows first, then lanes; the source lanes pick their bank.
+  // The first row and the shape of the beat are registered from the
+  // generator's next beat, which keeps the row adder off the residual path.
   logic [2:0] tu_log2;
   logic [5:0] tu_row0;
-  logic [3:0][CtuSize-1:0][PixW-1:0] tu_src_rows;
+  logic [4:0] tu_x;
   logic [3:0][CtuSize-1:0][PixW-1:0] tu_rec_rows;
 
-  assign tu_log2 = tu_place_i.log2_w;
-  assign tu_row0 = row_base(
-      tu_place_i.comp
-  ) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_log2));
+  always_ff @(posedge clk_i) begin
+    tu_row0 <= next_row0;
+    tu_log2 <= tu_next_place_i.log2_w;
+    tu_x <= tu_next_place_i.x;
+  end
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      tu_src_rows[k] = src_q[6'(tu_row0+6'(k))];
       tu_rec_rows[k] = rec_q[6'(tu_row0+6'(k))];
     end
     tu_src_o  = '0;
@@ -194,24 +317,28 @@ module alr_md_store
     for (int i = 0; i < CtuSize; i++) begin
       logic [1:0] k;
       logic [4:0] col;
+      logic [2:0] row;
       k   = 2'(i >> tu_log2);
-      col = tu_place_i.x + 5'(i & ((1 << tu_log2) - 1));
+      col = tu_x + 5'(i & ((1 << tu_log2) - 1));
+      row = tu_row0[2:0] + 3'(k);
       if (!(tu_log2 == 3'd2 && i >= 16)) begin
-        tu_src_o[i]  = tu_src_rows[k][col];
+        tu_src_o[i]  = src_rdata[src_bank(row, col[4:1])][col[0]];
         tu_pred_o[i] = tu_rec_rows[k][col];
       end
     end
   end
 
-  // SATD tile gather
+  // SATD tile gather. Tiles are aligned to their size, so each tile row
+  // picks one of eight luma rows and each lane one of eight columns.
+  logic [7:0][CtuSize-1:0][PixW-1:0] sd_rows;
+
   always_comb begin
-    sd_src_o  = '0;
-    sd_pred_o = '0;
+    sd_src_o = '0;
     for (int r = 0; r < 8; r++) begin
+      sd_rows[r] = luma_q[{sd_y_i[4:2]|3'(r>>2), 2'(r)}];
       for (int c = 0; c < 8; c++) begin
         if (!sd_4x4_i || (r < 4 && c < 4)) begin
-          sd_src_o[r*8+c]  = src_q[5'(sd_y_i+5'(r))][5'(sd_x_i+5'(c))];
-          sd_pred_o[r*8+c] = rec_q[5'(sd_y_i+5'(r))][5'(sd_x_i+5'(c))];
+          sd_src_o[r*8+c] = sd_rows[r][{sd_x_i[4:2]|3'(c>>2), 2'(c)}];
         end
       end
     end
@@ -244,15 +371,16 @@ module alr_md_store
   logic [IntraNbrLen-1:0][PixW-1:0] nb_pix_d;
 
   always_comb begin
-    logic                         chroma;
-    logic [        5:0]           width_c;
-    logic [        6:0]           span;
-    logic [        5:0]           base;
-    logic [        5:0]           cur_z;
-    logic [CtuSize-1:0][PixW-1:0] above_row;
-    logic [CtuSize-1:0][PixW-1:0] left_col;
-    logic [   PixW-1:0]           corner;
-    logic [       64:0][PixW-1:0] line;
+    logic                           chroma;
+    logic [          5:0]           width_c;
+    logic [          6:0]           span;
+    logic [          5:0]           base;
+    logic [          5:0]           cur_z;
+    logic [  CtuSize-1:0][PixW-1:0] above_row;
+    logic [  CtuSize-1:0][PixW-1:0] left_col;
+    logic [StoreRows-1:0][PixW-1:0] rec_col;
+    logic [     PixW-1:0]           corner;
+    logic [         64:0][PixW-1:0] line;
 
     chroma = (nb_comp_i != CompY);
     width_c = chroma ? 6'd16 : 6'd32;
@@ -265,9 +393,14 @@ module alr_md_store
       line[32:0] = above_c_i[nb_comp_i==CompCr];
     end
 
+    // The column left of the block is taken from every row first, and each
+    // neighbour then picks its row among the three components
     above_row = rec_q[base+6'(nb_y_i)-6'd1];
+    for (int r = 0; r < StoreRows; r++) begin
+      rec_col[r] = rec_q[r][5'(nb_x_i-5'd1)];
+    end
     for (int r = 0; r < CtuSize; r++) begin
-      left_col[r] = rec_q[base+6'(r)][5'(nb_x_i-5'd1)];
+      left_col[r] = rec_col[6'(base+6'(r))];
     end
     if (nb_y_i == '0) begin
       corner = line[nb_x_i];
@@ -329,10 +462,20 @@ module alr_md_store
 
   assign row_o = rec_q[row_idx_i];
 
-  logic unused_tu_height;
-  assign unused_tu_height = ^tu_place_i.h;
+  // Heights of TU beats and the low bits of aligned tiles are implied
+  logic unused_inputs;
+  assign unused_inputs = ^{tu_place_i.h, tu_next_place_i.h, sd_x_i[1:0], sd_y_i[1:0]};
 
   `ALR_ASSERT(store_load_no_overrun, src_data_valid_i |-> loading_q)
+  `ALR_ASSERT(store_tu_beat_ahead,
+              rst_ni && !$isunknown(tu_place_i)
+              |-> tu_log2 == tu_place_i.log2_w && tu_x == tu_place_i.x && tu_row0 == row_base(
+              tu_place_i.comp) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_place_i.log2_w)))
+  // A residual beat reads at most four rows of the prediction
+  `ALR_ASSERT(
+      store_add_rows,
+      wr_valid_i && wr_add_i |-> wr_place_i.log2_w >= 3'd3 || (wr_place_i.log2_w == 3'd2 && wr_place_i.h <= 6'd4))
+  `ALR_ASSERT(store_wr_width, wr_valid_i |-> wr_place_i.log2_w inside {[3'd1 : 3'd5]})
   `ALR_ASSERT(store_wr_chroma_range,
               wr_valid_i && wr_place_i.comp != CompY |-> (6'(wr_place_i.x) < 6'd16))
   `ALR_ASSERT_KNOWN(store_wr_valid_known, wr_valid_i)

@@ -22,7 +22,9 @@ module alr_md_tu
     output logic    idle_o,
     output logic    gen_idle_o,
 
-    // Working store gather
+    // Working store gather, with the beat of the next cycle
+    output blk_place_t    tu_next_place_o,
+    output logic [4:0]    tu_next_beat_o,
     output blk_place_t    tu_place_o,
     output logic [4:0]    tu_beat_o,
     input  pred_beat_t    tu_src_i,
@@ -175,6 +177,21 @@ module alr_md_tu
   assign tqf_in_last_o = in_last;
   assign tu_place_o = gen_job_q.place;
   assign tu_beat_o = gen_beat_q[4:0];
+
+  // The store reads its source banks a cycle ahead, so it gets the beat the
+  // generator will hold next
+  always_comb begin
+    tu_next_place_o = gen_job_q.place;
+    tu_next_beat_o  = gen_beat_q[4:0];
+    if (clear_i) begin
+      tu_next_beat_o = '0;
+    end else if (job_valid_i && job_ready_o) begin
+      tu_next_place_o = job_i.place;
+      tu_next_beat_o  = '0;
+    end else if (in_fire) begin
+      tu_next_beat_o = 5'(gen_beat_q + 6'd1);
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < CtuSize; i++) begin
