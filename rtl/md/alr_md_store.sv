@@ -295,35 +295,45 @@ module alr_md_store
   end
 
   // TU beat gather: rows first, then lanes; the source lanes pick their bank.
-  // The first row and the shape of the beat are registered from the
-  // generator's next beat, which keeps the row adder off the residual path.
-  logic [2:0] tu_log2;
-  logic [5:0] tu_row0;
-  logic [4:0] tu_x;
+  // Rows, columns and banks of the lanes are worked out from the generator's
+  // next beat and registered, so the residual path starts at the selects.
+  logic [3:0][5:0] tu_rows_q;
+  logic [CtuSize-1:0][1:0] tu_k_q;
+  logic [CtuSize-1:0][4:0] tu_col_q;
+  logic [CtuSize-1:0][3:0] tu_bank_q;
+  logic [CtuSize-1:0] tu_lane_q;
   logic [3:0][CtuSize-1:0][PixW-1:0] tu_rec_rows;
 
   always_ff @(posedge clk_i) begin
-    tu_row0 <= next_row0;
-    tu_log2 <= tu_next_place_i.log2_w;
-    tu_x <= tu_next_place_i.x;
+    logic [2:0] tu_log2;
+    logic [1:0] k;
+    logic [4:0] col;
+    logic [2:0] row;
+    tu_log2 = tu_next_place_i.log2_w;
+    for (int j = 0; j < 4; j++) begin
+      tu_rows_q[j] <= next_row0 + 6'(j);
+    end
+    for (int i = 0; i < CtuSize; i++) begin
+      k   = 2'(i >> tu_log2);
+      col = tu_next_place_i.x + 5'(i & ((1 << tu_log2) - 1));
+      row = next_row0[2:0] + 3'(k);
+      tu_k_q[i] <= k;
+      tu_col_q[i] <= col;
+      tu_bank_q[i] <= src_bank(row, col[4:1]);
+      tu_lane_q[i] <= !(tu_log2 == 3'd2 && i >= 16);
+    end
   end
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      tu_rec_rows[k] = rec_q[6'(tu_row0+6'(k))];
+    for (int j = 0; j < 4; j++) begin
+      tu_rec_rows[j] = rec_q[tu_rows_q[j]];
     end
     tu_src_o  = '0;
     tu_pred_o = '0;
     for (int i = 0; i < CtuSize; i++) begin
-      logic [1:0] k;
-      logic [4:0] col;
-      logic [2:0] row;
-      k   = 2'(i >> tu_log2);
-      col = tu_x + 5'(i & ((1 << tu_log2) - 1));
-      row = tu_row0[2:0] + 3'(k);
-      if (!(tu_log2 == 3'd2 && i >= 16)) begin
-        tu_src_o[i]  = src_rdata[src_bank(row, col[4:1])][col[0]];
-        tu_pred_o[i] = tu_rec_rows[k][col];
+      if (tu_lane_q[i]) begin
+        tu_src_o[i]  = src_rdata[tu_bank_q[i]][tu_col_q[i][0]];
+        tu_pred_o[i] = tu_rec_rows[tu_k_q[i]][tu_col_q[i]];
       end
     end
   end
@@ -469,8 +479,8 @@ module alr_md_store
   `ALR_ASSERT(store_load_no_overrun, src_data_valid_i |-> loading_q)
   `ALR_ASSERT(store_tu_beat_ahead,
               rst_ni && !$isunknown(tu_place_i)
-              |-> tu_log2 == tu_place_i.log2_w && tu_x == tu_place_i.x && tu_row0 == row_base(
-              tu_place_i.comp) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_place_i.log2_w)))
+              |-> tu_col_q[0] == tu_place_i.x && tu_rows_q[0] == row_base(tu_place_i.comp
+              ) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_place_i.log2_w)))
   // A residual beat reads at most four rows of the prediction
   `ALR_ASSERT(
       store_add_rows,
