@@ -40,9 +40,11 @@ Failing tests
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
    * - top-refresh_pan_p010_200x96
-     - MAX_SLOT 3,354 against 3,200. The stage that sets it was not
-       identified. S2 stays within its cycle guard charge, which an assertion
-       checks. Stream, trace, decode and the refresh recovery check equal the
+     - MAX_SLOT 3,354 against 3,200, set by S0. In each of the ten slots
+       over 3,000 cycles alr_fetch reports done last (3,020 to 3,354, CTUs
+       of the second and third CTU rows), while S1 ends at 2,215 and S2 by
+       2,148. S0's budget is 2,400. The cause inside alr_fetch is not found.
+       Stream, trace, decode and the refresh recovery check equal the
        model.
    * - mutant-M16
      - Survives main_nv12_64x64, random_6 (248×24) and bottom_96x48 (16-line
@@ -143,7 +145,13 @@ Targets and budgets
   alr_ime_best by 724 ps with refresh in.
 - Registers: 361,917 in the whole design against the aim of fewer than half
   of the 458,000 before the area work (``make synth``). alr_md alone is
-  1,717,099 of the 3,634,510 cells and 102,468 of the registers.
+  1,717,099 of the 3,634,510 cells and 102,468 of the registers in that run.
+  After this round's change of its working store, alr_md synthesized alone
+  (``make synth SYN_TOP=alr_md``) has 632,599 cells and 97,532 registers,
+  and misses 2,500 ps by 125 ps on the path from the TU beat's registered row
+  select through the reconstruction row multiplexer to ``tqf_in_o`` (README). The three syntax banks of alr_md_syn (12,575 registers) stay in
+  flops because each bank is just under the wrapper's 4,096 bits, although
+  the three together would fill register-file macros.
 - Full-size runs. ``make test-top-long_latency_1080p`` (1920×1080, rows paced
   as a 60 frames/s camera, read latency up to 150 cycles, 20% output
   backpressure) ran on the design at the start of this round (before the
@@ -169,8 +177,15 @@ Area
   row banks would serve every access but the move of the six right columns
   to the left at the start of a CTU, would fill 5 of the 32 entries of each
   macro, and would delay every reader by a cycle, so they were not built.
-- alr_md_store holds the source and reconstruction copies in flops with wide
-  gather multiplexers.
+- alr_md's working store keeps its reconstruction (20,480 bits) and a luma
+  copy of the source for the intra candidates (10,240 bits) in flops, for
+  the reasons in the Architecture document. Only the source copy that the
+  transform passes read is in RAMs. A register-file design of the
+  reconstruction with 4-sample words and one RAM set per reader would need
+  the write mask of the fakeregfile macros through alr_ram_1r1w.
+- alr_md's level FIFO (alr_md_tu), strip queue (alr_md_coef), candidate
+  strips (alr_md_icand) and search results (alr_md_sres) are flop arrays
+  over 4,096 bits, each read in the cycle it is needed.
 - The rough intra search runs four engines and finishes in 573 cycles where
   S1 allows 2,300. Its engines are specialised by PU size, so fewer engines
   would need a size chosen at run time. This is not built.

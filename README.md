@@ -91,7 +91,7 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,354 in refresh_pan_p010_200x96 (missed), at most 2,559 in every other test | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,354 in refresh_pan_p010_200x96 (missed, set by S0), at most 2,559 in every other test | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,910 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, first picture (partial last row 53,068), design before this round's S2 changes | 217,600 | 77,500, run stopped in the second picture | `make test-top-long_latency_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
@@ -119,6 +119,26 @@ changes to alr_md, alr_cabac, alr_rc and the refresh units were merged.
 Synthesized alone at the slow corner (`make synth SYN_TOP=NAME`), the
 changed blocks meet 2,500 ps by 0 ps (alr_cabac), 6 ps (alr_md_fguard), 13
 ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc).
+
+alr_md's working store was changed after that run: the source for the
+transform passes moved into 16 fakeram_64x20 macros, and the reconstruction's
+scatter, residual add and neighbour column were rebuilt in flops. Synthesized
+alone with its submodules kept as modules (`make synth SYN_TOP=alr_md
+SYN_KEEP="..."` with the 22 submodule names), alr_md is now 632,599 cells,
+97,532 registers, 30 macros and 107,032 µm², against 1,717,099 cells and
+102,468 registers in the whole-design run above, and alr_md_store is 338,041
+cells and 32,650 registers of it. Alone it misses 2,500 ps by 125 ps, on the
+path from the registered row select of a TU beat through the
+reconstruction's row multiplexer to `tqf_in_o`, whose output delay the unit
+run takes as 500 ps. With only the beat's first row registered and the row
+adder left in, the same run missed by 46 ps, so registering every select made
+the fan-out worse. The path is not mended yet. A run of alr_md alone on the
+design before the change was stopped after 20 minutes, so there is no figure
+of the unit alone from before. alr_fme now checks each command against
+window offsets of the CTU that it registers when the S2 token changes, which
+takes the window arithmetic off the worst path above without changing any
+cycle. The whole design was not synthesized again, so neither change is
+measured there.
 
 | Unit | Cells | Registers | Macros | Area |
 |---|---|---|---|---|
