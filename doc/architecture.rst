@@ -259,6 +259,11 @@ the share of the macro bits that the array uses.
      - 70%
      - 128
    * - alr_md
+     - Source pairs of the working store (64 × 20, 16)
+     - 1 fakeram_64x20
+     - 100%
+     - 16
+   * - alr_md
      - Coefficient banks (48 × 256, 6)
      - 1 fakeram7_64x256
      - 75%
@@ -293,15 +298,15 @@ Unit        Macros   Measured by
 =========== ======== =================================================
 alr_fetch   58       ``make synth SYN_TOP=alr_fetch``
 alr_tq      128      ``make synth`` (whole design)
-alr_md      14       ``make synth`` (whole design)
+alr_md      30       ``make synth SYN_TOP=alr_md``
 alr_lf      4        ``make synth`` (whole design)
 alr_rc      1        ``make synth`` (whole design)
 alr_intra   5        ``make synth SYN_TOP=alr_intra``
-Total       210
+Total       226
 =========== ======== =================================================
 
 The last ``make synth`` of the whole design counted 211 macros, with alr_fetch
-at 64 (16 RAMs of 144 words for ring A). The total of 210 adds up the units
+at 64 (16 RAMs of 144 words for ring A). The total of 226 adds up the units
 and has not been measured by a whole-design run.
 
 Registers
@@ -347,6 +352,31 @@ access pattern:
        whole rows at once. A register-file layout for this is described in
        the Known issues document (Area) but not built yet. The two chroma
        arrays hold 4,000 bits each.
+   * - Reconstruction of alr_md's working store (20,480 bits)
+     - In one cycle a beat of up to 32 samples is written (a prediction, or a
+       residual added to the stored prediction) while a transform pass reads
+       a beat, the intra neighbours read a row and a column, and the top half
+       may be copied out a row at a time. Single-port macros serve one of
+       these per cycle. Register files would need a RAM per reader, and
+       words of more than two samples for a macro of at least half use,
+       which the beats of 2-sample chroma AMP blocks can only write with a
+       write mask that the wrapper does not offer.
+   * - Luma copy of alr_md's source for the intra candidates (10,240 bits)
+     - The candidate SATD reads an 8×8 tile (640 bits) every cycle beside the
+       transform passes. Sixteen 2-sample RAMs give a tile in two cycles, and
+       RAMs that give it in one would be about a quarter used.
+   * - Candidate strips of alr_md_icand (2 × 8 rows × 320 bits)
+     - A prediction beat of up to four rows is written into one strip while
+       an 8×8 tile of the other is read in every cycle. A RAM per row would
+       hold two words.
+   * - Search results of the last three CTUs in alr_md (3 × 3,186 bits)
+     - The sequencer reads vectors, candidates and QPs of any CU of the CTU
+       in the same cycle as it decides, from fields all over the record.
+   * - Level FIFO of alr_md_tu (16 × 514 bits) and strip queue of
+       alr_md_coef (4 × 2,064 bits)
+     - alr_tq's level beats cannot be stalled and the inverse path and the
+       coefficient RAMs take them the cycle they leave the queue head, which
+       a RAM's read latency would delay.
 
 Memory
 ------

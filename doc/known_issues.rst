@@ -177,7 +177,13 @@ Targets and budgets
   the sequencer, and the estimate includes buffers at the ports.
 - Registers: 361,917 in the whole design against the aim of fewer than half
   of the 458,000 before the area work (``make synth``). alr_md alone is
-  1,717,099 of the 3,634,510 cells and 102,468 of the registers.
+  1,717,099 of the 3,634,510 cells and 102,468 of the registers in that run.
+  After this round's change of its working store, alr_md synthesized alone
+  (``make synth SYN_TOP=alr_md``) has 632,599 cells and 97,532 registers,
+  and misses 2,500 ps by 125 ps on the path from the TU beat's registered row
+  select through the reconstruction row multiplexer to ``tqf_in_o`` (README). The three syntax banks of alr_md_syn (12,575 registers) stay in
+  flops because each bank is just under the wrapper's 4,096 bits, although
+  the three together would fill register-file macros.
 - Full-size runs. ``make test-top-long_latency_1080p`` (1920×1080, rows paced
   as a 60 frames/s camera, read latency up to 150 cycles, 20% output
   backpressure) ran on the design at the start of this round (before the
@@ -237,8 +243,15 @@ Area
   would keep a window of three rows in flops and read one new row in five
   cycles. We estimate the stage at about 1,550 cycles against its budget of
   2,000, but this was not built or measured.
-- alr_md_store holds the source and reconstruction copies in flops with wide
-  gather multiplexers.
+- alr_md's working store keeps its reconstruction (20,480 bits) and a luma
+  copy of the source for the intra candidates (10,240 bits) in flops, for
+  the reasons in the Architecture document. Only the source copy that the
+  transform passes read is in RAMs. A register-file design of the
+  reconstruction with 4-sample words and one RAM set per reader would need
+  the write mask of the fakeregfile macros through alr_ram_1r1w.
+- alr_md's level FIFO (alr_md_tu), strip queue (alr_md_coef), candidate
+  strips (alr_md_icand) and search results (alr_md_sres) are flop arrays
+  over 4,096 bits, each read in the cycle it is needed.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------
