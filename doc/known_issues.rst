@@ -157,9 +157,11 @@ Targets and budgets
   figures, from the design before fractional refinement, SAO and rate
   control, are a longest slot of 3,143 in its first picture and 3,284, over
   3,200, in its second.
-- ``make ci`` was not run in a fresh clone after the changes to the run
-  described in the Verification document, because the shared machine stayed
-  at a load average of 30 to 45 on its 8 cores. Its length on 8 cores is
+- ``make ci`` was not measured in a fresh clone on a free machine after the
+  changes to the run described in the Verification document. The shared
+  machine stayed at a load average of 30 to 45 on its 8 cores for most of the
+  work, and the one run started when the load fell shared the cores with
+  other long runs again, so it gives no figure either. Its length on 8 cores is
   estimated at 28 minutes, just inside the half-hour aim, and at 34 minutes,
   over it, if every job needs 20% more CPU time than measured. This is an
   estimate, not a measurement. It schedules the jobs in the order make starts
@@ -175,11 +177,13 @@ Targets and budgets
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the
-  other 28. Seven top-level mutants recompiled the whole model because of the
-  locale key in the compiler cache, and M24 took 9 minutes 38 seconds, most
-  of it recompiling half of alr_ime's unit testbench. In that run edge_72x40, latency_64x256 and
-  refresh_pan_nv12_256x64 failed on the SAO observation issue and were not
-  yet listed, so the run failed. They had passed in an earlier run of the
+  other 28. Seven top-level mutants recompiled the whole model, four of them
+  because of the locale key in the compiler cache. The other three (M22,
+  M30, M33) started after the cache held the locale-keyed objects, so by
+  their build times they change a variable of the model. M24 took 9 minutes 38
+  seconds, most of it recompiling half of alr_ime's unit testbench. In that
+  run edge_72x40, latency_64x256 and refresh_pan_nv12_256x64 failed on the
+  SAO observation issue and were not yet listed, so the run failed. They had passed in an earlier run of the
   same design, and this list names them since.
 
 Area

@@ -799,14 +799,15 @@ shared machine against 9 minutes 38 seconds in the 50-minute run.
 A mutant that adds or removes a variable of the model, such as a changed loop
 bound or width, changes the header that every C++ file includes and so
 recompiles the whole testbench. M19 did so in alr_lf's unit testbench (7
-minutes of CPU time), and M22, M30 and M33 did so at the top level in the
-50-minute run, which is why the mutants start ahead of the top-level tests.
+minutes of CPU time), and by their build times M22, M30 and M33 did so at
+the top level in the 50-minute run. This is why the mutants start ahead of
+the top-level tests.
 
 ccache also keys on the locale variables. Python sets ``LC_CTYPE`` for the
 programs it starts when no locale is set, as under CI, so the builds that the
 mutant runner started missed every object of the main build. In the
-50-minute run seven of the twelve top-level mutants recompiled the whole
-model, about 5 minutes each. The Makefile sets ``LC_CTYPE`` for every job to
+50-minute run the first four top-level mutants recompiled the whole model
+for this reason, about 5 minutes each. The Makefile sets ``LC_CTYPE`` for every job to
 avoid this.
 
 Unit testbenches are compiled at ``-O1`` (``UNIT_OPT``) instead of
