@@ -192,6 +192,39 @@ NV12                             every cycle 1,916      1,944
 These figures come from the Verilator run with seed 1. The budget is 2,400
 cycles, and the testbench fails when a worst case exceeds it.
 
+With ``+fetch_cycles`` the simulation prints one line per CTU when S0 reports
+done, which shows where its cycles went. The counts start at the slot pulse.
+
+================ ==============================================================
+Field            Meaning
+================ ==============================================================
+``cycles``       Slot pulse to ``done``
+``alloc``        Cycle in which the window was allocated in both rings
+``issued``       Cycle in which the last read request left the sequencer
+``groups``       Column groups fetched for the window, and ``reuse`` 1 when
+                 the previous window's groups were kept
+``window_beats`` Read beats of window rows, and ``other_beats`` those of the
+                 source CTU, the above line, the motion field and ROI
+``wait_ringb``   Cycles in which the dispatcher holds a group that ring B's
+                 queue cannot take, and ``wait_ringa`` the same for ring A
+``wait_cr``      Cycles spent writing the Cr half of a source chroma row
+``wait_beat``    Cycles in which the unpacker has a job but no read beat
+``wait_job``     Cycles with no job in the queue before the last request
+``wait_port``    Cycles in which a read request waits for the AXI port stage
+``ringb_reads``  Reads of ring B (alr_fme) and ``ringa_reads`` of ring A
+                 (alr_ime) during the slot
+================ ==============================================================
+
+In refresh_pan_p010_200x96 the slots over 3,000 cycles are whole reloads of 14
+groups in CTU rows 1 and 2, where the predictor moves the window vertically
+from one CTU to the next, so no group is reused. Such a CTU reads 1,512 window
+beats and 205 others. That test's memory model follows 25% of the read beats
+with a gap of 0 to 6 cycles (``resp_delay_max`` 6), so the read channel
+delivers about one beat every 1.75 cycles and ``wait_beat`` reaches 1,255 to
+1,364 cycles. A whole reload then takes about 3,000 cycles whatever the unit
+does, which is over the 2,400-cycle budget. The budget assumes a read channel
+without gaps, as the unit testbench measures it.
+
 Unit testbench
 --------------
 

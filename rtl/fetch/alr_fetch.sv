@@ -465,6 +465,93 @@ module alr_fetch
       .src_lf_data_o       (src_lf_data_o)
   );
 
+  // Where the cycles of each CTU go, printed with +fetch_cycles
+`ifndef SYNTHESIS
+  logic [15:0] cycles_q;
+  logic [15:0] alloc_cycles_q;
+  logic [15:0] issue_end_q;
+  logic [15:0] wait_ringa_q;
+  logic [15:0] wait_ringb_q;
+  logic [15:0] wait_cr_q;
+  logic [15:0] wait_beat_q;
+  logic [15:0] wait_job_q;
+  logic [15:0] wait_port_q;
+  logic [15:0] window_beats_q;
+  logic [15:0] other_beats_q;
+  logic [15:0] ringb_reads_q;
+  logic [15:0] ringa_reads_q;
+  logic [ 5:0] new_groups_q;
+  logic        reused_q;
+  logic        busy_q;
+  logic        window_beat;
+
+  assign window_beat = (job_head.dest == DestRingLuma) || (job_head.dest == DestRingChroma);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i || done_o) begin
+      busy_q <= 1'b0;
+    end else if (slot_start_i && tokens_i[0].valid) begin
+      busy_q         <= 1'b1;
+      cycles_q       <= '0;
+      alloc_cycles_q <= '0;
+      issue_end_q    <= '0;
+      wait_ringa_q   <= '0;
+      wait_ringb_q   <= '0;
+      wait_cr_q      <= '0;
+      wait_beat_q    <= '0;
+      wait_job_q     <= '0;
+      wait_port_q    <= '0;
+      window_beats_q <= '0;
+      other_beats_q  <= '0;
+      ringb_reads_q  <= '0;
+      ringa_reads_q  <= '0;
+    end else if (busy_q) begin
+      cycles_q <= cycles_q + 1'b1;
+      if (alloc_valid) begin
+        alloc_cycles_q <= cycles_q;
+        new_groups_q   <= alloc_count;
+        reused_q       <= u_seq.reuse;
+      end
+      if (u_seq.phase_q == u_seq.PhEnd && issue_end_q == '0) begin
+        issue_end_q <= cycles_q;
+      end
+      if (u_dispatch.valid_q && !unit_ready) begin
+        if (u_dispatch.cr_pending_q) begin
+          wait_cr_q <= wait_cr_q + 1'b1;
+        end else if (u_dispatch.to_ring_b && !ringb_wr_ready) begin
+          wait_ringb_q <= wait_ringb_q + 1'b1;
+        end else begin
+          wait_ringa_q <= wait_ringa_q + 1'b1;
+        end
+      end else if (!unit_valid && job_pop_valid) begin
+        wait_beat_q <= wait_beat_q + 1'b1;
+      end else if (!job_pop_valid && (u_seq.state_q != u_seq.SWait)) begin
+        wait_job_q <= wait_job_q + 1'b1;
+      end
+      if (rd_req_valid && !rd_req_ready) begin
+        wait_port_q <= wait_port_q + 1'b1;
+      end
+      if (beat_valid && beat_ready) begin
+        if (window_beat) begin
+          window_beats_q <= window_beats_q + 1'b1;
+        end else begin
+          other_beats_q <= other_beats_q + 1'b1;
+        end
+      end
+      ringb_reads_q <= ringb_reads_q + 16'(ringb_rd_valid_i);
+      ringa_reads_q <= ringa_reads_q + 16'(ringa_rd_valid_i);
+    end
+    if (done_o && busy_q && $test$plusargs("fetch_cycles")) begin
+      $write("fetch_cycles ctu %0d cycles %0d alloc %0d issued %0d groups %0d reuse %0d",
+             u_seq.token_q.ctu_idx, cycles_q, alloc_cycles_q, issue_end_q, new_groups_q, reused_q);
+      $write(" window_beats %0d other_beats %0d wait_ringb %0d wait_ringa %0d wait_cr %0d",
+             window_beats_q, other_beats_q, wait_ringb_q, wait_ringa_q, wait_cr_q);
+      $display(" wait_beat %0d wait_job %0d wait_port %0d ringb_reads %0d ringa_reads %0d",
+               wait_beat_q, wait_job_q, wait_port_q, ringb_reads_q, ringa_reads_q);
+    end
+  end
+`endif
+
   `ALR_ASSERT_KNOWN(done_known, done_o)
   `ALR_ASSERT(
       ring_a_read_in_window,
