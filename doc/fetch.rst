@@ -220,9 +220,9 @@ groups in CTU rows 1 and 2, where the predictor moves the window vertically
 from one CTU to the next, so no group is reused. Such a CTU reads 1,512 window
 beats and 205 others. That test's memory model follows 25% of the read beats
 with a gap of 0 to 6 cycles (``resp_delay_max`` 6), so the read channel
-delivers about one beat every 1.75 cycles and ``wait_beat`` reaches 1,255 to
-1,364 cycles. A whole reload then takes about 3,000 cycles whatever the unit
-does, which is over the 2,400-cycle budget. The budget assumes a read channel
+delivers about one beat every 1.75 cycles and ``wait_beat`` reaches 1,273 to
+1,369 cycles in the slots over 3,000. A whole reload then takes about 3,000
+cycles whatever the unit does, which is over the 2,400-cycle budget. The budget assumes a read channel
 without gaps, as the unit testbench measures it.
 
 Unit testbench

@@ -39,17 +39,6 @@ Failing tests
        times its budget and the buffer reaches 134% of a frame. The model
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
-   * - top-refresh_pan_p010_200x96
-     - MAX_SLOT 3,354 against 3,200, set by S0. A monitor of the stages'
-       done pulses, which is not in the repository, showed alr_fetch reporting
-       done last in every slot over 3,000 cycles (up to 3,354, CTUs of rows 1
-       and 2) while S1 ended at 2,215 and S2 by 2,148, against S0's budget of
-       2,400. The cause inside alr_fetch is not found. One candidate, not
-       checked, is the fill of ring B waiting behind alr_fme's reads, which
-       always win, since the unit testbench's ring B reader moves at random
-       and never holds one column for long. The figure is the same with ring
-       A in 5 slot banks. Stream, trace, decode and the refresh recovery
-       check equal the model.
    * - mutant-M16
      - Survives main_nv12_64x64, random_6 (248×24) and bottom_96x48 (16-line
        last CTU row) with every check as on the unchanged design, although
@@ -113,6 +102,23 @@ Targets and budgets
   0.4% to 3.4% in SATD and then spreads as a merge candidate), one comes
   from residual that the bin guard dropped in the I picture, and two from
   CUs at cycle guard levels 5 and 6. pan_whole_128x64 gives 24 of 24.
+- S0 takes up to 3,118 cycles against its budget of 2,400 in
+  ``make test-top-refresh_pan_p010_200x96`` (``+fetch_cycles``, see the
+  alr_fetch page), and that test's MAX_SLOT is 3,119 against 3,200. Its slow
+  slots are whole window reloads in CTU rows 1 and 2, where the window moves
+  vertically from one CTU to the next and no group is reused. The test's
+  memory model leaves a gap of 0 to 6 cycles after 25% of the read beats, so
+  the 1,717 beats of such a CTU alone take about 3,000 cycles. The 2,400-cycle
+  budget holds only for a read channel without gaps (1,951 at most in
+  ``make test-unit-fetch``). A window that moves by a few rows is fetched
+  whole, because reuse keeps column groups only. With 4-entry write queues in
+  ring B, alr_fme's reads had added up to 323 cycles to these slots and
+  MAX_SLOT was 3,354. The queues now hold 16 entries, which adds 12 entries of
+  93 bits to each of ring B's 8 slot banks (8,928 flops). The margin left in
+  this test is 81 cycles, so a test with more read gaps or more whole reloads
+  can still exceed 3,200. Synthesis of alr_fetch and the ring proofs of the
+  Formal proofs page were not run again after this change, so the register
+  figure of alr_fetch in the Architecture document predates it.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are

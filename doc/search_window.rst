@@ -256,11 +256,14 @@ The slots are spread over slot banks (``slot mod 5`` in ring A, ``slot mod
 8`` in ring B) and 4 row banks (``row mod 4``) of single-port RAM, with 80-bit
 words of 8 samples. A ring A read uses all 5 slot banks of one row bank and a
 ring B read 4 (luma) or 7 (chroma) slot banks of all four row banks. The
-reader always wins. Each slot bank has its own 4-entry write queue, which
-writes its oldest entry in any cycle when the reader leaves that bank alone.
-Consecutive groups of a row go to different slot banks, so even a reader that
-reads every cycle only delays the fill a little (see the budget in the
-alr_fetch page). In ring A a write also goes through while the reader uses
+reader always wins. Each slot bank has its own write queue (4 entries in
+ring A, 16 in ring B), which writes its oldest entry in any cycle when the
+reader leaves that bank alone. Consecutive groups of a row go to different
+slot banks, so even a reader that reads every cycle only delays the fill a
+little (see the budget in the alr_fetch page). Ring B's queues are deeper
+because alr_fme refines one PU at a time and can hold the same four to seven
+slot banks for hundreds of cycles. With 4 entries the fill then stopped on the
+first group for such a bank, for up to 323 cycles of a slot. In ring A a write also goes through while the reader uses
 the other RAM of its slot bank (Architecture, RAM macros).
 
 A request addresses the oldest unreleased window, also in the cycle in which

@@ -19,6 +19,11 @@ package alr_fetch_pkg;
   localparam int unsigned RowBanks = 4;
   localparam int unsigned MaxWindows = 4;
 
+  // Write queue entries per slot bank. Ring B's are deeper because alr_fme's
+  // reads hold four to seven of its eight slot banks for long runs.
+  localparam int unsigned RingAQueueDepth = 4;
+  localparam int unsigned RingBQueueDepth = 16;
+
   // Column groups are signed because windows reach 64 samples past the edges
   localparam int unsigned GroupW = 10;
 

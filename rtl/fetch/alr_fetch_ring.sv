@@ -10,10 +10,11 @@ module alr_fetch_ring
   import alr_pkg::*;
   import alr_fetch_pkg::*;
 #(
-    parameter int unsigned Slots     = RingASlots,
-    parameter bit          RingB     = 1'b0,
-    parameter int unsigned SlotBanks = RingB ? RingBSlotBanks : RingASlotBanks,
-    parameter int unsigned OutW      = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t)
+    parameter int unsigned Slots      = RingASlots,
+    parameter bit          RingB      = 1'b0,
+    parameter int unsigned SlotBanks  = RingB ? RingBSlotBanks : RingASlotBanks,
+    parameter int unsigned OutW       = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t),
+    parameter int unsigned QueueDepth = RingB ? RingBQueueDepth : RingAQueueDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -176,16 +177,16 @@ module alr_fetch_ring
   assign newest_base_o = desc_q[DescW'(head_q+count_q[DescW-1:0]-1'b1)].base;
 
   // One write queue per slot bank, so a write waits only for its own bank
-  logic     [SlotBanks-1:0]      q_valid;
-  logic     [SlotBanks-1:0]      q_ready;
-  logic     [SlotBanks-1:0]      q_pop;
-  ring_wr_t [SlotBanks-1:0]      q_head;
-  logic     [SlotBanks-1:0][2:0] q_count;
+  logic     [SlotBanks-1:0]                           q_valid;
+  logic     [SlotBanks-1:0]                           q_ready;
+  logic     [SlotBanks-1:0]                           q_pop;
+  ring_wr_t [SlotBanks-1:0]                           q_head;
+  logic     [SlotBanks-1:0][$clog2(QueueDepth+1)-1:0] q_count;
 
   for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_queue
     alr_fifo #(
         .Width($bits(ring_wr_t)),
-        .Depth(4)
+        .Depth(QueueDepth)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

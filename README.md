@@ -91,7 +91,8 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,262 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,354 in refresh_pan_p010_200x96 (missed), at most 2,559 in every other test | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | at most 2,559 in every test but refresh_pan_p010_200x96, design before the ring B write queues were deepened | `make test` |
+| Longest slot of refresh_pan_p010_200x96 (MAX_SLOT) | 3,200 | 3,119 | `make test-top-refresh_pan_p010_200x96` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,910 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, first picture (partial last row 53,068), design before this round's S2 changes | 217,600 | 77,500, run stopped in the second picture | `make test-top-long_latency_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
