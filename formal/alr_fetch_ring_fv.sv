@@ -135,17 +135,21 @@ module alr_fetch_ring_fv
     return found;
   endfunction
 
+  localparam int unsigned QueueDepth = RingB ? RingBQueueDepth : RingAQueueDepth;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+
   for (genvar sb = 0; sb < SlotBanks; sb++) begin : g_queue_check
     always_comb begin
       if (rst_ni) begin
-        assert (u_dut.g_queue[sb].u_queue.count_q <= 3'd4);
+        assert (u_dut.g_queue[sb].u_queue.count_q <= QueueCountW'(QueueDepth));
         assert (u_dut.g_queue[sb].u_queue.wr_ptr_q ==
-                2'(u_dut.g_queue[sb].u_queue.rd_ptr_q + u_dut.g_queue[sb].u_queue.count_q));
-        for (int i = 0; i < 4; i++) begin
+                QueuePtrW'(u_dut.g_queue[sb].u_queue.rd_ptr_q + u_dut.g_queue[sb].u_queue.count_q));
+        for (int i = 0; i < QueueDepth; i++) begin
           ring_wr_t entry;
           entry = ring_wr_t'(u_dut.g_queue[sb].u_queue.mem_q[
-              2'(u_dut.g_queue[sb].u_queue.rd_ptr_q + 2'(i))]);
-          if (3'(i) < u_dut.g_queue[sb].u_queue.count_q) begin
+              QueuePtrW'(u_dut.g_queue[sb].u_queue.rd_ptr_q + QueuePtrW'(i))]);
+          if (QueueCountW'(i) < u_dut.g_queue[sb].u_queue.count_q) begin
             assert (bank_slot(SlotW'(sb), entry.slot) && (entry.slot < SlotW'(Slots)));
             assert (u_dut.u_ring_sva.fill_run[entry.slot[$clog2(Slots)-1:0]]);
           end
