@@ -67,6 +67,10 @@ seconds (evict_b), above the 300-second limit of ``make formal``. The evict_b
 proof of the earlier ring had not finished after 8 minutes on the same
 machine at the same time, so the time comes from the load, but on a busy
 machine ``FORMAL_TIME_LIMIT`` must be raised or those proofs fail on time.
+When ring B's write queues grew from 4 to 16 entries, the induction support
+of the ring harness was sized from the queue depth, and evict_a and evict_b
+were run again by themselves with the same tasks. Both passed, evict_b in
+about 230 seconds on a loaded machine.
 
 .. list-table::
    :header-rows: 1

@@ -116,9 +116,9 @@ Targets and budgets
   MAX_SLOT was 3,354. The queues now hold 16 entries, which adds 12 entries of
   93 bits to each of ring B's 8 slot banks (8,928 flops). The margin left in
   this test is 81 cycles, so a test with more read gaps or more whole reloads
-  can still exceed 3,200. Synthesis of alr_fetch and the ring proofs of the
-  Formal proofs page were not run again after this change, so the register
-  figure of alr_fetch in the Architecture document predates it.
+  can still exceed 3,200. Synthesis of alr_fetch was not run again after
+  this change, so the register figure of alr_fetch in the Architecture
+  document predates it.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
