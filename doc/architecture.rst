@@ -293,21 +293,19 @@ the share of the macro bits that the array uses.
 Per unit this gives the counts below. No other unit uses the wrappers with
 macros.
 
-=========== ======== =================================================
-Unit        Macros   Measured by
-=========== ======== =================================================
-alr_fetch   58       ``make synth SYN_TOP=alr_fetch``
-alr_tq      128      ``make synth`` (whole design)
-alr_md      30       ``make synth SYN_TOP=alr_md``
-alr_lf      4        ``make synth`` (whole design)
-alr_rc      1        ``make synth`` (whole design)
-alr_intra   5        ``make synth SYN_TOP=alr_intra``
+=========== ========
+Unit        Macros
+=========== ========
+alr_fetch   58
+alr_tq      128
+alr_md      30
+alr_lf      4
+alr_rc      1
+alr_intra   5
 Total       226
-=========== ======== =================================================
+=========== ========
 
-The last ``make synth`` of the whole design counted 211 macros, with alr_fetch
-at 64 (16 RAMs of 144 words for ring A). The total of 226 adds up the units
-and has not been measured by a whole-design run.
+The whole-design ``make synth`` counts these 226 macros.
 
 Registers
 ~~~~~~~~~
@@ -318,10 +316,11 @@ SYN_TOP=alr_ime``) the reference array takes 10,560, about a third, followed by
 the SAD tree's pipeline (7,809), the best cost and point of every PU with the
 point costs (7,725), the decision (2,847), the sampled source (2,560 bits,
 four samples of every 4×4 block) and the output record (1,272). In alr_fetch
-(19,978 registers alone, ``make synth SYN_TOP=alr_fetch``) the largest arrays
+(19,978 registers alone, ``make synth SYN_TOP=alr_fetch``, before ring B's write
+queues went from 4 to 16 entries, which gives 28,666) the largest arrays
 are the line of predictor vectors (4,080 bits, see above), the ring write
-queues (4 entries of up to 93 bits per slot bank, 1,860 bits for ring A and
-2,880 for ring B), the four above lines of the source banks (2,600 bits), the
+queues (up to 93 bits an entry, 4 entries per slot bank of ring A, 1,860
+bits, and 16 per slot bank of ring B, 11,904 bits), the four above lines of the source banks (2,600 bits), the
 job queue (1,056 bits) and the two ROI lines (1,024 bits). Each is below
 4,096 bits and would fill less than half of the macros it needs, so it stays
 in flops as the wrapper rule has it.

@@ -164,32 +164,32 @@ Targets and budgets
   which the bin guard does not count. The densest CTU of
   ``make test-top-bins_noise_p010_64x64`` coded 3,426 bits in 1,642 cycles,
   but no bound is derived.
-- The whole design meets 2,500 ps at the slow corner with 10 ps to spare by
-  synthesis's own layout estimate (``make synth``), on the design before
-  this round's alr_md, alr_cabac, alr_rc and refresh changes (README). The
-  whole design was not synthesized again after they were merged. Synthesized
-  alone, alr_intra_rough_decide meets by 371 ps, alr_fetch_pmv by 437 ps and
-  alr_ime_best by 724 ps with refresh in. alr_intra with its single rough
-  search engine meets by 26 ps (``make synth SYN_TOP=alr_intra``), with the
-  worst path inside the prediction engine's generator, and
-  alr_intra_rough alone meets by 7 ps (``make synth
-  SYN_TOP=alr_intra_rough``, from the pass's PU size to a planar product).
-  Synthesis estimates that both would have about 1 ns to spare if built for
-  speed, so the small margins come from its area recovery.
-  alr_md synthesized alone after the
-  split of its sequencer (``make synth SYN_TOP=alr_md``) misses 2,500 ps by
-  4 ps. Its latest path runs from alr_md_tu's job register
-  (``u_tu.gen_job_q``) to the transform input port (``tqf_in_o``), outside
-  the sequencer, and the estimate includes buffers at the ports.
-- Registers: 361,917 in the whole design against the aim of fewer than half
-  of the 458,000 before the area work (``make synth``). alr_md alone is
-  1,717,099 of the 3,634,510 cells and 102,468 of the registers in that run.
-  After this round's change of its working store, alr_md synthesized alone
-  (``make synth SYN_TOP=alr_md``) has 632,599 cells and 97,532 registers,
-  and misses 2,500 ps by 125 ps on the path from the TU beat's registered row
-  select through the reconstruction row multiplexer to ``tqf_in_o`` (README). The three syntax banks of alr_md_syn (12,575 registers) stay in
-  flops because each bank is just under the wrapper's 4,096 bits, although
-  the three together would fill register-file macros.
+- The whole design misses 2,500 ps at the slow corner by 150 ps by
+  synthesis's own layout estimate (``make synth``, README). The latest path
+  is inside alr_tq's distortion statistics, from the squared errors of a
+  beat (``u_stats_long.square_q``) through the sum of eight 32-bit squares
+  into ``group_q``, one pipeline stage. The block did not change, and the
+  previous whole-design run met the clock with 10 ps to spare on a path from
+  alr_md's sequencer into alr_fme. This was the second attempt at the clock
+  with the area work in, and it is not mended. Splitting the eight-square sum
+  over two stages adds a cycle to every transform job's statistics, which
+  alr_md waits for, so the cycle guard's charges would have to be measured
+  again. Synthesized alone, alr_md misses by 125 ps on the path from its
+  working store's row multiplexer to ``tqf_in_o`` (``make synth
+  SYN_TOP=alr_md``, with the unit's output delay taken as 500 ps). Whether
+  that path also misses in the whole design is not known, because the
+  whole-design run reports only its latest path. The units alone meet by
+  small margins that synthesis leaves after its area recovery (alr_intra
+  26 ps, alr_intra_rough 7 ps, alr_ime 17 ps, alr_fetch 1 ps, alr_lf 98 ps).
+- Registers: 331,718 in the whole design against the aim of fewer than half
+  of the 458,000 before the area work, 229,000 (``make synth``). This was the
+  second attempt at the figure. The largest holders are alr_md (92,774),
+  alr_tq (52,502), alr_fme (43,587), alr_lf (43,063), alr_intra (35,899) and
+  alr_ime (32,541). The whole-design run predates the deeper write queues of
+  ring B (8,928 more flops in alr_fetch). The three syntax banks of
+  alr_md_syn (12,575 registers) stay in flops because each bank is just under
+  the wrapper's 4,096 bits, although the three together would fill
+  register-file macros.
 - Full-size runs. ``make test-top-long_latency_1080p`` (1920×1080, rows paced
   as a 60 frames/s camera, read latency up to 150 cycles, 20% output
   backpressure) ran on the design at the start of this round (before the

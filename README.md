@@ -104,93 +104,48 @@ otherwise. Misses are explained in the Known issues document.
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
 | Mutants killed (four shown equivalent, one waived) | 30 | 23, with M06, M20, M30 and M33 shown equivalent (equivalence script of `tools/`) and M27 waived; M16 and M23 survive | `make mutants` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | met, 10 ps to spare | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 361,917 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 150 ps in alr_tq's distortion statistics (met by 10 ps in the previous run) | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed), before ring B's deeper write queues (8,842 more in alr_fetch alone) | `make synth` |
 | `make ci` in a fresh clone on 8 cores, estimated from parts measured on the loaded shared machine (not run) | 30 min | about 28 min, 34 min with 20% more CPU time than measured (50 min 16 s before the changes to the run) | `.ci/run`, parts from `make test-units` and `make mutants` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
-cells with the RAM macros as library cells, with each unit kept as a module)
-gives the figures below. Area is in µm² and includes the macros. The worst
-path runs from alr_md's sequencer state (`u_md/u_seq.state_q`) to alr_fme's
-issue decode register (`u_fme/u_issue.dec_q`) and meets the 2,500 ps clock
-with 10 ps to spare, by synthesis's own layout estimate. The run took 30
-minutes on two threads and 11.9 GB of memory. It was made on the design
-with this round's storage and timing changes of alr_tq but before the
-changes to alr_md, alr_cabac, alr_rc and the refresh units were merged.
-Synthesized alone at the slow corner (`make synth SYN_TOP=NAME`), the
-changed blocks meet 2,500 ps by 0 ps (alr_cabac), 6 ps (alr_md_fguard), 13
-ps (alr_md_guard), 18 ps (alr_mrg) and 46 ps (alr_rc). alr_lf synthesized
-alone (`make synth SYN_TOP=alr_lf`) gives 257,487 cells, 43,087 registers and
-4 macros and meets 2,500 ps by 98 ps, the same figures before and after its
-split into smaller modules. Its work array is still in flops (Known issues,
-Area).
+cells with the RAM macros as library cells, each unit kept as a module)
+gives the figures below. Area is in µm² and includes the macros. The run took
+14 minutes on four threads. It misses the 2,500 ps clock by 150 ps, by
+synthesis's own layout estimate, on a path inside alr_tq's distortion
+statistics, from the squared errors (`u_tq/u_stats_long.square_q`) through
+the sum of eight squares to `group_q`. That block did not change since the
+previous whole-design run, which met the clock with 10 ps to spare on
+another path, so synthesis now spends the time differently there. The path is not mended (Known issues). The run was
+made before the write queues of ring B in alr_fetch were deepened to 16
+entries. Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
+alr_fetch has 127,627 cells, 28,666 registers and 58 macros and meets the
+clock by 10 ps, against 95,179 cells and 19,824 registers in the table.
 
-The rough intra search now runs one engine for every PU size and keeps its
-source CTU in five register-file macros. Synthesized alone with `make synth
-SYN_TOP=alr_intra`, alr_intra had 537,053 cells, 56,965 registers and an area
-of 72,833 with four engines, and has 344,721 cells, 36,038 registers and an
-area of 47,879 (macros included) after the change. It meets 2,500 ps by 26 ps
-(6 ps before). The alr_intra row of the table below is still the one from the
-whole-design run.
-After the split of
-its sequencer, alr_md alone has 1,630,131 cells and 107,280 registers and
-misses 2,500 ps by 4 ps, on a path from alr_md_tu to its transform input
-port (`make synth SYN_TOP=alr_md`, 53 minutes on two threads).
-
-alr_md's working store was changed after that run: the source for the
-transform passes moved into 16 fakeram_64x20 macros, and the reconstruction's
-scatter, residual add and neighbour column were rebuilt in flops. Synthesized
-alone with its submodules kept as modules (`make synth SYN_TOP=alr_md
-SYN_KEEP="..."` with the 22 submodule names), alr_md is now 632,599 cells,
-97,532 registers, 30 macros and 107,032 µm², against 1,717,099 cells and
-102,468 registers in the whole-design run above, and alr_md_store is 338,041
-cells and 32,650 registers of it. Alone it misses 2,500 ps by 125 ps, on the
-path from the registered row select of a TU beat through the
-reconstruction's row multiplexer to `tqf_in_o`, whose output delay the unit
-run takes as 500 ps. With only the beat's first row registered and the row
-adder left in, the same run missed by 46 ps, so registering every select made
-the fan-out worse. The path is not mended yet. A run of alr_md alone on the
-design before the change was stopped after 20 minutes, so there is no figure
-of the unit alone from before. alr_fme now checks each command against
-window offsets of the CTU that it registers when the S2 token changes, which
-takes the window arithmetic off the worst path above without changing any
-cycle. The whole design was not synthesized again, so neither change is
-measured there.
-
-| Unit | Cells | Registers | Macros | Area |
-|---|---|---|---|---|
-| alr_ctl | 7,415 | 1,829 | 0 | 1,218 |
-| alr_fetch | 99,544 | 20,720 | 64 | 95,420 |
-| alr_ime | 123,978 | 32,534 | 0 | 19,724 |
-| alr_intra | 530,620 | 56,271 | 0 | 72,355 |
-| alr_rc | 16,318 | 2,781 | 1 | 5,661 |
-| alr_fme | 318,070 | 43,516 | 0 | 45,350 |
-| alr_mrg | 2,807 | 513 | 0 | 390 |
-| alr_tq | 533,449 | 52,488 | 128 | 86,701 |
-| alr_md | 1,717,099 | 102,468 | 14 | 241,033 |
-| alr_lf | 255,475 | 43,063 | 4 | 48,080 |
-| alr_cabac | 29,403 | 5,732 | 0 | 4,261 |
-| Top level | 332 | 2 | 0 | 52 |
-| Whole design | 3,634,510 | 361,917 | 211 | 620,245 |
-
-alr_fetch and alr_ime were also synthesized alone at the slow corner (`make
-synth SYN_TOP=alr_fetch` and `SYN_TOP=alr_ime`), before and after ring A of
-alr_fetch moved to 5 slot banks of two RAMs each (Architecture document, RAM
-macros). alr_ime's RTL did not change, and its figures are the
-same in both runs. Slack is by synthesis's own layout estimate. Synthesis
-spends spare time on area, so a slack of a few picoseconds is what it leaves
-on a block that is not short of time: its own guess for a build for speed is
-about 1,070 ps to spare in alr_fetch and 1,390 ps in alr_ime. The latest path
-of alr_fetch runs from the window origin in the sequencer to ring B's used
-count, through the allocation, in both runs. The whole-design table above
-predates the ring A change.
-
-| Unit alone | Cells | Registers | Macros | Area | Slack at 2,500 ps |
+| Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_fetch, before | 101,279 | 20,956 | 64 | 95,705 | 31 ps |
-| alr_fetch, after | 98,508 | 19,978 | 58 | 86,943 | 1 ps |
-| alr_ime, before | 125,517 | 33,256 | 0 | 20,187 | 17 ps |
-| alr_ime, after | 125,517 | 33,256 | 0 | 20,187 | 17 ps |
+| alr_ctl | 7,539 | 1,848 | 0 | 1,235 | 7,415, 1,829 |
+| alr_fetch | 95,179 | 19,824 | 58 | 86,644 | 99,544, 20,720 |
+| alr_ime | 124,492 | 32,541 | 0 | 19,763 | 123,978, 32,534 |
+| alr_intra | 315,654 | 35,899 | 5 | 44,636 | 530,620, 56,271 |
+| alr_rc | 19,662 | 3,372 | 1 | 6,141 | 16,318, 2,781 |
+| alr_fme | 317,992 | 43,587 | 0 | 45,437 | 318,070, 43,516 |
+| alr_mrg | 2,914 | 526 | 0 | 395 | 2,807, 513 |
+| alr_tq | 530,601 | 52,502 | 128 | 86,583 | 533,449, 52,488 |
+| alr_md | 641,136 | 92,774 | 30 | 107,368 | 1,717,099, 102,468 |
+| alr_lf | 254,804 | 43,063 | 4 | 48,154 | 255,475, 43,063 |
+| alr_cabac | 30,219 | 5,780 | 0 | 4,339 | 29,403, 5,732 |
+| Top level | 463 | 2 | 0 | 70 | 332, 2 |
+| Whole design | 2,340,655 | 331,718 | 226 | 450,764 | 3,634,510, 361,917 |
+
+The previous run was made before the rate control, intra refresh and cycle
+guard changes were merged, and before the rough intra search went to one
+engine, alr_md's transform source moved into RAM macros and ring A of
+alr_fetch went to 5 slot banks. Synthesized alone, the units meet the clock by small margins
+that synthesis leaves after its area recovery (alr_intra 26 ps, alr_lf 98
+ps, alr_ime 17 ps, alr_fetch 10 ps), except alr_md, which misses by 125 ps
+alone on the path from its working store's row multiplexer to the transform
+input `tqf_in_o`, whose output delay the unit run takes as 500 ps.
 
 ## Building and testing
 
