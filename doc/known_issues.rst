@@ -27,6 +27,25 @@ Failing tests
        times its budget and the buffer reaches 134% of a frame. The model
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
+   * - top-random_6
+     - The assertion ``fme_place_settled`` of alr_fme's command issue fires
+       at cycle 92,577: the CTU place that alr_fme registered (window origin,
+       CTU position, refresh limit) differs from the current S2 token and
+       search result while a command is offered or running, which the
+       Interpolation document's rule forbids. The rule and the assertion came
+       with the registered window offsets of alr_fme, made to shorten the
+       sequencer-to-alr_fme path. Stream, trace and decode equal the model
+       and MAX_SLOT is 2,484, so no wrong decision was seen, but the cause is
+       not analysed and a command decoded against another CTU's window would
+       be wrong.
+   * - top-roi_nv12_96x64
+     - The assertion ``icand_choice_registered`` of alr_md's intra candidate
+       block fires at cycle 98,385: the best candidate changes while the
+       block holds done, and the kept prediction follows the choice a cycle
+       late since the working store rework. Stream, trace and decode equal
+       the model, so the copied prediction was the chosen one in this run,
+       but the cause (a cost input that moves after done, perhaps the QP of
+       the next quantization group with AQ and ROI on) is not analysed.
    * - mutant-M16
      - Survives main_nv12_64x64, random_6, bottom_96x48 and
        tmvp_halves_96x64 (two motion-field rows per CTU that differ, run

@@ -91,22 +91,21 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,219 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | at most 2,559 in every test but refresh_pan_p010_200x96, design before the ring B write queues were deepened | `make test` |
-| Longest slot of refresh_pan_p010_200x96 (MAX_SLOT) | 3,200 | 3,119 | `make test-top-refresh_pan_p010_200x96` |
-| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,910 | `make test-top-latency_64x256` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96, at most 2,559 in every other test | `make test` |
+| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, first picture (partial last row 53,068), design before this round's S2 changes | 217,600 | 77,500, run stopped in the second picture | `make test-top-long_latency_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target | all 49 | 34 of the 46 of the last full run; tmvp_halves_96x64, random_138 and random_153 pass alone under the event simulator | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 49 | 45 | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
 | Mutants killed (four shown equivalent, one waived) | 30 | 23, with M06, M20, M30 and M33 shown equivalent (equivalence script of `tools/`) and M27 waived; M16 and M23 survive | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 150 ps in alr_tq's distortion statistics (met by 10 ps in the previous run) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed), before ring B's deeper write queues (8,842 more in alr_fetch alone) | `make synth` |
-| `make ci` in a fresh clone on 8 cores, estimated from parts measured on the loaded shared machine (not run) | 30 min | about 28 min, 34 min with 20% more CPU time than measured (50 min 16 s before the changes to the run) | `.ci/run`, parts from `make test-units` and `make mutants` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 32 min 22 s (missed), with two full-size simulations on two of the cores | `.ci/run` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
