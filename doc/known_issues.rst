@@ -209,19 +209,29 @@ Targets and budgets
   alr_md_syn (12,575 registers) stay in flops because each bank is just under
   the wrapper's 4,096 bits, although the three together would fill
   register-file macros.
-- Full-size runs. ``make test-top-long_latency_1080p`` (1920×1080, rows paced
-  as a 60 frames/s camera, read latency up to 150 cycles, 20% output
-  backpressure) ran on the design at the start of this round (before the
-  seven-level cycle guard and the other changes above were merged) through
-  its first picture. Every one of the 34 rows left within (60 + 8) × 3,200 =
-  217,600 cycles of its row-ready pulse, the worst was row 24 with 77,500
-  cycles, the partial last row took 53,068, and the longest slot seen was
-  2,790. The run was stopped in its second picture after rows 0 to 17 (up
-  to 137,905 cycles, longest slot 2,900), so the test's own verdict is not
-  available. long_throughput_1080p was not run on this design. Its last
-  figures, from the design before fractional refinement, SAO and rate
-  control, are a longest slot of 3,143 in its first picture and 3,284, over
-  3,200, in its second.
+- Full-size runs. Both ran outside CI on the design before the alr_mrg
+  range check, the rough intra search's single engine, alr_md's working
+  store in RAM and ring B's deeper write queues, and neither was run again
+  after them. ``make test-top-long_latency_1080p`` (1920×1080, rows paced as
+  a 60 frames/s camera, read latency up to 150 cycles, 20% output
+  backpressure) finished its first picture with every one of the 34 rows
+  within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse: the worst
+  was row 24 with 76,462 cycles, the partial last row took 53,090, and the
+  longest slot was 2,358. Rows 0 to 17 of the second picture took up to
+  137,427 cycles (longest slot 2,507), because that picture cannot start
+  before the first has drained. The run was stopped there, so the test's own
+  verdict is not available. ``make test-top-long_throughput_1080p`` (noise
+  at QP 4, two pictures, every row ready) ran to its end with a longest slot
+  of 2,554 against 3,200, but it fails three checks. The stream differs from
+  the model from byte 3,325 of the first slice segment of the P picture
+  (about CTU 16 of row 0), and ffmpeg's decode of the design's own stream
+  differs from the reconstruction in memory in that picture in 700 bytes,
+  the first at luma x 518, y 31, the bottom line of that CTU. The design's
+  reconstruction therefore drifts from its stream there. Its trace also
+  differs at its first SAO line, which is the testbench corruption that the
+  alr_mrg range check has since removed. The cause of the drift is not
+  found, and whether the changes since remove it is not known. No test under
+  256 samples wide shows it.
 - ``make ci`` was not measured in a fresh clone on a free machine after the
   changes to the run described in the Verification document. The shared
   machine stayed at a load average of 30 to 45 on its 8 cores for most of the
