@@ -232,23 +232,16 @@ Targets and budgets
   alr_mrg range check has since removed. The cause of the drift is not
   found, and whether the changes since remove it is not known. No test under
   256 samples wide shows it.
-- ``make ci`` was not measured in a fresh clone on a free machine after the
-  changes to the run described in the Verification document. The shared
-  machine stayed at a load average of 30 to 45 on its 8 cores for most of the
-  work, and the one run started when the load fell shared the cores with
-  other long runs again, so it gives no figure either. Its length on 8 cores is
-  estimated at 28 minutes, just inside the half-hour aim, and at 34 minutes,
-  over it, if every job needs 20% more CPU time than measured. This is an
-  estimate, not a measurement. It schedules the jobs in the order make starts
-  them, with the CPU time of each build and mutant as measured on the loaded
-  machine with two jobs (``make test-units``, ``make mutants`` with
-  ``MUTANT_IDS`` set to M24, M31, and M02, M09, M11 and M19) and the length
-  of each top-level test in the last full run, on the design of that run.
-  Mutants not measured are taken to recompile one file, except M06, M19, M20,
-  M22, M30 and M33, which are taken to recompile their whole testbench. The
-  CPU time of all jobs adds up to about 225 minutes, so the run cannot be
-  shorter than 28 minutes on 8 cores, and further cuts must lower the CPU
-  time rather than the order.
+- ``make ci`` took 32 minutes 22 seconds in a fresh clone on 8 cores with
+  an empty compiler cache (``.ci/run`` with an empty HOME), against the
+  half-hour aim. Two full-size simulations used two of the cores during the
+  run. The 122 jobs took 185 minutes of CPU time in all, so on 8 free cores
+  the run cannot be much shorter than 24 minutes. The longest jobs were
+  alr_ime's unit testbench build (13 minutes), mutant M19 (12 minutes, its
+  loop bound changes a variable of the model, so its whole testbench is
+  compiled again) and the top-level build (10.5 minutes). The run failed on two tests that
+  were not yet listed, random_6 and roi_nv12_96x64 (Failing tests). Its
+  results against the final list give 132 passed, 0 failed and 11 skipped.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the
