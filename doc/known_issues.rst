@@ -51,7 +51,7 @@ Failing tests
        tmvp_halves_96x64 (two motion-field rows per CTU that differ, run
        under the event simulator) with every check as on the unchanged
        design, including the check that a picture writes only the buffers
-       it selects. the equivalence checker finds the mutated alr_md_mvw different from the
+       it selects. The equivalence checker finds the mutated alr_md_mvw different from the
        unchanged RTL at its ports, also with the request and beat payloads
        counted only while valid, a start only while idle and no clear or
        error response, so it is not equivalent. Its counterexample answers
@@ -67,7 +67,7 @@ Failing tests
        the equivalence checker gave no verdict within an hour. It is neither caught nor
        shown equivalent.
    * - mutant-M30, M33
-     - Equivalent to the design. the equivalence checker proves the mutated alr_rc_activity
+     - Equivalent to the design. The equivalence checker proves the mutated alr_rc_activity
        (M33, the one parameter set in use) equal to the unchanged RTL from
        reset. For alr_fme_satd (M30) the proof ran out of its hour with 208
        points undecided, but the mutant and the unchanged module synthesize
@@ -77,7 +77,7 @@ Failing tests
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment. The mutant and the unchanged module synthesize to
        byte-identical netlists (alr_fme_filter, and alr_tq_stage for each of
-       its four parameter sets). the equivalence checker of the mutated alr_fme_filter
+       its four parameter sets). A run of the equivalence checker on the mutated alr_fme_filter
        against its RTL was stopped after 8 minutes for lack of memory on the
        shared machine and was not run again.
    * - mutant-M27
