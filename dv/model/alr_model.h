@@ -127,6 +127,8 @@ typedef struct {
   ctx_set_t ctx;
   long bins;
   long shifts; /* renormalization shifts of the range, for the CTU bit count */
+  int longest_run;     /* outstanding bits released at once, over the whole stream */
+  int longest_carried; /* the same, for runs that a carry turned into zeros */
 } cabac_t;
 
 void cabac_init_contexts(ctx_set_t *c, int slice_p, int qp);

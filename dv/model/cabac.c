@@ -151,6 +151,9 @@ static void put_bit(cabac_t *e, int bit) {
     e->first = 0;
   else
     bb_put(e->out, bit, 1);
+
+  if (e->outstanding > e->longest_run) e->longest_run = e->outstanding;
+  if (bit && e->outstanding > e->longest_carried) e->longest_carried = e->outstanding;
   for (; e->outstanding > 0; e->outstanding--) bb_put(e->out, 1 - bit, 1);
 }
 

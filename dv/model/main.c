@@ -408,6 +408,9 @@ int main(int argc, char **argv) {
     write_frame(recon, &e.ref, cfg.p010);
   }
 
+  printf("cabac longest_outstanding %d longest_carried %d\n", e.cabac.longest_run,
+         e.cabac.longest_carried);
+
   fclose(src);
   fclose(stream);
   fclose(trace);
