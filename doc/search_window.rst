@@ -210,6 +210,40 @@ request returns rows y to y+3, each with the 24 samples x to x+23, of luma or
 of the chosen chroma component. Samples past the window edges (x+32 > 103 on
 ring A, and so on) are undefined.
 
+Bounds of coded vectors
+-----------------------
+
+A vector is coded only when alr_fme found its reference block, with the
+interpolation taps, inside the window (Interpolation and SATD, Reference
+block and window). Candidates out of the window are dropped in every path of
+the Mode decision page, the cycle guard's and the frame-bit guard's
+included. Because the window lies inside the picture extended by 64 luma
+samples on every side (32 chroma samples), every inter PU keeps its reads
+inside that padding. For a PU at picture position (x, y) with w×h luma
+samples and the vector mv in quarter samples, the taps being counted
+whatever the fraction is:
+
+.. code-block:: c
+
+   x + (mv.x >> 2) - 3 >= -64;      x + (mv.x >> 2) + w + 3 <= W + 63;
+   y + (mv.y >> 2) - 3 >= -64;      y + (mv.y >> 2) + h + 3 <= H + 63;
+   x/2 + (mv.x >> 3) - 1 >= -32;    x/2 + (mv.x >> 3) + w/2 + 1 <= W/2 + 31;
+   y/2 + (mv.y >> 3) - 1 >= -32;    y/2 + (mv.y >> 3) + h/2 + 1 <= H/2 + 31;
+
+In a CTU with ``refresh_limited`` set, the last luma and chroma columns read
+also lie left of the refresh limit:
+
+.. code-block:: c
+
+   x + (mv.x >> 2) + w + 3 < refresh_limit_x;
+   2*(x/2 + (mv.x >> 3) + w/2 + 1) + 1 < refresh_limit_x;
+
+For example, a 16×16 PU at (32, 48) of a refreshed CTU with ``refresh_col``
+= 2 (limit 56) may have mv.x up to 19, whose last luma read with the taps is
+column 32 + 4 + 16 + 3 = 55. The chroma rule alone would allow 23. Every
+top-level test checks these bounds on the decision traces of the model and
+the RTL.
+
 Ring organisation
 -----------------
 

@@ -159,6 +159,10 @@ Check                     Passes when
                           assertion
 ``stream``                ``rtl.hevc`` equals ``model.hevc``
 ``trace``                 ``rtl.trace`` equals ``model.trace``
+``model_vectors``,        every inter PU of ``model.trace`` (``rtl.trace``)
+``rtl_vectors``           keeps its reads inside the picture padding and,
+                          in refreshed CTUs, left of the refresh limit
+                          (Search window, Bounds of coded vectors)
 ``rtl_decode``            ffmpeg decodes ``rtl.hevc`` without error and its
                           output equals ``rtl.yuv``, both cropped by the
                           conformance window
@@ -189,6 +193,16 @@ virtual buffer is followed as the Rate control document gives it, from the
 ``LAST_FRAME_BITS`` of each picture. The ``true_vector`` check counts one PU
 for a 2N×2N CU and two for any other inter partition, and takes the vector of
 each PU from the ``mv`` field.
+
+The vector checks take the PUs of every inter and skip CU from its size,
+position and PartMode, in every picture of the trace, including pictures
+with an error response. Which pictures are IDR and where the refresh band
+lies come from the test file through the picture sequence rules of the
+Interface specification, not from the trace. The result line gives the
+number of inter PUs, how many of them reach past a picture edge, how many
+lie in refreshed CTUs and the fewest columns that any of those leaves before
+the refresh limit, for example ``61 in refreshed CTUs inside the limit, the
+closest 0 columns from it`` in ``refresh_pan_p010_200x96``.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -539,11 +553,11 @@ Invariant or corner case               Test                          State
 =====================================  ============================  ============
 CTUs flow in order through every       every test (trace order,      written
 stage                                  one segment per row)
-Vectors inside the picture padding     every P picture, through the  written
-and the refresh limit                  stream and trace against the
-                                       model, and the four
-                                       ``refresh_*`` tests with
-                                       ``refresh_recovery``
+Vectors inside the picture padding     every test                    written
+and the refresh limit                  (``model_vectors``,
+                                       ``rtl_vectors``), and the
+                                       four ``refresh_*`` tests
+                                       with ``refresh_recovery``
 Decoder output equals the encoder's    every test                    written
 reconstruction                         (``rtl_decode``)
 1080-line picture, last CTU row half   ``tall_64x1080``,             written

@@ -10,6 +10,7 @@ sys.dont_write_bytecode = True
 import measure  # noqa: E402
 import recovery  # noqa: E402
 import testfile  # noqa: E402
+import vectors  # noqa: E402
 
 SLOT_LIMIT = 3200
 
@@ -211,10 +212,11 @@ def main():
     rtl_trace = open(path("rtl.trace")).read().splitlines() if os.path.exists(
         path("rtl.trace")) else []
 
+    model_trace = open(path("model.trace")).read().splitlines() if model_ok else []
+
     # RTL against the model
     if model_ok:
         model_stream = read_bytes(path("model.hevc"))
-        model_trace = open(path("model.trace")).read().splitlines()
         ok, message = compare_streams(without_frames(rtl_stream, skip),
                                       without_frames(model_stream, skip))
         checks.verdict("stream", ok, message)
@@ -224,6 +226,16 @@ def main():
     else:
         checks.verdict("stream", False, f"no model stream, model {model_state}")
         checks.verdict("trace", False, f"no model trace, model {model_state}")
+
+    # Every coded vector inside the picture padding and, in refreshed CTUs, the refresh limit
+    figures = {}
+    for name, lines, missing in (("model_vectors", model_trace, f"model {model_state}"),
+                                 ("rtl_vectors", rtl_trace, "no RTL trace")):
+        if lines:
+            ok, message, figures = vectors.check(lines, keys)
+        else:
+            ok, message, figures = False, missing, {}
+        checks.verdict(name, ok, message)
 
     # RTL stream against its own reconstruction
     if not rtl_stream:
