@@ -177,6 +177,14 @@ Check                     Passes when
 ``true_vector``           at least ``true_vector`` percent of the inter PUs
                           in ``rtl.trace`` carry the pan's true vector (only
                           with ``true_vector`` above 0)
+``edge_vectors``          at least ``edge_vectors`` inter PUs of
+                          ``rtl.trace`` have a reference block (without
+                          taps) that lies partly outside the picture
+``refresh_motion``        some CU of a refreshed CTU in ``rtl.trace`` would
+                          read past the refresh limit with the pan's true
+                          vector (only with ``refresh_motion = 1``)
+``carry_run``             the model's arithmetic coder resolved a run of at
+                          least ``carry_run`` outstanding bits with a carry
 ``sao_used``              at least one CTU of ``rtl.trace`` turns SAO on
                           (only with ``sao_used = 1``)
 ``s2_reported``           the longest S2 of the run was printed (only with
@@ -202,7 +210,10 @@ Interface specification, not from the trace. The result line gives the
 number of inter PUs, how many of them reach past a picture edge, how many
 lie in refreshed CTUs and the fewest columns that any of those leaves before
 the refresh limit, for example ``61 in refreshed CTUs inside the limit, the
-closest 0 columns from it`` in ``refresh_pan_p010_200x96``.
+closest 0 columns from it`` in ``refresh_pan_p010_200x96``. The model ends
+its log with the longest run of outstanding bits it released and the longest
+that a carry resolved, which ``carry_run`` reads. The RTL's stream equals
+the model's byte for byte, so the RTL coded the same carry.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -390,6 +401,13 @@ Key                    Default     Meaning
 ``aligned``            1           0 writes every base and stride register with
                                    bits 3:0 nonzero and checks that they read
                                    back as zero
+``edge_vectors``       0           Inter PUs that must reach past a picture
+                                   edge, 0 for no check
+``refresh_motion``     0           1 requires a CU of a refreshed CTU whose
+                                   true pan vector reads past the refresh limit
+``carry_run``          0           Outstanding bits that the longest run
+                                   carried in the model's coder must reach,
+                                   0 for no check
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -545,37 +563,64 @@ width is not a multiple of 16 bytes are counted there too.
 Test plan
 ---------
 
-The requirements name three invariants and five corner cases. The table
-gives the test that covers each and what is still to be written.
+The requirements name three invariants and five corner cases. Each has a
+check in every test or a named test of the suite, and a check that fails when
+the case did not occur in the run.
 
-=====================================  ============================  ============
-Invariant or corner case               Test                          State
-=====================================  ============================  ============
-CTUs flow in order through every       every test (trace order,      written
-stage                                  one segment per row)
-Vectors inside the picture padding     every test                    written
-and the refresh limit                  (``model_vectors``,
-                                       ``rtl_vectors``), and the
-                                       four ``refresh_*`` tests
-                                       with ``refresh_recovery``
-Decoder output equals the encoder's    every test                    written
-reconstruction                         (``rtl_decode``)
-1080-line picture, last CTU row half   ``tall_64x1080``,             written
-outside the conformance window         ``tall_32x1088_p010``
-Vectors pointing past the picture      ``edge_72x40``,               written, not
-edges                                  ``pan_96x64``                 counted
-Intra refresh while motion comes from  ``refresh_pan_nv12_256x64``,  written
-the unrefreshed area                   ``refresh_pan_p010_200x96``
-CABAC carries through long             ``bins_noise_p010_64x64``     noise written,
-outstanding-bit runs                   (noise at QP −12)             flat not
-Reset in mid frame, encoding resuming  ``soft_reset``,               written
-on the next IDR                        ``soft_reset_stream``,
-                                       ``hard_reset``
-=====================================  ============================  ============
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
 
-The pans of ``edge_72x40`` and ``pan_96x64`` bring new content in from the
-picture edges, so their best vectors point past the edge, but no test counts
-such vectors yet.
+   * - Invariant or corner case
+     - Test
+     - What shows it
+   * - CTUs flow in order through every stage
+     - every test
+     - trace order, one slice segment per row, ``stream`` and ``trace``
+   * - Vectors inside the picture padding and the refresh limit
+     - every test
+     - ``model_vectors`` and ``rtl_vectors`` (Search window, Bounds of coded
+       vectors), and ``refresh_recovery`` in the refresh tests
+   * - Decoder output equals the encoder's reconstruction
+     - every test
+     - ``rtl_decode``
+   * - 1080-line picture, last CTU row half outside the conformance window
+     - ``tall_32x1088_p010``, ``tall_64x1080``, ``sao_nv12_40x1080``
+     - ``tall_32x1088_p010`` codes 1088 lines and crops 8 with
+       ``conf_bottom``, so the lower 16-line half of the last CTU row (lines
+       1072 to 1087) lies half outside the window. The other two code 1080
+       lines, where that half is cut by the picture edge instead.
+   * - Vectors pointing past the picture edges
+     - ``edge_72x40``, ``pan_96x64``
+     - Pans that bring content in across two edges each (left and bottom,
+       right and top), so the true vectors of the CTUs there point past the
+       edge. ``edge_vectors`` counts the inter PUs whose reference block lies
+       partly outside the picture, and the stream, trace and ffmpeg's decode
+       show that the padding was read as the model reads it.
+   * - Intra refresh while motion comes from the unrefreshed area
+     - ``refresh_pan_nv12_256x64``, ``refresh_pan_p010_200x96``
+     - Pans whose content enters the refreshed area from the right.
+       ``refresh_motion`` counts the CUs of refreshed CTUs whose true
+       vector would read past the refresh limit, ``rtl_vectors`` gives the
+       closest approach to the limit, and ``refresh_recovery`` decodes the
+       refreshed area without the earlier pictures.
+   * - CABAC carries through long outstanding-bit runs
+     - ``bins_noise_p010_64x64``
+     - ``carry_run = 16``: noise at QP −12 in Main 10 makes the model release
+       a run of 17 outstanding bits with a carry, and the RTL's stream equals
+       the model's.
+   * - Reset in mid frame, encoding resuming on the next IDR
+     - ``soft_reset``, ``soft_reset_stream``, ``hard_reset``
+     - The testbench requires the next picture to be IDR (Picture sequence
+       check) and the stream after the reset to equal the model's, which
+       codes that picture as IDR.
+
+For the carry case, the model alone was run at QP −12 in Main 10 on
+``smptehdbars``, the 8×8 mosaic, ``testsrc2`` and ``mandelbrot``. Their
+longest carried runs were 10 to 14 bits, so the flat sources do not reach 16
+and noise is used. Of 65 noise seeds of the same test run with the model, 5
+reached 16 bits or more (at most 21) and most gave 11 or 12. Longer runs that
+end without a carry are common (157 bits in the same test).
 
 Intra refresh recovery
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -718,8 +763,6 @@ These tests are still to be written, each when its feature exists:
 * Source frames that overlap the encoding (a camera running ahead by one
   frame) and a dropped frame with ``SRC_OVERRUN``. Today the camera starts a
   frame only after the previous picture has drained.
-* CABAC carries through long outstanding-bit runs, on noise and flat sources
-  at the lowest QP.
 * A reset while a register access is in flight, and a soft reset with the
   ring enabled.
 * A stream-ring write error with the ring as the only output.

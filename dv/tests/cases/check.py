@@ -276,6 +276,24 @@ def main():
         checks.verdict("true_vector", total > 0 and share >= target,
                        f"{hits} of {total} inter PUs carry {vector} ({share:.1f}%), "
                        f"target {target}%" if vector else "the source is not a pan")
+    target = int(keys["edge_vectors"])
+    if target:
+        count = figures.get("past_edge", 0)
+        checks.verdict("edge_vectors", count >= target,
+                       f"{count} inter PUs of rtl.trace reach past a picture edge, "
+                       f"at least {target} required")
+    if int(keys["refresh_motion"]):
+        count = figures.get("held", 0)
+        checks.verdict("refresh_motion", count > 0,
+                       f"{count} CUs of refreshed CTUs in rtl.trace whose true vector reads "
+                       f"past the refresh limit")
+    target = int(keys["carry_run"])
+    if target:
+        run = measure.carry_run(path("model.log"))
+        checks.verdict("carry_run", run is not None and run[1] >= target,
+                       f"longest outstanding run {run[0]} bits, longest carried {run[1]} bits, "
+                       f"at least {target} required" if run
+                       else "no cabac line in model.log")
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")

@@ -86,6 +86,16 @@ def s4_cycles(log_text):
     return best
 
 
+def carry_run(log_path):
+    """(longest outstanding run, longest run ended by a carry) in bits, from the model's log,
+    or None."""
+    if not os.path.exists(log_path):
+        return None
+    match = re.search(r"cabac longest_outstanding (\d+) longest_carried (\d+)",
+                      open(log_path).read())
+    return (int(match.group(1)), int(match.group(2))) if match else None
+
+
 def frames_done(log_text):
     """(frame, coded bits from LAST_FRAME_BITS, stream bytes) of every picture done."""
     return [(int(m.group(1)), int(m.group(2)), int(m.group(3))) for m in re.finditer(

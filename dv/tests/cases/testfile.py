@@ -18,7 +18,8 @@ DEFAULTS = {
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
     "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
     "true_vector": "0", "sao_used": "0", "report_s2": "0", "refresh_recovery": "0",
-    "report_s4": "0", "roi_map": "zero", "aligned": "1",
+    "report_s4": "0", "roi_map": "zero", "aligned": "1", "edge_vectors": "0",
+    "refresh_motion": "0", "carry_run": "0",
 }
 
 ENCODER_KEYS = [
