@@ -495,6 +495,10 @@ A test file with ``draw = 1`` takes every key that it leaves out from
   the stream ring with or without the stream port, or the ring with an error
   response on every ring line of one frame.
 
+Every drawn configuration runs under both simulators (``sim = both``), so
+each seed also starts once from Verilator's random state of every flop and
+memory that the design does not reset.
+
 An error response is ``SLVERR`` or ``DECERR`` on a source read, on the ROI
 read (when ROI is drawn), or on a reconstruction or motion-field write, placed
 where the frame is sure to touch it. Every drawn run is checked like any
@@ -539,7 +543,8 @@ with the recovery check) and ``random_153`` (a random ROI map of −128 to 127
 in a 56×32 Main 10 picture at QP 42, with ``SLVERR`` on reconstruction
 writes of frame 0). More
 seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
-110 by default), which writes the drawn files to ``build/random/``.
+110 by default), under both simulators as well, which writes the drawn files
+to ``build/random/``.
 ``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
 file, drawn ones included.
 
@@ -705,7 +710,8 @@ Test                          What it covers
 ``tmvp_halves_96x64``         ``blocks`` source whose 16-row halves of every
                               32×32 block move apart, so the two motion-field
                               rows of a CTU differ and the temporal
-                              candidates of the next picture read both
+                              candidates of the next picture read both, also
+                              run in the event simulator
 ``bins_noise_p010_64x64``     Noise at QP −12 in Main 10, the most bins per CTU
 ``rc_cbr_static_20m``         CBR on a static picture at the per-CTU rate of
                               20 Mbit/s at 1080p60 (163 bits a CTU)
@@ -726,10 +732,8 @@ Test                          What it covers
                               IDR
 ``unaligned_64x64``           Every base and stride register written with bits
                               3:0 set, P010, ring and ROI read on
-``random_6``, ``random_14``,  Drawn configurations (see Random tests)
-``random_19``, ``random_33``
-``random_38``, ``random_69``
-``random_138``, ``random_153``
+``random_*``                  The eight drawn configurations of Random tests,
+                              also run in the event simulator
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside
                               CI)
 ``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
@@ -884,8 +888,9 @@ order:
 A unit test is two jobs, the Verilator run after its build and the simulator
 run, which needs no Verilator build and starts at once. The two write the
 stream of the CABAC unit test to folders of their own. The simulator runs
-every unit testbench and one top-level test, ``main_nv12_64x64``
-(``sim = both``). In the ``make ci`` run of 50 minutes described in the Known
+every unit testbench and the top-level tests with ``sim = both``:
+``main_nv12_64x64``, ``tmvp_halves_96x64`` and the eight random seeds. Its
+run follows the Verilator run in the same job. In the ``make ci`` run of 50 minutes described in the Known
 issues document, its simulator run took 29 seconds with its own compile,
 against 44 seconds for the Verilator run of the same test, and the unit
 testbenches took 1 to 31 seconds each in the simulator, so the simulator adds

@@ -124,7 +124,7 @@ def config(seed):
     # them stays as it was for every seed
     late = random.Random(f"late-{seed}")
     frames = 3
-    keys = {"seed": str(seed), "frames": str(frames), "sim": "verilator"}
+    keys = {"seed": str(seed), "frames": str(frames), "sim": "both"}
     keys["width"] = str(size(rng, 256))
     keys["height"] = str(size(rng, 192))
     keys["format"] = rng.choice(["nv12", "p010"])
