@@ -173,7 +173,9 @@ Check                     Passes when
 ``error_reported``        ``ERR_STATUS`` was set in every frame of
                           ``error_ranges`` (only with ``error_ranges``)
 ``simulator_*``           the event simulator's run passed and its outputs
-                          equal Verilator's (only with ``sim = both``)
+                          equal Verilator's outside the frames of
+                          ``error_ranges``, whose reads get random data
+                          drawn by each simulator (only with ``sim = both``)
 ``true_vector``           at least ``true_vector`` percent of the inter PUs
                           in ``rtl.trace`` carry the pan's true vector (only
                           with ``true_vector`` above 0)

@@ -191,14 +191,7 @@ if [ "$sim" = both ]; then
       echo 'no verdict in rtl.log'))"
     status=1
   fi
-  for file in rtl.hevc rtl.trace rtl.yuv; do
-    if cmp -s "$outdir/$file" "$other/$file"; then
-      echo "simulator_$file: PASS (equal to the Verilator run)"
-    else
-      echo "simulator_$file: FAILED (differs from the Verilator run)"
-      status=1
-    fi
-  done
+  python3 "$cases/check.py" --same "$outdir" "$other" "$test_file" || status=1
 fi
 
 exit $status

@@ -173,7 +173,39 @@ def read_status(path):
     return status, errors
 
 
+def same_outputs(outdir, other, test_path):
+    """The second simulator's outputs against Verilator's. Frames with an error response are
+    left out, because the memory model answers their reads with random data of its own."""
+    keys = testfile.load(test_path)
+    skip = set(testfile.error_frames(keys))
+    width, height, sample = frame_geometry(keys)
+    frame_bytes = width * height * 3 // 2 * sample
+    kept = {
+        "rtl.hevc": lambda data: without_frames(data, skip),
+        "rtl.trace": lambda data: "\n".join(
+            trace_frames(data.decode(errors="replace").splitlines(), skip)).encode(),
+        "rtl.yuv": lambda data: b"".join(
+            data[start:start + frame_bytes] for frame, start in
+            enumerate(range(0, len(data), frame_bytes)) if frame not in skip),
+    }
+    status = 0
+    note = f" without frames {sorted(skip)}" if skip else ""
+    for name, cut in kept.items():
+        first, second = (os.path.join(folder, name) for folder in (outdir, other))
+        if not (os.path.exists(first) and os.path.exists(second)):
+            print(f"simulator_{name}: FAILED (missing)")
+            status = 1
+        elif cut(read_bytes(first)) == cut(read_bytes(second)):
+            print(f"simulator_{name}: PASS (equal to the Verilator run{note})")
+        else:
+            print(f"simulator_{name}: FAILED (differs from the Verilator run{note})")
+            status = 1
+    return status
+
+
 def main():
+    if sys.argv[1] == "--same":
+        sys.exit(same_outputs(sys.argv[2], sys.argv[3], sys.argv[4]))
     outdir, test_path, model_state = sys.argv[1], sys.argv[2], sys.argv[3]
     keys = testfile.load(test_path)
     skip = set(testfile.error_frames(keys))
