@@ -618,9 +618,10 @@ the case did not occur in the run.
        the model's.
    * - Reset in mid frame, encoding resuming on the next IDR
      - ``soft_reset``, ``soft_reset_stream``, ``hard_reset``
-     - The testbench requires the next picture to be IDR (Picture sequence
-       check) and the stream after the reset to equal the model's, which
-       codes that picture as IDR.
+     - The testbench fails the run when the chosen frame finished before
+       its reset or raised ``FRAME_DONE`` after it, and requires the next
+       picture to be IDR (Picture sequence check). The stream after the
+       reset must equal the model's, which codes that picture as IDR.
 
 For the carry case, the model alone was run at QP −12 in Main 10 on
 ``smptehdbars``, the 8×8 mosaic, ``testsrc2`` and ``mandelbrot``. Their
