@@ -22,16 +22,18 @@ Failing tests
        quarter-sample vector (5, −3) against 95%. The model gives the same
        vectors (see Targets and budgets).
    * - top-random_33
-     - Rate target missed in its drawn CBR configuration: picture 2, an IDR
-       picture forced by the read error in picture 1, takes 192% of 1.25
-       times its budget and the buffer reaches 134% of a frame. The model
+     - Rate target missed in its drawn CBR configuration, under Verilator and
+       the event simulator alike: picture 2, an IDR picture forced by the
+       read error in picture 1, takes 192% of 1.25 times its budget and the
+       buffer reaches 134% of a frame. The model
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
    * - top-random_6
      - The assertion ``fme_place_settled`` of alr_fme's command issue fires
-       at cycle 92,577: the CTU place that alr_fme registered (window origin,
-       CTU position, refresh limit) differs from the current S2 token and
-       search result while a command is offered or running, which the
+       at cycle 92,577 under Verilator and the event simulator alike: the CTU
+       place that alr_fme registered (window origin, CTU position, refresh
+       limit) differs from the current S2 token and search result while a
+       command is offered or running, which the
        Interpolation document's rule forbids. The rule and the assertion came
        with the registered window offsets of alr_fme, made to shorten the
        sequencer-to-alr_fme path. Stream, trace and decode equal the model
@@ -87,19 +89,55 @@ Failing tests
 Random seeds
 ------------
 
-Seeds 102, 117, 121, 127, 137, 138, 144, 146, 150, 153 and 154, chosen
-because they draw intra refresh, an ROI map or a reset, were run one by one
-through the top-level runner under the event simulator, with the testbench
-whose first register read follows every reset at once. All eleven passed
-every check they run (stream, trace and reconstruction equal to the model,
-ffmpeg's decode, ``MAX_SLOT`` at most 2,526, and for seed 138 the refresh
-recovery check), so no seed fails. ``make test-random`` was not used,
-because it runs Verilator and the Verilator build of the top-level testbench
-did not finish on the shared machine in the time available. So no seed, and
-none of ``tmvp_halves_96x64``, ``random_138`` and ``random_153``, has run
-under Verilator's random start state yet. Of the earlier tests,
-``main_nv12_64x64``, ``hard_reset`` and ``soft_reset`` were run with this
-testbench (event simulator), and every check passes.
+Every drawn configuration, the eight random tests of the suite and
+``tmvp_halves_96x64`` now run under Verilator, from its random start state,
+and under the event simulator (``sim = both``). They were run with
+``make test-top-NAME``, two at a time, on a shared and heavily loaded
+machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Test
+     - Wall-clock
+     - Result
+   * - random_14, random_19, random_69, random_138, random_153,
+       tmvp_halves_96x64
+     - 162 to 876 s
+     - every check passes under both simulators, and the event simulator's
+       outputs equal Verilator's
+   * - random_6
+     - 344 s
+     - ``fme_place_settled`` fires at cycle 92,577 under both simulators
+       (Failing tests), with equal outputs that equal the model
+   * - random_33
+     - 251 s
+     - rate target missed under both simulators (Failing tests), with equal
+       outputs that equal the model
+   * - random_38
+     - 154 s
+     - every check passes under both simulators after the runner change
+       below (the first run, 478 s, failed the comparison between them)
+
+In random_38 the two simulators coded frame 0 differently. That frame gets
+``DECERR`` on its ROI read, and the memory model answers the read with
+random data that each simulator draws in its own way. The stream of each
+simulator equals the model's outside that frame, so the runner now leaves
+the frames of ``error_ranges`` out of the comparison between the simulators,
+as it does in the comparison with the model.
+
+``make test-random SEEDS="102 117 121 127 137 144 146 150 154"`` ran the
+seeds that had run under the event simulator alone before (they draw intra
+refresh, an ROI map or a reset). All nine passed every check under both
+simulators, so no seed is added to the failing tests.
+
+The event simulator's run follows the Verilator run in the same job. In
+random_14, random_19, random_138 and tmvp_halves_96x64 it took 97 to 311 s,
+against 40 to 541 s for Verilator. By these figures the nine tests that now
+run both add 15 to 45 minutes of CPU time to ``make ci``, 2 to 6 minutes on 8
+cores, and random_19, whose job took 876 s, may become one of the longest
+jobs. No ``make ci`` run measured this.
 
 Features not built yet
 ----------------------
@@ -366,3 +404,19 @@ Weaknesses found by probes or by reasoning
 - A stream-ring write error is tested only with the stream port on as well
   (random_69), so the stream software would read from the ring alone is not
   decoded by itself.
+- The vector checks (``model_vectors``, ``rtl_vectors``) hold every coded
+  vector to the picture padding, the bound of all windows, because the trace
+  does not carry each CTU's window origin. A vector outside its own CTU's
+  window but inside the padding passes them and is caught only where the
+  model's trace differs. Their refresh limit check is exact. A probe that
+  moved one refreshed PU of ``refresh_pan_p010_200x96``'s model trace right
+  by one sample, and one that moved a PU of ``pan_96x64`` 200 samples up,
+  both failed the check.
+- ``bins_noise_p010_64x64`` reaches a carried run of 17 outstanding bits
+  against the 16 that ``carry_run`` requires. A change in the decisions can
+  shorten the run, and the test then fails until another seed is chosen.
+  Most noise seeds give 11 or 12 bits.
+- ``refresh_motion`` counts CUs whose true pan vector would cross the
+  refresh limit, which shows that the content asks for motion from the
+  unrefreshed area. It does not show which vector the encoder chose for
+  them, which ``rtl_vectors`` and the comparison with the model cover.
