@@ -168,7 +168,7 @@ integration describes the order in which the jobs start.
 Other targets: `make test-unit-NAME` (or `make test-unit-NAME-verilator` and
 `make test-unit-NAME-sim` for one simulator), `make test-top-NAME`, `make test-long`
 (full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
-random top-level test), `make test-motion` and `make test-rate` (the motion and
+random top-level test, under both simulators), `make test-motion` and `make test-rate` (the motion and
 rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
 `make model`, `make model-check`, `make formal`, and `make synth SYN_TOP=NAME`.
 
