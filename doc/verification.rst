@@ -180,8 +180,9 @@ Check                     Passes when
                           in ``rtl.trace`` carry the pan's true vector (only
                           with ``true_vector`` above 0)
 ``edge_vectors``          at least ``edge_vectors`` inter PUs of
-                          ``rtl.trace`` have a reference block (without
-                          taps) that lies partly outside the picture
+                          ``rtl.trace`` carry the pan's true vector and
+                          have a reference block (without taps) that lies
+                          partly outside the picture
 ``refresh_motion``        some CU of a refreshed CTU in ``rtl.trace`` would
                           read past the refresh limit with the pan's true
                           vector (only with ``refresh_motion = 1``)
@@ -209,7 +210,8 @@ position and PartMode, in every picture of the trace, including pictures
 with an error response. Which pictures are IDR and where the refresh band
 lies come from the test file through the picture sequence rules of the
 Interface specification, not from the trace. The result line gives the
-number of inter PUs, how many of them reach past a picture edge, how many
+number of inter PUs, how many of them reach past a picture edge (and of
+those, for a pan, how many carry the true vector), how many
 lie in refreshed CTUs and the fewest columns that any of those leaves before
 the refresh limit, for example ``61 in refreshed CTUs inside the limit, the
 closest 0 columns from it`` in ``refresh_pan_p010_200x96``. The model ends
@@ -403,8 +405,9 @@ Key                    Default     Meaning
 ``aligned``            1           0 writes every base and stride register with
                                    bits 3:0 nonzero and checks that they read
                                    back as zero
-``edge_vectors``       0           Inter PUs that must reach past a picture
-                                   edge, 0 for no check
+``edge_vectors``       0           Inter PUs with the pan's true vector that
+                                   must reach past a picture edge, 0 for no
+                                   check
 ``refresh_motion``     0           1 requires a CU of a refreshed CTU whose
                                    true pan vector reads past the refresh limit
 ``carry_run``          0           Outstanding bits that the longest run
@@ -601,9 +604,11 @@ the case did not occur in the run.
      - ``edge_72x40``, ``pan_96x64``
      - Pans that bring content in across two edges each (left and bottom,
        right and top), so the true vectors of the CTUs there point past the
-       edge. ``edge_vectors`` counts the inter PUs whose reference block lies
-       partly outside the picture, and the stream, trace and ffmpeg's decode
-       show that the padding was read as the model reads it.
+       edge. ``edge_vectors`` counts the inter PUs that carry the true
+       vector with a reference block partly outside the picture (13 in
+       ``make test-top-edge_72x40``, 5 in ``make test-top-pan_96x64``), and
+       the stream, trace and ffmpeg's decode show that the padding was read
+       as the model reads it.
    * - Intra refresh while motion comes from the unrefreshed area
      - ``refresh_pan_nv12_256x64``, ``refresh_pan_p010_200x96``
      - Pans whose content enters the refreshed area from the right.

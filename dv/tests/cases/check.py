@@ -310,10 +310,10 @@ def main():
                        f"target {target}%" if vector else "the source is not a pan")
     target = int(keys["edge_vectors"])
     if target:
-        count = figures.get("past_edge", 0)
+        count = figures.get("true_past_edge", 0)
         checks.verdict("edge_vectors", count >= target,
-                       f"{count} inter PUs of rtl.trace reach past a picture edge, "
-                       f"at least {target} required")
+                       f"{count} inter PUs of rtl.trace carry the pan's true vector and reach "
+                       f"past a picture edge, at least {target} required")
     if int(keys["refresh_motion"]):
         count = figures.get("held", 0)
         checks.verdict("refresh_motion", count > 0,

@@ -122,7 +122,7 @@ def check(lines, keys):
     if len(coded) != len(plan):
         return False, f"{len(coded)} pictures in the trace, {len(plan)} expected", {}
     pan = measure.pan_vector(keys)
-    figures = {"pus": 0, "past_edge": 0, "refreshed": 0, "held": 0}
+    figures = {"pus": 0, "past_edge": 0, "true_past_edge": 0, "refreshed": 0, "held": 0}
     closest = None
     for frame, ((idr, column), ctus) in enumerate(zip(plan, coded)):
         for ctu_x, ctu_y, cus in ctus:
@@ -149,6 +149,8 @@ def check(lines, keys):
                         return False, f"{where} reads outside the padding ({broken})", figures
                     if past_edge(x, y, width, height, mv, picture_width, picture_height):
                         figures["past_edge"] += 1
+                        if mv == pan:
+                            figures["true_past_edge"] += 1
                     if limited:
                         margin = refresh_margin(x, width, mv, limit)
                         if margin < 0:
@@ -158,6 +160,8 @@ def check(lines, keys):
                         closest = margin if closest is None else min(closest, margin)
     message = (f"{figures['pus']} inter PUs inside the padding, {figures['past_edge']} "
                f"reaching past a picture edge")
+    if pan:
+        message += f" ({figures['true_past_edge']} with the true vector)"
     if closest is not None:
         message += (f", {figures['refreshed']} in refreshed CTUs inside the limit, the closest "
                     f"{closest} columns from it")
