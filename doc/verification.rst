@@ -573,9 +573,10 @@ width is not a multiple of 16 bytes are counted there too.
 Test plan
 ---------
 
-The requirements name three invariants and five corner cases. Each has a
-check in every test or a named test of the suite, and a check that fails when
-the case did not occur in the run.
+The requirements name three invariants and five corner cases. Each is
+checked in every test or has named tests in the suite. Where the content
+decides whether a corner case occurs, a check of its test fails when it did
+not occur in the run.
 
 .. list-table::
    :header-rows: 1
@@ -597,9 +598,9 @@ the case did not occur in the run.
    * - 1080-line picture, last CTU row half outside the conformance window
      - ``tall_32x1088_p010``, ``tall_64x1080``, ``sao_nv12_40x1080``
      - ``tall_32x1088_p010`` codes 1088 lines and crops 8 with
-       ``conf_bottom``, so the lower 16-line half of the last CTU row (lines
-       1072 to 1087) lies half outside the window. The other two code 1080
-       lines, where that half is cut by the picture edge instead.
+       ``conf_bottom``, so 8 of the 16 lines of the lower half of the last
+       CTU row (lines 1072 to 1087) lie outside the window. The other two
+       code 1080 lines, where that half is cut by the picture edge instead.
    * - Vectors pointing past the picture edges
      - ``edge_72x40``, ``pan_96x64``
      - Pans that bring content in across two edges each (left and bottom,
@@ -613,14 +614,16 @@ the case did not occur in the run.
      - ``refresh_pan_nv12_256x64``, ``refresh_pan_p010_200x96``
      - Pans whose content enters the refreshed area from the right.
        ``refresh_motion`` counts the CUs of refreshed CTUs whose true
-       vector would read past the refresh limit, ``rtl_vectors`` gives the
-       closest approach to the limit, and ``refresh_recovery`` decodes the
-       refreshed area without the earlier pictures.
+       vector would read past the refresh limit (24 and 60 in ``make
+       test-top-NAME`` of the two tests), ``rtl_vectors`` gives the closest
+       approach to the limit (4 and 0 columns), and ``refresh_recovery``
+       decodes the refreshed area without the earlier pictures.
    * - CABAC carries through long outstanding-bit runs
      - ``bins_noise_p010_64x64``
      - ``carry_run = 16``: noise at QP −12 in Main 10 makes the model release
-       a run of 17 outstanding bits with a carry, and the RTL's stream equals
-       the model's.
+       a run of 17 outstanding bits with a carry (``make
+       test-top-bins_noise_p010_64x64``), and the RTL's stream equals the
+       model's.
    * - Reset in mid frame, encoding resuming on the next IDR
      - ``soft_reset``, ``soft_reset_stream``, ``hard_reset``
      - The testbench fails the run when the chosen frame finished before
@@ -633,7 +636,7 @@ For the carry case, the model alone was run at QP −12 in Main 10 on
 longest carried runs were 10 to 14 bits, so the flat sources do not reach 16
 and noise is used. Of 65 noise seeds of the same test run with the model, 5
 reached 16 bits or more (at most 21) and most gave 11 or 12. Longer runs that
-end without a carry are common (157 bits in the same test).
+end without a carry are common (157 bits in the same run).
 
 Intra refresh recovery
 ~~~~~~~~~~~~~~~~~~~~~~
