@@ -3,7 +3,7 @@ import measure
 import testfile
 
 PADDING = 64
-PRED_SKIP, PRED_INTER, PRED_INTRA = 0, 1, 2
+PRED_SKIP, PRED_INTRA = 0, 2
 
 # PUs of a CU of size s as (x, y, width, height), by PartMode
 PARTS = {
