@@ -42,6 +42,12 @@ counts them, its bytes on the stream and the virtual buffer ``V1`` after it::
 
     picture 3 p bits 4064 stream_bytes 508 buffer 1064
 
+After the last picture it prints the longest run of outstanding bits that its
+arithmetic coder released, and the longest run that a carry resolved, where
+the pending bits are written as zeros after a one::
+
+    cabac longest_outstanding 157 longest_carried 17
+
 ``-r SEED`` before the arguments replaces every encoder decision by a random
 legal one: splits, PartModes including AMP, skip, merge indices, vectors far
 outside the picture, all 35 luma modes, all five chroma syntax values, SAO
