@@ -159,6 +159,10 @@ Check                     Passes when
                           assertion
 ``stream``                ``rtl.hevc`` equals ``model.hevc``
 ``trace``                 ``rtl.trace`` equals ``model.trace``
+``model_vectors``,        every inter PU of ``model.trace`` (``rtl.trace``)
+``rtl_vectors``           keeps its reads inside the picture padding and,
+                          in refreshed CTUs, left of the refresh limit
+                          (Search window, Bounds of coded vectors)
 ``rtl_decode``            ffmpeg decodes ``rtl.hevc`` without error and its
                           output equals ``rtl.yuv``, both cropped by the
                           conformance window
@@ -169,10 +173,21 @@ Check                     Passes when
 ``error_reported``        ``ERR_STATUS`` was set in every frame of
                           ``error_ranges`` (only with ``error_ranges``)
 ``simulator_*``           the event simulator's run passed and its outputs
-                          equal Verilator's (only with ``sim = both``)
+                          equal Verilator's outside the frames of
+                          ``error_ranges``, whose reads get random data
+                          drawn by each simulator (only with ``sim = both``)
 ``true_vector``           at least ``true_vector`` percent of the inter PUs
                           in ``rtl.trace`` carry the pan's true vector (only
                           with ``true_vector`` above 0)
+``edge_vectors``          at least ``edge_vectors`` inter PUs of
+                          ``rtl.trace`` carry the pan's true vector and
+                          have a reference block (without taps) that lies
+                          partly outside the picture
+``refresh_motion``        some CU of a refreshed CTU in ``rtl.trace`` would
+                          read past the refresh limit with the pan's true
+                          vector (only with ``refresh_motion = 1``)
+``carry_run``             the model's arithmetic coder resolved a run of at
+                          least ``carry_run`` outstanding bits with a carry
 ``sao_used``              at least one CTU of ``rtl.trace`` turns SAO on
                           (only with ``sao_used = 1``)
 ``s2_reported``           the longest S2 of the run was printed (only with
@@ -189,6 +204,20 @@ virtual buffer is followed as the Rate control document gives it, from the
 ``LAST_FRAME_BITS`` of each picture. The ``true_vector`` check counts one PU
 for a 2N×2N CU and two for any other inter partition, and takes the vector of
 each PU from the ``mv`` field.
+
+The vector checks take the PUs of every inter and skip CU from its size,
+position and PartMode, in every picture of the trace, including pictures
+with an error response. Which pictures are IDR and where the refresh band
+lies come from the test file through the picture sequence rules of the
+Interface specification, not from the trace. The result line gives the
+number of inter PUs, how many of them reach past a picture edge (and of
+those, for a pan, how many carry the true vector), how many
+lie in refreshed CTUs and the fewest columns that any of those leaves before
+the refresh limit, for example ``61 in refreshed CTUs inside the limit, the
+closest 0 columns from it`` in ``refresh_pan_p010_200x96``. The model ends
+its log with the longest run of outstanding bits it released and the longest
+that a carry resolved, which ``carry_run`` reads. The RTL's stream equals
+the model's byte for byte, so the RTL coded the same carry.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -376,6 +405,14 @@ Key                    Default     Meaning
 ``aligned``            1           0 writes every base and stride register with
                                    bits 3:0 nonzero and checks that they read
                                    back as zero
+``edge_vectors``       0           Inter PUs with the pan's true vector that
+                                   must reach past a picture edge, 0 for no
+                                   check
+``refresh_motion``     0           1 requires a CU of a refreshed CTU whose
+                                   true pan vector reads past the refresh limit
+``carry_run``          0           Outstanding bits that the longest run
+                                   carried in the model's coder must reach,
+                                   0 for no check
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -463,6 +500,10 @@ A test file with ``draw = 1`` takes every key that it leaves out from
   the stream ring with or without the stream port, or the ring with an error
   response on every ring line of one frame.
 
+Every drawn configuration runs under both simulators (``sim = both``), so
+each seed also starts once from Verilator's random state of every flop and
+memory that the design does not reset.
+
 An error response is ``SLVERR`` or ``DECERR`` on a source read, on the ROI
 read (when ROI is drawn), or on a reconstruction or motion-field write, placed
 where the frame is sure to touch it. Every drawn run is checked like any
@@ -507,7 +548,8 @@ with the recovery check) and ``random_153`` (a random ROI map of −128 to 127
 in a 56×32 Main 10 picture at QP 42, with ``SLVERR`` on reconstruction
 writes of frame 0). More
 seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
-110 by default), which writes the drawn files to ``build/random/``.
+110 by default), under both simulators as well, which writes the drawn files
+to ``build/random/``.
 ``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
 file, drawn ones included.
 
@@ -531,37 +573,70 @@ width is not a multiple of 16 bytes are counted there too.
 Test plan
 ---------
 
-The requirements name three invariants and five corner cases. The table
-gives the test that covers each and what is still to be written.
+The requirements name three invariants and five corner cases. Each is
+checked in every test or has named tests in the suite. Where the content
+decides whether a corner case occurs, a check of its test fails when it did
+not occur in the run.
 
-=====================================  ============================  ============
-Invariant or corner case               Test                          State
-=====================================  ============================  ============
-CTUs flow in order through every       every test (trace order,      written
-stage                                  one segment per row)
-Vectors inside the picture padding     every P picture, through the  written
-and the refresh limit                  stream and trace against the
-                                       model, and the four
-                                       ``refresh_*`` tests with
-                                       ``refresh_recovery``
-Decoder output equals the encoder's    every test                    written
-reconstruction                         (``rtl_decode``)
-1080-line picture, last CTU row half   ``tall_64x1080``,             written
-outside the conformance window         ``tall_32x1088_p010``
-Vectors pointing past the picture      ``edge_72x40``,               written, not
-edges                                  ``pan_96x64``                 counted
-Intra refresh while motion comes from  ``refresh_pan_nv12_256x64``,  written
-the unrefreshed area                   ``refresh_pan_p010_200x96``
-CABAC carries through long             ``bins_noise_p010_64x64``     noise written,
-outstanding-bit runs                   (noise at QP −12)             flat not
-Reset in mid frame, encoding resuming  ``soft_reset``,               written
-on the next IDR                        ``soft_reset_stream``,
-                                       ``hard_reset``
-=====================================  ============================  ============
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
 
-The pans of ``edge_72x40`` and ``pan_96x64`` bring new content in from the
-picture edges, so their best vectors point past the edge, but no test counts
-such vectors yet.
+   * - Invariant or corner case
+     - Test
+     - What shows it
+   * - CTUs flow in order through every stage
+     - every test
+     - trace order, one slice segment per row, ``stream`` and ``trace``
+   * - Vectors inside the picture padding and the refresh limit
+     - every test
+     - ``model_vectors`` and ``rtl_vectors`` (Search window, Bounds of coded
+       vectors), and ``refresh_recovery`` in the refresh tests
+   * - Decoder output equals the encoder's reconstruction
+     - every test
+     - ``rtl_decode``
+   * - 1080-line picture, last CTU row half outside the conformance window
+     - ``tall_32x1088_p010``, ``tall_64x1080``, ``sao_nv12_40x1080``
+     - ``tall_32x1088_p010`` codes 1088 lines and crops 8 with
+       ``conf_bottom``, so 8 of the 16 lines of the lower half of the last
+       CTU row (lines 1072 to 1087) lie outside the window. The other two
+       code 1080 lines, where that half is cut by the picture edge instead.
+   * - Vectors pointing past the picture edges
+     - ``edge_72x40``, ``pan_96x64``
+     - Pans that bring content in across two edges each (left and bottom,
+       right and top), so the true vectors of the CTUs there point past the
+       edge. ``edge_vectors`` counts the inter PUs that carry the true
+       vector with a reference block partly outside the picture (13 in
+       ``make test-top-edge_72x40``, 5 in ``make test-top-pan_96x64``), and
+       the stream, trace and ffmpeg's decode show that the padding was read
+       as the model reads it.
+   * - Intra refresh while motion comes from the unrefreshed area
+     - ``refresh_pan_nv12_256x64``, ``refresh_pan_p010_200x96``
+     - Pans whose content enters the refreshed area from the right.
+       ``refresh_motion`` counts the CUs of refreshed CTUs whose true
+       vector would read past the refresh limit (24 and 60 in ``make
+       test-top-NAME`` of the two tests), ``rtl_vectors`` gives the closest
+       approach to the limit (4 and 0 columns), and ``refresh_recovery``
+       decodes the refreshed area without the earlier pictures.
+   * - CABAC carries through long outstanding-bit runs
+     - ``bins_noise_p010_64x64``
+     - ``carry_run = 16``: noise at QP −12 in Main 10 makes the model release
+       a run of 17 outstanding bits with a carry (``make
+       test-top-bins_noise_p010_64x64``), and the RTL's stream equals the
+       model's.
+   * - Reset in mid frame, encoding resuming on the next IDR
+     - ``soft_reset``, ``soft_reset_stream``, ``hard_reset``
+     - The testbench fails the run when the chosen frame finished before
+       its reset or raised ``FRAME_DONE`` after it, and requires the next
+       picture to be IDR (Picture sequence check). The stream after the
+       reset must equal the model's, which codes that picture as IDR.
+
+For the carry case, the model alone was run at QP −12 in Main 10 on
+``smptehdbars``, the 8×8 mosaic, ``testsrc2`` and ``mandelbrot``. Their
+longest carried runs were 10 to 14 bits, so the flat sources do not reach 16
+and noise is used. Of 65 noise seeds of the same test run with the model, 5
+reached 16 bits or more (at most 21) and most gave 11 or 12. Longer runs that
+end without a carry are common (157 bits in the same run).
 
 Intra refresh recovery
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -646,7 +721,8 @@ Test                          What it covers
 ``tmvp_halves_96x64``         ``blocks`` source whose 16-row halves of every
                               32×32 block move apart, so the two motion-field
                               rows of a CTU differ and the temporal
-                              candidates of the next picture read both
+                              candidates of the next picture read both, also
+                              run in the event simulator
 ``bins_noise_p010_64x64``     Noise at QP −12 in Main 10, the most bins per CTU
 ``rc_cbr_static_20m``         CBR on a static picture at the per-CTU rate of
                               20 Mbit/s at 1080p60 (163 bits a CTU)
@@ -667,10 +743,8 @@ Test                          What it covers
                               IDR
 ``unaligned_64x64``           Every base and stride register written with bits
                               3:0 set, P010, ring and ROI read on
-``random_6``, ``random_14``,  Drawn configurations (see Random tests)
-``random_19``, ``random_33``
-``random_38``, ``random_69``
-``random_138``, ``random_153``
+``random_*``                  The eight drawn configurations of Random tests,
+                              also run in the event simulator
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside
                               CI)
 ``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
@@ -704,8 +778,6 @@ These tests are still to be written, each when its feature exists:
 * Source frames that overlap the encoding (a camera running ahead by one
   frame) and a dropped frame with ``SRC_OVERRUN``. Today the camera starts a
   frame only after the previous picture has drained.
-* CABAC carries through long outstanding-bit runs, on noise and flat sources
-  at the lowest QP.
 * A reset while a register access is in flight, and a soft reset with the
   ring enabled.
 * A stream-ring write error with the ring as the only output.
@@ -827,8 +899,9 @@ order:
 A unit test is two jobs, the Verilator run after its build and the simulator
 run, which needs no Verilator build and starts at once. The two write the
 stream of the CABAC unit test to folders of their own. The simulator runs
-every unit testbench and one top-level test, ``main_nv12_64x64``
-(``sim = both``). In the ``make ci`` run of 50 minutes described in the Known
+every unit testbench and the top-level tests with ``sim = both``:
+``main_nv12_64x64``, ``tmvp_halves_96x64`` and the eight random seeds. Its
+run follows the Verilator run in the same job. In the ``make ci`` run of 50 minutes described in the Known
 issues document, its simulator run took 29 seconds with its own compile,
 against 44 seconds for the Verilator run of the same test, and the unit
 testbenches took 1 to 31 seconds each in the simulator, so the simulator adds

@@ -10,6 +10,7 @@ sys.dont_write_bytecode = True
 import measure  # noqa: E402
 import recovery  # noqa: E402
 import testfile  # noqa: E402
+import vectors  # noqa: E402
 
 SLOT_LIMIT = 3200
 
@@ -172,7 +173,39 @@ def read_status(path):
     return status, errors
 
 
+def same_outputs(outdir, other, test_path):
+    """The second simulator's outputs against Verilator's. Frames with an error response are
+    left out, because the memory model answers their reads with random data of its own."""
+    keys = testfile.load(test_path)
+    skip = set(testfile.error_frames(keys))
+    width, height, sample = frame_geometry(keys)
+    frame_bytes = width * height * 3 // 2 * sample
+    kept = {
+        "rtl.hevc": lambda data: without_frames(data, skip),
+        "rtl.trace": lambda data: "\n".join(
+            trace_frames(data.decode(errors="replace").splitlines(), skip)).encode(),
+        "rtl.yuv": lambda data: b"".join(
+            data[start:start + frame_bytes] for frame, start in
+            enumerate(range(0, len(data), frame_bytes)) if frame not in skip),
+    }
+    status = 0
+    note = f" without frames {sorted(skip)}" if skip else ""
+    for name, cut in kept.items():
+        first, second = (os.path.join(folder, name) for folder in (outdir, other))
+        if not (os.path.exists(first) and os.path.exists(second)):
+            print(f"simulator_{name}: FAILED (missing)")
+            status = 1
+        elif cut(read_bytes(first)) == cut(read_bytes(second)):
+            print(f"simulator_{name}: PASS (equal to the Verilator run{note})")
+        else:
+            print(f"simulator_{name}: FAILED (differs from the Verilator run{note})")
+            status = 1
+    return status
+
+
 def main():
+    if sys.argv[1] == "--same":
+        sys.exit(same_outputs(sys.argv[2], sys.argv[3], sys.argv[4]))
     outdir, test_path, model_state = sys.argv[1], sys.argv[2], sys.argv[3]
     keys = testfile.load(test_path)
     skip = set(testfile.error_frames(keys))
@@ -211,10 +244,11 @@ def main():
     rtl_trace = open(path("rtl.trace")).read().splitlines() if os.path.exists(
         path("rtl.trace")) else []
 
+    model_trace = open(path("model.trace")).read().splitlines() if model_ok else []
+
     # RTL against the model
     if model_ok:
         model_stream = read_bytes(path("model.hevc"))
-        model_trace = open(path("model.trace")).read().splitlines()
         ok, message = compare_streams(without_frames(rtl_stream, skip),
                                       without_frames(model_stream, skip))
         checks.verdict("stream", ok, message)
@@ -224,6 +258,16 @@ def main():
     else:
         checks.verdict("stream", False, f"no model stream, model {model_state}")
         checks.verdict("trace", False, f"no model trace, model {model_state}")
+
+    # Every coded vector inside the picture padding and, in refreshed CTUs, the refresh limit
+    figures = {}
+    for name, lines, missing in (("model_vectors", model_trace, f"model {model_state}"),
+                                 ("rtl_vectors", rtl_trace, "no RTL trace")):
+        if lines:
+            ok, message, figures = vectors.check(lines, keys)
+        else:
+            ok, message, figures = False, missing, {}
+        checks.verdict(name, ok, message)
 
     # RTL stream against its own reconstruction
     if not rtl_stream:
@@ -264,6 +308,24 @@ def main():
         checks.verdict("true_vector", total > 0 and share >= target,
                        f"{hits} of {total} inter PUs carry {vector} ({share:.1f}%), "
                        f"target {target}%" if vector else "the source is not a pan")
+    target = int(keys["edge_vectors"])
+    if target:
+        count = figures.get("true_past_edge", 0)
+        checks.verdict("edge_vectors", count >= target,
+                       f"{count} inter PUs of rtl.trace carry the pan's true vector and reach "
+                       f"past a picture edge, at least {target} required")
+    if int(keys["refresh_motion"]):
+        count = figures.get("held", 0)
+        checks.verdict("refresh_motion", count > 0,
+                       f"{count} CUs of refreshed CTUs in rtl.trace whose true vector reads "
+                       f"past the refresh limit")
+    target = int(keys["carry_run"])
+    if target:
+        run = measure.carry_run(path("model.log"))
+        checks.verdict("carry_run", run is not None and run[1] >= target,
+                       f"longest outstanding run {run[0]} bits, longest carried {run[1]} bits, "
+                       f"at least {target} required" if run
+                       else "no cabac line in model.log")
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")
