@@ -396,11 +396,10 @@ byte before it. The run is counted, so its length is bounded only by the
 20-bit counter (one mebibyte), more than a slice segment can hold.
 
 The coder hands the bytes on as events of a byte, a run of equal bytes and,
-when two bytes left low in one cycle, a tail byte. The NAL path expands one
-byte per cycle, so a two-byte event takes it two cycles. The coder stalls
-only when its four-entry event FIFO is full, that is when bytes arrive faster
-than one a cycle for a while (commands of more than eight bits each, or a
-long run released at once) or when an output holds the NAL path back.
+when two bytes left low in one cycle, a tail byte, through a four-entry event
+FIFO. It stalls only when that FIFO is full. The NAL path below takes one
+event every cycle unless a long FF run was released, so the FIFO fills only
+after such a run or when an output holds the NAL path back (Cycle costs).
 
 CTU bits
 --------
@@ -422,6 +421,34 @@ picture, less the emulation prevention bytes.
 
 Stream outputs
 --------------
+
+NAL path
+~~~~~~~~
+
+``alr_cabac_nal`` merges the header bytes and the coder's events in stream
+order, applies emulation prevention and packs 8-byte words. It has three
+steps, each with one register stage:
+
+* Expansion. Header bytes pass one a cycle. Slice data passes up to three
+  bytes a cycle: the rest of the event in the expansion register first, then
+  the bytes of the event at the head of the event FIFO. The head is popped in
+  the cycle in which the register runs empty, and what is left of it stays in
+  the register. Nothing from the next event goes with the last byte of a
+  slice segment in the same cycle.
+* Emulation prevention. The zero count runs over the up to three bytes of
+  the cycle in order, and a ``03`` byte is put in front of any byte that
+  needs one, so three bytes become at most five (two inserted bytes need two
+  zero bytes between them).
+* Packing. The bytes are added behind the bytes already gathered for the
+  current word. A word is written to the output FIFO when 8 bytes are
+  gathered or the NAL unit ends, and up to four bytes carry over into the
+  next word. When a NAL unit ends more than 8 bytes after the start of its
+  word, its last bytes are written as a second word in the next cycle, and
+  the packer takes nothing in that cycle.
+
+Three bytes a cycle is what the coder can release in one cycle without a
+cycle between its events: the byte it held, one FF byte behind it and a tail
+byte.
 
 Output FIFO
 ~~~~~~~~~~~

@@ -63,6 +63,13 @@ package alr_cabac_pkg;
     logic            last;
   } coder_evt_t;
 
+  // Bytes of an event still to be expanded
+  typedef struct packed {
+    logic            head;
+    logic [RunW-1:0] run_left;
+    logic            tail;
+  } evt_left_t;
+
   // Bytes of the NAL path
   typedef struct packed {
     logic [7:0] value;
