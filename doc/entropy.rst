@@ -567,13 +567,155 @@ and at most 10 cycles beyond its commands and idle cycles together (15 in
 the simulator). The tightest CTU met the idle bound with 2 cycles to spare
 under Verilator (1 in the simulator).
 
-The tail figure is a measurement, not a bound derived from the RTL, and it
-grows when an output holds the coder back. The bypass bins also cost more
-than a quarter cycle each, because every bypass string of the table under
-Binarization takes one command per group of up to four, less the first group
-when a regular bin carries it. The bin guard of alr_md charges all of this,
-per CU, per coded block and per CTU (Mode decision document, Bin guard), so
-the S4 budget of 2,850 cycles holds while both outputs keep up.
+The bypass bins cost more than a quarter cycle each, because every bypass
+string of the table under Binarization takes one command per group of up to
+four, less the first group when a regular bin carries it. The bin guard of
+alr_md charges all of this, per CU, per coded block and per CTU (Mode
+decision document, Bin guard).
+
+S4 cycle bound
+~~~~~~~~~~~~~~
+
+The bound below is derived from the cycle structure of the RTL. It holds
+while both outputs keep up, that is while the AXI4-Stream takes a beat every
+cycle and the ring writer's requests and beats are accepted when offered.
+
+**Command rate.** The coder takes a command in every cycle in which the bin
+FIFO offers one, unless its context initialization runs, a row-end flush
+runs, or its event FIFO is full. The binarizer offers at most one command a
+cycle and runs ahead into the 32-entry bin FIFO, so once the coder takes
+commands freely, a CTU ends no later than its commands plus the binarizer's
+idle cycles plus the tail. Each command costs one cycle whatever it carries,
+which is why the guard counts commands and not bins: a regular bin with up
+to four bypass bins behind it, a group of up to four bypass bins, or a
+terminating bin.
+
+**NAL path.** The coder's stage D pushes at most one event a cycle. An event
+holds the held byte, the FF bytes counted behind it and at most one tail
+byte, and right after an event at most two bytes are held. So an event that
+follows another one in the next cycle has at most three bytes, and an event
+that comes n cycles without an event after the previous one has at most
+3 + 2n. The NAL path takes three bytes a cycle, and a register that starts a
+cycle with at most two bytes left is emptied in that cycle, so the head of
+the event FIFO is popped in every cycle in which there is one. Hence while every event has at most
+three bytes, the event FIFO never holds more than the event of the previous
+cycle. An event of s > 3 bytes keeps the head waiting for at most
+ceil((s − 3) / 3) cycles, and at most 2n of its bytes came from its own n
+quiet cycles, in which the FIFO was drained, so after any sequence of events
+the FIFO holds at most one entry more than the largest of these waits. With
+four entries, the coder never waits on the NAL path while every event has at
+most nine bytes, that is unless it releases the held byte with eight or more
+FF bytes behind it. Such a run then holds the coder for at most
+ceil((R − 1) / 3) − 2 cycles, R being the FF bytes of the run. The bin guard
+does not count this (Known issues).
+
+The packer takes the emulation prevention register every cycle except the
+one after a NAL unit that ended past a full word. That happens once per
+slice segment, after the coder's flush. Three coder bytes a cycle become at
+most five stream bytes, so the output FIFO takes at most one word a cycle,
+which the AXI4-Stream writer passes on at once. Averaged over more than a few
+cycles the coder takes out at most 11 bits a cycle (a command moves low by at
+most 11 bits) and emulation prevention adds at most one byte for every two,
+which is about one word every four cycles. The ring writer places bytes at
+most every other cycle and needs two placements for a word that crosses the
+end of its 16-byte line. Once a short word has moved the line offset off 0
+and 8, every other word crosses, so the writer takes a word every three
+cycles on average, 2.7 bytes a cycle against the 2.1 that can arrive, and the
+8-entry output FIFO takes up the bursts.
+
+**CTU reserve.** The reserve covers everything outside the CU and block
+charges. Counted from the slot pulse, for the worst CTU of each kind:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles at most
+   * - Start: slot pulse to binarizer state, bin FIFO
+     - 2
+   * - Context initialization, row 0 (139 contexts, two stages), behind the
+       start command
+     - 141, then the first command in cycle 144
+   * - Headers before the slice data, IDR row 0: 1 + 129 steps + 77 bytes + 1
+     - 208, so the coder runs freely from cycle 210 at the latest (one
+       cycle for the last header byte to pass the merge)
+   * - Headers, P picture row 0: 1 + 18 + 12 + 1
+     - 32, hidden by the initialization
+   * - Headers, rows above 0: 1 + 18 + 8 + 1
+     - 28, so the coder runs freely from cycle 30 at the latest
+   * - SAO syntax, Main 10, three band components with offsets of 31
+     - 109 commands and 16 idle cycles
+   * - SAO syntax, Main, same content
+     - 37 commands and 16 idle cycles
+   * - First record read (``BCuRead``)
+     - 1 idle cycle
+   * - Split flags (one 32×32 and four 16×16 nodes)
+     - 5 commands
+   * - ``end_of_slice_segment_flag``
+     - 1 command
+   * - Tail from the binarizer's last command to ``done_o``
+     - 3, or 9 at a row end (flush)
+
+The header cycles follow from alr_cabac_hdr, which spends one cycle per step
+of its field list (129 steps with the parameter sets, 18 without) and one
+per byte it hands out. The byte counts are those of the Header bit layouts
+for a picture of up to 1920×1080 with the largest slice QP delta: VPS 24,
+SPS 33, PPS 11 and slice segment 9 bytes in an IDR row 0, a 12-byte slice
+segment in P row 0 and 8 bytes in the rows above, start codes and NAL unit
+headers included. Emulation prevention bytes in the headers cost no cycle,
+because the emulation prevention step writes them beside the byte they
+precede. While the header bytes pass, the coder fills its event FIFO and
+then waits, so the header time and the initialization overlap rather than
+add. The SAO count takes both merge flags, one type command each for luma
+and Cb, four offset strings of eight commands, and a band tail of three
+commands (four signs and the band position) per component, with one idle
+cycle per offset string, per tail and for the Cr type.
+
+The worst CTU is therefore the first CTU of an IDR row 0 in Main 10 with SAO:
+210 + 109 + 16 + 1 + 5 + 1 + 9 = 351 cycles beyond its CU and block charges,
+with the flush tail of a one-CTU-wide picture. Every other CTU needs less
+(for a CTU inside a row, 2 + 125 + 1 + 5 + 1 + 3 = 137). The guard's
+Reserve of 400 is therefore a safe bound, 49 cycles above the derived
+figure.
+
+**Idle table.** The rows of the idle table that the sequencers of
+alr_cabac_bin and alr_cabac_tu decide were counted again from their states.
+The rows for coded blocks and transform units follow alr_cabac_resid and
+its map and were not recounted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Table
+     - Derived from the states
+   * - CTU, with ``cfg.sao_en``
+     - 20
+     - 17 (``BCuRead`` and 16 for SAO)
+   * - CU (``BCuWait``, ``BCuDone``)
+     - 2
+     - 2
+   * - Intra PU
+     - 1 each
+     - 0 for 2N×2N, 3 for N×N (``BIntraMode`` of PUs 1 to 3)
+   * - Merge PU, skip CU
+     - 1 each
+     - 1 (``BMvp`` without a flag)
+   * - PU with an MVD
+     - 4 each
+     - 2 with both components zero, otherwise 1 or 0
+   * - 2N×2N merge CU
+     - 1
+     - 1 (``BRqt``)
+   * - Transform tree
+     - 2
+     - 2 (``BTreeStart`` and the done cycle)
+
+Where it was recounted, the table is a safe bound. It is too loose by 3
+cycles per CTU with SAO, 1 per intra CU (2N×2N or N×N), and 2 per PU with an
+MVD, so the guard's CuCycles of 93 for the largest P CU holds 4 cycles that
+its two MVD PUs never spend, and the 38 of the I CU holds 1. The table is
+kept as it is, because alr_md and the C model decide with it.
 
 The unit testbench checks that charge on every CTU it runs with both outputs
 at full rate, and it also runs a worst case: intra CTUs of sixteen 8×8, four
@@ -582,7 +724,7 @@ filled with noise and then thinned by the guard's rule. With seed 1 under
 Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,653
 cycles (1,553 in the simulator), no CTU took more than its charge, and no CTU
 took more than 181 cycles beyond its CU and block charges (138 in the
-simulator), against the Reserve of 400. The guard's charge is an upper bound
+simulator), against the Reserve of 400 and the derived 351. The guard's charge is an upper bound
 and is still far from tight on such content, so it drops residual that would
 have fitted.
 

@@ -166,23 +166,20 @@ Targets and budgets
   38 in I pictures, and a per-block bound on commands and idle cycles. It is
   still far from tight: on testsrc2 64×64 at QP 32 the model keeps 77 of the
   102 luma TUs that carry levels. The idle table of the Entropy coding
-  document was not tightened after the pairing of bypass bins. The budget
-  holds only while both outputs keep up.
+  document is looser than its states by 3 cycles per CTU with SAO, 1 per
+  intra CU and 2 per PU with an MVD, and the rows for transform units and
+  coded blocks were not recounted. The budget holds only while both outputs
+  keep up.
 - The rough intra search takes at most 1,981 cycles per CTU against the
   2,300 of S1 (``make test-unit-intra_rough``), with one engine that takes
   the PU sizes in turn. The integer search does not run in I pictures, so
   there S1 lasts as long as the rough search, and a slot in which no other
   stage is longer (the first slots of a picture) takes about 1,981 cycles.
-- The bin guard's CTU reserve of 400 cycles covers SAO, split flags, the
-  segment end, context initialization, headers and the tail. The share of
-  headers and tail is measured (at most 181 cycles beyond the charges in
-  ``make test-unit-cabac``), not derived from the RTL.
-- alr_cabac's coder takes out up to two bytes a cycle, but the NAL path
-  after its four-entry event FIFO takes one. Commands that average more
-  than eight bits each for a while would fill the FIFO and stall the coder,
-  which the bin guard does not count. The densest CTU of
-  ``make test-top-bins_noise_p010_64x64`` coded 3,426 bits in 1,642 cycles,
-  but no bound is derived.
+- alr_cabac's NAL path takes an event every cycle only while the coder
+  releases no run of eight or more FF bytes at once. Such a run holds the
+  coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
+  guard does not count (Entropy coding, S4 cycle bound). No test measures
+  that wait.
 - The whole design misses 2,500 ps at the slow corner by 150 ps by
   synthesis's own layout estimate (``make synth``, README). The latest path
   is inside alr_tq's distortion statistics, from the squared errors of a
