@@ -561,10 +561,10 @@ type string.
 
 The unit testbench counts the idle cycles of every CTU and fails when a CTU
 exceeds this bound. With seed 1 (``make test-unit-cabac``), both outputs at
-full rate and outside row 0, a CTU took at most 208 cycles beyond its coder
+full rate and outside row 0, a CTU took at most 270 cycles beyond its coder
 commands under Verilator (247 in the simulator, whose random draws differ),
 and at most 10 cycles beyond its commands and idle cycles together (15 in
-the simulator). The tightest CTU met the idle bound with 2 cycles to spare
+the simulator). The tightest CTU met the idle bound with no cycle to spare
 under Verilator (1 in the simulator).
 
 The bypass bins cost more than a quarter cycle each, because every bypass
@@ -721,9 +721,9 @@ The unit testbench checks that charge on every CTU it runs with both outputs
 at full rate, and it also runs a worst case: intra CTUs of sixteen 8×8, four
 16×16 or one 32×32 CU in Main at QP 0 and Main 10 at QP −12, every block
 filled with noise and then thinned by the guard's rule. With seed 1 under
-Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,653
-cycles (1,553 in the simulator), no CTU took more than its charge, and no CTU
-took more than 181 cycles beyond its CU and block charges (138 in the
+Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,577
+cycles (1,549 in the simulator), no CTU took more than its charge, and no CTU
+took more than 86 cycles beyond its CU and block charges (138 in the
 simulator), against the Reserve of 400 and the derived 351. The guard's charge is an upper bound
 and is still far from tight on such content, so it drops residual that would
 have fitted.
@@ -737,21 +737,22 @@ The longest S4 measured against the 2,850-cycle budget:
      - Longest S4
      - Make target
    * - Noise at QP −12 in Main 10, 64×64, two pictures, guard acting
-     - 1,734 (1,201 under the previous guard rule)
+     - 1,628 (1,734 with the one-byte NAL path)
      - ``make test-top-bins_noise_p010_64x64``
    * - Unit test, every CTU, some with slowed outputs
-     - 2,628 under Verilator, 1,978 in the simulator
+     - 2,550 under Verilator, 1,978 in the simulator
      - ``make test-unit-cabac``
    * - Unit test, guard-thinned noise CTUs
-     - 1,653 under Verilator, 1,553 in the simulator
+     - 1,577 under Verilator, 1,549 in the simulator
      - ``make test-unit-cabac``
 
 The top-level figure comes from ``alr_cabac``'s cycle log (``report_s4`` in
 the test file).
 
 Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=alr_cabac``)
-gives 29,379 cells, 5,776 of them registers, and meets the 2,500 ps clock with
-0 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
+gives 30,343 cells, 5,795 of them registers, and meets the 2,500 ps clock with
+38 ps of slack by the synthesis estimate. Synthesis spends spare time on area,
 so this slack does not measure the margin (by its own guess a build for speed
-would leave about 1,070 ps). The slowest path runs from the issue pointer of
-the ring writer into its free-space register, not through the paired coder.
+would leave about 936 ps). The slowest path runs from the issue pointer of
+the ring writer into its free-space register, not through the coder or the
+NAL path.

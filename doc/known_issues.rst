@@ -160,8 +160,8 @@ Targets and budgets
   to 5) or a slower engine path could take more than their charge, and the
   assertion checks whole CTUs, so an overrun of one CU can hide behind the
   margin of others.
-- S4 stays within 2,850 cycles in every run measured (at most 1,734 in
-  ``make test-top-bins_noise_p010_64x64``, 2,628 in ``make test-unit-cabac``
+- S4 stays within 2,850 cycles in every run measured (at most 1,628 in
+  ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and
   38 in I pictures, and a per-block bound on commands and idle cycles. It is
   still far from tight: on testsrc2 64×64 at QP 32 the model keeps 77 of the

@@ -88,9 +88,9 @@ otherwise. Misses are explained in the Known issues document.
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,286 | `make test-unit-md` |
-| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,219 | `make test-unit-lf` |
-| S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
-| S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
+| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
+| S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
+| S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96, at most 2,559 in every other test | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, design before the alr_mrg range check and the storage changes above | 217,600 | 76,462 in the first picture (partial last row 53,090), 137,427 in rows 0 to 17 of the second, where the run was stopped | `make test-top-long_latency_1080p` |
