@@ -40,9 +40,15 @@ lie left of ``refresh_limit_x``: for luma 32·ctu_x + x + (mv.x >> 2) + w + 3
 
 The engine registers the CTU's offsets against its window, so ``info_s2_i``
 and ``token_i`` must hold their values for at least one cycle before a
-command is offered and until the last command of the CTU has been accepted.
+command is offered, and for as long as a command is offered or running. A
+refinement command needs them after it has been accepted, because each of
+its nine points is checked against the window when that point is issued.
 alr_md meets this, because its first command comes several cycles after the
-slot starts, and an assertion checks it.
+slot starts and it ends the slot only after its last result has returned,
+and an assertion (``fme_place_settled``) checks it. A soft reset
+(``clear_i``) is the exception. It returns the tokens to their reset values
+in the same cycle in which it ends every command in alr_fme, so no command
+uses the offsets afterwards, and the rule does not apply in that cycle.
 
 For example, the integer search point (dx, dy) = (32, −16) of a 32×32 CU
 uses window sample (68, 4) for its top-left and is in the window, also at

@@ -370,7 +370,10 @@ module alr_fme_issue
   assign active = rst_ni && !clear_i;
 
   `ALR_ASSERT_HANDSHAKE(fme_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, active)
-  `ALR_ASSERT(fme_place_settled, (cmd_valid_i || busy_q) |-> offset_q == offsets(place))
+  // A soft reset ends every command in the cycle that it returns the tokens to
+  // their reset values, so the check pauses for the clear as well
+  `ALR_ASSERT(fme_place_settled, (cmd_valid_i || busy_q) |-> offset_q == offsets(place), clk_i,
+              active)
   `ALR_ASSERT(
       fme_cmd_size_legal,
       cmd_valid_i |-> cmd_i.w inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && cmd_i.h inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && (32'(cmd_i.x) + 32'(cmd_i.w) <= 32) && (32'(cmd_i.y) + 32'(cmd_i.h) <= 32))
