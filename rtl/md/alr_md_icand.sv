@@ -50,16 +50,17 @@ module alr_md_icand
     input  logic  [SatdW-1:0] satd_i
 );
 
-  logic [4:0]       x_q;
-  logic [4:0]       y_q;
-  logic [2:0]       log2_q;
-  logic [2:0][ 5:0] cands_q;
-  logic [2:0][ 5:0] mpm_q;
-  logic             busy_q;
-  logic [1:0]       cmds_q;
-  logic [4:0]       tiles_total;
-  logic [6:0]       tiles_done_q;
-  logic [2:0][31:0] sum_q;
+  logic [ 4:0]       x_q;
+  logic [ 4:0]       y_q;
+  logic [ 2:0]       log2_q;
+  logic [ 2:0][ 5:0] cands_q;
+  logic [ 2:0][ 5:0] mpm_q;
+  logic [15:0]       lambda_q;
+  logic              busy_q;
+  logic [ 1:0]       cmds_q;
+  logic [ 4:0]       tiles_total;
+  logic [ 6:0]       tiles_done_q;
+  logic [ 2:0][31:0] sum_q;
 
   // Tiles per candidate: one for 4x4 and 8x8, four for 16x16, sixteen for 32x32
   assign tiles_total = (log2_q <= 3'd3) ? 5'd1 : (log2_q == 3'd4) ? 5'd4 : 5'd16;
@@ -73,6 +74,7 @@ module alr_md_icand
       log2_q <= 3'd2;
       cands_q <= '0;
       mpm_q <= '0;
+      lambda_q <= '0;
     end else if (clear_i) begin
       busy_q <= 1'b0;
       cmds_q <= '0;
@@ -84,6 +86,7 @@ module alr_md_icand
       log2_q <= log2_i;
       cands_q <= cands_i;
       mpm_q <= mpm_i;
+      lambda_q <= ime_lambda_i;
     end else begin
       if (cmd_valid_o && cmd_ready_i) begin
         cmds_q <= cmds_q + 2'd1;
@@ -226,7 +229,8 @@ module alr_md_icand
   assign satd_tag_o   = ready_cand_q[drain_strip_q];
   assign satd_src_o   = sd_src_i;
 
-  // Sums and the choice
+  // Sums and the choice. The lambda is taken at the start with the modes,
+  // because done is still held when the next CTU brings its own lambda.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q <= '0;
@@ -259,7 +263,7 @@ module alr_md_icand
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      cost[k] = sum_q[k] + ((32'(ime_lambda_i) * 32'(mode_bits(cands_q[k], mpm_q))) >> 4);
+      cost[k] = sum_q[k] + ((32'(lambda_q) * 32'(mode_bits(cands_q[k], mpm_q))) >> 4);
     end
     best = 2'd0;
     best_cost = cost[0];
