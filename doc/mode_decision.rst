@@ -158,6 +158,45 @@ and ``distortion``, ``cbf`` and ``pzb`` are alr_tq's as the Transform page
 defines them. The RD comparison assumes that ``distortion`` is on the same
 scale as a sum of squared sample differences.
 
+Every vector that alr_md codes has passed alr_fme's window check for its
+own PU (Interpolation and SATD, Reference block and window). A skip or merge
+candidate is usable only with ``in_window`` set, a refinement point is
+evaluated only inside the window, and a searched PU that alr_fme reports out
+of the window is dropped. The final pass predicts and reconstructs with the
+same vectors. The reference block of a coded PU at (x, y) of size w×h in CTU
+(ctu_x, ctu_y), taken with the margins of the 8-tap filter, covers picture
+columns ``left`` to ``right`` and rows ``top`` to ``bottom``::
+
+    left = 32*ctu_x + x + (mv.x >> 2) - 3      right  = left + w + 6
+    top  = 32*ctu_y + y + (mv.y >> 2) - 3      bottom = top + h + 6
+
+and meets three rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Condition
+   * - inside the window
+     - ``win_x ≤ left``, ``right ≤ win_x + 103``, ``win_y ≤ top`` and
+       ``bottom ≤ win_y + 71``
+   * - inside the picture padding
+     - ``−64 ≤ left``, ``right ≤ W + 63``, ``−64 ≤ top`` and
+       ``bottom ≤ H + 63``
+   * - left of the refresh limit
+     - ``right < refresh_limit_x`` when ``refresh_limited`` is set
+
+The first rule is alr_fme's luma window rule. The second follows from it,
+because the window stays inside the picture extended by 64 samples on every
+side (Search window, Window placement). The chroma block needs no rule of its
+own. Its margins are 1 and 2 chroma samples and ``mv.x >> 3`` equals
+``(mv.x >> 2) >> 1``, so a luma block that meets these rules also meets the
+chroma window and refresh rules of the Interpolation and SATD page. The
+assertions ``md_vector_inside_pu0`` and ``md_vector_inside_pu1`` of alr_md
+check the three rules on every PU of each skip and inter CU as its syntax
+record is written.
+
 Fractional refinement
 ---------------------
 

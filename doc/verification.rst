@@ -541,9 +541,12 @@ CTUs flow in order through every       every test (trace order,      written
 stage                                  one segment per row)
 Vectors inside the picture padding     every P picture, through the  written
 and the refresh limit                  stream and trace against the
-                                       model, and the four
+                                       model, the four
                                        ``refresh_*`` tests with
-                                       ``refresh_recovery``
+                                       ``refresh_recovery``, and
+                                       the assertions
+                                       ``md_vector_inside_pu0`` and
+                                       ``md_vector_inside_pu1``
 Decoder output equals the encoder's    every test                    written
 reconstruction                         (``rtl_decode``)
 1080-line picture, last CTU row half   ``tall_64x1080``,             written

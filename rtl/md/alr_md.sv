@@ -992,6 +992,38 @@ module alr_md
   logic unused_md;
   assign unused_md = ^{satd4, cand_busy, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};
 
+  // Coded vectors against the window, the picture padding and the refresh limit
+`ifndef SYNTHESIS
+  logic [1:0] coded_pu;
+  logic [1:0] pu_inside;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      rect_t pu;
+      int    left;
+      int    top;
+      int    right;
+      int    bottom;
+      pu = pu_rect(syn_rec.part, 6'd1 << syn_rec.log2_size, 1'(p));
+      left = 32 * int'(tokens_i[2].ctu_x) + 8 * int'(syn_rec.x8) + int'(pu.x) +
+          (int'(syn_rec.mv[p].x) >>> 2) - 3;
+      top = 32 * int'(tokens_i[2].ctu_y) + 8 * int'(syn_rec.y8) + int'(pu.y) +
+          (int'(syn_rec.mv[p].y) >>> 2) - 3;
+      right = left + int'(pu.w) + 6;
+      bottom = top + int'(pu.h) + 6;
+      coded_pu[p] = syn_wr && (syn_rec.pred != PredIntra) && (p == 0 || syn_rec.part != Part2Nx2N);
+      pu_inside[p] = (left >= int'(info_s2_i.win_x)) && (right <= int'(info_s2_i.win_x) + 103) &&
+          (top >= int'(info_s2_i.win_y)) && (bottom <= int'(info_s2_i.win_y) + 71) &&
+          (left >= -64) && (right <= int'(cfg_i.width) + 63) &&
+          (top >= -64) && (bottom <= int'(cfg_i.height) + 63) &&
+          (!info_s2_i.refresh_limited || right < int'(info_s2_i.refresh_limit_x));
+    end
+  end
+
+  `ALR_ASSERT(md_vector_inside_pu0, coded_pu[0] |-> pu_inside[0])
+  `ALR_ASSERT(md_vector_inside_pu1, coded_pu[1] |-> pu_inside[1])
+`endif
+
   // alr_tq takes every release at once, because it has room for more than S2 keeps in flight
   `ALR_ASSERT(md_release_taken, tqi_release_valid_o |-> tqi_release_ready_i)
   `ALR_ASSERT(md_one_store_writer, $onehot0({pred_wr_valid, rw_valid, copy_valid}))
