@@ -55,7 +55,7 @@ module alr_md_cguard
     rect_t            pu0;
     rect_t            pu1;
     /* verilator lint_on UNUSEDSIGNAL */
-    s = 2'(log2_size - 3'd3);
+    s = (log2_size <= 3'd3) ? 2'd0 : (log2_size == 3'd4) ? 2'd1 : 2'd2;
     two = (part != Part2Nx2N);
     pu0 = pu_rect(part, 6'd1 << log2_size, 1'b0);
     pu1 = pu_rect(part, 6'd1 << log2_size, 1'b1);
@@ -250,5 +250,6 @@ module alr_md_cguard
   `ALR_ASSERT(cguard_charge_ahead, cu_start_i |-> charge_next_valid_q)
   `ALR_ASSERT(cguard_cu_after_sum, cu_start_i |-> summed_q)
   `ALR_ASSERT(cguard_end_after_level, cu_end_i |-> level_valid_o)
+  `ALR_ASSERT(cguard_level_range, level_o < 3'(CycleLevels))
 
 endmodule

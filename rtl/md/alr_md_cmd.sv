@@ -89,7 +89,8 @@ module alr_md_cmd
     p = fin_cmd_i[1];
     second = fin_cmd_i[0];
     cmd_place = pu_piece(pu_box_i[p], second);
-    cmd_mv = (choice_i == PredSkip || choice_merge_i) ? merge_list_i[skip_idx_i] : mv_i[p];
+    cmd_mv = (choice_i == PredSkip || choice_merge_i) ? merge_entry(merge_list_i, skip_idx_i) :
+        mv_i[p];
     cmd_exists_o = !fin_cmd_i[2] && (!p || two_pus_i) &&
         (!second || pu_has_two_pieces(pu_box_i[p].w));
   end
@@ -121,7 +122,7 @@ module alr_md_cmd
         fme_cmd_o.y = cu_i.y;
         fme_cmd_o.w = cu_size;
         fme_cmd_o.h = cu_size;
-        fme_cmd_o.mv = merge_list_i[fin_cmd_i];
+        fme_cmd_o.mv = merge_entry(merge_list_i, fin_cmd_i);
         fme_place_o = '{comp: CompY, x: cu_i.x, y: cu_i.y, log2_w: cu_i.log2_size, h: cu_size};
       end
       SRefIssue: begin
@@ -141,7 +142,7 @@ module alr_md_cmd
         fme_cmd_o.y = cu_i.y;
         fme_cmd_o.w = cu_size;
         fme_cmd_o.h = cu_size;
-        fme_cmd_o.mv = merge_list_i[skip_idx_i];
+        fme_cmd_o.mv = merge_entry(merge_list_i, skip_idx_i);
         fme_place_o = '{comp: CompY, x: cu_i.x, y: cu_i.y, log2_w: cu_i.log2_size, h: cu_size};
       end
       SInterPred, SFinPred: begin

@@ -293,6 +293,19 @@ package alr_md_pkg;
     return c;
   endfunction
 
+  // Merge list entry. An index past the five entries reads entry 0, which
+  // keeps the netlist defined there.
+  function automatic mv_t merge_entry(input mv_t [4:0] list, input logic [2:0] idx);
+    mv_t entry;
+    entry = list[0];
+    for (int m = 1; m < 5; m++) begin
+      if (idx == 3'(m)) begin
+        entry = list[m];
+      end
+    end
+    return entry;
+  endfunction
+
   // PU rectangle of a PartMode inside a CU of the given size
   function automatic rect_t pu_rect(input part_mode_e part, input logic [5:0] size,
                                     input logic idx);

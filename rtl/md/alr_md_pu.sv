@@ -217,4 +217,6 @@ module alr_md_pu
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i, cu_i.intra_only, cu_i.nxn};
 
+  `ALR_ASSERT(pu_node_range, state_i == SPuWait && mrg_res_valid_i |-> cu_i.node < 5'(NumCuNodes))
+
 endmodule

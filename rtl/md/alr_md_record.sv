@@ -55,7 +55,7 @@ module alr_md_record
   assign merge_2n = (choice_i == PredInter) &&
       (choice_merge_i || (cu_i.part == Part2Nx2N && merge_flag_i[0]));
   assign merge_2n_idx = choice_merge_i ? skip_idx_i : merge_idx_i[0];
-  assign merge_2n_mv = choice_merge_i ? merge_list_i[skip_idx_i] : mv_i[0];
+  assign merge_2n_mv = choice_merge_i ? merge_entry(merge_list_i, skip_idx_i) : mv_i[0];
 
   always_comb begin
     logic to_skip;
@@ -71,7 +71,7 @@ module alr_md_record
       syn_d.part = Part2Nx2N;
       syn_d.merge_flag = 2'b01;
       syn_d.merge_idx[0] = (choice_i == PredSkip) ? skip_idx_i : merge_2n_idx;
-      syn_d.mv[0] = (choice_i == PredSkip) ? merge_list_i[skip_idx_i] : merge_2n_mv;
+      syn_d.mv[0] = (choice_i == PredSkip) ? merge_entry(merge_list_i, skip_idx_i) : merge_2n_mv;
     end else if (choice_i == PredInter) begin
       syn_d.pred = PredInter;
       syn_d.part = choice_merge_i ? Part2Nx2N : cu_i.part;
@@ -81,7 +81,7 @@ module alr_md_record
           if (choice_merge_i) begin
             syn_d.merge_flag[0] = 1'b1;
             syn_d.merge_idx[0] = skip_idx_i;
-            syn_d.mv[0] = merge_list_i[skip_idx_i];
+            syn_d.mv[0] = merge_entry(merge_list_i, skip_idx_i);
           end else begin
             syn_d.merge_flag[p] = merge_flag_i[p];
             syn_d.merge_idx[p] = merge_flag_i[p] ? merge_idx_i[p] : 3'd0;

@@ -65,17 +65,20 @@ module alr_md_refine
   end
 
   // Stage 2: vector and rate of each point, in rank order
-  mv_t      [Ranks-1:0]      rank_mv;
-  pu_code_t [Ranks-1:0]      rank_code;
-  logic     [Ranks-1:0][3:0] rank_point;
+  mv_t      [Ranks-1:0] rank_mv;
+  pu_code_t [Ranks-1:0] rank_code;
+
+  // Point of each rank, a constant, so the reads below stay inside the nine points
+  function automatic int unsigned rank_point(input int unsigned r);
+    return (r == 0) ? CenterPoint : (r <= CenterPoint) ? r - 1 : r;
+  endfunction
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       logic signed [15:0] dx;
       logic signed [15:0] dy;
-      rank_point[r] = (r == 0) ? 4'(CenterPoint) : (r <= CenterPoint) ? 4'(r - 1) : 4'(r);
-      dx = 16'(32'(rank_point[r]) % 3) - 16'sd1;
-      dy = 16'(32'(rank_point[r]) / 3) - 16'sd1;
+      dx = 16'(rank_point(r) % 3) - 16'sd1;
+      dy = 16'(rank_point(r) / 3) - 16'sd1;
       if (!quarter_q) begin
         dx = dx <<< 1;
         dy = dy <<< 1;
@@ -110,8 +113,8 @@ module alr_md_refine
         for (int r = 0; r < Ranks; r++) begin
           mv2_q[r]    <= rank_mv[r];
           rate2_q[r]  <= rank_code[r].rate;
-          satd2_q[r]  <= result_q.satd[rank_point[r]];
-          valid2_q[r] <= result_q.in_window[rank_point[r]];
+          satd2_q[r]  <= result_q.satd[rank_point(r)];
+          valid2_q[r] <= result_q.in_window[rank_point(r)];
         end
       end
     end

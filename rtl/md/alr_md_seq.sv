@@ -641,6 +641,10 @@ module alr_md_seq
   assign unused_inputs = ^{cfg_i, token_i, ime_i, rc_i, pred_stat_i, info_i, luma_tu_log2};
 
   `ALR_ASSERT(seq_done_pulse, done_o |=> !done_o)
+  `ALR_ASSERT(seq_skip_index, state_q == SSkipIssue |-> fin_cmd < 3'(alr_mrg_pkg::NumMergeCand))
+  `ALR_ASSERT(
+      seq_merge_index,
+      (state_q == SMergePred) || (state_q == SFinPred && fme_cmd_valid_o && (choice == PredSkip || choice_merge)) |-> skip_idx < 3'(alr_mrg_pkg::NumMergeCand))
   // Handshakes restart after a soft reset, which drops any offer in flight
   `ALR_ASSERT(seq_fme_cmd_hold,
               fme_cmd_valid_o && !fme_cmd_ready_i && !clear_i |=> fme_cmd_valid_o || clear_i)
