@@ -547,6 +547,7 @@ module alr_cabac_arith
       arith_pair_kind,
       cmd_valid_i && cmd_i.count != '0 |-> cmd_i.kind == CmdRegular || cmd_i.kind == CmdBypass)
   `ALR_ASSERT(arith_ctx_index, cmd_valid_i |-> cmd_i.ctx < CtxW'(NumCtx))
+  `ALR_ASSERT(arith_init_index, init_stage_q |-> init_wr_idx_q < CtxW'(NumCtx))
   `ALR_ASSERT(arith_no_first_carry, d_valid_q && d_lead_q[8] |-> held_count_q != '0)
   `ALR_ASSERT(arith_drain_has_byte, d_drain_q |-> held_count_q != '0)
   `ALR_ASSERT(arith_run_bound, d_valid_q |-> held_count_q < RunW'('1) - RunW'(1))

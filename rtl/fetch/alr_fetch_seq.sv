@@ -675,6 +675,7 @@ module alr_fetch_seq
   `ALR_ASSERT(burst_len_range,
               rd_req_valid_o |-> (burst_beats != '0) && (burst_beats <= 5'(AxiMaxBurst)))
   `ALR_ASSERT_KNOWN(done_known, done_o)
+  `ALR_ASSERT(info_bank_range, state_q == SDone |-> token_q.sres_bank < 2'(SresBanks))
   `ALR_COVER(cover_reuse, alloc_valid_o && reuse)
   `ALR_COVER(cover_fresh, alloc_valid_o && !reuse && prev_valid_q)
   `ALR_COVER(cover_4k_split, split_valid_q && rd_req_ready_i && !split_last)

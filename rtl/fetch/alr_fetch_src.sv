@@ -307,6 +307,7 @@ module alr_fetch_src
 
   `ALR_ASSERT(broadcast_bank_not_filled, bc_read |-> !(wr_valid_i && (wr_bank_i == bc_bank_q)))
   `ALR_ASSERT_KNOWN(broadcast_valid_known, src_s1_valid_o)
+  `ALR_ASSERT(above_group_range, above_valid_i |-> above_group_i < 4'(AboveGroups))
   `ALR_COVER(cover_md_and_fme_same_cycle, src_md_rd_valid_i && src_fme_rd_valid_i)
 
 endmodule

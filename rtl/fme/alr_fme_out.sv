@@ -396,6 +396,7 @@ module alr_fme_out
   `ALR_ASSERT(out_cores_aligned, core_valid[0] == core_valid[1])
   `ALR_ASSERT(out_refine_before_stat, refine_valid_o |-> !stat_valid_o)
   `ALR_ASSERT(out_refine_last_point, fill_satd && core_tag.refine |-> core_tag.point == 4'd8)
+  `ALR_ASSERT(out_point_range, point_done |-> core_tag.point < 4'(RefinePoints))
   `ALR_ASSERT_KNOWN(out_pred_valid_known, pred_valid_o)
   `ALR_ASSERT_KNOWN(out_stat_valid_known, stat_valid_o)
 

@@ -370,5 +370,6 @@ module alr_lf_sao_decide
 
   `ALR_ASSERT(decide_start_idle, start_i |-> state_q == DcIdle)
   `ALR_ASSERT(decide_offsets_in_range, done_q |-> !$isunknown(param_q))
+  `ALR_ASSERT(decide_comp_range, comp_q < 2'd3)
 
 endmodule
