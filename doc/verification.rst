@@ -713,6 +713,74 @@ These tests are still to be written, each when its feature exists:
   ring enabled.
 * A stream-ring write error with the ring as the only output.
 
+Array indexes
+-------------
+
+Verilator does not check the index of a write into a packed array. A write
+whose index lies past the array lands on the variable that follows it in the
+model, as a write past alr_mrg's merge list once did to the testbench.
+Synthesis is no safer, because a read past the end of an array gives any
+value in the netlist. We therefore searched ``rtl/`` for every assignment
+whose left side selects with an index that is not a constant, in
+``always_ff``, ``always_comb`` and generate code, and gave each such index a
+range.
+
+A script listed the statements that start a line with a name followed by
+selects, one of which holds an identifier (595 lines outside the simulation
+models of the RAM macros). A second pattern looked for such writes after a
+case label and found only loop variables. An index that is a loop variable or
+genvar with constant bounds becomes a constant when the loop is unrolled, and
+Verilator's lint (``make lint``) checks those against the array, so the 117
+lines with any other index were read one by one with the declarations of
+the array and the index. In most of them the range holds by construction:
+
+* The index has exactly the width of an array of 2^n entries, as in the fme
+  reorder buffer by ``seq``, the SAO and reconstruction banks, the 16 flags
+  of the CABAC residual coder and the PU lists of the rough search.
+* The write enable keeps the index in range. alr_fetch_pmv writes its
+  neighbour flags only while ``nb_index_q`` is not 3, alr_mrg writes its
+  merge list only below five entries, the pointers of alr_fifo wrap at the
+  depth, and the SAO bit string of alr_cabac_bin takes at most four bits.
+* The index is a loop variable plus a constant, unrolled as above, or adds
+  a count to it that an assertion bounds (``out_acc_bounded`` for the
+  prediction accumulator of alr_fme_out).
+
+Where the range rests on a value from elsewhere, an assertion now states it
+next to the write:
+
+==========================  ==================================================
+Assertion                   Write it covers
+==========================  ==================================================
+``info_bank_range``         alr_fetch_seq, ``info_q`` by ``sres_bank``
+                            (three banks, two-bit index)
+``above_group_range``       alr_fetch_src, the line above by group (nine
+                            groups, four-bit index)
+``out_point_range``         alr_fme_out, the nine refinement points by
+                            ``point`` (four-bit index)
+``arith_init_index``        alr_cabac_arith, the 139 contexts during
+                            initialization (``arith_ctx_index`` already
+                            covered the coder's writes)
+``decide_comp_range``       alr_lf_sao_decide, the three components
+==========================  ==================================================
+
+The RAM wrappers and the coder's writes in alr_cabac_arith already had
+assertions on their indexes.
+
+The design read of the synthesis tool (``make elab``) warns on reads that
+can pass the end of their array. In alr_md those were changed as follows.
+alr_md_refine reads the nine points by a rank that is now a constant
+function, and alr_md_cguard maps the CU size to its charge row with a
+compare, so neither read can pass its array. alr_md_cmd and alr_md_record
+read the merge list through ``merge_entry``, which gives entry 0 for an index
+past the five entries, and alr_md_seq asserts the index where it is used
+(``seq_skip_index``, ``seq_merge_index``). The level of alr_md_cguard
+(``cguard_level_range``), the CU node of alr_md_pu (``pu_node_range``) and the
+bank of alr_md_sres (``sres_rd_bank_range``) are covered by assertions. The
+read of the line above in alr_md_store stays as it is, because the sample is
+used only where ``nb_x_i + i`` is below 64, so the index is at most 64. The
+same warning remains on reads in alr_intra, alr_fme_filter, alr_mrg, alr_lf
+and the flop RAM, outside this search.
+
 Mutants
 -------
 
