@@ -46,9 +46,10 @@ its nine points is checked against the window when that point is issued.
 alr_md meets this, because its first command comes several cycles after the
 slot starts and it ends the slot only after its last result has returned,
 and an assertion (``fme_place_settled``) checks it. A soft reset
-(``clear_i``) is the exception. It returns the tokens to their reset values
-in the same cycle in which it ends every command in alr_fme, so no command
-uses the offsets afterwards, and the rule does not apply in that cycle.
+(``clear_i``) is the exception. The tokens return to their reset values as
+it starts, while a command may still be running, and the clear ends that
+command at the next clock edge, so no command uses the offsets afterwards.
+The rule therefore does not apply while ``clear_i`` is asserted.
 
 For example, the integer search point (dx, dy) = (32, −16) of a 32×32 CU
 uses window sample (68, 4) for its top-left and is in the window, also at

@@ -370,8 +370,8 @@ module alr_fme_issue
   assign active = rst_ni && !clear_i;
 
   `ALR_ASSERT_HANDSHAKE(fme_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, active)
-  // A soft reset ends every command in the cycle that it returns the tokens to
-  // their reset values, so the check pauses for the clear as well
+  // A soft reset returns the tokens to their reset values a cycle before the
+  // clear ends the running command, so the check pauses for the clear
   `ALR_ASSERT(fme_place_settled, (cmd_valid_i || busy_q) |-> offset_q == offsets(place), clk_i,
               active)
   `ALR_ASSERT(
