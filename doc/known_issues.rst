@@ -27,25 +27,6 @@ Failing tests
        times its budget and the buffer reaches 134% of a frame. The model
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
-   * - top-random_6
-     - The assertion ``fme_place_settled`` of alr_fme's command issue fires
-       at cycle 92,577: the CTU place that alr_fme registered (window origin,
-       CTU position, refresh limit) differs from the current S2 token and
-       search result while a command is offered or running, which the
-       Interpolation document's rule forbids. The rule and the assertion came
-       with the registered window offsets of alr_fme, made to shorten the
-       sequencer-to-alr_fme path. Stream, trace and decode equal the model
-       and MAX_SLOT is 2,484, so no wrong decision was seen, but the cause is
-       not analysed and a command decoded against another CTU's window would
-       be wrong.
-   * - top-roi_nv12_96x64
-     - The assertion ``icand_choice_registered`` of alr_md's intra candidate
-       block fires at cycle 98,385: the best candidate changes while the
-       block holds done, and the kept prediction follows the choice a cycle
-       late since the working store rework. Stream, trace and decode equal
-       the model, so the copied prediction was the chosen one in this run,
-       but the cause (a cost input that moves after done, perhaps the QP of
-       the next quantization group with AQ and ROI on) is not analysed.
    * - mutant-M16
      - Survives main_nv12_64x64, random_6, bottom_96x48 and
        tmvp_halves_96x64 (two motion-field rows per CTU that differ, run
@@ -240,7 +221,7 @@ Targets and budgets
   alr_ime's unit testbench build (13 minutes), mutant M19 (12 minutes, its
   loop bound changes a variable of the model, so its whole testbench is
   compiled again) and the top-level build (10.5 minutes). The run failed on two tests that
-  were not yet listed, random_6 and roi_nv12_96x64 (Failing tests). Its
+  were not yet listed, random_6 and roi_nv12_96x64, both resolved since. Its
   results against the final list give 132 passed, 0 failed and 11 skipped.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
@@ -300,18 +281,23 @@ Weaknesses found by probes or by reasoning
   merge list was written this way before its first request, with a count
   that starts at a random value, and that overwrote the testbench's copy of
   the SAO record in nine top-level tests until the index was range checked.
-  The design was not searched for other writes whose index can leave its
-  array. The wrong token positions that the trace once read in the first
-  picture may have had the same cause in another build, which was not
-  checked.
+  The RTL has since been searched for such writes (Verification, Array
+  indexes). The search matched text line by line, so a write whose left side
+  does not start its line, other than after a case label, was not seen. The
+  wrong token positions that the trace once read in the first picture may
+  have had the same cause in another build, which was not checked.
 - Verilator was seen to zero-extend a size cast of a signed element select of
   a signed packed array inside a packed struct, where the event simulator
   sign-extends. alr_lf and the testbenches extend SAO offsets by hand. No
   lint rule catches the case elsewhere.
-- Synthesis warns that reads in alr_md_refine, alr_md_cguard, alr_md_cmd,
-  alr_md_record, alr_md_pu, alr_md_store and alr_md_sres can pass the end
-  of their arrays. Their indices are in range by construction but not
-  provably.
+- Synthesis still warns that reads in alr_md_cguard, alr_md_pu,
+  alr_md_store and alr_md_sres can pass the end of their arrays. Their
+  indexes are in range by construction, and assertions cover all but the
+  store's, which a compare beside it bounds (Verification, Array indexes),
+  but the netlist gives any value past the end and an equivalence proof
+  against it may fail there. The same warning on reads in alr_intra_pred,
+  alr_fme_filter, alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide,
+  alr_lf_sao_apply and the flop RAM was not analysed.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
 - At cycle guard level 6 the choice is made without costs, and the sequencer
