@@ -759,6 +759,10 @@ module tb_md;
         tokens[2].syn_bank = 2'((frame * NumCtus + ctu_s2) % 3);
         cur_ctu = ctu_s2;
         info_s2 = '0;
+        // Window of a zero predictor, which holds every vector that the engine model above
+        // takes as in the window
+        info_s2.win_x = 13'(32 * int'(ctu_s2 % CtuCols) - 36);
+        info_s2.win_y = 13'(32 * int'(ctu_s2 / CtuCols) - 20);
         for (int k = 0; k < 6; k++) begin
           info_s2.col[k].avail = 1'(hash(seed + ctu_s2, 700 + k) % 2);
           info_s2.col[k].mv.x  = 16'(int'(hash(seed + ctu_s2, 710 + k) % 33) - 16);
