@@ -89,8 +89,10 @@ machine:
        outputs equal Verilator's
    * - random_6
      - 344 s
-     - ``fme_place_settled`` fires at cycle 92,577 under both simulators
-       (Failing tests), with equal outputs that equal the model
+     - ``fme_place_settled`` fired at cycle 92,577 under both simulators,
+       with equal outputs that equal the model. The assertion stated the
+       wrong rule during a soft reset's clear (Interpolation and SATD), and
+       with the rule corrected the test passes
    * - random_33
      - 251 s
      - rate target missed under both simulators (Failing tests), with equal
