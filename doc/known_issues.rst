@@ -21,6 +21,9 @@ Failing tests
      - Motion target missed: 25 of 34 inter PUs (73.5%) carry the true
        quarter-sample vector (5, −3) against 95%. The model gives the same
        vectors (see Targets and budgets).
+   * - top-pan_quarter_256x128
+     - Motion target missed for the same reason: the model gives 172 of 224
+       inter PUs (76.8%) the true vector (5, −3) against 95%.
    * - top-random_33
      - Rate target missed in its drawn CBR configuration, under Verilator and
        the event simulator alike: picture 2, an IDR picture forced by the

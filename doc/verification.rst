@@ -712,6 +712,8 @@ Test                          What it covers
 ``pan_whole_128x64``          Whole-sample pan, 95% of inter PUs with the true
                               vector
 ``pan_quarter_128x64``        Quarter-sample pan (5, −3), the same target
+``pan_quarter_256x128``       The same pan over 256×128 and eight pictures,
+                              224 inter PUs
 ``s2_intra_nxn_64x64``        Two I pictures of noise at QP 12, where CUs are
                               8×8 with N×N PUs, longest S2 reported
 ``s2_inter_8x8_64x64``        ``blocks`` source asking for 8×8 CUs with two
@@ -758,7 +760,7 @@ the bits that a 1920×1080 picture gets per CTU at the named rate and 60
 frames/s. The slice segment header of each row therefore weighs more than at
 full size. ``make test-rate`` runs them and prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
-virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the two
+virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the three
 pans and prints the share of inter PUs that carry the true vector, in the RTL
 and in the model. Both fail when a figure misses its target.
 
