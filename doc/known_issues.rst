@@ -22,8 +22,9 @@ Failing tests
        quarter-sample vector (5, −3) against 95%. The model gives the same
        vectors (see Targets and budgets).
    * - top-pan_quarter_256x128
-     - Motion target missed for the same reason: the model gives 172 of 224
-       inter PUs (76.8%) the true vector (5, −3) against 95%.
+     - Motion target missed for the same reason: 172 of 224 inter PUs
+       (76.8%) carry the true vector (5, −3) against 95%, as in the model.
+       Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
    * - top-random_33
      - Rate target missed in its drawn CBR configuration, under Verilator and
        the event simulator alike: picture 2, an IDR picture forced by the
@@ -169,11 +170,41 @@ Targets and budgets
 -------------------
 
 - Motion target: pan_quarter_128x64 gives 25 of 34 inter PUs (73.5%) the
-  true vector against 95%, as the model does. Six misses are quarter-step
-  near-ties against the coded reference (a neighbouring quarter point wins by
-  0.4% to 3.4% in SATD and then spreads as a merge candidate), one comes
-  from residual that the bin guard dropped in the I picture, and two from
-  CUs at cycle guard levels 5 and 6. pan_whole_128x64 gives 24 of 24.
+  true vector (5, −3) against 95% (``make test-motion``), and
+  pan_quarter_256x128 gives 172 of 224 (76.8%) with the same measure after
+  ``make test-top-pan_quarter_256x128``. The model gives the same vectors.
+  pan_whole_128x64 gives 24 of 24. In pan_quarter_128x64, one miss comes from
+  residual that the bin guard dropped in the I picture and two from CUs at
+  cycle guard levels 5 and 6. Changing only the quarter step's SATD (below)
+  removes six misses of pan_quarter_128x64 and 51 of the 52 of
+  pan_quarter_256x128, so these are decided in the quarter step.
+
+  In pan_quarter_256x128 (QP 27), 53 of 148 refinements end one quarter
+  sample away from the true vector, and 22 of these PUs are coded by AMVP.
+  The other 30 misses are merge PUs and skip CUs that take such a vector from
+  a neighbour. In 51 of the 53 refinements a neighbouring quarter point has a
+  lower SATD than the true point against the coded reference (0.1% to 12.2%
+  lower), while against the previous source picture the true point has the
+  lowest SATD in 52 of them. The winners lean to the half-sample phase (42 of
+  53 have a half-sample component), whose filter smooths the coding noise of
+  the reference. The rate term does not decide them. bitcost with
+  ``ime_lambda`` (about 16·sqrt(lambda_md)) differs by at most 34 between the
+  nine points against SATDs of 2,700 and more. In 46 of the 53 misses the
+  winner has the higher bitcost, two are lost on rate alone, and scaling
+  bitcost by 0, 0.5, 2 or 4 gives 67.9% to 73.7%. No exact tie was seen,
+  the half step always ends within reach of the true point, and the loop
+  filters help rather than hurt (67.3% with deblocking and SAO both off).
+  For this source the misses are the cheaper choice. With the change below,
+  the P pictures take 2.6% more bits at 0.2 dB lower luma PSNR.
+
+  Costing the quarter step (not the half step) against the previous source
+  picture instead of the reconstruction gives 223 of 224 (99.6%) and 31 of
+  34 (91.2%), and leaves pan_whole_128x64 at 24 of 24. It needs the previous
+  source picture kept in memory and fetched into a second window, which adds
+  to the S0 reads, so the rule stays as specified until the RTL takes it.
+  The figures of this analysis come from the model alone
+  (``build/model/alr_model`` on the tests' sources) and from a copy of it
+  with the probe and the changed rule, which is not kept.
 - S0 takes up to 3,118 cycles against its budget of 2,400 in
   ``make test-top-refresh_pan_p010_200x96`` (``+fetch_cycles``, see the
   alr_fetch page), and that test's MAX_SLOT is 3,119 against 3,200. Its slow

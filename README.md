@@ -96,7 +96,7 @@ otherwise. Misses are explained in the Known issues document.
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, design before the alr_mrg range check and the storage changes above | 217,600 | 76,462 in the first picture (partial last row 53,090), 137,427 in rows 0 to 17 of the second, where the run was stopped | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures, same design | 3,200 | 2,554 (stream and decode checks fail, see Known issues) | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) (missed) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
