@@ -569,6 +569,121 @@ module tb_ime;
     end
   endtask
 
+  // Rate control cases and search slots. They run from these tables through one call of
+  // each task, because Verilator inlines every call, and a call per case made this bench
+  // the longest compile of the suite.
+  typedef struct {
+    int depth;
+    int init_qp;
+    int min_qp;
+    int max_qp;
+    bit roi_en;
+    int roi;
+  } rc_case_t;
+
+  rc_case_t rc_cases[$];
+
+  typedef enum int {
+    FillKeep,
+    FillRandom,
+    FillSmooth,
+    FillTwoMotions,
+    FillFlat
+  } fill_kind_e;
+
+  typedef enum int {
+    StepSlot,
+    StepBubble,
+    StepCleared
+  } step_kind_e;
+
+  // Fill arguments in order: random (max, pan x, pan y, noise), smooth (max, pan x, pan y),
+  // two motions (rows, band x, band y, rest x, rest y), flat (value)
+  typedef struct packed {
+    step_kind_e kind;
+    int ctu_x;
+    int ctu_y;
+    int refresh_limit;
+    fill_kind_e fill;
+    int fill_a;
+    int fill_b;
+    int fill_c;
+    int fill_d;
+    int fill_e;
+    bit intra;
+    bit amp_en;
+    int pmv_x;
+    int pmv_y;
+    int win_dx;
+    int win_dy;
+    int ime_lambda;
+    int pan_x;
+    int pan_y;
+    int clear_at;
+  } step_t;
+
+  localparam int NumSteps = 21;
+
+  localparam step_t Steps[NumSteps] = '{
+      // Random 10-bit window, centered integer predictor
+      '{StepSlot, 2, 5, 0, FillRandom, 1023, 0, 0, 0, 0, 0, 1, 8, -12, 0, 0, 128, 0, 0, 0},
+      // Panned 8-bit source with noise, true vector inside the range
+      '{StepSlot, 3, 10, 0, FillRandom, 255, 5, -3, 2, 0, 0, 1, 0, 0, 0, 0, 96, 5, -3, 0},
+      // Right edge of a 200-wide picture, AMP off, fractional predictor
+      '{StepSlot, 6, 0, 0, FillSmooth, 255, -7, 4, 0, 0, 0, 0, -27, 6, 0, 0, 64, -7, 4, 0},
+      // Last row of a 1080-line picture (24 lines)
+      '{StepSlot, 1, 33, 0, FillRandom, 1023, 11, 2, 4, 0, 0, 1, 40, 8, 0, 0, 160, 11, 2, 0},
+      // Bottom-right corner, 8x24 inside the picture
+      '{StepSlot, 6, 33, 0, FillRandom, 255, -2, -9, 0, 0, 0, 1, 0, 0, 0, 0, 32, -2, -9, 0},
+      // Flat picture: every SAD is zero, so the vector cost and tie-breaks decide
+      '{StepSlot, 4, 17, 0, FillFlat, 300, 0, 0, 0, 0, 0, 1, 6, -10, 1, -1, 4352, 0, 0, 0},
+      // I picture: no search, then a bubble
+      '{StepSlot, 4, 17, 0, FillKeep, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 128, 0, 0, 0},
+      '{StepBubble, 4, 17, 0, FillKeep, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      // Window placed off the predictor, large lambda
+      '{StepSlot, 5, 20, 0, FillSmooth, 1023, 20, -14, 0, 0, 0, 1, -64, 36, 3, -2, 1088, 20, -14, 0},
+      // A band of 8 rows or columns with its own motion, so AMP shapes can win
+      '{StepSlot, 3, 7, 0, FillTwoMotions, 1, -6, 3, 4, -2, 0, 1, 0, 0, 0, 0, 32, 4, -2, 0},
+      '{StepSlot, 3, 7, 0, FillTwoMotions, 0, 9, -5, -3, 2, 0, 1, 0, 0, 0, 0, 32, -3, 2, 0},
+      '{StepSlot, 3, 7, 0, FillKeep, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 32, -3, 2, 0},
+      // Refreshed CTUs: the true vector lies past the refresh limit. Column 0 with
+      // refresh column 1 keeps dx up to 16, column 3 with refresh column 5 up to 20.
+      '{StepSlot, 0, 4, 24, FillRandom, 255, 2, 2, 2, 0, 0, 1, -112, 0, 0, 0, 96, 2, 2, 0},
+      '{StepSlot, 3, 6, 152, FillRandom, 1023, 25, -4, 3, 0, 0, 1, 0, 0, 0, 0, 64, 25, -4, 0},
+      '{StepSlot, 3, 6, 152, FillSmooth, 255, 14, 1, 0, 0, 0, 0, 0, 0, 0, 0, 64, 14, 1, 0},
+      // Soft reset in the fill, the search and the decision, each followed by a normal CTU
+      '{StepCleared, 2, 3, 0, FillRandom, 255, 3, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 20},
+      '{StepSlot, 2, 3, 0, FillKeep, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 64, 3, 1, 0},
+      '{StepCleared, 2, 3, 0, FillKeep, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1200},
+      '{StepSlot, 2, 3, 0, FillKeep, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 64, 3, 1, 0},
+      '{StepCleared, 2, 3, 0, FillKeep, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 2205},
+      '{StepSlot, 2, 3, 0, FillKeep, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 64, 3, 1, 0}
+  };
+
+  localparam string StepNames[NumSteps] = '{
+      "random",
+      "pan",
+      "right-edge",
+      "bottom-row",
+      "corner",
+      "flat",
+      "intra",
+      "bubble",
+      "offset-window",
+      "band-rows",
+      "band-columns",
+      "band-columns-no-amp",
+      "refresh-column-0",
+      "refresh-cut",
+      "refresh-inside",
+      "clear-fill",
+      "after-clear-fill",
+      "clear-search",
+      "after-clear-search",
+      "clear-decide",
+      "after-clear-decide"
+  };
+
   // One S1 slot
   int unsigned max_cycles = 0;
   int unsigned releases;
@@ -805,100 +920,50 @@ module tb_ime;
     repeat (5) @(posedge clk);
 
     // Rate control: every QP of both depths, then random windows and ROI offsets
-    for (int q = -12; q <= 51; q++) check_rc(10, q, -12, 51, 0, 0);
-    for (int q = 0; q <= 51; q++) check_rc(8, q, 0, 51, 0, 0);
-    check_rc(8, 30, -20, 60, 1, -40);
-    check_rc(10, 30, -20, 60, 1, -51);
-    check_rc(8, 20, 40, 30, 0, 0);
-    check_rc(8, 50, 0, 51, 1, 51);
+    for (int q = -12; q <= 51; q++) rc_cases.push_back('{10, q, -12, 51, 0, 0});
+    for (int q = 0; q <= 51; q++) rc_cases.push_back('{8, q, 0, 51, 0, 0});
+    rc_cases.push_back('{8, 30, -20, 60, 1, -40});
+    rc_cases.push_back('{10, 30, -20, 60, 1, -51});
+    rc_cases.push_back('{8, 20, 40, 30, 0, 0});
+    rc_cases.push_back('{8, 50, 0, 51, 1, 51});
     for (int i = 0; i < 200; i++) begin
-      check_rc($urandom_range(1, 0) ? 10 : 8, $urandom_range(63, 0) - 12, $urandom_range(63, 0
-               ) - 12, $urandom_range(63, 0) - 12, $urandom_range(1, 0), $urandom_range(102, 0
-               ) - 51);
+      rc_case_t drawn;
+      drawn.depth = $urandom_range(1, 0) ? 10 : 8;
+      drawn.init_qp = $urandom_range(63, 0) - 12;
+      drawn.min_qp = $urandom_range(63, 0) - 12;
+      drawn.max_qp = $urandom_range(63, 0) - 12;
+      drawn.roi_en = 1'($urandom_range(1, 0));
+      drawn.roi = $urandom_range(102, 0) - 51;
+      rc_cases.push_back(drawn);
+    end
+    foreach (rc_cases[i]) begin
+      check_rc(rc_cases[i].depth, rc_cases[i].init_qp, rc_cases[i].min_qp, rc_cases[i].max_qp,
+               rc_cases[i].roi_en, rc_cases[i].roi);
     end
 
-    // Random 10-bit window, centered integer predictor
-    ctu_x = 2;
-    ctu_y = 5;
-    fill_random(1023, 0, 0, 0);
-    run_slot("random", 0, 1, 8, -12, 0, 0, 128, 0, 0);
-
-    // Panned 8-bit source with noise, true vector inside the range
-    ctu_x = 3;
-    ctu_y = 10;
-    fill_random(255, 5, -3, 2);
-    run_slot("pan", 0, 1, 0, 0, 0, 0, 96, 5, -3);
-
-    // Right edge of a 200-wide picture, AMP off, fractional predictor
-    ctu_x = 6;
-    ctu_y = 0;
-    fill_smooth(255, -7, 4);
-    run_slot("right-edge", 0, 0, -27, 6, 0, 0, 64, -7, 4);
-
-    // Last row of a 1080-line picture (24 lines)
-    ctu_x = 1;
-    ctu_y = 33;
-    fill_random(1023, 11, 2, 4);
-    run_slot("bottom-row", 0, 1, 40, 8, 0, 0, 160, 11, 2);
-
-    // Bottom-right corner, 8x24 inside the picture
-    ctu_x = 6;
-    ctu_y = 33;
-    fill_random(255, -2, -9, 0);
-    run_slot("corner", 0, 1, 0, 0, 0, 0, 32, -2, -9);
-
-    // Flat picture: every SAD is zero, so the vector cost and tie-breaks decide
-    ctu_x = 4;
-    ctu_y = 17;
-    fill_flat(300);
-    run_slot("flat", 0, 1, 6, -10, 1, -1, 4352, 0, 0);
-
-    // I picture: no search, then a bubble
-    run_slot("intra", 1, 1, 0, 0, 0, 0, 128, 0, 0);
-    run_bubble();
-
-    // Window placed off the predictor, large lambda
-    ctu_x = 5;
-    ctu_y = 20;
-    fill_smooth(1023, 20, -14);
-    run_slot("offset-window", 0, 1, -64, 36, 3, -2, 1088, 20, -14);
-
-    // A band of 8 rows or columns with its own motion, so AMP shapes can win
-    ctu_x = 3;
-    ctu_y = 7;
-    fill_two_motions(1, -6, 3, 4, -2);
-    run_slot("band-rows", 0, 1, 0, 0, 0, 0, 32, 4, -2);
-    fill_two_motions(0, 9, -5, -3, 2);
-    run_slot("band-columns", 0, 1, 0, 0, 0, 0, 32, -3, 2);
-    run_slot("band-columns-no-amp", 0, 0, 0, 0, 0, 0, 32, -3, 2);
-
-    // Refreshed CTUs: the true vector lies past the refresh limit. Column 0 with
-    // refresh column 1 keeps dx up to 16, column 3 with refresh column 5 up to 20.
-    ctu_x = 0;
-    ctu_y = 4;
-    fill_random(255, 2, 2, 2);
-    refresh_limit = 24;
-    run_slot("refresh-column-0", 0, 1, -112, 0, 0, 0, 96, 2, 2);
-    ctu_x = 3;
-    ctu_y = 6;
-    fill_random(1023, 25, -4, 3);
-    refresh_limit = 152;
-    run_slot("refresh-cut", 0, 1, 0, 0, 0, 0, 64, 25, -4);
-    fill_smooth(255, 14, 1);
-    run_slot("refresh-inside", 0, 0, 0, 0, 0, 0, 64, 14, 1);
-    refresh_limit = 0;
-
-    // Soft reset in the fill, the search and the decision, each followed by a normal CTU
-    ctu_x = 2;
-    ctu_y = 3;
-    fill_random(255, 3, 1, 0);
-    run_cleared(20);
-    run_slot("after-clear-fill", 0, 1, 0, 0, 0, 0, 64, 3, 1);
-    run_cleared(1200);
-    run_slot("after-clear-search", 0, 1, 0, 0, 0, 0, 64, 3, 1);
-    run_cleared(2205);
-    run_slot("after-clear-decide", 0, 0, 0, 0, 0, 0, 64, 3, 1);
-
+    // Search slots
+    for (int i = 0; i < NumSteps; i++) begin
+      step_t step;
+      step = Steps[i];
+      ctu_x = step.ctu_x;
+      ctu_y = step.ctu_y;
+      refresh_limit = step.refresh_limit;
+      case (step.fill)
+        FillRandom: fill_random(step.fill_a, step.fill_b, step.fill_c, step.fill_d);
+        FillSmooth: fill_smooth(step.fill_a, step.fill_b, step.fill_c);
+        FillTwoMotions:
+        fill_two_motions(step.fill_a != 0, step.fill_b, step.fill_c, step.fill_d, step.fill_e);
+        FillFlat: fill_flat(step.fill_a);
+        default: ;
+      endcase
+      case (step.kind)
+        StepSlot:
+        run_slot(StepNames[i], step.intra, step.amp_en, step.pmv_x, step.pmv_y, step.win_dx,
+                 step.win_dy, step.ime_lambda, step.pan_x, step.pan_y);
+        StepBubble: run_bubble();
+        default: run_cleared(step.clear_at);
+      endcase
+    end
     $display("IME worst case %0d cycles per CTU (budget %0d)", max_cycles, Budget);
     if (max_cycles > Budget) begin
       $display("budget exceeded");
