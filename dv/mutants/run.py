@@ -65,18 +65,46 @@ def copy_tree(work):
             shutil.copy(item, work)
 
 
-def apply(work, path, number, old, new):
+def find_line(lines, old):
+    """Index of the line that the row's old text names, or what went wrong. Where the text
+    occurs more than once in its file, the row gives it as ANCHOR @@ OLD, and the line is
+    the first one with text OLD after the one line with text ANCHOR."""
+    anchor = None
+    if " @@ " in old:
+        anchor, old = old.split(" @@ ", 1)
+    start = 0
+    if anchor is not None:
+        anchors = [index for index, line in enumerate(lines) if line.strip() == anchor]
+        if len(anchors) != 1:
+            return None, f"anchor found {len(anchors)} times"
+        start = anchors[0] + 1
+        found = [index for index in range(start, len(lines)) if lines[index].strip() == old][:1]
+    else:
+        found = [index for index, line in enumerate(lines) if line.strip() == old]
+    if not found:
+        return None, "line gone"
+    if len(found) > 1:
+        numbers = ", ".join(str(index + 1) for index in found)
+        return None, f"line not unique (lines {numbers})"
+    return found[0], None
+
+
+def apply(work, path, old, new):
+    """Replaces the row's line in the copy. The row's line number is only a hint, because
+    the file moves under other changes. Returns what went wrong, or None."""
     target = os.path.join(work, path)
+    if not os.path.exists(target):
+        return f"line gone: no file {path}"
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        return False
+    index, problem = find_line(lines, old)
+    if problem:
+        return f"{problem} in {path}"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
-    return True
+    return None
 
 
 def child_environment(**extra):
@@ -145,12 +173,13 @@ def command_run(table, build, ident):
     if row is None:
         outcome = f"no row {ident} in the table"
     else:
-        _, _, path, number, _, _, old, new, _ = row
+        _, _, path, _, _, _, old, new, _ = row
         test = catching_test(row)
         work = os.path.join(build, ident)
         copy_tree(work)
-        if not apply(work, path, number, old, new):
-            outcome = f"line gone from {path}:{number}"
+        problem = apply(work, path, old, new)
+        if problem:
+            outcome = problem
         elif test.startswith("unit-"):
             outcome = run_unit(work, test[len("unit-"):])
         elif test.startswith("top-"):
@@ -179,7 +208,7 @@ def judge(row, build, results):
         outcome = open(outcome_path(build, ident)).read().strip()
     except FileNotFoundError:
         outcome = "no outcome written"
-    if outcome.startswith("line gone"):
+    if outcome.startswith(("line gone", "line not unique", "anchor found")):
         return f"{ident}: {outcome}", "FAIL"
 
     # The clean run of the same test in this run decides whether the mutant can be judged
