@@ -15,6 +15,9 @@ LONG_TESTS := $(filter long_%,$(ALL_TOP_TESTS))
 # A test missing from the ordered list still runs, after the others.
 ORDERED_TESTS := $(filter-out $(LONG_TESTS),$(shell python3 dv/test_order.py dv/tests/*.test))
 TOP_TESTS := $(ORDERED_TESTS) $(filter-out $(ORDERED_TESTS) $(LONG_TESTS),$(ALL_TOP_TESTS))
+# Formal proofs as FILE-TASK, the ring proofs first because they take longest
+FORMAL_PROOFS := $(shell bash formal/run.sh --list 2> /dev/null)
+FORMAL_ORDER := $(filter ring-%,$(FORMAL_PROOFS)) $(filter-out ring-%,$(FORMAL_PROOFS))
 MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -89,6 +92,7 @@ ci:
 # start early rather than end the run.
 ci-jobs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) \
   $(addprefix mutant-run-,$(TOP_MUTANTS)) $(addprefix mutant-run-,$(UNIT_MUTANTS)) \
+  formal-list $(addprefix formal-,$(FORMAL_ORDER)) \
   $(addprefix test-top-,$(TOP_TESTS)) test-model check-lint check-elab \
   $(addprefix test-unit-,$(UNITS_BY_LENGTH)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
 
@@ -274,7 +278,19 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(call syn_run,$(SYN_TOP),$(BUILD)/synth)
 
-# Formal proofs at small sizes, one PASS or FAIL line each
-.PHONY: formal
+# Formal proofs at small sizes, one PASS or FAIL line each. In CI every proof is a job of
+# its own, and a proof list that cannot be read fails the run.
+.PHONY: formal formal-list $(addprefix formal-,$(FORMAL_PROOFS))
 formal:
 	@JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@$(JOB_START); \
+	JOBS=1 bash formal/run.sh $(BUILD)/formal $* | grep -E '^(PASS|FAIL) ' >> $(BUILD)/results.txt \
+	  || echo "FAIL formal-$*" >> $(BUILD)/results.txt; \
+	$(call job_time,formal-$*)
+
+formal-list:
+	@mkdir -p $(BUILD)
+	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "FAIL formal-list" >> $(BUILD)/results.txt; fi

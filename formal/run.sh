@@ -1,33 +1,47 @@
 #!/usr/bin/env bash
-# Runs every task of every formal/*.sby and prints PASS or FAIL per proof
+# Runs formal proofs and prints PASS or FAIL per proof.
+#   run.sh OUTDIR            every task of every formal/*.sby, in parallel
+#   run.sh OUTDIR NAME...    the named proofs only (NAME is FILE-TASK)
+#   run.sh --list            the names of every proof
 set -u
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 OUTDIR" >&2
-  exit 2
-fi
 here=$(cd "$(dirname "$0")" && pwd)
-mkdir -p "$1"
-outdir=$(cd "$1" && pwd)
-jobs=${JOBS:-$(nproc)}
-# A proof that runs past this many seconds counts as failed
-limit=${FORMAL_TIME_LIMIT:-300}
 
 # Proofs are named after the .sby file and its task
 proofs=()
 for sby in "$here"/*.sby; do
   base=$(basename "$sby" .sby)
   for task in $(awk '/^\[tasks\]/ {t = 1; next} /^\[/ {t = 0} t && NF {print $1}' "$sby"); do
-    proofs+=("$base:$task")
+    proofs+=("$base-$task")
   done
 done
 
+if [ "${1:-}" = --list ]; then
+  printf '%s\n' "${proofs[@]}"
+  exit 0
+fi
+if [ $# -lt 1 ]; then
+  echo "usage: $0 OUTDIR [NAME...] or $0 --list" >&2
+  exit 2
+fi
+mkdir -p "$1"
+outdir=$(cd "$1" && pwd)
+shift
+[ $# -gt 0 ] && proofs=("$@")
+jobs=${JOBS:-$(nproc)}
+# A proof that runs past this many seconds counts as failed
+limit=${FORMAL_TIME_LIMIT:-300}
+
+# A proof passes only on the tool's own pass line. A fail, an undecided proof, the time
+# limit or a tool error all leave it out, and a name without a task fails too.
 run_one() {
-  local base=${1%%:*} task=${1#*:}
-  local name=$base-$task
-  rm -f "$outdir/$name.result"
-  if (cd "$here" && timeout "$limit" sby -f -d "$outdir/$name" "$base.sby" "$task") \
-    > "$outdir/$name.log" 2>&1 && grep -aq "DONE (PASS" "$outdir/$name.log"; then
+  local name=$1 base task
+  base=${name%%-*}
+  task=${name#*-}
+  rm -rf "$outdir/$name" "$outdir/$name.result"
+  if [ -f "$here/$base.sby" ] &&
+    (cd "$here" && timeout "$limit" sby -f -d "$outdir/$name" "$base.sby" "$task") \
+      > "$outdir/$name.log" 2>&1 && grep -aq "DONE (PASS" "$outdir/$name.log"; then
     echo "PASS formal-$name" > "$outdir/$name.result"
   else
     echo "FAIL formal-$name" > "$outdir/$name.result"
@@ -52,8 +66,7 @@ done
 wait
 
 status=0
-for proof in "${proofs[@]}"; do
-  name=${proof%%:*}-${proof#*:}
+for name in "${proofs[@]}"; do
   if [ -f "$outdir/$name.result" ]; then
     cat "$outdir/$name.result"
   else
