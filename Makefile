@@ -20,8 +20,14 @@ FORMAL_PROOFS := $(shell bash formal/run.sh --list 2> /dev/null)
 FORMAL_ORDER := $(filter ring-%,$(FORMAL_PROOFS)) $(filter-out ring-%,$(FORMAL_PROOFS))
 MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
+# Every Verilator testbench is built with line and branch coverage and the cover points, and
+# the test runs write the data that make coverage merges, so no testbench is built twice. The
+# top-level runner adds the same options to its own build.
+COVERAGE_FLAGS := --coverage-line --coverage-user
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-assign unique --x-initial unique
+                   --x-assign unique --x-initial unique $(COVERAGE_FLAGS)
+COVERAGE_DATA = $$(find $(BUILD)/unit $(BUILD)/top -mindepth 2 -maxdepth 2 -name coverage.dat \
+  2> /dev/null)
 # No output groups and small C++ files, so that a mutant's copy recompiles only the file that
 # holds its changed line. Groups would follow the job count and hold half the model each.
 SPLIT_FLAGS := --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
@@ -71,6 +77,7 @@ TOP_MUTANTS := $(foreach id,$(ENABLED_MUTANTS),$(if $(filter top-%,$(call mutant
 UNIT_MUTANTS := $(filter-out $(TOP_MUTANTS),$(ENABLED_MUTANTS))
 
 .PHONY: all ci ci-jobs lint elab test test-units test-top test-model test-long mutants clean
+.PHONY: coverage coverage-runs coverage-report
 .PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix test-top-,$(ALL_TOP_TESTS))
 .PHONY: $(addprefix unit-build-,$(UNITS)) $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS)))
 .PHONY: $(addprefix test-unit-,$(addsuffix -sim,$(UNITS)))
@@ -82,7 +89,7 @@ all: lint elab test
 # tests pass, in one make, with one summary at the end. Lint and elaboration go into the
 # results, so a failure there fails the run.
 ci:
-	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt $(COVERAGE_DATA)
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) ci-jobs
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
 
@@ -94,7 +101,8 @@ ci-jobs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) \
   $(addprefix mutant-run-,$(TOP_MUTANTS)) $(addprefix mutant-run-,$(UNIT_MUTANTS)) \
   formal-list $(addprefix formal-,$(FORMAL_ORDER)) \
   $(addprefix test-top-,$(TOP_TESTS)) test-model check-lint check-elab \
-  $(addprefix test-unit-,$(UNITS_BY_LENGTH)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
+  $(addprefix test-unit-,$(UNITS_BY_LENGTH)) mutant-table $(addprefix mutant-,$(MUTANT_IDS)) \
+  coverage-report
 
 .PHONY: check-lint check-elab
 check-lint check-elab: check-%:
@@ -137,9 +145,10 @@ $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	$(call job_time,unit-build-$*)
 
 $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS))): test-unit-%-verilator: unit-build-%
-	@$(JOB_START); \
+	@$(JOB_START); rm -f $(BUILD)/unit/$*/coverage.dat; \
 	if [ -x $(BUILD)/unit/$*/vl/Vtb_$* ] && \
 	    $(BUILD)/unit/$*/vl/Vtb_$* +seed=$(SEED) +verilator+seed+$(SEED) \
+	      +verilator+coverage+file+$(BUILD)/unit/$*/coverage.dat \
 	      +stream_dir=$(BUILD)/unit/$*/vl-out > $(BUILD)/unit/$*/vl-run.log 2>&1 && \
 	    grep -q "TEST PASSED" $(BUILD)/unit/$*/vl-run.log; \
 	  then echo "PASS unit-$*-verilator" >> $(BUILD)/results.txt; \
@@ -155,6 +164,23 @@ $(addprefix test-unit-,$(addsuffix -sim,$(UNITS))): test-unit-%-sim:
 	  then echo "PASS unit-$*-sim" >> $(BUILD)/results.txt; \
 	  else echo "FAIL unit-$*-sim" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,unit-$*-sim)
+
+# Line and branch coverage of rtl/ over the Verilator runs of every unit and top-level test
+# of the suite, merged by verilator_coverage. A figure under its target is a failed result.
+COVERAGE_RUNS := $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS_BY_LENGTH))) \
+  $(addprefix test-top-,$(TOP_TESTS))
+coverage:
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt $(COVERAGE_DATA)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) coverage-runs
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
+
+coverage-runs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) coverage-report
+
+coverage-report: $(COVERAGE_RUNS)
+	@$(JOB_START); \
+	python3 dv/coverage.py --out $(BUILD)/coverage --exclude dv/coverage_exclusions.txt \
+	  --results $(BUILD)/results.txt $(COVERAGE_DATA); \
+	$(call job_time,coverage-report)
 
 # Full-size and long top-level runs (dv/tests/long_*.test), outside CI
 test-long:

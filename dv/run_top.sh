@@ -11,7 +11,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
 
 # The Verilator build is shared by every test folder under one parent. Extra Verilator
-# options (coverage, for example) get a build folder of their own. A build happens only when
+# options (waveform tracing, for example) get a build folder of their own. A build happens only when
 # a source is newer than the binary, one at a time.
 build_testbench() {
   local build_dir=$1/tb-verilator log=$2 stale=yes
@@ -26,10 +26,12 @@ build_testbench() {
   fi
   # Built from the top of the tree with relative names, no output groups and small C++ files,
   # so a mutant copy elsewhere produces the same C++ for every unchanged module, and the
-  # compiler cache recompiles only the small file that holds the changed line
+  # compiler cache recompiles only the small file that holds the changed line. Line and
+  # branch coverage and the cover points are always on, so the runs of make test also serve
+  # make coverage.
   if [ $stale = yes ] && ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" \
     --output-groups 0 --output-split 4000 --output-split-cfuncs 4000 \
-    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --coverage-line --coverage-user \
     ${TB_VERILATOR_FLAGS:-} -F dv/tb/tb.f --top-module tb_top \
     -Mdir "$build_dir") > "$log" 2>&1; then
     flock -u 9

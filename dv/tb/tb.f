@@ -8,3 +8,4 @@ alr_tb_axis_sink.sv
 alr_tb_source.sv
 alr_tb_trace.sv
 tb_top.sv
+alr_tb_cover.sv
