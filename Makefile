@@ -72,7 +72,10 @@ MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF == 9 { count = split($$9, tests,
   gsub(/ /, "", tests[count]); print $$1 ":" tests[count] }' dv/mutants/mutants.tsv)
 MUTANT_IDS ?= $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 mutant_test = $(word 2,$(subst :, ,$(filter $(1):%,$(MUTANT_ROWS))))
-ENABLED_MUTANTS := $(foreach id,$(MUTANT_IDS),$(if $(filter $(call mutant_test,$(id)),$(MUTANT_TESTS)),$(id)))
+# Rows shown equivalent cannot be killed, so they are not run and report their proof
+EQUIVALENT_MUTANTS := $(shell python3 dv/mutants/run.py equivalent dv/mutants/mutants.tsv)
+ENABLED_MUTANTS := $(filter-out $(EQUIVALENT_MUTANTS),$(foreach id,$(MUTANT_IDS),$(if \
+  $(filter $(call mutant_test,$(id)),$(MUTANT_TESTS)),$(id))))
 TOP_MUTANTS := $(foreach id,$(ENABLED_MUTANTS),$(if $(filter top-%,$(call mutant_test,$(id))),$(id)))
 UNIT_MUTANTS := $(filter-out $(TOP_MUTANTS),$(ENABLED_MUTANTS))
 

@@ -14,6 +14,7 @@ run of the same test:
   run.py table TABLE RESULTS                   every row must have its nine fields
   run.py run TABLE BUILD ID                    copy, mutate, build and run the test
   run.py verdict TABLE BUILD RESULTS ID TESTS  compare with the clean run, write the verdict
+  run.py equivalent TABLE                      the rows shown equivalent, which are not run
 TESTS are the tests that mutants may run against (dv/mutants/enabled.txt).
 """
 import os
@@ -237,10 +238,28 @@ def judge(row, build, results):
     return f"{ident}: {outcome} in {test}, no kill", "FAIL"
 
 
+def equivalent_rows(table):
+    """Rows whose verdict line at the end of the table says equivalent, with the verdict."""
+    rows = {}
+    for line in open(table):
+        match = re.match(r"^# (M\d+)\t(equivalent: .*)$", line.rstrip("\n"))
+        if match:
+            rows[match.group(1)] = match.group(2)
+    return rows
+
+
 def command_verdict(table, build, results, ident, enabled):
     row = find_row(table, ident)
+    equivalent = equivalent_rows(table)
     if row is None:
         print(f"{ident}: no such row in the table")
+        verdict = "FAIL"
+    elif ident in equivalent:
+        # Shown equivalent, so no test can kill it and it is not run. Its line must still be
+        # in the tree, or the row has to leave the table.
+        with open(row[2]) as handle:
+            _, problem = find_line(handle.read().split("\n"), row[6])
+        print(f"{ident}: {problem} in {row[2]}" if problem else f"{ident}: not run, {equivalent[ident]}")
         verdict = "FAIL"
     elif catching_test(row) not in enabled:
         print(f"{ident}: not run, {catching_test(row)} is not yet in the suite")
@@ -262,6 +281,8 @@ def main():
             sys.exit(1)
     elif command == "run":
         command_run(*arguments)
+    elif command == "equivalent":
+        print(" ".join(sorted(equivalent_rows(*arguments))))
     elif command == "verdict":
         command_verdict(*arguments[:4], set(arguments[4:]))
     else:
