@@ -307,6 +307,11 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(call syn_run,$(SYN_TOP),$(BUILD)/synth)
 
+# Commands of the tool include that make ci runs, which .ci/run checks before it starts
+.PHONY: ci-tools
+ci-tools:
+	@echo $(SIM_BIN) $(SYN_BIN)
+
 # Formal proofs at small sizes, one PASS or FAIL line each. In CI every proof is a job of
 # its own, and a proof list that cannot be read fails the run.
 .PHONY: formal formal-list $(addprefix formal-,$(FORMAL_PROOFS))
