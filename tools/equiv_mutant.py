@@ -51,12 +51,16 @@ def mutant_row(table, ident):
     raise SystemExit(f"NO ANSWER: {ident} is not in {table}")
 
 
-def apply(tree, path, number, old, new):
+def apply(tree, path, old, new):
+    """The row's line is found by its text, as the mutant runner finds it."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv",
+                                    "mutants"))
+    from run import find_line
     target = os.path.join(tree, path)
     lines = open(target).read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        raise SystemExit(f"NO ANSWER: line {number} of {path} is not '{old}'")
+    index, problem = find_line(lines, old)
+    if problem:
+        raise SystemExit(f"NO ANSWER: {problem} in {path}")
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     open(target, "w").write("\n".join(lines))
@@ -84,7 +88,7 @@ def main():
     params = args[4:]
     root = os.getcwd()
     fields = mutant_row(table, ident)
-    path, number, old, new = fields[2], fields[3], fields[6], fields[7]
+    path, old, new = fields[2], fields[6], fields[7]
 
     # The mutant on a copy of rtl/
     label = "_".join([ident, module] + [p.replace("=", "") for p in params])
@@ -94,7 +98,7 @@ def main():
     inputs = os.path.join(job, "in")
     os.makedirs(inputs)
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(tree, "rtl"))
-    apply(tree, path, number, old, new)
+    apply(tree, path, old, new)
 
     libs = library_files()
     macros = sorted(os.path.join("rtl/macros", name) for name in os.listdir("rtl/macros"))
