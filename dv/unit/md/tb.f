@@ -10,3 +10,4 @@
 -F ../../../rtl/md/alr_md.f
 mrg_check.sv
 tb_md.sv
+../../tb/alr_tb_md_rules.sv

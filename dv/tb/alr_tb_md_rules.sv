@@ -1,0 +1,56 @@
+// Rules of alr_md's own sequencing that the equivalence proofs of mutants M16 and M23 assume
+`include "alr_assert.svh"
+
+module alr_tb_mvw_rules
+  import alr_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               start_i,
+    input logic [PicDimW-1:0] pic_x_i,
+    input logic [PicDimW-1:0] pic_y_i,
+    input logic [PicDimW-1:0] width_i,
+    input logic [PicDimW-1:0] height_i
+);
+
+  `ALR_ASSERT(mvw_start_placed, start_i |-> pic_x_i < width_i && pic_y_i < height_i)
+
+endmodule
+
+module alr_tb_decide_rules
+  import alr_md_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      clear_i,
+    input md_state_e state_i
+);
+
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) started_q <= 1'b0;
+    else if (state_i == SCuStart && !clear_i) started_q <= 1'b1;
+  end
+
+  `ALR_ASSERT(decide_cu_started, started_q || state_i inside {SIdle, SPrep, SWalk, SCuStart,
+                                                              SCtuEnd, SCtuWait})
+
+endmodule
+
+bind alr_md_mvw alr_tb_mvw_rules u_tb_rules (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (start_i),
+    .pic_x_i (pic_x_i),
+    .pic_y_i (pic_y_i),
+    .width_i (width_i),
+    .height_i(height_i)
+);
+
+bind alr_md_decide alr_tb_decide_rules u_tb_rules (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(clear_i),
+    .state_i(state_i)
+);
