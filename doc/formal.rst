@@ -1,10 +1,10 @@
 Formal proofs
 =============
 
-Five properties of the encoder are proved with SymbiYosys on small
+Six properties of the encoder are proved with SymbiYosys on small
 configurations of the blocks that own them: the slot scheduler of alr_ctl,
-one search ring of alr_fetch, and the arithmetic coder and NAL writer of
-alr_cabac. Each property lives in a checker module in ``formal/`` that is
+one search ring of alr_fetch, the arithmetic coder and NAL writer of
+alr_cabac, and the motion field writer of alr_md. Each property lives in a checker module in ``formal/`` that is
 bound into the RTL module it watches, so the same assertions run as
 concurrent SVA in the unit testbenches of alr_ctl and alr_cabac. A proof
 harness (``formal/*_fv.sv``) instantiates the block, drives its inputs
@@ -23,11 +23,16 @@ Running the proofs
 
 ``make formal`` runs every task of every ``formal/*.sby`` file in parallel
 and prints one line per proof, ``PASS formal-NAME`` or ``FAIL formal-NAME``.
-A proof that fails, stays undecided, runs out of time or stops on a tool
-error prints ``FAIL``. Each proof is limited to 300 seconds (the variable
-``FORMAL_TIME_LIMIT`` of ``formal/run.sh``), and the logs and counterexample
-traces are kept under ``$(BUILD)/formal/NAME``. The target exits non-zero
-when any proof failed.
+A proof passes only on the tool's own pass line, so a proof that fails,
+stays undecided, runs out of time or stops on a tool error prints ``FAIL``.
+Each proof is limited to 300 seconds (the variable ``FORMAL_TIME_LIMIT`` of
+``formal/run.sh``), and the logs and counterexample traces are kept under
+``$(BUILD)/formal/NAME``. The target exits non-zero when any proof failed.
+
+``make ci`` runs each proof as a job of its own (``make formal-NAME``, the
+names coming from ``formal/run.sh --list``), the ring proofs first, and puts
+its line among the test results, so a failed proof fails the run. An empty
+proof list fails it too (``formal-list``).
 
 Proofs marked k-induction or PDR are unbounded. A bounded proof (BMC) covers
 every input sequence up to the stated number of cycles after reset and says
@@ -173,6 +178,53 @@ about 230 seconds on a loaded machine.
      - smtbmc yices
      - 30
      - PASS
+   * - formal-mvw-skip
+     - The motion field writer never skips the first of a CTU's two rows
+     - full alr_md_mvw
+     - abc pdr
+     - unbounded
+     - PASS (run alone, 14 s)
+
+Assertions in simulation
+------------------------
+
+Every property that a proof states is also a concurrent assertion of a
+checker module that is bound into the RTL in simulation. The supporting
+assertions of two harnesses are the exception: they tie the harness's free
+state to the design so that induction closes, and no testbench checks them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Proofs
+     - Checker bound in simulation
+     - Tests that run it
+   * - formal-sched-order, formal-sched-banks, formal-ctl-bounded
+     - ``alr_ctl_sched_sva`` in ``alr_ctl_sched``
+     - ``make test-unit-ctl`` (Verilator and the simulator)
+   * - formal-ring-evict_a, formal-ring-evict_b
+     - ``alr_fetch_ring_sva`` in both rings of ``alr_fetch_ring``, at full size
+     - ``make test-unit-fetch``
+   * - formal-arith-range, formal-arith-low, formal-arith-run
+     - ``alr_cabac_arith_sva`` in ``alr_cabac_arith``
+     - ``make test-unit-cabac``
+   * - formal-nal-startcode
+     - ``alr_cabac_nal_sva`` in ``alr_cabac_nal``
+     - ``make test-unit-cabac``
+   * - formal-mvw-skip
+     - ``mvw_first_row_written`` of ``alr_tb_mvw_rules`` in ``alr_md_mvw``
+       (``dv/tb/alr_tb_md_rules.sv``), with its assumption
+       ``mvw_start_placed``
+     - ``make test-unit-md``
+
+The checkers are not part of the top-level testbench, so the top-level tests
+do not run them. The supporting assertions that run in no test are the queue
+invariants of the ring harness (count, pointers, and that every queued write
+lies in its slot bank and in the fill run) and ``a_cmd_count`` and
+``a_cmd_value`` of the coder harness (stage A holds a command within the
+binarizer's limits). The cover tasks (``reach``) have no simulation
+counterpart.
 
 Slot scheduler
 --------------
@@ -307,6 +359,18 @@ the prefix, and in the rest of the unit the patterns 00 00 00, 00 00 01 and
 00 00 02 must never occur, and 00 00 03 must be followed by a byte of at most
 03 (or end the unit). It also checks that the prefix is well formed and that
 no unit ends inside it.
+
+Motion field writer
+-------------------
+
+The harness starts ``alr_md_mvw`` only with the position of a CTU whose
+top-left sample lies inside the picture, which is how alr_md starts it
+(``mvw_start_placed`` asserts this in alr_md's unit testbench). Every other
+input is free. The proof shows that the writer then never skips its first
+row without a request, so the address step of a skipped row runs only for
+the second row, after which the writer is idle and the next start loads the
+address again. This is the argument for mutant M16 (Verification document,
+Mutants). With the start rule removed, the same proof fails.
 
 Open points
 -----------

@@ -1,4 +1,5 @@
-// Rules of alr_md's own sequencing that the equivalence proofs of mutants M16 and M23 assume
+// Rules of alr_md's own sequencing that the proofs about mutants M16 and M23 assume, and the
+// property of formal-mvw-skip
 `include "alr_assert.svh"
 
 module alr_tb_mvw_rules
@@ -10,10 +11,16 @@ module alr_tb_mvw_rules
     input logic [PicDimW-1:0] pic_x_i,
     input logic [PicDimW-1:0] pic_y_i,
     input logic [PicDimW-1:0] width_i,
-    input logic [PicDimW-1:0] height_i
+    input logic [PicDimW-1:0] height_i,
+    input logic               busy_i,
+    input logic               row_i,
+    input logic [        1:0] first_row_inside_i
 );
 
   `ALR_ASSERT(mvw_start_placed, start_i |-> pic_x_i < width_i && pic_y_i < height_i)
+
+  // The property of the proof formal-mvw-skip
+  `ALR_ASSERT(mvw_first_row_written, !(busy_i && !row_i && first_row_inside_i == '0))
 
 endmodule
 
@@ -45,7 +52,10 @@ bind alr_md_mvw alr_tb_mvw_rules u_tb_rules (
     .pic_x_i (pic_x_i),
     .pic_y_i (pic_y_i),
     .width_i (width_i),
-    .height_i(height_i)
+    .height_i(height_i),
+    .busy_i  (busy_o),
+    .row_i   (row_q),
+    .first_row_inside_i(inside_q[0])
 );
 
 bind alr_md_decide alr_tb_decide_rules u_tb_rules (
