@@ -47,16 +47,16 @@ Failing tests
        but the cause (a cost input that moves after done, perhaps the QP of
        the next quantization group with AQ and ROI on) is not analysed.
    * - mutant-M16
-     - Survives main_nv12_64x64, random_6, bottom_96x48 and
-       tmvp_halves_96x64 (two motion-field rows per CTU that differ, run
-       under the event simulator) with every check as on the unchanged
-       design, including the check that a picture writes only the buffers
-       it selects. The equivalence checker finds the mutated alr_md_mvw different from the
-       unchanged RTL at its ports, also with the request and beat payloads
-       counted only while valid, a start only while idle and no clear or
-       error response, so it is not equivalent. Its counterexample answers
-       writes that were never issued, so the difference may be out of reach
-       from the top level, but no property rules that out.
+     - Not run, counted as equivalent. It survives main_nv12_64x64,
+       random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
+       ports needs a start for a CTU whose first row lies outside the
+       picture, which alr_md never gives. formal-mvw-skip proves that
+       under that start rule the writer never skips its first row, so the
+       mutated address step happens only before the idle state, where the
+       next start loads the address again. That last step is by reading the
+       module: the equivalence checker with the same start rule and
+       payloads counted only while valid (``formal/equiv/alr_md_mvw_placed.sv``)
+       ran out of its hour without a verdict.
    * - mutant-M23
      - Survives main_nv12_64x64 and random_14, and under the event simulator
        s2_inter_8x8_64x64 (8×8 CUs, most at cycle guard level 6, where the
@@ -121,8 +121,6 @@ Features not built yet
 - ``make pnr`` (place and route at both corners, equivalence of the routed
   netlist, the gate-level test) is not written, so no corner has been timed
   after layout and hold is not checked.
-- Line and branch coverage and ``make formal`` are not part of ``make ci``
-  yet, because not every unit is feature complete.
 
 Targets and budgets
 -------------------
@@ -355,10 +353,16 @@ Weaknesses found by probes or by reasoning
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
   assertion in simulation only, not by a proof.
-- On a machine loaded by other jobs the ring proofs took 325 seconds
-  (formal-ring-evict_a) and 468 seconds (formal-ring-evict_b), above the
-  300-second limit of ``make formal``, so they fail on time there unless
-  ``FORMAL_TIME_LIMIT`` is raised.
+- The ring proofs (formal-ring-evict_a, formal-ring-evict_b) took 230 to
+  468 seconds on loaded machines, and ``make ci`` holds every proof to 300
+  seconds, so on a busy machine they fail on time. Other engines for
+  evict_b (smtbmc with yices, boolector, or bitwuzla with ``--syn`` or
+  ``--nopresat``, and abc pdr) were tried with ``formal/ring.sby`` as it
+  stands, but the machine ran at a load average of 30 to 70 on 8 cores, and
+  none of them, nor the unchanged bitwuzla run, finished within 20 to 25
+  minutes there, so no engine could be judged faster. The proofs keep their
+  bitwuzla engine. The induction step at depth 0 is where the time goes (the
+  base case passed in 18 seconds).
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests

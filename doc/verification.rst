@@ -144,7 +144,7 @@ The runner does the following:
 #. It runs ``dv/tests/cases/check.py``, which prints the checks below.
 
 Two environment variables adjust a run. ``TB_VERILATOR_FLAGS`` adds Verilator
-options (``--coverage``, for example) and builds into a folder of its own,
+options (``--trace``, for example) and builds into a folder of its own,
 and ``TOP_WALL_LIMIT`` sets the wall-clock limit of each simulation in
 seconds, which backs up the testbench's cycle watchdog. By default the limit
 is one second per 1,000 cycles of ``max_cycles``, and never below an hour.
@@ -665,6 +665,11 @@ Test                          What it covers
                               groups, Main 10
 ``roi_read_error``            ``DECERR`` on the ROI read of frame 1, frame 2
                               IDR
+``read_slverr_clients``       ``SLVERR`` on the reference luma and chroma, the
+                              co-located motion and the ROI reads of frame 1
+                              (both buffers of each, whichever is read)
+``read_decerr_clients``       ``DECERR`` on the same reads and on the source
+                              luma and chroma of frame 1, Main 10
 ``unaligned_64x64``           Every base and stride register written with bits
                               3:0 set, P010, ring and ROI read on
 ``random_6``, ``random_14``,  Drawn configurations (see Random tests)
@@ -710,6 +715,89 @@ These tests are still to be written, each when its feature exists:
   ring enabled.
 * A stream-ring write error with the ring as the only output.
 
+Coverage
+--------
+
+Every Verilator testbench, unit and top-level, is built with line coverage
+(``--coverage-line``, whose points include both arms of every ``if`` and
+every ``case`` item) and with the cover properties (``--coverage-user``). Each
+run writes its ``coverage.dat`` beside its log, so the runs of ``make test``
+and ``make ci`` are the coverage runs and no testbench is built twice.
+Instrumentation made alr_ctl's unit build take 227 s of CPU time against 190 s
+without it (19% more), built without the compiler cache. The event simulator
+writes no coverage.
+
+``make coverage`` runs the Verilator tests of every unit and every top-level
+test of the suite and then ``dv/coverage.py``, which ``make ci`` also runs
+after its tests. The script merges the runs with ``verilator_coverage`` and
+reads the figures per file from the tool's own report (its lcov output). A
+line counts once it ran in any test, and a branch once it was taken. The
+figures cover every file of ``rtl/`` except the exclusions of
+``dv/coverage_exclusions.txt``, and the same file reached through the unit
+and the top-level file lists counts once. A file of ``rtl/`` that holds no
+coverage point at all fails the report, because its lines would silently
+drop out. The target is 90% of lines and 90% of branches of the design, and
+a figure under it is a failed result (``coverage-line``,
+``coverage-branch``). The unreached lines and branches are listed in
+``build/coverage/missed.txt``, and the annotated sources are written to
+``build/coverage/annotated``.
+
+=================================  ==========================================
+Exclusion                          Reason
+=================================  ==========================================
+``rtl/macros``                     Simulation models of the ASAP7 RAM
+                                   macros, which layout replaces with the
+                                   macros
+=================================  ==========================================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties, counted by Verilator
+like the lines. Most are read where alr_cabac reads the syntax records, so
+they count what is coded. ``dv/tb/alr_tb_cover.sv`` binds them into the
+design for the top-level testbench: into ``alr_venc`` (records, SAO
+parameters, memory and stream ports), ``alr_md_guard`` (bin guard) and
+``alr_cabac_ring`` (ring pointer). The design's own ``ALR_COVER`` points count
+in every testbench that holds their module. ``build/coverage/cover_points.txt``
+lists every point with its hits over all runs, and a point that no run hit
+fails the result ``coverage-cover-points``.
+
+=============================  ================================================
+Points                         Hit when a coded CU or CTU has
+=============================  ================================================
+``g_size[S].skip``,            a skipped CU, an intra 2N×2N CU, and every
+``g_size[S].intra_2nx2n``,     inter PartMode that HEVC allows at CU size
+``g_size[S].g_part[P]``,       2^S (S = 3 to 5), and an intra N×N CU
+``intra_nxn``
+``g_mode[M].g_size[S].luma``,  luma intra mode M (0 to 34) in a PU of 2^S
+``g_mode[M].luma_4x4``         samples, or in any 4×4 PU of an N×N CU
+``g_chroma[C].chroma``         ``intra_chroma_pred_mode`` C (0 to 4)
+``g_merge[I].merge``           merge index I (0 to 4) in either PU
+``g_cycle_guard[L]``           cycle guard level L (0 to 6)
+``frame_guard_skip``,          a CU that the frame-bit guard forced to skip,
+``frame_guard_intra``          or to intra without residual
+``g_sao[C].g_type[T]``,        for luma (C = 0) and Cb (C = 1), every SAO
+``g_sao[C].g_edge[E]``,        type, every edge class, and the band positions
+``g_sao[C].g_band[B]``,        0 and 28 to 31, where the four bands reach or
+``sao_merge_left``,            wrap past band 31, and both SAO merges
+``sao_merge_up``
+``g_resp[K].g_client[N]``      an ``SLVERR`` (K = 2) or ``DECERR`` (K = 3)
+                               response on a read of each client (source
+                               luma and chroma, reference luma and chroma,
+                               co-located motion, ROI) and on a write of each
+                               writer (reconstruction luma and chroma, motion
+                               field, ring)
+``hard_reset_*``,              ``rst_ni`` or a soft reset arriving with reads
+``soft_reset_*``               or writes outstanding, or inside a stream packet
+``keep_i``, ``keep_p``,        a block that the bin guard keeps or drops, in I
+``drop_i``, ``drop_p``,        and P pictures, and one that the frame-bit
+``frame_bits_drop``            guard drops
+``ring_wrap``                  the ring write pointer wrapping to 0
+``ring_full_stall``            a full ring (the design's own point in
+                               alr_cabac_ring)
+=============================  ================================================
+
 Mutants
 -------
 
@@ -719,6 +807,14 @@ row keeps the test it was drawn against and gains a catching test after a
 comma once one is found. ``dv/mutants/run.py`` copies the tree, applies one
 mutant to the copy and runs the last test of the row under Verilator alone,
 either a unit test (``unit-NAME``) or a top-level test (``top-NAME``).
+
+The runner finds a row's line by its old text, because other changes move the
+lines, and the line number of the row is only a hint. The text must occur
+exactly once in its file. Where it occurs more than once, the row gives the
+nearest unique line above it as an anchor (``ANCHOR @@ OLD``), and the line
+is the first one after the anchor with that text. A row whose text is gone,
+or not unique, fails, and a row leaves the table only when its line is gone
+from the design.
 
 A unit mutant is killed when its test fails, and the test must pass on the
 unchanged tree in the same run. A top-level mutant is killed when a check of
@@ -730,7 +826,10 @@ mutant has no verdict and fails. A build error or the wall-clock limit (30
 minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the testbench's
 own cycle watchdog is one.
 
-Only rows whose test is listed in ``dv/mutants/enabled.txt`` run. ``make
+Only rows whose test is listed in ``dv/mutants/enabled.txt`` run, and rows
+shown equivalent (their verdict line at the end of the table starts with
+``equivalent``) are not run at all, because no test can kill them. Their
+verdict step still checks that the line is in the design. ``make
 mutants`` runs them with the clean builds and runs they need, and ``make ci``
 runs them beside the tests. ``MUTANT_IDS="M13 M16"`` limits a run to those
 rows. Each mutant is two make jobs. ``mutant-run-ID`` copies the tree,
@@ -779,11 +878,13 @@ M30      alr_fme_satd          identical netlists for ``TagW`` 2 and 10, no
                                read past an array end; the proof ran out of
                                its hour with 208 points undecided
 M33      alr_rc_activity       proved equal from reset
-M16      alr_md_mvw            different at the ports, also through the
-                               harness ``formal/equiv/alr_md_mvw_seen.sv``
-                               (payloads only while valid, and with
-                               ``Quiet`` a start only while idle and no
-                               clear or error response)
+M16      alr_md_mvw            different at the ports with free inputs,
+                               also through the harness
+                               ``formal/equiv/alr_md_mvw_seen.sv``;
+                               through ``alr_md_mvw_placed.sv`` (starts
+                               only for a CTU inside the picture, payloads
+                               only while valid) undecided after its hour;
+                               shown unreachable by formal-mvw-skip (below)
 M23      alr_md_seq            different netlists, proof undecided after an
                                hour; survives ``s2_inter_8x8_64x64`` and
                                ``pan_quarter_128x64`` as well
@@ -795,6 +896,21 @@ candidates of the next picture, and a picture may write only the buffers it
 selects. M16 survives it (run under the event simulator), as it survives
 ``main_nv12_64x64``.
 
+M16 steps the address back instead of forward when the writer skips a row
+that lies wholly outside the picture. The difference that the equivalence
+checker found with free inputs needs a start for a CTU whose first row is
+outside the picture, which alr_md never gives (the 11-bit position plus 16
+wraps, so the second row looks inside). The proof ``formal-mvw-skip``
+(Formal proofs document) shows that under alr_md's start rule the writer
+never skips its first row. The mutated line therefore runs only when the
+second row is skipped, the writer then goes idle, and the next start loads
+the address again, so the stepped address is seen only on ``req_o`` while
+``req_valid_o`` is low. That last step is by reading the module, because
+the equivalence checker did not decide the whole claim within its hour (no
+relation between the two address registers found). The start rule and the
+proved property are assertions in alr_md's unit testbench
+(``dv/tb/alr_tb_md_rules.sv``). M16 is counted as shown equivalent.
+
 M18 is killed by the rough intra unit test since that test gained its
 band-edge rows (run alone against it with ``dv/mutants/run.py``).
 
@@ -802,10 +918,11 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs lint, the elaboration check, the model's self-checks, every
-unit and top-level test and the mutants in one ``make -j`` with one job per
-core, and prints one summary. Lint and the elaboration check write a result
-line like the tests, so a failure there fails the run. No phase waits for
-another, and a job starts as soon as what it needs is built.
+unit and top-level test, the formal proofs, the coverage report and the
+mutants in one ``make -j`` with one job per core, and prints one summary.
+Lint, the elaboration check, each proof and each coverage figure write a
+result line like the tests, so a failure there fails the run. No phase waits
+for another, and a job starts as soon as what it needs is built.
 
 Whenever a job slot frees up, make starts the first runnable job in this
 order:
@@ -818,11 +935,14 @@ order:
    without slowing it.
 3. The top-level mutants and then the unit mutants, each as soon as the clean
    build of its testbench is done.
-4. The top-level tests, longest expected run first. ``dv/test_order.py``
+4. The formal proofs, one job each, the ring proofs first (Formal proofs
+   document).
+5. The top-level tests, longest expected run first. ``dv/test_order.py``
    sorts the test files by ``max_cycles`` and then by the CTUs they code, so
    a new test file finds its place without a Makefile edit.
-5. The model's self-checks, lint, the elaboration check and the unit test
+6. The model's self-checks, lint, the elaboration check and the unit test
    runs.
+7. The coverage report, once every Verilator test run has ended.
 
 A unit test is two jobs, the Verilator run after its build and the simulator
 run, which needs no Verilator build and starts at once. The two write the
