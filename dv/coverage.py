@@ -72,6 +72,96 @@ def read_cover_points(merged, root):
     return points
 
 
+PARTS = ["2Nx2N", "2NxN", "Nx2N", "NxN", "2NxnU", "2NxnD", "nLx2N", "nRx2N"]
+
+
+def trace_bins():
+    """Every cover point of the decision trace, with no hits yet."""
+    bins = {}
+    for size in (8, 16, 32):
+        bins[f"cu {size}x{size} skip"] = 0
+        bins[f"cu {size}x{size} intra 2Nx2N"] = 0
+        for number, part in enumerate(PARTS):
+            if part != "NxN" and (size > 8 or number < 4):
+                bins[f"cu {size}x{size} inter {part}"] = 0
+    bins["cu 8x8 intra NxN"] = 0
+    for size in (4, 8, 16, 32):
+        for mode in range(35):
+            bins[f"intra luma {size}x{size} mode {mode}"] = 0
+    # Chroma is always coded as derived from luma (Mode decision document)
+    bins["intra chroma syntax 4"] = 0
+    for index in range(5):
+        bins[f"merge index {index}"] = 0
+    for level in range(7):
+        bins[f"cycle guard level {level}"] = 0
+    bins["frame-bit guard forced skip"] = 0
+    bins["frame-bit guard forced intra"] = 0
+    for comp in ("luma", "chroma"):
+        for kind in ("off", "band", "edge"):
+            bins[f"sao {comp} {kind}"] = 0
+        for edge_class in range(4):
+            bins[f"sao {comp} edge class {edge_class}"] = 0
+        for band in (0, 28, 29, 30, 31):
+            bins[f"sao {comp} band position {band}"] = 0
+    bins["sao merge left"] = 0
+    bins["sao merge up"] = 0
+    return bins
+
+
+def count_trace(path, bins):
+    """Adds the CU and SAO records of one decision trace to the bins."""
+    def hit(name):
+        if name not in bins:
+            raise ValueError(f"{path}: record outside every cover point: {name}")
+        bins[name] += 1
+
+    for line in open(path):
+        fields = line.split()
+        if fields[:1] == ["cu"] and len(fields) > 3 and fields[1] != "missing":
+            value = {}
+            key = None
+            for field in fields[4:]:
+                if not field.lstrip("-").isdigit():
+                    key = field
+                    value[key] = []
+                else:
+                    value[key].append(int(field))
+            size = 1 << int(fields[3])
+            pred, part = value["pred"][0], value["part"][0]
+            if pred == 0:
+                hit(f"cu {size}x{size} skip")
+                hit(f"merge index {value['merge'][2]}")
+            elif pred == 1:
+                hit(f"cu {size}x{size} inter {PARTS[part]}")
+                for pu in range(2):
+                    if value["merge"][pu]:
+                        hit(f"merge index {value['merge'][2 + pu]}")
+            else:
+                hit(f"cu {size}x{size} intra {PARTS[part]}")
+                pus = [(size // 2, mode) for mode in value["luma"]] if part == 3 else \
+                    [(size, value["luma"][0])]
+                for pu_size, mode in pus:
+                    hit(f"intra luma {pu_size}x{pu_size} mode {mode}")
+                hit(f"intra chroma syntax {value['chroma_syntax'][0]}")
+            hit(f"cycle guard level {value['guard'][0]}")
+            if value["frame"][0]:
+                hit("frame-bit guard forced " + ("skip" if pred == 0 else "intra"
+                                                 if pred == 2 else "inter"))
+        elif fields[:1] == ["sao"] and len(fields) == 24:
+            numbers = [int(field) for field in fields[1:]]
+            if numbers[0]:
+                hit("sao merge left")
+            if numbers[1]:
+                hit("sao merge up")
+            for comp, start in (("luma", 2), ("chroma", 9)):
+                kind, band, edge_class = numbers[start:start + 3]
+                hit(f"sao {comp} {['off', 'band', 'edge'][kind]}")
+                if kind == 1 and band in (0, 28, 29, 30, 31):
+                    hit(f"sao {comp} band position {band}")
+                if kind == 2:
+                    hit(f"sao {comp} edge class {edge_class}")
+
+
 def unit_of(name):
     parts = name.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -169,15 +259,27 @@ def main():
     print(f"{len(args.data)} runs merged, unreached lines and branches in "
           f"{os.path.join(args.out, 'missed.txt')}")
 
-    # Cover points of the RTL and of the testbench's bound cover modules
+    # Cover points of the RTL and of the testbench's bound cover modules, and those of the
+    # decision traces of the top-level runs beside the coverage data
     points = read_cover_points(merged, root)
+    bins = trace_bins()
+    traces = [os.path.join(os.path.dirname(path), "rtl.trace") for path in args.data
+              if os.path.exists(os.path.join(os.path.dirname(path), "rtl.trace"))]
+    try:
+        for trace in traces:
+            count_trace(trace, bins)
+    except (ValueError, KeyError, IndexError) as error:
+        print(f"decision trace not understood: {error}")
+        result("FAIL", "coverage-cover-points")
+        return 1
+    points.update({("decision trace", name): count for name, count in bins.items()})
     with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
         for (name, local), count in sorted(points.items()):
-            handle.write(f"{'hit' if count else 'NOT HIT':7s} {count:9d}  {name} {local}\n")
+            handle.write(f"{'hit' if count else 'NOT HIT':7s} {count:9d}  {name}: {local}\n")
     unhit = sum(1 for count in points.values() if count == 0)
-    print(f"cover points: {len(points) - unhit} of {len(points)} hit, list in "
-          f"{os.path.join(args.out, 'cover_points.txt')}")
-    result("PASS" if points and unhit == 0 else "FAIL", "coverage-cover-points")
+    print(f"cover points: {len(points) - unhit} of {len(points)} hit ({len(traces)} decision "
+          f"traces), list in {os.path.join(args.out, 'cover_points.txt')}")
+    result("PASS" if traces and unhit == 0 else "FAIL", "coverage-cover-points")
 
     # Under the target is a miss, never a pass
     result("PASS" if line_figure >= TARGET else "FAIL", "coverage-line")
