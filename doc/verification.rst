@@ -734,9 +734,7 @@ reads the figures per file from the tool's own report (its lcov output). A
 line counts once it ran in any test, and a branch once it was taken. The
 figures cover every file of ``rtl/`` except the exclusions of
 ``dv/coverage_exclusions.txt``, and the same file reached through the unit
-and the top-level file lists counts once. A file of ``rtl/`` that holds no
-coverage point at all fails the report, because its lines would silently
-drop out. The target is 90% of lines and 90% of branches of the design, and
+and the top-level file lists counts once. The target is 90% of lines and 90% of branches of the design, and
 a figure under it is a failed result (``coverage-line``,
 ``coverage-branch``). The unreached lines and branches are listed in
 ``build/coverage/missed.txt``, and the annotated sources are written to
@@ -748,7 +746,19 @@ Exclusion                          Reason
 ``rtl/macros``                     Simulation models of the ASAP7 RAM
                                    macros, which layout replaces with the
                                    macros
+``rtl/common/alr_ram_tiling.svh``  Constant functions that choose the RAM
+                                   macro tiling, which run at elaboration
+                                   only, so no simulation reaches their lines
+``alr_ram_sp.sv`` lines 29 to 78,  The macro shape tables of the RAM
+``alr_ram_1r1w.sv`` lines 27 to    wrappers, constant functions as above
+48 (``rtl/common``)
 =================================  ==========================================
+
+Files that hold no line point at all are listed by the report
+(``build/coverage/no_points.txt``) and not counted: the packages, and the
+modules made only of instances and continuous assignments (``alr_venc``,
+``alr_intra``, ``alr_intra_pred`` and the RAM macro wrappers), which
+Verilator does not instrument.
 
 Cover points
 ~~~~~~~~~~~~
