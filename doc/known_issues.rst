@@ -58,14 +58,14 @@ Failing tests
        payloads counted only while valid (``formal/equiv/alr_md_mvw_placed.sv``)
        ran out of its hour without a verdict.
    * - mutant-M23
-     - Survives main_nv12_64x64 and random_14, and under the event simulator
-       s2_inter_8x8_64x64 (8×8 CUs, most at cycle guard level 6, where the
-       merge residual is not run) and pan_quarter_128x64, with every check
-       as on the unchanged design. Reading the sequencer shows that every CU
-       start clears the flag before any state reads it, yet the mutated
-       sequencer synthesizes to a netlist other than the unchanged one, and
-       the equivalence checker gave no verdict within an hour. It is neither caught nor
-       shown equivalent.
+     - Not run, equivalent. It survived main_nv12_64x64, random_14,
+       s2_inter_8x8_64x64 and pan_quarter_128x64. It changes only the
+       reset value of ``merge_zero_q``, which every CU start clears before
+       it is read. The equivalence checker proves the mutated
+       alr_md_decide equal to the unchanged RTL from reset under the
+       sequencer's rule that a CU starts with ``SCuStart``
+       (``formal/equiv/alr_md_decide_started.sv``), a rule that
+       ``decide_cu_started`` asserts in alr_md's unit testbench.
    * - mutant-M30, M33
      - Equivalent to the design. The equivalence checker proves the mutated alr_rc_activity
        (M33, the one parameter set in use) equal to the unchanged RTL from
@@ -240,6 +240,23 @@ Targets and budgets
   compiled again) and the top-level build (10.5 minutes). The run failed on two tests that
   were not yet listed, random_6 and roi_nv12_96x64 (Failing tests). Its
   results against the final list give 132 passed, 0 failed and 11 skipped.
+- ``make ci`` now also runs the formal proofs, the coverage report and the
+  Verilator builds with coverage, and it was not timed again in a fresh
+  clone, because the shared machine ran at a load average of 30 to 70 on 8
+  cores. What was measured: alr_ime's unit build takes 106 s of CPU time
+  with its stimulus in tables (560 s in the last recorded run), coverage
+  made alr_ctl's unit build 19% longer in CPU time, the top-level build with
+  coverage took 944 s of CPU time from an empty cache (55 minutes of wall
+  clock on that machine with three compile jobs), and small top-level tests
+  took 28 to 48 s of CPU time each. Mutants shown equivalent (five rows) no
+  longer run. From the 185 minutes of CPU time of the 32-minute run, less
+  about 8 for alr_ime, plus about 10 for coverage in the builds and an
+  estimated 15 to 25 for the proofs, the run needs about 200 to 215 minutes
+  of CPU time, so at the previous run's packing it would take about 35
+  minutes on 8 free cores. This is an estimate, not a measurement, and it
+  misses the half hour. The next largest costs are the unit builds of
+  alr_lf (454 s), alr_fetch (358 s) and alr_cabac (316 s), whose stimulus
+  is compiled as code the way alr_ime's was.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the

@@ -895,9 +895,11 @@ M16      alr_md_mvw            different at the ports with free inputs,
                                only for a CTU inside the picture, payloads
                                only while valid) undecided after its hour;
                                shown unreachable by formal-mvw-skip (below)
-M23      alr_md_seq            different netlists, proof undecided after an
-                               hour; survives ``s2_inter_8x8_64x64`` and
-                               ``pan_quarter_128x64`` as well
+M23      alr_md_decide         proved equal from reset inside the harness
+                               ``formal/equiv/alr_md_decide_started.sv``
+                               (below); earlier, with free inputs at
+                               alr_md_seq, different netlists and no verdict
+                               in an hour
 =======  ====================  ==============================================
 
 ``tmvp_halves_96x64`` was written for M16: every CTU has two motion-field
@@ -920,6 +922,20 @@ the equivalence checker did not decide the whole claim within its hour (no
 relation between the two address registers found). The start rule and the
 proved property are assertions in alr_md's unit testbench
 (``dv/tb/alr_tb_md_rules.sv``). M16 is counted as shown equivalent.
+
+M23 sets the reset value of ``merge_zero_q`` in alr_md_decide to 1. The flag
+is read only through ``early_skip_o``, and every CU start (``SCuStart``)
+clears it. With free inputs the checker finds the difference by driving a
+CU state straight after reset, which the sequencer never does: from reset,
+and after a soft reset, alr_md_fsm passes ``SCuStart`` before any state of a
+CU. The harness holds the state input at ``SIdle`` until the first
+``SCuStart`` outside a soft reset and passes every other input through, and
+the equivalence checker proves the mutated module equal to the unchanged
+RTL inside it from reset (2,954 s, 1,360 s of CPU time). The first harness
+counted an ``SCuStart`` in the cycle of a soft reset, and the checker found
+the difference through it, which alr_md_fsm rules out too. The rule is the
+assertion ``decide_cu_started`` of ``dv/tb/alr_tb_md_rules.sv``, bound into
+alr_md's unit testbench. M23 is counted as shown equivalent.
 
 M18 is killed by the rough intra unit test since that test gained its
 band-edge rows (run alone against it with ``dv/mutants/run.py``).
