@@ -63,7 +63,11 @@ Results
 -------
 
 The results below are those of the last ``make formal`` run, in which every
-proof passed. On an eight-core machine the fourteen proofs took about three
+proof passed, except formal-mvw-skip, which was added later and passed when
+run alone. ``make formal`` and the proofs of ``make ci`` were not run as a
+whole again, because the shared machine was loaded far past its cores and
+the ring proofs did not finish there in 25 minutes with any engine tried
+(Known issues document). On an eight-core machine the fourteen proofs took about three
 minutes together, and the longest one (``formal-ctl-bounded``) about 180
 seconds. The three ring proofs were run again by themselves after ring A
 moved to 5 slot banks, with the same tasks of ``formal/ring.sby``, and passed.
