@@ -760,53 +760,118 @@ modules made only of instances and continuous assignments (``alr_venc``,
 ``alr_intra``, ``alr_intra_pred`` and the RAM macro wrappers), which
 Verilator does not instrument.
 
+Results
+~~~~~~~
+
+The figures below come from ``dv/coverage.py`` over the Verilator runs of 18
+of the 51 top-level tests and of alr_ime's unit test, run one by one with
+``make test-top-NAME`` and ``make test-unit-ime-verilator`` on a shared,
+heavily loaded machine. The whole suite did not finish in the time
+available, so these are not the figures of ``make coverage``, and the other
+unit tests, which reach their units' corner cases, are not in them. The
+top-level tests were ``main_nv12_64x64``, ``main10_p010_64x64``,
+``edge_72x40``, ``bottom_64x80``, ``s2_intra_nxn_64x64``,
+``tmvp_halves_96x64``, ``dbk_no_sao_64x64``, ``roi_p010_96x64``,
+``unaligned_64x64``, ``refresh_clip_nv12_200x64``, ``read_error``,
+``roi_read_error``, ``read_slverr_clients``, ``read_decerr_clients``,
+``random_14``, ``random_38``, ``random_69`` and ``random_153``.
+
+===========  ======================  ======================
+Unit         Lines                   Branches
+===========  ======================  ======================
+alr_cabac    1,841 of 1,905 (96.6%)  682 of 724 (94.2%)
+common       40 of 40 (100%)         43 of 43 (100%)
+alr_ctl      497 of 520 (95.6%)      140 of 153 (91.5%)
+alr_fetch    973 of 1,006 (96.7%)    421 of 432 (97.5%)
+alr_fme      547 of 547 (100%)       306 of 307 (99.7%)
+alr_ime      424 of 441 (96.1%)      177 of 178 (99.4%)
+alr_intra    861 of 876 (98.3%)      493 of 497 (99.2%)
+alr_lf       1,201 of 1,247 (96.3%)  528 of 544 (97.1%)
+alr_md       2,213 of 2,273 (97.4%)  996 of 1,034 (96.3%)
+alr_mrg      126 of 126 (100%)       55 of 55 (100%)
+alr_rc       369 of 371 (99.5%)      190 of 197 (96.4%)
+alr_tq       516 of 517 (99.8%)      334 of 339 (98.5%)
+Design       9,608 of 9,869 (97.4%)  4,365 of 4,503 (96.9%)
+===========  ======================  ======================
+
+Every unit is above the 90% targets in these runs. The 261 unreached lines
+are listed by the report and were not analysed one by one, and no test was
+written for them.
+
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the test plan are cover properties, counted by Verilator
-like the lines. Most are read where alr_cabac reads the syntax records, so
-they count what is coded. ``dv/tb/alr_tb_cover.sv`` binds them into the
-design for the top-level testbench: into ``alr_venc`` (records, SAO
-parameters, memory and stream ports), ``alr_md_guard`` (bin guard) and
-``alr_cabac_ring`` (ring pointer). The design's own ``ALR_COVER`` points count
-in every testbench that holds their module. ``build/coverage/cover_points.txt``
-lists every point with its hits over all runs, and a point that no run hit
-fails the result ``coverage-cover-points``.
+The cover points of the test plan that concern coded decisions are counted
+from the decision traces of the top-level runs, one bin each, by
+``dv/coverage.py``. The others are cover properties, which Verilator counts
+like the lines: ``dv/tb/alr_tb_cover.sv`` binds them into ``alr_venc``
+(memory and stream ports), ``alr_md_guard`` (bin guard) and
+``alr_cabac_ring`` (ring pointer), and the design's own ``ALR_COVER`` points
+count in every testbench that holds their module. Verilator merges the
+points of a generate loop into one, so every bound point is written out
+once. ``build/coverage/cover_points.txt`` lists every point with its hits
+over all runs, and a point that no run hit fails the result
+``coverage-cover-points``.
 
-=============================  ================================================
-Points                         Hit when a coded CU or CTU has
-=============================  ================================================
-``g_size[S].skip``,            a skipped CU, an intra 2N×2N CU, and every
-``g_size[S].intra_2nx2n``,     inter PartMode that HEVC allows at CU size
-``g_size[S].g_part[P]``,       2^S (S = 3 to 5), and an intra N×N CU
-``intra_nxn``
-``g_mode[M].g_size[S].luma``,  luma intra mode M (0 to 34) in a PU of 2^S
-``g_mode[M].luma_4x4``         samples, or in any 4×4 PU of an N×N CU
-``g_chroma[C].chroma``         ``intra_chroma_pred_mode`` C (0 to 4)
-``g_merge[I].merge``           merge index I (0 to 4) in either PU
-``g_cycle_guard[L]``           cycle guard level L (0 to 6)
-``frame_guard_skip``,          a CU that the frame-bit guard forced to skip,
-``frame_guard_intra``          or to intra without residual
-``g_sao[C].g_type[T]``,        for luma (C = 0) and Cb (C = 1), every SAO
-``g_sao[C].g_edge[E]``,        type, every edge class, and the band positions
-``g_sao[C].g_band[B]``,        0 and 28 to 31, where the four bands reach or
-``sao_merge_left``,            wrap past band 31, and both SAO merges
-``sao_merge_up``
-``g_resp[K].g_client[N]``      an ``SLVERR`` (K = 2) or ``DECERR`` (K = 3)
-                               response on a read of each client (source
-                               luma and chroma, reference luma and chroma,
-                               co-located motion, ROI) and on a write of each
-                               writer (reconstruction luma and chroma, motion
-                               field, ring)
-``hard_reset_*``,              ``rst_ni`` or a soft reset arriving with reads
-``soft_reset_*``               or writes outstanding, or inside a stream packet
-``keep_i``, ``keep_p``,        a block that the bin guard keeps or drops, in I
-``drop_i``, ``drop_p``,        and P pictures, and one that the frame-bit
-``frame_bits_drop``            guard drops
-``ring_wrap``                  the ring write pointer wrapping to 0
-``ring_full_stall``            a full ring (the design's own point in
-                               alr_cabac_ring)
-=============================  ================================================
+==============================  ===============================================
+Points                          Hit when
+==============================  ===============================================
+PartMode per CU size (trace)    a coded CU is skipped, intra 2N×2N, intra N×N
+                                (8×8), or inter with each PartMode that HEVC
+                                allows at its size (no N×N, AMP only above 8×8)
+Luma intra mode per PU size     each of the 35 modes is coded in a PU of 4×4,
+(trace)                         8×8, 16×16 and 32×32
+Chroma (trace)                  ``intra_chroma_pred_mode`` 4, the only value
+                                that the Mode decision document lets alr_md
+                                choose
+Merge index (trace)             merge index 0 to 4 is coded, in a skipped CU or
+                                an inter PU
+Cycle guard level (trace)       a CU is coded at each level 0 to 6
+Frame-bit guard (trace)         a CU is forced to skip, or to intra without
+                                residual
+SAO (trace)                     for luma and for chroma each type, each edge
+                                class and the band positions 0 and 28 to 31,
+                                where the four bands reach or wrap past band
+                                31, and both SAO merges
+``read_slverr_*``,              an ``SLVERR`` or ``DECERR`` response on a read
+``read_decerr_*``               of each client (source luma and chroma,
+                                reference luma and chroma, co-located motion,
+                                ROI)
+``write_slverr_*``,             the same on the writes of the reconstruction
+``write_decerr_*``              luma and chroma, the motion field and the ring
+``hard_reset_*``,               ``rst_ni`` or a soft reset arriving with reads
+``soft_reset_*``                or writes outstanding, or inside a stream
+                                packet
+``keep_i``, ``keep_p``,         a block that the bin guard keeps or drops, in I
+``drop_i``, ``drop_p``,         and P pictures, and one that the frame-bit
+``frame_bits_drop``             guard drops
+``ring_wrap``,                  the ring write pointer wrapping to 0, and a
+``ring_full_stall``             full ring (the design's own point in
+                                alr_cabac_ring)
+==============================  ===============================================
+
+In the runs of the coverage results above, 223 of the 299 points then
+defined were hit. Those runs still had the decision points as cover
+properties in generate loops as well, which Verilator merged, so the
+count is not that of the list above. Not hit:
+
+* 13 luma modes in 16×16 PUs and 29 in 32×32 PUs, 2N×nU and nL×2N in 32×32
+  CUs, the SAO band positions 29 to 31 in luma and chroma, and a CU forced
+  to intra by the frame-bit guard. No test in those runs aims at them, and
+  the rough intra search rarely keeps a large PU on the test sources.
+* The resets with traffic in flight and the ring wrap, full and error
+  points, because ``soft_reset``, ``soft_reset_stream``, ``hard_reset``,
+  ``ring_wrap`` and the random seeds with resets were not among the runs.
+* Design points of alr_ctl (doorbell and shadow write at a picture start,
+  write data before address, credit overrun and binding), alr_fetch (drain
+  with reads or writes outstanding after a soft reset, release with an
+  allocation, all writers requesting), alr_cabac (carry run, two bytes in a
+  cycle, AMP binarization, long NAL run, tail byte) and alr_tq (inverse
+  release wait), most of which the unit tests of those units were written
+  for and which were not run.
+
+Whether each of these is hit by the whole suite is not known until
+``make coverage`` runs in full.
 
 Mutants
 -------
