@@ -1,7 +1,7 @@
 // Cover points of the test plan, bound into the design
 `include "alr_assert.svh"
 
-// Coded decisions, as alr_cabac reads them, and the memory and stream traffic at the ports
+// Memory and stream traffic at the ports. The coded decisions are counted from the trace.
 module alr_tb_cover
   import alr_pkg::*;
   import alr_tb_pkg::*;
@@ -9,10 +9,6 @@ module alr_tb_cover
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         clear_i,
-    input logic                         syn_rd_valid_i,
-    input cu_syn_t                      syn_rd_cu_i,
-    input logic                         sao_valid_i,
-    input sao_param_t                   sao_i,
     input logic                         arvalid_i,
     input logic                         arready_i,
     input logic      [AxiAddrW-1:0]     araddr_i,
@@ -30,9 +26,6 @@ module alr_tb_cover
     input logic                         tready_i,
     input logic                         tlast_i
 );
-
-  localparam int NumModes = 35;
-  localparam int NumClasses = 7;
 
   typedef enum int {
     ClassSrcLuma,
@@ -55,78 +48,6 @@ module alr_tb_cover
       default: return ClassRing;
     endcase
   endfunction
-
-  // CU records
-  logic cu;
-  logic intra;
-  logic inter;
-
-  assign cu = syn_rd_valid_i;
-  assign intra = cu && syn_rd_cu_i.pred == PredIntra;
-  assign inter = cu && syn_rd_cu_i.pred == PredInter;
-
-  for (genvar size = 3; size <= 5; size++) begin : g_size
-    `ALR_COVER(skip, cu && syn_rd_cu_i.pred == PredSkip && syn_rd_cu_i.log2_size == 3'(size))
-    `ALR_COVER(intra_2nx2n, intra && syn_rd_cu_i.log2_size == 3'(size) &&
-               syn_rd_cu_i.part == Part2Nx2N)
-    for (genvar part = 0; part < 8; part++) begin : g_part
-      // Inter N×N is not coded, and AMP exists only above 8×8
-      if (part != int'(PartNxN) && (size > 3 || part < int'(Part2NxnU))) begin : g_inter
-        `ALR_COVER(inter_part, inter && syn_rd_cu_i.log2_size == 3'(size) &&
-                   syn_rd_cu_i.part == part_mode_e'(part))
-      end
-    end
-  end
-  `ALR_COVER(intra_nxn, intra && syn_rd_cu_i.log2_size == 3'd3 && syn_rd_cu_i.part == PartNxN)
-
-  // Luma intra modes per PU size, 4×4 from the N×N PUs
-  for (genvar mode = 0; mode < NumModes; mode++) begin : g_mode
-    for (genvar size = 3; size <= 5; size++) begin : g_size
-      `ALR_COVER(luma, intra && syn_rd_cu_i.log2_size == 3'(size) &&
-                 syn_rd_cu_i.part == Part2Nx2N && syn_rd_cu_i.luma_mode[0] == 6'(mode))
-    end
-    `ALR_COVER(luma_4x4, intra && syn_rd_cu_i.part == PartNxN &&
-               syn_rd_cu_i.luma_mode[0] == 6'(mode) || intra && syn_rd_cu_i.part == PartNxN &&
-               syn_rd_cu_i.luma_mode[1] == 6'(mode) || intra && syn_rd_cu_i.part == PartNxN &&
-               syn_rd_cu_i.luma_mode[2] == 6'(mode) || intra && syn_rd_cu_i.part == PartNxN &&
-               syn_rd_cu_i.luma_mode[3] == 6'(mode))
-  end
-  for (genvar mode = 0; mode < 5; mode++) begin : g_chroma
-    `ALR_COVER(chroma, intra && syn_rd_cu_i.chroma_pred_mode == 3'(mode))
-  end
-
-  // Merge candidates chosen, by either PU
-  for (genvar index = 0; index < 5; index++) begin : g_merge
-    `ALR_COVER(merge, cu && (syn_rd_cu_i.merge_flag[0] && syn_rd_cu_i.merge_idx[0] == 3'(index) ||
-                             syn_rd_cu_i.merge_flag[1] && syn_rd_cu_i.merge_idx[1] == 3'(index)))
-  end
-
-  // Cycle guard levels and frame-bit guard forcing
-  for (genvar level = 0; level < 7; level++) begin : g_cycle_guard
-    `ALR_COVER(cycle_level, cu && syn_rd_cu_i.guard_level == 3'(level))
-  end
-  `ALR_COVER(frame_guard_skip, cu && syn_rd_cu_i.frame_guard && syn_rd_cu_i.pred == PredSkip)
-  `ALR_COVER(frame_guard_intra, intra && syn_rd_cu_i.frame_guard)
-
-  // SAO of luma and of chroma: every type, every edge class and the band positions at both
-  // ends of the range, where the four bands wrap past band 31
-  for (genvar comp = 0; comp < 2; comp++) begin : g_sao
-    for (genvar kind = 0; kind < 3; kind++) begin : g_type
-      `ALR_COVER(sao_type, sao_valid_i && int'(sao_i.comp[comp].type_idx) == kind)
-    end
-    for (genvar class_index = 0; class_index < 4; class_index++) begin : g_edge
-      `ALR_COVER(edge_class, sao_valid_i && sao_i.comp[comp].type_idx == SaoEdge &&
-                 sao_i.comp[comp].eo_class == 2'(class_index))
-    end
-    for (genvar band = 0; band < 32; band++) begin : g_band
-      if (band == 0 || band >= 28) begin : g_end
-        `ALR_COVER(band_position, sao_valid_i && sao_i.comp[comp].type_idx == SaoBand &&
-                   sao_i.comp[comp].band_pos == 5'(band))
-      end
-    end
-  end
-  `ALR_COVER(sao_merge_left, sao_valid_i && sao_i.merge_left)
-  `ALR_COVER(sao_merge_up, sao_valid_i && sao_i.merge_up)
 
   // Bursts in flight, one ID each way, so responses come in request order. The design keeps
   // at most 16 reads open, and the write depth is only a bound for the testbench.
@@ -171,17 +92,28 @@ module alr_tb_cover
     end
   end
 
-  // Error responses on every read client and every write client
-  for (genvar kind = 2; kind <= 3; kind++) begin : g_resp
-    for (genvar client = 0; client < NumClasses; client++) begin : g_client
-      if (client != int'(ClassRing)) begin : g_read
-        `ALR_COVER(read, rvalid_i && rready_i && rresp_i == 2'(kind) && int'(rclass) == client)
-      end
-      if (client >= int'(ClassRefLuma) && client != int'(ClassRoi)) begin : g_write
-        `ALR_COVER(write, bvalid_i && bready_i && bresp_i == 2'(kind) && int'(bclass) == client)
-      end
-    end
-  end
+  // Error responses on every read client and every write client. Each is a point of its own,
+  // because the simulator's coverage merges the points of a generate loop into one.
+  `ALR_COVER(read_slverr_src_luma, rvalid_i && rready_i && rresp_i == 2'd2 && rclass == ClassSrcLuma)
+  `ALR_COVER(read_slverr_src_chroma, rvalid_i && rready_i && rresp_i == 2'd2 && rclass == ClassSrcChroma)
+  `ALR_COVER(read_slverr_ref_luma, rvalid_i && rready_i && rresp_i == 2'd2 && rclass == ClassRefLuma)
+  `ALR_COVER(read_slverr_ref_chroma, rvalid_i && rready_i && rresp_i == 2'd2 && rclass == ClassRefChroma)
+  `ALR_COVER(read_slverr_motion, rvalid_i && rready_i && rresp_i == 2'd2 && rclass == ClassMotion)
+  `ALR_COVER(read_slverr_roi, rvalid_i && rready_i && rresp_i == 2'd2 && rclass == ClassRoi)
+  `ALR_COVER(read_decerr_src_luma, rvalid_i && rready_i && rresp_i == 2'd3 && rclass == ClassSrcLuma)
+  `ALR_COVER(read_decerr_src_chroma, rvalid_i && rready_i && rresp_i == 2'd3 && rclass == ClassSrcChroma)
+  `ALR_COVER(read_decerr_ref_luma, rvalid_i && rready_i && rresp_i == 2'd3 && rclass == ClassRefLuma)
+  `ALR_COVER(read_decerr_ref_chroma, rvalid_i && rready_i && rresp_i == 2'd3 && rclass == ClassRefChroma)
+  `ALR_COVER(read_decerr_motion, rvalid_i && rready_i && rresp_i == 2'd3 && rclass == ClassMotion)
+  `ALR_COVER(read_decerr_roi, rvalid_i && rready_i && rresp_i == 2'd3 && rclass == ClassRoi)
+  `ALR_COVER(write_slverr_rec_luma, bvalid_i && bready_i && bresp_i == 2'd2 && bclass == ClassRefLuma)
+  `ALR_COVER(write_slverr_rec_chroma, bvalid_i && bready_i && bresp_i == 2'd2 && bclass == ClassRefChroma)
+  `ALR_COVER(write_slverr_motion, bvalid_i && bready_i && bresp_i == 2'd2 && bclass == ClassMotion)
+  `ALR_COVER(write_slverr_ring, bvalid_i && bready_i && bresp_i == 2'd2 && bclass == ClassRing)
+  `ALR_COVER(write_decerr_rec_luma, bvalid_i && bready_i && bresp_i == 2'd3 && bclass == ClassRefLuma)
+  `ALR_COVER(write_decerr_rec_chroma, bvalid_i && bready_i && bresp_i == 2'd3 && bclass == ClassRefChroma)
+  `ALR_COVER(write_decerr_motion, bvalid_i && bready_i && bresp_i == 2'd3 && bclass == ClassMotion)
+  `ALR_COVER(write_decerr_ring, bvalid_i && bready_i && bresp_i == 2'd3 && bclass == ClassRing)
 
   // Resets in mid-traffic. The block reset is seen at the first clock edge of the reset.
   logic reset_q;
@@ -239,10 +171,6 @@ bind alr_venc alr_tb_cover u_tb_cover (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .clear_i       (clear),
-    .syn_rd_valid_i(syn_rd_valid),
-    .syn_rd_cu_i   (syn_rd_cu),
-    .sao_valid_i   (syn_rd_valid && syn_rd_idx == '0 && tokens[4].valid),
-    .sao_i         (sao_param[tokens[4].sao_bank]),
     .arvalid_i     (m_axi_arvalid_o),
     .arready_i     (m_axi_arready_i),
     .araddr_i      (m_axi_araddr_o),
