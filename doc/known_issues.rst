@@ -46,6 +46,15 @@ Failing tests
        the model, so the copied prediction was the chosen one in this run,
        but the cause (a cost input that moves after done, perhaps the QP of
        the next quantization group with AQ and ROI on) is not analysed.
+   * - coverage-cover-points
+     - Not every cover point of the test plan is hit. In the runs that
+       finished (18 of the 51 top-level tests and alr_ime's unit test) 223
+       of 299 were hit. Unhit were luma modes in 16×16 and 32×32 PUs, 2N×nU
+       and nL×2N in 32×32 CUs, the SAO band positions 29 to 31, a CU forced
+       to intra by the frame-bit guard, and reset, ring and design points
+       that those runs did not reach. ``make coverage`` has not run over the
+       whole suite, so which of them the suite hits is not known, and no
+       test was written for the rest (Verification document, Coverage).
    * - mutant-M16
      - Not run, counted as equivalent. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
