@@ -724,8 +724,10 @@ every ``case`` item) and with the cover properties (``--coverage-user``). Each
 run writes its ``coverage.dat`` beside its log, so the runs of ``make test``
 and ``make ci`` are the coverage runs and no testbench is built twice.
 Instrumentation made alr_ctl's unit build take 227 s of CPU time against 190 s
-without it (19% more), built without the compiler cache. The event simulator
-writes no coverage.
+without it (19% more), built without the compiler cache, and the top-level
+build with it took 944 s of CPU time from an empty cache. What it costs the
+run time of the top-level tests was not measured against an uninstrumented
+build. The event simulator writes no coverage.
 
 ``make coverage`` runs the Verilator tests of every unit and every top-level
 test of the suite and then ``dv/coverage.py``, which ``make ci`` also runs
