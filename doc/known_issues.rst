@@ -48,8 +48,8 @@ Failing tests
        the next quantization group with AQ and ROI on) is not analysed.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. In the runs that
-       finished (18 of the 51 top-level tests and alr_ime's unit test) 223
-       of 299 were hit. Unhit were luma modes in 16×16 and 32×32 PUs, 2N×nU
+       finished (18 of the 51 top-level tests and the unit tests of
+       alr_ime, alr_ctl, alr_md and alr_rc) 232 of 303 were hit. Unhit were luma modes in 16×16 and 32×32 PUs, 2N×nU
        and nL×2N in 32×32 CUs, the SAO band positions 29 to 31, a CU forced
        to intra by the frame-bit guard, and reset, ring and design points
        that those runs did not reach. ``make coverage`` has not run over the

@@ -766,11 +766,13 @@ Results
 ~~~~~~~
 
 The figures below come from ``dv/coverage.py`` over the Verilator runs of 18
-of the 51 top-level tests and of alr_ime's unit test, run one by one with
-``make test-top-NAME`` and ``make test-unit-ime-verilator`` on a shared,
+of the 51 top-level tests and of the unit tests of alr_ime, alr_ctl, alr_md
+and alr_rc, run with ``make test-top-NAME`` and
+``make test-unit-NAME-verilator`` on a shared,
 heavily loaded machine. The whole suite did not finish in the time
 available, so these are not the figures of ``make coverage``, and the other
-unit tests, which reach their units' corner cases, are not in them. The
+unit tests, which reach their units' corner cases, are not in them. All 22
+runs passed. The
 top-level tests were ``main_nv12_64x64``, ``main10_p010_64x64``,
 ``edge_72x40``, ``bottom_64x80``, ``s2_intra_nxn_64x64``,
 ``tmvp_halves_96x64``, ``dbk_no_sao_64x64``, ``roi_p010_96x64``,
@@ -783,20 +785,20 @@ Unit         Lines                   Branches
 ===========  ======================  ======================
 alr_cabac    1,841 of 1,905 (96.6%)  682 of 724 (94.2%)
 common       40 of 40 (100%)         43 of 43 (100%)
-alr_ctl      497 of 520 (95.6%)      140 of 153 (91.5%)
+alr_ctl      515 of 520 (99.0%)      149 of 153 (97.4%)
 alr_fetch    973 of 1,006 (96.7%)    421 of 432 (97.5%)
 alr_fme      547 of 547 (100%)       306 of 307 (99.7%)
 alr_ime      424 of 441 (96.1%)      177 of 178 (99.4%)
 alr_intra    861 of 876 (98.3%)      493 of 497 (99.2%)
 alr_lf       1,201 of 1,247 (96.3%)  528 of 544 (97.1%)
-alr_md       2,213 of 2,273 (97.4%)  996 of 1,034 (96.3%)
+alr_md       2,213 of 2,273 (97.4%)  1,001 of 1,034 (96.8%)
 alr_mrg      126 of 126 (100%)       55 of 55 (100%)
-alr_rc       369 of 371 (99.5%)      190 of 197 (96.4%)
+alr_rc       371 of 371 (100%)       191 of 197 (97.0%)
 alr_tq       516 of 517 (99.8%)      334 of 339 (98.5%)
-Design       9,608 of 9,869 (97.4%)  4,365 of 4,503 (96.9%)
+Design       9,628 of 9,869 (97.6%)  4,380 of 4,503 (97.3%)
 ===========  ======================  ======================
 
-Every unit is above the 90% targets in these runs. The 261 unreached lines
+Every unit is above the 90% targets in these runs. The 241 unreached lines
 are listed by the report and were not analysed one by one, and no test was
 written for them.
 
@@ -852,7 +854,7 @@ SAO (trace)                     for luma and for chroma each type, each edge
                                 alr_cabac_ring)
 ==============================  ===============================================
 
-In the runs of the coverage results above, 223 of the 299 points then
+In the runs of the coverage results above, 232 of the 303 points then
 defined were hit. Those runs still had the decision points as cover
 properties in generate loops as well, which Verilator merged, so the
 count is not that of the list above. Not hit:
@@ -864,8 +866,8 @@ count is not that of the list above. Not hit:
 * The resets with traffic in flight and the ring wrap, full and error
   points, because ``soft_reset``, ``soft_reset_stream``, ``hard_reset``,
   ``ring_wrap`` and the random seeds with resets were not among the runs.
-* Design points of alr_ctl (doorbell and shadow write at a picture start,
-  write data before address, credit overrun and binding), alr_fetch (drain
+* Design points of alr_ctl (a row-ready pulse in the cycle of a frame
+  start), alr_fetch (drain
   with reads or writes outstanding after a soft reset, release with an
   allocation, all writers requesting), alr_cabac (carry run, two bytes in a
   cycle, AMP binarization, long NAL run, tail byte) and alr_tq (inverse

@@ -104,9 +104,9 @@ otherwise. Misses are explained in the Known issues document.
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 15 | 14 in the last full run, before formal-mvw-skip was added (it passes alone in 14 s); the ring proofs take 230 to 468 s on a loaded machine against the 300 s limit of `make ci` | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 30: 23 killed in the last full run; M06, M16, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule, M16 by formal-mvw-skip and reading); M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.4% (9,608 of 9,869), from 18 of the 51 top-level tests and alr_ime's unit test, not the whole suite | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 96.9% (4,365 of 4,503), same runs | `make coverage` |
-| Cover points of the test plan hit | all | 223 of 299 in the same runs (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.6% (9,628 of 9,869), from 18 of the 51 top-level tests and the unit tests of alr_ime, alr_ctl, alr_md and alr_rc, not the whole suite | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 97.3% (4,380 of 4,503), same runs | `make coverage` |
+| Cover points of the test plan hit | all | 232 of 303 in the same runs (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 150 ps in alr_tq's distortion statistics (met by 10 ps in the previous run) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed), before ring B's deeper write queues (8,842 more in alr_fetch alone) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 32 min 22 s (missed) before coverage, proofs and the alr_ime stimulus tables; with them not timed, estimated at about 35 min from the jobs' CPU times (see Known issues) | `.ci/run` |
