@@ -894,6 +894,11 @@ nearest unique line above it as an anchor (``ANCHOR @@ OLD``), and the line
 is the first one after the anchor with that text. A row whose text is gone,
 or not unique, fails, and a row leaves the table only when its line is gone
 from the design.
+``make mutants MUTANT_IDS="M24 M10 M23"`` checked the runner after this
+change: M24 was killed by alr_ime's unit test in 41 s (19 s of CPU time,
+against 9 minutes 38 seconds before alr_ime's stimulus went into tables),
+M10, found through its anchor, was killed by alr_md's unit test in 60 s,
+and M23 was reported as equivalent without a run.
 
 A unit mutant is killed when its test fails, and the test must pass on the
 unchanged tree in the same run. A top-level mutant is killed when a check of
