@@ -15,10 +15,19 @@ LONG_TESTS := $(filter long_%,$(ALL_TOP_TESTS))
 # A test missing from the ordered list still runs, after the others.
 ORDERED_TESTS := $(filter-out $(LONG_TESTS),$(shell python3 dv/test_order.py dv/tests/*.test))
 TOP_TESTS := $(ORDERED_TESTS) $(filter-out $(ORDERED_TESTS) $(LONG_TESTS),$(ALL_TOP_TESTS))
+# Formal proofs as FILE-TASK, the ring proofs first because they take longest
+FORMAL_PROOFS := $(shell bash formal/run.sh --list 2> /dev/null)
+FORMAL_ORDER := $(filter ring-%,$(FORMAL_PROOFS)) $(filter-out ring-%,$(FORMAL_PROOFS))
 MUTANT_TESTS := $(shell grep -v '^\#' dv/mutants/enabled.txt 2>/dev/null | cut -f1)
 
+# Every Verilator testbench is built with line and branch coverage and the cover points, and
+# the test runs write the data that make coverage merges, so no testbench is built twice. The
+# top-level runner adds the same options to its own build.
+COVERAGE_FLAGS := --coverage-line --coverage-user
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-assign unique --x-initial unique
+                   --x-assign unique --x-initial unique $(COVERAGE_FLAGS)
+COVERAGE_DATA = $$(find $(BUILD)/unit $(BUILD)/top -mindepth 2 -maxdepth 2 -name coverage.dat \
+  2> /dev/null)
 # No output groups and small C++ files, so that a mutant's copy recompiles only the file that
 # holds its changed line. Groups would follow the job count and hold half the model each.
 SPLIT_FLAGS := --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
@@ -63,11 +72,15 @@ MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && NF == 9 { count = split($$9, tests,
   gsub(/ /, "", tests[count]); print $$1 ":" tests[count] }' dv/mutants/mutants.tsv)
 MUTANT_IDS ?= $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 mutant_test = $(word 2,$(subst :, ,$(filter $(1):%,$(MUTANT_ROWS))))
-ENABLED_MUTANTS := $(foreach id,$(MUTANT_IDS),$(if $(filter $(call mutant_test,$(id)),$(MUTANT_TESTS)),$(id)))
+# Rows shown equivalent cannot be killed, so they are not run and report their proof
+EQUIVALENT_MUTANTS := $(shell python3 dv/mutants/run.py equivalent dv/mutants/mutants.tsv)
+ENABLED_MUTANTS := $(filter-out $(EQUIVALENT_MUTANTS),$(foreach id,$(MUTANT_IDS),$(if \
+  $(filter $(call mutant_test,$(id)),$(MUTANT_TESTS)),$(id))))
 TOP_MUTANTS := $(foreach id,$(ENABLED_MUTANTS),$(if $(filter top-%,$(call mutant_test,$(id))),$(id)))
 UNIT_MUTANTS := $(filter-out $(TOP_MUTANTS),$(ENABLED_MUTANTS))
 
 .PHONY: all ci ci-jobs lint elab test test-units test-top test-model test-long mutants clean
+.PHONY: coverage coverage-runs coverage-report
 .PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix test-top-,$(ALL_TOP_TESTS))
 .PHONY: $(addprefix unit-build-,$(UNITS)) $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS)))
 .PHONY: $(addprefix test-unit-,$(addsuffix -sim,$(UNITS)))
@@ -79,7 +92,7 @@ all: lint elab test
 # tests pass, in one make, with one summary at the end. Lint and elaboration go into the
 # results, so a failure there fails the run.
 ci:
-	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt $(COVERAGE_DATA)
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) ci-jobs
 	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
 
@@ -89,8 +102,10 @@ ci:
 # start early rather than end the run.
 ci-jobs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) \
   $(addprefix mutant-run-,$(TOP_MUTANTS)) $(addprefix mutant-run-,$(UNIT_MUTANTS)) \
+  formal-list $(addprefix formal-,$(FORMAL_ORDER)) \
   $(addprefix test-top-,$(TOP_TESTS)) test-model check-lint check-elab \
-  $(addprefix test-unit-,$(UNITS_BY_LENGTH)) mutant-table $(addprefix mutant-,$(MUTANT_IDS))
+  $(addprefix test-unit-,$(UNITS_BY_LENGTH)) mutant-table $(addprefix mutant-,$(MUTANT_IDS)) \
+  coverage-report
 
 .PHONY: check-lint check-elab
 check-lint check-elab: check-%:
@@ -133,9 +148,10 @@ $(addprefix unit-build-,$(UNITS)): unit-build-%:
 	$(call job_time,unit-build-$*)
 
 $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS))): test-unit-%-verilator: unit-build-%
-	@$(JOB_START); \
+	@$(JOB_START); rm -f $(BUILD)/unit/$*/coverage.dat; \
 	if [ -x $(BUILD)/unit/$*/vl/Vtb_$* ] && \
 	    $(BUILD)/unit/$*/vl/Vtb_$* +seed=$(SEED) +verilator+seed+$(SEED) \
+	      +verilator+coverage+file+$(BUILD)/unit/$*/coverage.dat \
 	      +stream_dir=$(BUILD)/unit/$*/vl-out > $(BUILD)/unit/$*/vl-run.log 2>&1 && \
 	    grep -q "TEST PASSED" $(BUILD)/unit/$*/vl-run.log; \
 	  then echo "PASS unit-$*-verilator" >> $(BUILD)/results.txt; \
@@ -151,6 +167,23 @@ $(addprefix test-unit-,$(addsuffix -sim,$(UNITS))): test-unit-%-sim:
 	  then echo "PASS unit-$*-sim" >> $(BUILD)/results.txt; \
 	  else echo "FAIL unit-$*-sim" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,unit-$*-sim)
+
+# Line and branch coverage of rtl/ over the Verilator runs of every unit and top-level test
+# of the suite, merged by verilator_coverage. A figure under its target is a failed result.
+COVERAGE_RUNS := $(addprefix test-unit-,$(addsuffix -verilator,$(UNITS_BY_LENGTH))) \
+  $(addprefix test-top-,$(TOP_TESTS))
+coverage:
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/results.txt $(BUILD)/times.txt $(COVERAGE_DATA)
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) coverage-runs
+	@python3 dv/summary.py $(BUILD)/results.txt dv/known_failures.txt $(BUILD)/times.txt
+
+coverage-runs: top-build $(addprefix unit-build-,$(UNITS_BY_LENGTH)) coverage-report
+
+coverage-report: $(COVERAGE_RUNS)
+	@$(JOB_START); \
+	python3 dv/coverage.py --out $(BUILD)/coverage --exclude dv/coverage_exclusions.txt \
+	  --results $(BUILD)/results.txt $(COVERAGE_DATA); \
+	$(call job_time,coverage-report)
 
 # Full-size and long top-level runs (dv/tests/long_*.test), outside CI
 test-long:
@@ -274,7 +307,24 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(call syn_run,$(SYN_TOP),$(BUILD)/synth)
 
-# Formal proofs at small sizes, one PASS or FAIL line each
-.PHONY: formal
+# Commands of the tool include that make ci runs, which .ci/run checks before it starts
+.PHONY: ci-tools
+ci-tools:
+	@echo $(SIM_BIN) $(SYN_BIN)
+
+# Formal proofs at small sizes, one PASS or FAIL line each. In CI every proof is a job of
+# its own, and a proof list that cannot be read fails the run.
+.PHONY: formal formal-list $(addprefix formal-,$(FORMAL_PROOFS))
 formal:
 	@JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@$(JOB_START); \
+	JOBS=1 bash formal/run.sh $(BUILD)/formal $* | grep -E '^(PASS|FAIL) ' >> $(BUILD)/results.txt \
+	  || echo "FAIL formal-$*" >> $(BUILD)/results.txt; \
+	$(call job_time,formal-$*)
+
+formal-list:
+	@mkdir -p $(BUILD)
+	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "FAIL formal-list" >> $(BUILD)/results.txt; fi

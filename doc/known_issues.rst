@@ -32,26 +32,35 @@ Failing tests
        buffer reaches 134% of a frame. The model
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
+   * - coverage-cover-points
+     - Not every cover point of the test plan is hit. In the runs that
+       finished (18 of the 51 top-level tests and the unit tests of
+       alr_ime, alr_ctl, alr_md and alr_rc) 232 of 303 were hit. Unhit were luma modes in 16×16 and 32×32 PUs, 2N×nU
+       and nL×2N in 32×32 CUs, the SAO band positions 29 to 31, a CU forced
+       to intra by the frame-bit guard, and reset, ring and design points
+       that those runs did not reach. ``make coverage`` has not run over the
+       whole suite, so which of them the suite hits is not known, and no
+       test was written for the rest (Verification document, Coverage).
    * - mutant-M16
-     - Survives main_nv12_64x64, random_6, bottom_96x48 and
-       tmvp_halves_96x64 (two motion-field rows per CTU that differ, run
-       under the event simulator) with every check as on the unchanged
-       design, including the check that a picture writes only the buffers
-       it selects. The equivalence checker finds the mutated alr_md_mvw different from the
-       unchanged RTL at its ports, also with the request and beat payloads
-       counted only while valid, a start only while idle and no clear or
-       error response, so it is not equivalent. Its counterexample answers
-       writes that were never issued, so the difference may be out of reach
-       from the top level, but no property rules that out.
+     - Not run, counted as equivalent. It survives main_nv12_64x64,
+       random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
+       ports needs a start for a CTU whose first row lies outside the
+       picture, which alr_md never gives. formal-mvw-skip proves that
+       under that start rule the writer never skips its first row, so the
+       mutated address step happens only before the idle state, where the
+       next start loads the address again. That last step is by reading the
+       module: the equivalence checker with the same start rule and
+       payloads counted only while valid (``formal/equiv/alr_md_mvw_placed.sv``)
+       ran out of its hour without a verdict.
    * - mutant-M23
-     - Survives main_nv12_64x64 and random_14, and under the event simulator
-       s2_inter_8x8_64x64 (8×8 CUs, most at cycle guard level 6, where the
-       merge residual is not run) and pan_quarter_128x64, with every check
-       as on the unchanged design. Reading the sequencer shows that every CU
-       start clears the flag before any state reads it, yet the mutated
-       sequencer synthesizes to a netlist other than the unchanged one, and
-       the equivalence checker gave no verdict within an hour. It is neither caught nor
-       shown equivalent.
+     - Not run, equivalent. It survived main_nv12_64x64, random_14,
+       s2_inter_8x8_64x64 and pan_quarter_128x64. It changes only the
+       reset value of ``merge_zero_q``, which every CU start clears before
+       it is read. The equivalence checker proves the mutated
+       alr_md_decide equal to the unchanged RTL from reset under the
+       sequencer's rule that a CU starts with ``SCuStart``
+       (``formal/equiv/alr_md_decide_started.sv``), a rule that
+       ``decide_cu_started`` asserts in alr_md's unit testbench.
    * - mutant-M30, M33
      - Equivalent to the design. The equivalence checker proves the mutated alr_rc_activity
        (M33, the one parameter set in use) equal to the unchanged RTL from
@@ -145,8 +154,6 @@ Features not built yet
 - ``make pnr`` (place and route at both corners, equivalence of the routed
   netlist, the gate-level test) is not written, so no corner has been timed
   after layout and hold is not checked.
-- Line and branch coverage and ``make formal`` are not part of ``make ci``
-  yet, because not every unit is feature complete.
 
 Targets and budgets
 -------------------
@@ -293,6 +300,23 @@ Targets and budgets
   compiled again) and the top-level build (10.5 minutes). The run failed on two tests that
   were not yet listed, random_6 and roi_nv12_96x64, both resolved since. Its
   results against the final list give 132 passed, 0 failed and 11 skipped.
+- ``make ci`` now also runs the formal proofs, the coverage report and the
+  Verilator builds with coverage, and it was not timed again in a fresh
+  clone, because the shared machine ran at a load average of 30 to 70 on 8
+  cores. What was measured: alr_ime's unit build takes 106 s of CPU time
+  with its stimulus in tables (560 s in the last recorded run), coverage
+  made alr_ctl's unit build 19% longer in CPU time, the top-level build with
+  coverage took 944 s of CPU time from an empty cache (55 minutes of wall
+  clock on that machine with three compile jobs), and small top-level tests
+  took 28 to 48 s of CPU time each. Mutants shown equivalent (five rows) no
+  longer run. From the 185 minutes of CPU time of the 32-minute run, less
+  about 8 for alr_ime, plus about 10 for coverage in the builds and an
+  estimated 15 to 25 for the proofs, the run needs about 200 to 215 minutes
+  of CPU time, so at the previous run's packing it would take about 35
+  minutes on 8 free cores. This is an estimate, not a measurement, and it
+  misses the half hour. The next largest costs are the unit builds of
+  alr_lf (454 s), alr_fetch (358 s) and alr_cabac (316 s), whose stimulus
+  is compiled as code the way alr_ime's was.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the
@@ -411,10 +435,16 @@ Weaknesses found by probes or by reasoning
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
   assertion in simulation only, not by a proof.
-- On a machine loaded by other jobs the ring proofs took 325 seconds
-  (formal-ring-evict_a) and 468 seconds (formal-ring-evict_b), above the
-  300-second limit of ``make formal``, so they fail on time there unless
-  ``FORMAL_TIME_LIMIT`` is raised.
+- The ring proofs (formal-ring-evict_a, formal-ring-evict_b) took 230 to
+  468 seconds on loaded machines, and ``make ci`` holds every proof to 300
+  seconds, so on a busy machine they fail on time. Other engines for
+  evict_b (smtbmc with yices, boolector, or bitwuzla with ``--syn`` or
+  ``--nopresat``, and abc pdr) were tried with ``formal/ring.sby`` as it
+  stands, but the machine ran at a load average of 30 to 70 on 8 cores, and
+  none of them, nor the unchanged bitwuzla run, finished within 20 to 25
+  minutes there, so no engine could be judged faster. The proofs keep their
+  bitwuzla engine. The induction step at depth 0 is where the time goes (the
+  base case passed in 18 seconds).
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests

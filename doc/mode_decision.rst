@@ -744,7 +744,6 @@ Block                Work
 The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
 the rate that the guard sees is always the rate of the choice that the costs
 make.
-=======
 Working store
 -------------
 

@@ -144,7 +144,7 @@ The runner does the following:
 #. It runs ``dv/tests/cases/check.py``, which prints the checks below.
 
 Two environment variables adjust a run. ``TB_VERILATOR_FLAGS`` adds Verilator
-options (``--coverage``, for example) and builds into a folder of its own,
+options (``--trace``, for example) and builds into a folder of its own,
 and ``TOP_WALL_LIMIT`` sets the wall-clock limit of each simulation in
 seconds, which backs up the testbench's cycle watchdog. By default the limit
 is one second per 1,000 cycles of ``max_cycles``, and never below an hour.
@@ -745,6 +745,11 @@ Test                          What it covers
                               groups, Main 10
 ``roi_read_error``            ``DECERR`` on the ROI read of frame 1, frame 2
                               IDR
+``read_slverr_clients``       ``SLVERR`` on the reference luma and chroma, the
+                              co-located motion and the ROI reads of frame 1
+                              (both buffers of each, whichever is read)
+``read_decerr_clients``       ``DECERR`` on the same reads and on the source
+                              luma and chroma of frame 1, Main 10
 ``unaligned_64x64``           Every base and stride register written with bits
                               3:0 set, P010, ring and ROI read on
 ``random_*``                  The eight drawn configurations of Random tests,
@@ -854,6 +859,168 @@ used only where ``nb_x_i + i`` is below 64, so the index is at most 64. The
 same warning remains on reads in alr_intra, alr_fme_filter, alr_mrg, alr_lf
 and the flop RAM, outside this search.
 
+Coverage
+--------
+
+Every Verilator testbench, unit and top-level, is built with line coverage
+(``--coverage-line``, whose points include both arms of every ``if`` and
+every ``case`` item) and with the cover properties (``--coverage-user``). Each
+run writes its ``coverage.dat`` beside its log, so the runs of ``make test``
+and ``make ci`` are the coverage runs and no testbench is built twice.
+Instrumentation made alr_ctl's unit build take 227 s of CPU time against 190 s
+without it (19% more), built without the compiler cache, and the top-level
+build with it took 944 s of CPU time from an empty cache. What it costs the
+run time of the top-level tests was not measured against an uninstrumented
+build. The event simulator writes no coverage.
+
+``make coverage`` runs the Verilator tests of every unit and every top-level
+test of the suite and then ``dv/coverage.py``, which ``make ci`` also runs
+after its tests. The script merges the runs with ``verilator_coverage`` and
+reads the figures per file from the tool's own report (its lcov output). A
+line counts once it ran in any test, and a branch once it was taken. The
+figures cover every file of ``rtl/`` except the exclusions of
+``dv/coverage_exclusions.txt``, and the same file reached through the unit
+and the top-level file lists counts once. The target is 90% of lines and 90% of branches of the design, and
+a figure under it is a failed result (``coverage-line``,
+``coverage-branch``). The unreached lines and branches are listed in
+``build/coverage/missed.txt``, and the annotated sources are written to
+``build/coverage/annotated``.
+
+=================================  ==========================================
+Exclusion                          Reason
+=================================  ==========================================
+``rtl/macros``                     Simulation models of the ASAP7 RAM
+                                   macros, which layout replaces with the
+                                   macros
+``rtl/common/alr_ram_tiling.svh``  Constant functions that choose the RAM
+                                   macro tiling, which run at elaboration
+                                   only, so no simulation reaches their lines
+``alr_ram_sp.sv`` lines 29 to 78,  The macro shape tables of the RAM
+``alr_ram_1r1w.sv`` lines 27 to    wrappers, constant functions as above
+48 (``rtl/common``)
+=================================  ==========================================
+
+Files that hold no line point at all are listed by the report
+(``build/coverage/no_points.txt``) and not counted: the packages, and the
+modules made only of instances and continuous assignments (``alr_venc``,
+``alr_intra``, ``alr_intra_pred`` and the RAM macro wrappers), which
+Verilator does not instrument.
+
+Results
+~~~~~~~
+
+The figures below come from ``dv/coverage.py`` over the Verilator runs of 18
+of the 51 top-level tests and of the unit tests of alr_ime, alr_ctl, alr_md
+and alr_rc, run with ``make test-top-NAME`` and
+``make test-unit-NAME-verilator`` on a shared,
+heavily loaded machine. The whole suite did not finish in the time
+available, so these are not the figures of ``make coverage``, and the other
+unit tests, which reach their units' corner cases, are not in them. All 22
+runs passed. The
+top-level tests were ``main_nv12_64x64``, ``main10_p010_64x64``,
+``edge_72x40``, ``bottom_64x80``, ``s2_intra_nxn_64x64``,
+``tmvp_halves_96x64``, ``dbk_no_sao_64x64``, ``roi_p010_96x64``,
+``unaligned_64x64``, ``refresh_clip_nv12_200x64``, ``read_error``,
+``roi_read_error``, ``read_slverr_clients``, ``read_decerr_clients``,
+``random_14``, ``random_38``, ``random_69`` and ``random_153``.
+
+===========  ======================  ======================
+Unit         Lines                   Branches
+===========  ======================  ======================
+alr_cabac    1,841 of 1,905 (96.6%)  682 of 724 (94.2%)
+common       40 of 40 (100%)         43 of 43 (100%)
+alr_ctl      515 of 520 (99.0%)      149 of 153 (97.4%)
+alr_fetch    973 of 1,006 (96.7%)    421 of 432 (97.5%)
+alr_fme      547 of 547 (100%)       306 of 307 (99.7%)
+alr_ime      424 of 441 (96.1%)      177 of 178 (99.4%)
+alr_intra    861 of 876 (98.3%)      493 of 497 (99.2%)
+alr_lf       1,201 of 1,247 (96.3%)  528 of 544 (97.1%)
+alr_md       2,213 of 2,273 (97.4%)  1,001 of 1,034 (96.8%)
+alr_mrg      126 of 126 (100%)       55 of 55 (100%)
+alr_rc       371 of 371 (100%)       191 of 197 (97.0%)
+alr_tq       516 of 517 (99.8%)      334 of 339 (98.5%)
+Design       9,628 of 9,869 (97.6%)  4,380 of 4,503 (97.3%)
+===========  ======================  ======================
+
+Every unit is above the 90% targets in these runs. The 241 unreached lines
+are listed by the report and were not analysed one by one, and no test was
+written for them.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan that concern coded decisions are counted
+from the decision traces of the top-level runs, one bin each, by
+``dv/coverage.py``. The others are cover properties, which Verilator counts
+like the lines: ``dv/tb/alr_tb_cover.sv`` binds them into ``alr_venc``
+(memory and stream ports), ``alr_md_guard`` (bin guard) and
+``alr_cabac_ring`` (ring pointer), and the design's own ``ALR_COVER`` points
+count in every testbench that holds their module. Verilator merges the
+points of a generate loop into one, so every bound point is written out
+once. ``build/coverage/cover_points.txt`` lists every point with its hits
+over all runs, and a point that no run hit fails the result
+``coverage-cover-points``.
+
+==============================  ===============================================
+Points                          Hit when
+==============================  ===============================================
+PartMode per CU size (trace)    a coded CU is skipped, intra 2N×2N, intra N×N
+                                (8×8), or inter with each PartMode that HEVC
+                                allows at its size (no N×N, AMP only above 8×8)
+Luma intra mode per PU size     each of the 35 modes is coded in a PU of 4×4,
+(trace)                         8×8, 16×16 and 32×32
+Chroma (trace)                  ``intra_chroma_pred_mode`` 4, the only value
+                                that the Mode decision document lets alr_md
+                                choose
+Merge index (trace)             merge index 0 to 4 is coded, in a skipped CU or
+                                an inter PU
+Cycle guard level (trace)       a CU is coded at each level 0 to 6
+Frame-bit guard (trace)         a CU is forced to skip, or to intra without
+                                residual
+SAO (trace)                     for luma and for chroma each type, each edge
+                                class and the band positions 0 and 28 to 31,
+                                where the four bands reach or wrap past band
+                                31, and both SAO merges
+``read_slverr_*``,              an ``SLVERR`` or ``DECERR`` response on a read
+``read_decerr_*``               of each client (source luma and chroma,
+                                reference luma and chroma, co-located motion,
+                                ROI)
+``write_slverr_*``,             the same on the writes of the reconstruction
+``write_decerr_*``              luma and chroma, the motion field and the ring
+``hard_reset_*``,               ``rst_ni`` or a soft reset arriving with reads
+``soft_reset_*``                or writes outstanding, or inside a stream
+                                packet
+``keep_i``, ``keep_p``,         a block that the bin guard keeps or drops, in I
+``drop_i``, ``drop_p``,         and P pictures, and one that the frame-bit
+``frame_bits_drop``             guard drops
+``ring_wrap``,                  the ring write pointer wrapping to 0, and a
+``ring_full_stall``             full ring (the design's own point in
+                                alr_cabac_ring)
+==============================  ===============================================
+
+In the runs of the coverage results above, 232 of the 303 points then
+defined were hit. Those runs still had the decision points as cover
+properties in generate loops as well, which Verilator merged, so the
+count is not that of the list above. Not hit:
+
+* 13 luma modes in 16×16 PUs and 29 in 32×32 PUs, 2N×nU and nL×2N in 32×32
+  CUs, the SAO band positions 29 to 31 in luma and chroma, and a CU forced
+  to intra by the frame-bit guard. No test in those runs aims at them, and
+  the rough intra search rarely keeps a large PU on the test sources.
+* The resets with traffic in flight and the ring wrap, full and error
+  points, because ``soft_reset``, ``soft_reset_stream``, ``hard_reset``,
+  ``ring_wrap`` and the random seeds with resets were not among the runs.
+* Design points of alr_ctl (a row-ready pulse in the cycle of a frame
+  start), alr_fetch (drain
+  with reads or writes outstanding after a soft reset, release with an
+  allocation, all writers requesting), alr_cabac (carry run, two bytes in a
+  cycle, AMP binarization, long NAL run, tail byte) and alr_tq (inverse
+  release wait), most of which the unit tests of those units were written
+  for and which were not run.
+
+Whether each of these is hit by the whole suite is not known until
+``make coverage`` runs in full.
+
 Mutants
 -------
 
@@ -863,6 +1030,19 @@ row keeps the test it was drawn against and gains a catching test after a
 comma once one is found. ``dv/mutants/run.py`` copies the tree, applies one
 mutant to the copy and runs the last test of the row under Verilator alone,
 either a unit test (``unit-NAME``) or a top-level test (``top-NAME``).
+
+The runner finds a row's line by its old text, because other changes move the
+lines, and the line number of the row is only a hint. The text must occur
+exactly once in its file. Where it occurs more than once, the row gives the
+nearest unique line above it as an anchor (``ANCHOR @@ OLD``), and the line
+is the first one after the anchor with that text. A row whose text is gone,
+or not unique, fails, and a row leaves the table only when its line is gone
+from the design.
+``make mutants MUTANT_IDS="M24 M10 M23"`` checked the runner after this
+change: M24 was killed by alr_ime's unit test in 41 s (19 s of CPU time,
+against 9 minutes 38 seconds before alr_ime's stimulus went into tables),
+M10, found through its anchor, was killed by alr_md's unit test in 60 s,
+and M23 was reported as equivalent without a run.
 
 A unit mutant is killed when its test fails, and the test must pass on the
 unchanged tree in the same run. A top-level mutant is killed when a check of
@@ -874,7 +1054,10 @@ mutant has no verdict and fails. A build error or the wall-clock limit (30
 minutes, ``MUTANT_WALL_LIMIT`` in seconds) is no kill, while the testbench's
 own cycle watchdog is one.
 
-Only rows whose test is listed in ``dv/mutants/enabled.txt`` run. ``make
+Only rows whose test is listed in ``dv/mutants/enabled.txt`` run, and rows
+shown equivalent (their verdict line at the end of the table starts with
+``equivalent``) are not run at all, because no test can kill them. Their
+verdict step still checks that the line is in the design. ``make
 mutants`` runs them with the clean builds and runs they need, and ``make ci``
 runs them beside the tests. ``MUTANT_IDS="M13 M16"`` limits a run to those
 rows. Each mutant is two make jobs. ``mutant-run-ID`` copies the tree,
@@ -923,14 +1106,18 @@ M30      alr_fme_satd          identical netlists for ``TagW`` 2 and 10, no
                                read past an array end; the proof ran out of
                                its hour with 208 points undecided
 M33      alr_rc_activity       proved equal from reset
-M16      alr_md_mvw            different at the ports, also through the
-                               harness ``formal/equiv/alr_md_mvw_seen.sv``
-                               (payloads only while valid, and with
-                               ``Quiet`` a start only while idle and no
-                               clear or error response)
-M23      alr_md_seq            different netlists, proof undecided after an
-                               hour; survives ``s2_inter_8x8_64x64`` and
-                               ``pan_quarter_128x64`` as well
+M16      alr_md_mvw            different at the ports with free inputs,
+                               also through the harness
+                               ``formal/equiv/alr_md_mvw_seen.sv``;
+                               through ``alr_md_mvw_placed.sv`` (starts
+                               only for a CTU inside the picture, payloads
+                               only while valid) undecided after its hour;
+                               shown unreachable by formal-mvw-skip (below)
+M23      alr_md_decide         proved equal from reset inside the harness
+                               ``formal/equiv/alr_md_decide_started.sv``
+                               (below); earlier, with free inputs at
+                               alr_md_seq, different netlists and no verdict
+                               in an hour
 =======  ====================  ==============================================
 
 ``tmvp_halves_96x64`` was written for M16: every CTU has two motion-field
@@ -939,6 +1126,35 @@ candidates of the next picture, and a picture may write only the buffers it
 selects. M16 survives it (run under the event simulator), as it survives
 ``main_nv12_64x64``.
 
+M16 steps the address back instead of forward when the writer skips a row
+that lies wholly outside the picture. The difference that the equivalence
+checker found with free inputs needs a start for a CTU whose first row is
+outside the picture, which alr_md never gives (the 11-bit position plus 16
+wraps, so the second row looks inside). The proof ``formal-mvw-skip``
+(Formal proofs document) shows that under alr_md's start rule the writer
+never skips its first row. The mutated line therefore runs only when the
+second row is skipped, the writer then goes idle, and the next start loads
+the address again, so the stepped address is seen only on ``req_o`` while
+``req_valid_o`` is low. That last step is by reading the module, because
+the equivalence checker did not decide the whole claim within its hour (no
+relation between the two address registers found). The start rule and the
+proved property are assertions in alr_md's unit testbench
+(``dv/tb/alr_tb_md_rules.sv``). M16 is counted as shown equivalent.
+
+M23 sets the reset value of ``merge_zero_q`` in alr_md_decide to 1. The flag
+is read only through ``early_skip_o``, and every CU start (``SCuStart``)
+clears it. With free inputs the checker finds the difference by driving a
+CU state straight after reset, which the sequencer never does: from reset,
+and after a soft reset, alr_md_fsm passes ``SCuStart`` before any state of a
+CU. The harness holds the state input at ``SIdle`` until the first
+``SCuStart`` outside a soft reset and passes every other input through, and
+the equivalence checker proves the mutated module equal to the unchanged
+RTL inside it from reset (2,954 s, 1,360 s of CPU time). The first harness
+counted an ``SCuStart`` in the cycle of a soft reset, and the checker found
+the difference through it, which alr_md_fsm rules out too. The rule is the
+assertion ``decide_cu_started`` of ``dv/tb/alr_tb_md_rules.sv``, bound into
+alr_md's unit testbench. M23 is counted as shown equivalent.
+
 M18 is killed by the rough intra unit test since that test gained its
 band-edge rows (run alone against it with ``dv/mutants/run.py``).
 
@@ -946,10 +1162,11 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs lint, the elaboration check, the model's self-checks, every
-unit and top-level test and the mutants in one ``make -j`` with one job per
-core, and prints one summary. Lint and the elaboration check write a result
-line like the tests, so a failure there fails the run. No phase waits for
-another, and a job starts as soon as what it needs is built.
+unit and top-level test, the formal proofs, the coverage report and the
+mutants in one ``make -j`` with one job per core, and prints one summary.
+Lint, the elaboration check, each proof and each coverage figure write a
+result line like the tests, so a failure there fails the run. No phase waits
+for another, and a job starts as soon as what it needs is built.
 
 Whenever a job slot frees up, make starts the first runnable job in this
 order:
@@ -962,11 +1179,14 @@ order:
    without slowing it.
 3. The top-level mutants and then the unit mutants, each as soon as the clean
    build of its testbench is done.
-4. The top-level tests, longest expected run first. ``dv/test_order.py``
+4. The formal proofs, one job each, the ring proofs first (Formal proofs
+   document).
+5. The top-level tests, longest expected run first. ``dv/test_order.py``
    sorts the test files by ``max_cycles`` and then by the CTUs they code, so
    a new test file finds its place without a Makefile edit.
-5. The model's self-checks, lint, the elaboration check and the unit test
+6. The model's self-checks, lint, the elaboration check and the unit test
    runs.
+7. The coverage report, once every Verilator test run has ended.
 
 A unit test is two jobs, the Verilator run after its build and the simulator
 run, which needs no Verilator build and starts at once. The two write the
