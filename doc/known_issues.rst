@@ -42,7 +42,7 @@ Failing tests
        whole suite, so which of them the suite hits is not known, and no
        test was written for the rest (Verification document, Coverage).
    * - mutant-M16
-     - Not run, counted as equivalent. It survives main_nv12_64x64,
+     - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
        ports needs a start for a CTU whose first row lies outside the
        picture, which alr_md never gives. formal-mvw-skip proves that

@@ -1139,7 +1139,9 @@ the address again, so the stepped address is seen only on ``req_o`` while
 the equivalence checker did not decide the whole claim within its hour (no
 relation between the two address registers found). The start rule and the
 proved property are assertions in alr_md's unit testbench
-(``dv/tb/alr_tb_md_rules.sv``). M16 is counted as shown equivalent.
+(``dv/tb/alr_tb_md_rules.sv``). Because the last step is not proved, M16 is
+waived rather than counted as equivalent, and with M27 it is one of the two
+waivers the requirements allow.
 
 M23 sets the reset value of ``merge_zero_q`` in alr_md_decide to 1. The flag
 is read only through ``early_skip_o``, and every CU start (``SCuStart``)

@@ -239,10 +239,10 @@ def judge(row, build, results):
 
 
 def equivalent_rows(table):
-    """Rows whose verdict line at the end of the table says equivalent, with the verdict."""
+    """Rows whose verdict line at the end of the table says equivalent or waived, with the verdict."""
     rows = {}
     for line in open(table):
-        match = re.match(r"^# (M\d+)\t(equivalent: .*)$", line.rstrip("\n"))
+        match = re.match(r"^# (M\d+)\t((?:equivalent|waived): .*)$", line.rstrip("\n"))
         if match:
             rows[match.group(1)] = match.group(2)
     return rows
@@ -255,7 +255,7 @@ def command_verdict(table, build, results, ident, enabled):
         print(f"{ident}: no such row in the table")
         verdict = "FAIL"
     elif ident in equivalent:
-        # Shown equivalent, so no test can kill it and it is not run. Its line must still be
+        # Shown equivalent or waived, so no test can kill it and it is not run. Its line must still be
         # in the tree, or the row has to leave the table.
         with open(row[2]) as handle:
             _, problem = find_line(handle.read().split("\n"), row[6])

@@ -103,7 +103,7 @@ otherwise. Misses are explained in the Known issues document.
 | Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 49 | 45 | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 15 | 14 in the last full run, before formal-mvw-skip was added (it passes alone in 14 s); the ring proofs take 230 to 468 s on a loaded machine against the 300 s limit of `make ci` | `make formal` |
-| Mutants killed or shown equivalent, at most two waived | 30 | 30: 23 killed in the last full run; M06, M16, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule, M16 by formal-mvw-skip and reading); M27 waived | `make mutants` |
+| Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed in the last full run; M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 waived (formal-mvw-skip and reading, the equivalence checker undecided) and M27 waived | `make mutants` |
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.6% (9,628 of 9,869), from 18 of the 51 top-level tests and the unit tests of alr_ime, alr_ctl, alr_md and alr_rc, not the whole suite | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.3% (4,380 of 4,503), same runs | `make coverage` |
 | Cover points of the test plan hit | all | 232 of 303 in the same runs (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
