@@ -179,6 +179,9 @@ Check                     Passes when
                           ``report_s2 = 1``), reported with ``MAX_SLOT``
 ``s4_reported``           the longest S4 of the run was printed (only with
                           ``report_s4 = 1``)
+``s0_reported``           the longest S0 of the run was printed and is at
+                          most ``s0_budget`` when that is above 0 (only with
+                          ``report_s0 = 1``)
 ``rate``                  no picture after the first is over 1.25 times
                           ``rc_frame_bits`` and the virtual buffer never
                           exceeds ``rc_frame_bits`` (only in CBR)
@@ -335,9 +338,14 @@ The model ignores these keys.
 =====================  ==========  ============================================
 Key                    Default     Meaning
 =====================  ==========  ============================================
+``read_latency_min``   1           Smallest read latency in cycles
 ``read_latency_max``   20          Largest read latency in cycles, from the
                                    read address handshake to the first beat
-                                   (each burst draws from 1 to this value)
+                                   (each burst draws from the smallest to this
+                                   value)
+``read_rate``          1/1         ``BEATS/CYCLES``, at most that many read
+                                   beats in every that many cycles, with no
+                                   credit saved beyond one beat
 ``resp_delay_max``     4           Largest random delay on the address and
                                    write data ready signals, between read beats
                                    and before a write response
@@ -364,6 +372,10 @@ Key                    Default     Meaning
                                    S2 cycles of every CTU
 ``report_s4``          0           1 passes ``+alr_cycle_log``, so alr_cabac
                                    prints the S4 cycles of every CTU
+``report_s0``          0           1 passes ``+fetch_cycles``, so alr_fetch
+                                   prints the S0 cycles of every CTU
+``s0_budget``          0           With ``report_s0``, the most S0 cycles any
+                                   CTU may take, 0 for no check
 ``true_vector``        0           Percent of inter PUs that must carry the pan's
                                    true vector, 0 for no check
 ``sao_used``           0           1 requires SAO to be on in some CTU

@@ -70,6 +70,8 @@ module alr_tb_axi_mem
   int reads_outstanding;
   int read_beat;
   int read_gap;
+  int read_credit;
+  bit read_paced;
   int write_beat;
   logic [1:0] write_response;
   int ar_delay;
@@ -136,6 +138,7 @@ module alr_tb_axi_mem
       reads_outstanding = 0;
       read_beat = 0;
       read_gap = 0;
+      read_credit = 0;
       write_beat = 0;
       write_response = AxiRespOkay;
       ar_delay = 0;
@@ -168,7 +171,7 @@ module alr_tb_axi_mem
         request.id = arid_i;
         request.line = longint'(araddr_i) >> BeatLog2;
         request.beats = int'(arlen_i) + 1;
-        request.due = cycle + longint'($urandom_range(cfg.read_latency_max, 1));
+        request.due = cycle + longint'($urandom_range(cfg.read_latency_max, cfg.read_latency_min));
         reads.push_back(request);
         read_bursts++;
         reads_outstanding++;
@@ -179,7 +182,11 @@ module alr_tb_axi_mem
       end
       arready_o <= (ar_delay == 0);
 
-      // Read data, in order, with random gaps between beats
+      // Read data, in order, with random gaps between beats, and at most
+      // read_rate_beats beats in every read_rate_cycles cycles. The credit is
+      // capped at one beat, so idle cycles never buy a faster burst later.
+      if (read_credit < cfg.read_rate_cycles) read_credit += cfg.read_rate_beats;
+      read_paced = (read_credit >= cfg.read_rate_cycles);
       if (rvalid_o && rready_i) begin
         read_beat++;
         if (read_beat == reads[0].beats) begin
@@ -192,7 +199,7 @@ module alr_tb_axi_mem
         read_gap--;
       end
       if (!(rvalid_o && !rready_i)) begin
-        if (reads.size() != 0 && reads[0].due <= cycle && read_gap == 0) begin
+        if (reads.size() != 0 && reads[0].due <= cycle && read_gap == 0 && read_paced) begin
           automatic longint unsigned line = reads[0].line + longint'(read_beat);
           automatic logic [1:0] response = memory.error_response(line, 1'b0);
           rvalid_o <= 1'b1;
@@ -201,6 +208,7 @@ module alr_tb_axi_mem
           rresp_o  <= response;
           rdata_o  <= (response != AxiRespOkay) ? {$urandom, $urandom, $urandom, $urandom} :
               memory.read_line(line);
+          read_credit -= cfg.read_rate_cycles;
         end else begin
           rvalid_o <= 1'b0;
           rlast_o  <= 1'b0;

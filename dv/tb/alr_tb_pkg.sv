@@ -53,7 +53,10 @@ package alr_tb_pkg;
     int refresh_width = 0;
     bit force_idr[int];
     int seed = 1;
+    int read_latency_min = 1;
     int read_latency_max = 20;
+    int read_rate_beats = 1;
+    int read_rate_cycles = 1;
     int resp_delay_max = 4;
     int axis_backpressure = 0;
     bit row_sync = 1;
@@ -104,7 +107,10 @@ package alr_tb_pkg;
       void'($value$plusargs("idr_period=%d", idr_period));
       void'($value$plusargs("refresh_width=%d", refresh_width));
       void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("read_latency_min=%d", read_latency_min));
       void'($value$plusargs("read_latency_max=%d", read_latency_max));
+      void'($value$plusargs("read_rate_beats=%d", read_rate_beats));
+      void'($value$plusargs("read_rate_cycles=%d", read_rate_cycles));
       void'($value$plusargs("resp_delay_max=%d", resp_delay_max));
       void'($value$plusargs("axis_backpressure=%d", axis_backpressure));
       void'($value$plusargs("row_sync=%d", row_sync));
@@ -130,6 +136,11 @@ package alr_tb_pkg;
       ctu_rows = (height + 31) / 32;
       mv_stride = ((((width + 15) / 16) * 8 + 15) / 16) * 16;
       if (read_latency_max < 1) read_latency_max = 1;
+      if (read_latency_min < 1) read_latency_min = 1;
+      if (read_latency_min > read_latency_max) read_latency_min = read_latency_max;
+      if (read_rate_cycles < 1) read_rate_cycles = 1;
+      if (read_rate_beats < 1 || read_rate_beats > read_rate_cycles)
+        read_rate_beats = read_rate_cycles;
       if (resp_delay_max < 0) resp_delay_max = 0;
     endfunction
 

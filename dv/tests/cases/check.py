@@ -272,6 +272,13 @@ def main():
         checks.verdict("s2_reported", longest is not None,
                        f"longest S2 {longest[0]} cycles at CTU {longest[1]}, MAX_SLOT {max_slot}"
                        if longest else "no md_cycles lines in rtl.log")
+    if int(keys["report_s0"]):
+        longest = measure.s0_cycles(log)
+        budget = int(keys["s0_budget"])
+        checks.verdict("s0_reported", longest is not None and (budget == 0 or longest[0] <= budget),
+                       f"longest S0 {longest[0]} cycles at CTU {longest[1]}"
+                       + (f", budget {budget}" if budget else "")
+                       if longest else "no fetch_cycles lines in rtl.log")
     if int(keys["report_s4"]):
         longest = measure.s4_cycles(log)
         checks.verdict("s4_reported", longest is not None,

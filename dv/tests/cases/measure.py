@@ -66,24 +66,29 @@ def sao_on(trace_lines):
     return count
 
 
-def s2_cycles(log_text):
-    """(longest S2 in cycles, its CTU) from the +md_cycles lines, or None."""
+def longest_cycles(pattern, log_text):
+    """(most cycles, its CTU) over the lines that `pattern` matches as CTU then cycles, or None."""
     best = None
-    for match in re.finditer(r"md_cycles ctu (\d+) cycles (\d+)", log_text):
+    for match in re.finditer(pattern, log_text):
         ctu, cycles = int(match.group(1)), int(match.group(2))
         if best is None or cycles > best[0]:
             best = (cycles, ctu)
     return best
+
+
+def s0_cycles(log_text):
+    """(longest S0 in cycles, its CTU) from alr_fetch's +fetch_cycles lines, or None."""
+    return longest_cycles(r"fetch_cycles ctu (\d+) cycles (\d+)", log_text)
+
+
+def s2_cycles(log_text):
+    """(longest S2 in cycles, its CTU) from the +md_cycles lines, or None."""
+    return longest_cycles(r"md_cycles ctu (\d+) cycles (\d+)", log_text)
 
 
 def s4_cycles(log_text):
     """(longest S4 in cycles, its CTU) from alr_cabac's +alr_cycle_log lines, or None."""
-    best = None
-    for match in re.finditer(r"alr_cabac: ctu (\d+) cycles (\d+)", log_text):
-        ctu, cycles = int(match.group(1)), int(match.group(2))
-        if best is None or cycles > best[0]:
-            best = (cycles, ctu)
-    return best
+    return longest_cycles(r"alr_cabac: ctu (\d+) cycles (\d+)", log_text)
 
 
 def frames_done(log_text):

@@ -13,12 +13,13 @@ DEFAULTS = {
     "rc_peak_bits": "0", "aq": "0", "roi": "0", "sao": "1", "dbk": "1", "amp": "1",
     "tmvp": "1", "idr_period": "0", "refresh_width": "0", "force_idr": "",
     "source": "testsrc2", "seed": "1",
-    "read_latency_max": "20", "resp_delay_max": "4", "error_ranges": "",
+    "read_latency_min": "1", "read_latency_max": "20", "read_rate": "1/1",
+    "resp_delay_max": "4", "error_ranges": "",
     "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
     "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
     "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
     "true_vector": "0", "sao_used": "0", "report_s2": "0", "refresh_recovery": "0",
-    "report_s4": "0", "roi_map": "zero", "aligned": "1",
+    "report_s4": "0", "report_s0": "0", "s0_budget": "0", "roi_map": "zero", "aligned": "1",
 }
 
 ENCODER_KEYS = [
@@ -122,15 +123,20 @@ def plusargs(keys, source, out):
     for key in ("width", "height", "conf_right", "conf_bottom", "frames", "qp", "min_qp",
                 "max_qp", "qg_depth", "rc_frame_bits", "rc_ctu_bits", "rc_peak_bits", "aq",
                 "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "seed",
-                "read_latency_max", "resp_delay_max", "axis_backpressure", "row_sync",
+                "read_latency_min", "read_latency_max", "resp_delay_max", "axis_backpressure",
+                "row_sync",
                 "row_pacing", "stream", "ring", "ring_size", "ring_poll", "max_cycles",
                 "progress", "aligned"):
         args.append(f"+{key}={int(keys[key], 0)}")
     args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
+    beats, cycles = (int(part, 0) for part in keys["read_rate"].split("/"))
+    args += [f"+read_rate_beats={beats}", f"+read_rate_cycles={cycles}"]
     if int(keys["report_s2"]):
         args.append("+md_cycles")
     if int(keys["report_s4"]):
         args.append("+alr_cycle_log")
+    if int(keys["report_s0"]):
+        args.append("+fetch_cycles")
     args.append(f"+rc_mode={RC_MODES[keys['rc_mode']]}")
     if keys["force_idr"]:
         args.append("+force_idr=" + ",".join(str(f) for f in frame_list(keys["force_idr"])))
