@@ -17,8 +17,8 @@ steps for that CTU:
 
 1. It reads the stored IME vectors of the three CTUs above (three cycles),
    forms the predictor and places the window.
-2. It allocates the window in both rings, appending to the previous window when
-   it can reuse groups.
+2. It allocates the window in both rings, keeping the previous window's groups
+   and rows when it can (Search window, Window reuse).
 3. It walks the list of reads: the ROI rows, the co-located motion rows, the
    source line above the CTU, and then the window rows and source rows
    interleaved, nine window rows to four source rows, so that the short source
@@ -201,8 +201,9 @@ Field            Meaning
 ``cycles``       Slot pulse to ``done``
 ``alloc``        Cycle in which the window was allocated in both rings
 ``issued``       Cycle in which the last read request left the sequencer
-``groups``       Column groups fetched for the window, and ``reuse`` 1 when
-                 the previous window's groups were kept
+``groups``       Column groups fetched whole for the window, ``reuse`` 1 when
+                 the previous window's groups and rows were kept, and
+                 ``move`` the luma rows it moved by then
 ``window_beats`` Read beats of window rows, and ``other_beats`` those of the
                  source CTU, the above line, the motion field and ROI
 ``wait_ringb``   Cycles in which the dispatcher holds a group that ring B's
@@ -215,15 +216,14 @@ Field            Meaning
                  (alr_ime) during the slot
 ================ ==============================================================
 
-In refresh_pan_p010_200x96 the slots over 3,000 cycles are whole reloads of 14
-groups in CTU rows 1 and 2, where the predictor moves the window vertically
-from one CTU to the next, so no group is reused. Such a CTU reads 1,512 window
-beats and 205 others. That test's memory model follows 25% of the read beats
-with a gap of 0 to 6 cycles (``resp_delay_max`` 6), so the read channel
-delivers about one beat every 1.75 cycles and ``wait_beat`` reaches 1,273 to
-1,369 cycles in the slots over 3,000. A whole reload then takes about 3,000
-cycles whatever the unit does, which is over the 2,400-cycle budget. The budget assumes a read channel
-without gaps, as the unit testbench measures it.
+A window that reuses the previous window's groups and rows reads few beats,
+but each of its rows is a job and a burst of its own, so at read latency 150
+the 16 outstanding bursts bound it to about 16 bursts every 150 cycles. Such
+a CTU takes at most 1,750 cycles in ``make test-top-rows_down_nv12_256x96``,
+where whole reloads at the start of each CTU row take up to 2,045 cycles at
+read latency 150 without gaps. A read channel that delivers fewer beats per
+cycle stretches whole reloads, and the Search window page (Read throughput)
+gives the rate down to which a whole P010 reload still closes its slot.
 
 Unit testbench
 --------------

@@ -217,44 +217,115 @@ Both rings store the window in column groups of 8 luma columns aligned to the
 picture (group ``g`` holds columns ``8g`` to ``8g+7``, and ``g`` is negative
 left of the picture). Group ``g`` also holds chroma columns ``4g`` to ``4g+3``
 in ring B. A window uses groups ``win_x >> 3`` to ``(win_x + 103) >> 3``, 13 or
-14 of them. Each ring is a circle of slots, one group per slot: ring A has 30
-slots of 72 luma rows, ring B 48 slots of 72 luma rows and 36 rows of
-interleaved Cb and Cr.
+14 of them. Each ring is a circle of slots, one group per slot, and the rows
+of a slot form a circle too:
 
-A window occupies a contiguous run of slots. When the window of the next CTU
-has the same ``win_y`` and its first group lies inside the groups of the
-previous window, the overlapping groups are reused and only the groups after
-the previous window's last one are fetched and appended. Otherwise the whole
-window is fetched into a fresh run starting at the write pointer. Reuse also
-requires the previous window to be still unreleased in both rings, and never
-crosses frames. For example, with ``win_x = 121`` (groups 15 to 28) followed by
-``win_x = 150`` (groups 18 to 31) at the same ``win_y``, only groups 29 to 31
-are fetched.
+====== ===== ================== ===================================
+Ring   Slots Luma rows per slot Chroma rows per slot (Cb and Cr)
+====== ===== ================== ===================================
+A      30    84                 none
+B      48    96                 48
+====== ===== ================== ===================================
+
+A slot holds ``72 + k·D`` luma rows and ``36 + k·D/2`` chroma rows, where
+``D`` = 12 is the largest vertical move that keeps rows and ``k`` is the
+number of windows that a ring holds after its oldest one (1 in ring A, which
+holds the windows of S1 and S0, and 2 in ring B, which holds those of S2, S1
+and S0). A window occupies a contiguous run of slots and, in each of them,
+the 72 luma rows (36 chroma rows) that follow its first ring row. Window row
+``y`` of a window whose first luma ring row is ``r`` lies in ring row
+``(r + y) mod (72 + k·D)``, and chroma row ``y`` in chroma ring row ``(c + y)
+mod (36 + k·D/2)`` for the window's first chroma ring row ``c``. Readers keep
+window coordinates, and the ring adds the first ring row of the oldest window
+to each request.
+
+Window reuse
+~~~~~~~~~~~~
+
+Every window is compared with the window allocated just before it. The new
+window ``(win_x, win_y)`` reuses the previous window ``(px, py)`` when all of
+these hold:
+
+* both lie in the same picture, and the previous window is still unreleased
+  in both rings;
+* its first group lies inside the groups of the previous window, that is
+  ``px >> 3 ≤ win_x >> 3 ≤ (px + 103) >> 3``, and its last group is not
+  before the previous window's last one, ``(win_x + 103) >> 3 ≥ (px + 103) >>
+  3``;
+* it moves by at most ``D`` rows, ``|win_y − py| ≤ 12``;
+* at the allocation ring A holds at most one window and ring B at most two.
+
+The condition on the last group keeps every run of slots ending with its
+window's last group. It fails only for a window of 13 groups after one of 14
+with the same first group, which is fetched whole. The last condition holds
+in normal operation, because alr_ime and alr_md release their windows before
+their stage reports done. Any other window is a
+whole reload: it is fetched entirely into a fresh run of slots at the write
+pointer, with first ring rows 0.
+
+A reusing window starts in the slot of its first group inside the previous
+window's run, appends slots for its new groups, and takes the first ring rows
+
+.. code-block:: c
+
+   m  = win_y - py;                   /* luma move, -12..12 */
+   mc = (win_y >> 1) - (py >> 1);     /* chroma move, -6..6 */
+   r  = (r_prev + m)  mod (72 + k*12);
+   c  = (c_prev + mc) mod (36 + k*6);
+
+with the mathematical modulo (a result from 0 to the row count minus one).
+The fetch then reads:
+
+* the rows that the move adds, over all groups of the window: luma window
+  rows ``72 − m`` to 71 when ``m > 0`` and rows 0 to ``−m − 1`` when ``m <
+  0``, chroma rows ``36 − mc`` to 35 or 0 to ``−mc − 1`` likewise;
+* every other row for the new groups only, from the group after the previous
+  window's last one up to the window's last group.
+
+Nothing else is read. For example, with ``win_x = 121``, ``win_y = 51``
+(groups 15 to 28) followed by ``win_x = 150``, ``win_y = 53`` (groups 18 to
+31), the move is ``m = 2`` and ``mc = 26 − 25 = 1``. Luma rows 70 and 71 and
+chroma row 35 are read over groups 18 to 31, and the other 70 luma and 35
+chroma rows over groups 29 to 31. A whole reload of the same window reads 108
+rows over 14 groups.
 
 Reuse changes which reads are made, never what the readers see.
+
+The windows that share a slot were allocated one after the other, each
+reusing the one before, and at most ``k + 1`` of them are live. Each moved by
+at most ``D`` rows, so together they span at most ``72 + k·D`` ring rows and
+none of them wraps onto another's rows. A reusing window can read again a row
+that an older window of the same run still holds (after a move up and then
+down). It then writes the same picture row of the same group into the same
+ring row, so the older window's samples do not change.
 
 In IDR pictures the window is placed and allocated as usual, but none of its
 rows are fetched, because alr_ime skips the search and alr_md codes every CU as
 intra. Nothing of the reference picture is read in an IDR picture (alr_fetch
 page, Work in S0), and ring reads of an IDR window return undefined data.
 
-Each ring keeps a write pointer (the slot after the newest run) and a release
-pointer (the first slot of the oldest unreleased window). ``ringa_release``
-and ``ringb_release`` retire the oldest window, and its slots up to the start of
-the next window become free. alr_fetch allocates a new run only when it is
-shorter than the number of free slots, and writes only into the slots of that
-run, so a slot between the release pointer and the write pointer is never
-overwritten. One slot therefore always stays free: the ring is never full, and
-a write pointer equal to the release pointer always means an empty ring. The
-ring asserts this on every allocation, and the ring proofs (Formal proofs,
-Search ring) assume exactly this allocation rule. In normal operation ring A
-holds the windows of S1 and S0 and ring B those of S2, S1 and S0. Two windows
-of 14 groups take 28 of ring A's 30 slots and three take 42 of ring B's 48, so
-allocation never waits in a full-size picture.
+Each ring keeps a write pointer (the slot after the newest run) and release
+pointers for slots and rows (the first slot and the first ring rows of the
+oldest unreleased window). ``ringa_release`` and ``ringb_release`` retire the
+oldest window, so the next window's first slot and rows become the release
+pointers, and the slots up to the start of the next window become free.
+alr_fetch allocates a new run only when it is shorter than the number of free
+slots, and writes only into the newest window: any row of its new slots, and
+the rows that its move adds in the slots it shares with the window before it.
+One slot therefore always stays free, the ring is never full, and a write
+pointer equal to the release pointer always means an empty ring. The ring
+asserts this on every allocation (``alloc_fits``, and ``alloc_rows_fit`` for
+the reuse conditions above), and the ring proofs (Formal proofs, Search ring)
+assume exactly this allocation rule. Two windows of 14 groups take 28 of ring
+A's 30 slots and three take 42 of ring B's 48, so allocation never waits in a
+full-size picture.
 
 The slots are spread over slot banks (``slot mod 5`` in ring A, ``slot mod
-8`` in ring B) and 4 row banks (``row mod 4``) of single-port RAM, with 80-bit
-words of 8 samples. A ring A read uses all 5 slot banks of one row bank and a
+8`` in ring B) and 4 row banks (``ring row mod 4``) of single-port RAM, with
+80-bit words of 8 samples. Ring rows are counted from the first luma row of a
+slot, and the chroma rows of ring B follow the 96 luma rows. Every row count is
+a multiple of 4, so a ring B read of four consecutive rows uses all four row
+banks also where it wraps. A ring A read uses all 5 slot banks of one row bank and a
 ring B read 4 (luma) or 7 (chroma) slot banks of all four row banks. The
 reader always wins. Each slot bank has its own write queue (4 entries in
 ring A, 16 in ring B), which writes its oldest entry in any cycle when the
@@ -263,9 +334,40 @@ slot banks, so even a reader that reads every cycle only delays the fill a
 little (see the budget in the alr_fetch page). Ring B's queues are deeper
 because alr_fme refines one PU at a time and can hold the same four to seven
 slot banks for hundreds of cycles. With 4 entries the fill then stopped on the
-first group for such a bank, for up to 323 cycles of a slot. In ring A a write also goes through while the reader uses
-the other RAM of its slot bank (Architecture, RAM macros).
+first group for such a bank, for up to 323 cycles of a slot. In ring A a
+write also goes through while the reader uses the other RAM of its slot bank
+(Architecture, RAM macros).
+
+We chose ``D`` from the RAM macros. Ring A pairs its row banks, so each of its
+10 RAMs holds 6 slots of half the rows, ``3·(72 + D)`` words, and ring B's 32
+RAMs hold ``6·(108 + 3·D)/4`` words. With ``D`` = 12 these are 252 and 216
+words, so every ring RAM is still one 256-word macro of 128 bits, 42 macros as
+before rows became circular. ``D`` must be a multiple of 4 (see above), and
+``D`` = 16 would take 264 words in ring A and double its macros. A move of
+``m`` rows reads ``|m|`` luma and ``|mc|`` chroma rows of the window instead of
+108 rows, 42 beats instead of 1,512 in P010 for ``m`` = 2 without new groups.
 
 A request addresses the oldest unreleased window, also in the cycle in which
 that window's release pulse arrives. Requests made with no window in the ring
 return undefined data and fire an assertion.
+
+Read throughput
+---------------
+
+A whole reload is the longest work of S0. In P010 it reads 1,512 window
+beats, and the source CTU, its above line, the co-located motion and the ROI
+row add at most 209 more, 1,721 beats (alr_fetch page, Budget). At read
+latency 150 S0 then takes about ``190 + 1721/t`` cycles when the read channel
+delivers ``t`` beats per cycle averaged over the CTU. With ``t`` = 1 this is
+the S0 budget of 2,400 cycles. A whole P010 reload still closes its slot of
+3,200 cycles when the read channel delivers at least 0.6 beats per cycle (3
+beats in every 5 cycles) over the CTU at read latency 150, which gives about
+3,060 cycles. NV12 needs fewer beats (865) for the same groups, and the
+unpacker's one group per cycle then bounds S0 down to 0.5 beats per cycle.
+
+The top-level memory model takes this limit as ``read_rate = 3/5`` with
+``read_latency_min`` and ``read_latency_max`` at 150 (``make
+test-top-reload_jump_p010_192x96``), where every window of CTU rows 1 and 2
+is a whole reload. Below the limit a whole reload can make its slot longer
+than 3,200 cycles.
+

@@ -6,5 +6,6 @@ alr_fetch_src.sv
 alr_fetch_unpack.sv
 alr_fetch_dispatch.sv
 alr_fetch_pmv.sv
+alr_fetch_alloc.sv
 alr_fetch_seq.sv
 alr_fetch.sv

@@ -128,31 +128,36 @@ module alr_fetch
   assign unused_status = ^{job_count, drain};
 
   // Sequencer
-  logic                 job_valid;
-  logic                 job_push_ready;
-  job_t                 job;
-  logic                 job_pop_valid;
-  logic                 job_pop_ready;
-  job_t                 job_head;
-  logic                 rd_req_valid;
-  logic                 rd_req_ready;
-  axi_req_t             rd_req;
-  logic                 raw_valid;
-  unit_t                raw;
-  logic                 sink_idle;
-  logic                 alloc_valid;
-  logic     [SlotW-1:0] alloc_base_a;
-  logic     [SlotW-1:0] alloc_base_b;
-  logic     [      2:0] alloc_phase;
-  logic     [SlotW-1:0] alloc_count;
-  logic     [SlotW-1:0] ringa_wr_ptr;
-  logic     [SlotW-1:0] ringa_free;
-  logic                 ringa_newest_valid;
-  logic     [SlotW-1:0] ringa_newest_base;
-  logic     [SlotW-1:0] ringb_wr_ptr;
-  logic     [SlotW-1:0] ringb_free;
-  logic                 ringb_newest_valid;
-  logic     [SlotW-1:0] ringb_newest_base;
+  logic                  job_valid;
+  logic                  job_push_ready;
+  job_t                  job;
+  logic                  job_pop_valid;
+  logic                  job_pop_ready;
+  job_t                  job_head;
+  logic                  rd_req_valid;
+  logic                  rd_req_ready;
+  axi_req_t              rd_req;
+  logic                  raw_valid;
+  unit_t                 raw;
+  logic                  sink_idle;
+  logic                  alloc_valid;
+  logic      [SlotW-1:0] alloc_base_a;
+  logic      [SlotW-1:0] alloc_base_b;
+  logic      [      2:0] alloc_phase;
+  logic      [SlotW-1:0] alloc_count;
+  logic                  alloc_reuse;
+  row_move_t             alloc_move;
+  row_move_t             alloc_chroma_move;
+  logic      [      2:0] ringa_windows;
+  logic      [      2:0] ringb_windows;
+  logic      [SlotW-1:0] ringa_wr_ptr;
+  logic      [SlotW-1:0] ringa_free;
+  logic                  ringa_newest_valid;
+  logic      [SlotW-1:0] ringa_newest_base;
+  logic      [SlotW-1:0] ringb_wr_ptr;
+  logic      [SlotW-1:0] ringb_free;
+  logic                  ringb_newest_valid;
+  logic      [SlotW-1:0] ringb_newest_base;
 
   alr_fetch_seq u_seq (
       .clk_i               (clk_i),
@@ -169,15 +174,20 @@ module alr_fetch
       .ringa_free_i        (ringa_free),
       .ringa_newest_valid_i(ringa_newest_valid),
       .ringa_newest_base_i (ringa_newest_base),
+      .ringa_windows_i     (ringa_windows),
       .ringb_wr_ptr_i      (ringb_wr_ptr),
       .ringb_free_i        (ringb_free),
       .ringb_newest_valid_i(ringb_newest_valid),
       .ringb_newest_base_i (ringb_newest_base),
+      .ringb_windows_i     (ringb_windows),
       .alloc_valid_o       (alloc_valid),
       .alloc_base_a_o      (alloc_base_a),
       .alloc_base_b_o      (alloc_base_b),
       .alloc_phase_o       (alloc_phase),
       .alloc_count_o       (alloc_count),
+      .alloc_reuse_o       (alloc_reuse),
+      .alloc_move_o        (alloc_move),
+      .alloc_chroma_move_o (alloc_chroma_move),
       .job_valid_o         (job_valid),
       .job_ready_i         (job_push_ready),
       .job_o               (job),
@@ -378,58 +388,66 @@ module alr_fetch
       .Slots(RingASlots),
       .RingB(1'b0)
   ) u_ring_a (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .alloc_valid_i (alloc_valid),
-      .alloc_base_i  (alloc_base_a),
-      .alloc_phase_i (alloc_phase),
-      .alloc_count_i (alloc_count),
-      .wr_ptr_o      (ringa_wr_ptr),
-      .free_o        (ringa_free),
-      .newest_valid_o(ringa_newest_valid),
-      .newest_base_o (ringa_newest_base),
-      .release_i     (ringa_release_i),
-      .wr_valid_i    (ringa_wr_valid),
-      .wr_ready_o    (ringa_wr_ready),
-      .wr_i          (ringa_wr),
-      .idle_o        (ringa_idle),
-      .rd_valid_i    (ringa_rd_valid_i),
-      .rd_x_i        (ringa_rd_i.x),
-      .rd_y_i        (ringa_rd_i.y),
-      .rd_chroma_i   (1'b0),
-      .rd_cr_i       (1'b0),
-      .data_valid_o  (ringa_data_valid_o),
-      .data_o        (ringa_data_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_base_i       (alloc_base_a),
+      .alloc_phase_i      (alloc_phase),
+      .alloc_count_i      (alloc_count),
+      .alloc_reuse_i      (alloc_reuse),
+      .alloc_move_i       (alloc_move),
+      .alloc_chroma_move_i(alloc_chroma_move),
+      .wr_ptr_o           (ringa_wr_ptr),
+      .free_o             (ringa_free),
+      .newest_valid_o     (ringa_newest_valid),
+      .newest_base_o      (ringa_newest_base),
+      .windows_o          (ringa_windows),
+      .release_i          (ringa_release_i),
+      .wr_valid_i         (ringa_wr_valid),
+      .wr_ready_o         (ringa_wr_ready),
+      .wr_i               (ringa_wr),
+      .idle_o             (ringa_idle),
+      .rd_valid_i         (ringa_rd_valid_i),
+      .rd_x_i             (ringa_rd_i.x),
+      .rd_y_i             (ringa_rd_i.y),
+      .rd_chroma_i        (1'b0),
+      .rd_cr_i            (1'b0),
+      .data_valid_o       (ringa_data_valid_o),
+      .data_o             (ringa_data_o)
   );
 
   alr_fetch_ring #(
       .Slots(RingBSlots),
       .RingB(1'b1)
   ) u_ring_b (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .alloc_valid_i (alloc_valid),
-      .alloc_base_i  (alloc_base_b),
-      .alloc_phase_i (alloc_phase),
-      .alloc_count_i (alloc_count),
-      .wr_ptr_o      (ringb_wr_ptr),
-      .free_o        (ringb_free),
-      .newest_valid_o(ringb_newest_valid),
-      .newest_base_o (ringb_newest_base),
-      .release_i     (ringb_release_i),
-      .wr_valid_i    (ringb_wr_valid),
-      .wr_ready_o    (ringb_wr_ready),
-      .wr_i          (ringb_wr),
-      .idle_o        (ringb_idle),
-      .rd_valid_i    (ringb_rd_valid_i),
-      .rd_x_i        (ringb_rd_i.x),
-      .rd_y_i        (ringb_rd_i.y),
-      .rd_chroma_i   (ringb_rd_i.comp != CompY),
-      .rd_cr_i       (ringb_rd_i.comp == CompCr),
-      .data_valid_o  (ringb_data_valid_o),
-      .data_o        (ringb_data_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_base_i       (alloc_base_b),
+      .alloc_phase_i      (alloc_phase),
+      .alloc_count_i      (alloc_count),
+      .alloc_reuse_i      (alloc_reuse),
+      .alloc_move_i       (alloc_move),
+      .alloc_chroma_move_i(alloc_chroma_move),
+      .wr_ptr_o           (ringb_wr_ptr),
+      .free_o             (ringb_free),
+      .newest_valid_o     (ringb_newest_valid),
+      .newest_base_o      (ringb_newest_base),
+      .windows_o          (ringb_windows),
+      .release_i          (ringb_release_i),
+      .wr_valid_i         (ringb_wr_valid),
+      .wr_ready_o         (ringb_wr_ready),
+      .wr_i               (ringb_wr),
+      .idle_o             (ringb_idle),
+      .rd_valid_i         (ringb_rd_valid_i),
+      .rd_x_i             (ringb_rd_i.x),
+      .rd_y_i             (ringb_rd_i.y),
+      .rd_chroma_i        (ringb_rd_i.comp != CompY),
+      .rd_cr_i            (ringb_rd_i.comp == CompCr),
+      .data_valid_o       (ringb_data_valid_o),
+      .data_o             (ringb_data_o)
   );
 
   // Source CTU banks
@@ -467,23 +485,24 @@ module alr_fetch
 
   // Where the cycles of each CTU go, printed with +fetch_cycles
 `ifndef SYNTHESIS
-  logic [15:0] cycles_q;
-  logic [15:0] alloc_cycles_q;
-  logic [15:0] issue_end_q;
-  logic [15:0] wait_ringa_q;
-  logic [15:0] wait_ringb_q;
-  logic [15:0] wait_cr_q;
-  logic [15:0] wait_beat_q;
-  logic [15:0] wait_job_q;
-  logic [15:0] wait_port_q;
-  logic [15:0] window_beats_q;
-  logic [15:0] other_beats_q;
-  logic [15:0] ringb_reads_q;
-  logic [15:0] ringa_reads_q;
-  logic [ 5:0] new_groups_q;
-  logic        reused_q;
-  logic        busy_q;
-  logic        window_beat;
+  logic      [15:0] cycles_q;
+  logic      [15:0] alloc_cycles_q;
+  logic      [15:0] issue_end_q;
+  logic      [15:0] wait_ringa_q;
+  logic      [15:0] wait_ringb_q;
+  logic      [15:0] wait_cr_q;
+  logic      [15:0] wait_beat_q;
+  logic      [15:0] wait_job_q;
+  logic      [15:0] wait_port_q;
+  logic      [15:0] window_beats_q;
+  logic      [15:0] other_beats_q;
+  logic      [15:0] ringb_reads_q;
+  logic      [15:0] ringa_reads_q;
+  logic      [ 5:0] new_groups_q;
+  logic             reused_q;
+  row_move_t        moved_q;
+  logic             busy_q;
+  logic             window_beat;
 
   assign window_beat = (job_head.dest == DestRingLuma) || (job_head.dest == DestRingChroma);
 
@@ -510,7 +529,8 @@ module alr_fetch
       if (alloc_valid) begin
         alloc_cycles_q <= cycles_q;
         new_groups_q   <= alloc_count;
-        reused_q       <= u_seq.reuse;
+        reused_q       <= alloc_reuse;
+        moved_q        <= alloc_move;
       end
       if (u_seq.phase_q == u_seq.PhEnd && issue_end_q == '0) begin
         issue_end_q <= cycles_q;
@@ -542,8 +562,9 @@ module alr_fetch
       ringa_reads_q <= ringa_reads_q + 16'(ringa_rd_valid_i);
     end
     if (done_o && busy_q && $test$plusargs("fetch_cycles")) begin
-      $write("fetch_cycles ctu %0d cycles %0d alloc %0d issued %0d groups %0d reuse %0d",
-             u_seq.token_q.ctu_idx, cycles_q, alloc_cycles_q, issue_end_q, new_groups_q, reused_q);
+      $write("fetch_cycles ctu %0d cycles %0d alloc %0d issued %0d groups %0d reuse %0d move %0d",
+             u_seq.token_q.ctu_idx, cycles_q, alloc_cycles_q, issue_end_q, new_groups_q, reused_q,
+             moved_q);
       $write(" window_beats %0d other_beats %0d wait_ringb %0d wait_ringa %0d wait_cr %0d",
              window_beats_q, other_beats_q, wait_ringb_q, wait_ringa_q, wait_cr_q);
       $display(" wait_beat %0d wait_job %0d wait_port %0d ringb_reads %0d ringa_reads %0d",

@@ -10,9 +10,17 @@ package alr_fetch_pkg;
   localparam int unsigned RingASlots = 30;
   localparam int unsigned RingBSlots = 48;
   localparam int unsigned SlotW = 6;
-  localparam int unsigned RingRowW = 7;
-  localparam int unsigned ChromaRowBase = WinHeight;
+  localparam int unsigned RingRowW = 8;
   localparam int unsigned ChromaWinHeight = WinHeight / 2;
+
+  // Rows are circular too. A window that moves by up to RowMove luma rows keeps
+  // its rows, and each ring holds RowMove more rows for every window after the
+  // oldest one it holds at once. RowMove is the largest multiple of 4 for which
+  // ring A's RAMs keep their macro count.
+  localparam int unsigned RowMove = 12;
+  localparam int unsigned RowMoveW = 6;
+  localparam int unsigned RingALaterWindows = 1;
+  localparam int unsigned RingBLaterWindows = 2;
   localparam int unsigned RingASlotBanks = 5;
   localparam int unsigned RingBSlotBanks = 8;
   localparam int unsigned SlotBankW = 3;
@@ -84,9 +92,13 @@ package alr_fetch_pkg;
 
   // Window as the ring keeps it
   typedef struct packed {
-    logic [SlotW-1:0] base;
-    logic [2:0]       phase;
+    logic [SlotW-1:0]    base;
+    logic [2:0]          phase;
+    logic [RingRowW-1:0] row;
+    logic [RingRowW-1:0] chroma_row;
   } win_desc_t;
+
+  typedef logic signed [RowMoveW-1:0] row_move_t;
 
   // AXI read and write requests inside the unit
   typedef struct packed {

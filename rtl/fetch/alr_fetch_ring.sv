@@ -3,33 +3,41 @@
 // touches at most 7 slot banks, and each slot bank has a short write queue
 // that drains whenever the reader leaves that bank alone. Windows are kept as
 // runs of slots between the release pointer and the write pointer, and the
-// reader addresses the oldest one.
+// rows of a slot form a circle too, so each window also has a first ring row.
+// The reader addresses the oldest window, and writes address the newest.
 `include "alr_assert.svh"
 
 module alr_fetch_ring
   import alr_pkg::*;
   import alr_fetch_pkg::*;
 #(
-    parameter int unsigned Slots      = RingASlots,
-    parameter bit          RingB      = 1'b0,
-    parameter int unsigned SlotBanks  = RingB ? RingBSlotBanks : RingASlotBanks,
-    parameter int unsigned OutW       = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t),
-    parameter int unsigned QueueDepth = RingB ? RingBQueueDepth : RingAQueueDepth
+    parameter int unsigned Slots        = RingASlots,
+    parameter bit          RingB        = 1'b0,
+    parameter int unsigned SlotBanks    = RingB ? RingBSlotBanks : RingASlotBanks,
+    parameter int unsigned OutW         = RingB ? $bits(ringb_seg_t) : $bits(ringa_seg_t),
+    parameter int unsigned QueueDepth   = RingB ? RingBQueueDepth : RingAQueueDepth,
+    parameter int unsigned WindowRows   = WinHeight,
+    parameter int unsigned MaxMove      = RowMove,
+    parameter int unsigned LaterWindows = RingB ? RingBLaterWindows : RingALaterWindows
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
 
     // Window allocation and release
-    input  logic             alloc_valid_i,
-    input  logic [SlotW-1:0] alloc_base_i,
-    input  logic [      2:0] alloc_phase_i,
-    input  logic [SlotW-1:0] alloc_count_i,
-    output logic [SlotW-1:0] wr_ptr_o,
-    output logic [SlotW-1:0] free_o,
-    output logic             newest_valid_o,
-    output logic [SlotW-1:0] newest_base_o,
-    input  logic             release_i,
+    input  logic                  alloc_valid_i,
+    input  logic      [SlotW-1:0] alloc_base_i,
+    input  logic      [      2:0] alloc_phase_i,
+    input  logic      [SlotW-1:0] alloc_count_i,
+    input  logic                  alloc_reuse_i,
+    input  row_move_t             alloc_move_i,
+    input  row_move_t             alloc_chroma_move_i,
+    output logic      [SlotW-1:0] wr_ptr_o,
+    output logic      [SlotW-1:0] free_o,
+    output logic                  newest_valid_o,
+    output logic      [SlotW-1:0] newest_base_o,
+    output logic      [      2:0] windows_o,
+    input  logic                  release_i,
 
     // Fill
     input  logic     wr_valid_i,
@@ -47,7 +55,10 @@ module alr_fetch_ring
     output logic [     OutW-1:0] data_o
 );
 
-  localparam int unsigned RowsPerSlot = RingB ? (WinHeight + ChromaWinHeight) : WinHeight;
+  localparam int unsigned ChromaRows = WindowRows / 2;
+  localparam int unsigned LumaRingRows = WindowRows + LaterWindows * MaxMove;
+  localparam int unsigned ChromaRingRows = ChromaRows + LaterWindows * MaxMove / 2;
+  localparam int unsigned RowsPerSlot = RingB ? (LumaRingRows + ChromaRingRows) : LumaRingRows;
   localparam int unsigned RowsPerBank = RowsPerSlot / RowBanks;
   localparam int unsigned SlotsPerBank = Slots / SlotBanks;
   localparam int unsigned IndexW = (SlotsPerBank > 1) ? $clog2(SlotsPerBank) : 1;
@@ -58,6 +69,11 @@ module alr_fetch_ring
   localparam int unsigned DescW = $clog2(MaxWindows);
 
   typedef logic [GroupSamples-1:0][PixW-1:0] word_t;
+
+  // A read of four rows must touch four row banks, also across the wrap
+  if ((LumaRingRows % RowBanks != 0) || (RingB && (ChromaRingRows % RowBanks != 0))) begin : g_rows_check
+    $error("ring rows must be a multiple of the row banks");
+  end
 
   function automatic logic [SlotW-1:0] wrap(input logic [SlotW:0] value);
     return (value >= (SlotW + 1)'(Slots)) ? SlotW'(value - (SlotW + 1)'(Slots)) : SlotW'(value);
@@ -105,6 +121,27 @@ module alr_fetch_ring
         SlotBankW'(sum);
   endfunction
 
+  // Ring rows of one plane, from a sum below twice their count
+  function automatic logic [RingRowW-1:0] row_wrap(input logic [RingRowW:0] value,
+                                                   input logic [RingRowW:0] rows);
+    return (value >= rows) ? RingRowW'(value - rows) : RingRowW'(value);
+  endfunction
+
+  function automatic logic [RingRowW-1:0] row_moved(
+      input logic [RingRowW-1:0] row, input row_move_t move, input logic [RingRowW:0] rows);
+    logic signed [RingRowW+1:0] sum;
+    sum = $signed({2'b00, row}) + (RingRowW + 2)'(move);
+    if (sum < 0) begin
+      sum = sum + $signed({1'b0, rows});
+    end else if (sum >= $signed({1'b0, rows})) begin
+      sum = sum - $signed({1'b0, rows});
+    end
+    return RingRowW'(sum);
+  endfunction
+
+  localparam logic [RingRowW:0] LumaCircle = (RingRowW + 1)'(LumaRingRows);
+  localparam logic [RingRowW:0] ChromaCircle = (RingRowW + 1)'(ChromaRingRows);
+
   function automatic logic [BankAddrW-1:0] bank_addr(input logic [IndexW-1:0] index,
                                                      input logic [RingRowW-1:0] row);
     return BankAddrW'(32'(index) * RowsPerBank + 32'(row >> 2));
@@ -118,13 +155,27 @@ module alr_fetch_ring
   logic      [     SlotW-1:0] used_q;
   logic      [     SlotW-1:0] fill_start_q;
   logic      [     SlotW-1:0] fill_count_q;
+  logic      [     SlotW-1:0] fill_base_q;
+  logic                       fill_reuse_q;
+  row_move_t                  fill_move_q;
+  row_move_t                  fill_chroma_move_q;
+  logic      [  RingRowW-1:0] fill_row_q;
+  logic      [  RingRowW-1:0] fill_chroma_row_q;
+  logic      [  RingRowW-1:0] alloc_row;
+  logic      [  RingRowW-1:0] alloc_chroma_row;
   win_desc_t                  head_desc;
   logic      [     SlotW-1:0] next_base;
   logic      [     SlotW-1:0] freed;
   logic                       do_release;
 
-  assign head_desc  = desc_q[head_q];
+  assign head_desc = desc_q[head_q];
   assign do_release = release_i && (count_q != '0);
+
+  // A reusing window moves the newest window's rows, a fresh one starts at ring row 0
+  assign alloc_row = alloc_reuse_i ? row_moved(fill_row_q, alloc_move_i, LumaCircle) : '0;
+  assign alloc_chroma_row = (RingB && alloc_reuse_i) ? row_moved(
+      fill_chroma_row_q, alloc_chroma_move_i, ChromaCircle
+  ) : '0;
 
   always_comb begin
     if (count_q > (DescW + 1)'(1)) begin
@@ -142,26 +193,49 @@ module alr_fetch_ring
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_q       <= '0;
-      head_q       <= '0;
-      count_q      <= '0;
-      wr_ptr_q     <= '0;
-      used_q       <= '0;
-      fill_start_q <= '0;
-      fill_count_q <= '0;
+      desc_q             <= '0;
+      head_q             <= '0;
+      count_q            <= '0;
+      wr_ptr_q           <= '0;
+      used_q             <= '0;
+      fill_start_q       <= '0;
+      fill_count_q       <= '0;
+      fill_base_q        <= '0;
+      fill_reuse_q       <= 1'b0;
+      fill_move_q        <= '0;
+      fill_chroma_move_q <= '0;
+      fill_row_q         <= '0;
+      fill_chroma_row_q  <= '0;
     end else if (clear_i) begin
-      head_q       <= '0;
-      count_q      <= '0;
-      wr_ptr_q     <= '0;
-      used_q       <= '0;
-      fill_start_q <= '0;
-      fill_count_q <= '0;
+      head_q             <= '0;
+      count_q            <= '0;
+      wr_ptr_q           <= '0;
+      used_q             <= '0;
+      fill_start_q       <= '0;
+      fill_count_q       <= '0;
+      fill_base_q        <= '0;
+      fill_reuse_q       <= 1'b0;
+      fill_move_q        <= '0;
+      fill_chroma_move_q <= '0;
+      fill_row_q         <= '0;
+      fill_chroma_row_q  <= '0;
     end else begin
       if (alloc_valid_i) begin
-        desc_q[DescW'(head_q+count_q[DescW-1:0])] <= '{base: alloc_base_i, phase: alloc_phase_i};
+        desc_q[DescW'(head_q+count_q[DescW-1:0])] <= '{
+            base: alloc_base_i,
+            phase: alloc_phase_i,
+            row: alloc_row,
+            chroma_row: alloc_chroma_row
+        };
         wr_ptr_q <= wrap((SlotW + 1)'(wr_ptr_q) + (SlotW + 1)'(alloc_count_i));
         fill_start_q <= wr_ptr_q;
         fill_count_q <= alloc_count_i;
+        fill_base_q <= alloc_base_i;
+        fill_reuse_q <= alloc_reuse_i;
+        fill_move_q <= alloc_move_i;
+        fill_chroma_move_q <= alloc_chroma_move_i;
+        fill_row_q <= alloc_row;
+        fill_chroma_row_q <= alloc_chroma_row;
       end
       if (do_release) begin
         head_q <= DescW'(head_q + 1'b1);
@@ -175,6 +249,23 @@ module alr_fetch_ring
   assign free_o = SlotW'(Slots) - used_q;
   assign newest_valid_o = (count_q != '0);
   assign newest_base_o = desc_q[DescW'(head_q+count_q[DescW-1:0]-1'b1)].base;
+  assign windows_o = 3'(count_q);
+
+  // Writes come with window rows and go to the ring rows of the newest window
+  ring_wr_t push;
+
+  always_comb begin
+    push = wr_i;
+    if (32'(wr_i.row) < WindowRows) begin
+      push.row = row_wrap((RingRowW + 1)'(fill_row_q) + (RingRowW + 1)'(wr_i.row), LumaCircle);
+    end else begin
+      push.row = RingRowW'(LumaRingRows) + row_wrap(
+        (RingRowW + 1)'(fill_chroma_row_q) + (RingRowW + 1)'(wr_i.row) -
+          (RingRowW + 1)'(WindowRows),
+        ChromaCircle
+      );
+    end
+  end
 
   // One write queue per slot bank, so a write waits only for its own bank
   logic     [SlotBanks-1:0]                           q_valid;
@@ -193,7 +284,7 @@ module alr_fetch_ring
         .clear_i     (clear_i),
         .push_valid_i(wr_valid_i && (slot_bank(wr_i.slot) == SlotBankW'(sb))),
         .push_ready_o(q_ready[sb]),
-        .push_data_i (wr_i),
+        .push_data_i (push),
         .pop_valid_o (q_valid[sb]),
         .pop_ready_i (q_pop[sb]),
         .pop_data_o  (q_head[sb]),
@@ -214,25 +305,45 @@ module alr_fetch_ring
   logic [    SlotW-1:0]                              first_slot;
   logic [SlotBankW-1:0]                              first_bank;
   logic [   IndexW-1:0]                              first_index;
-  logic [ RingRowW-1:0]                              first_row;
+  logic [          1:0]                              first_row;
+  logic [ RingRowW-1:0]                              first_local;
+  logic [ RingRowW-1:0]                              plane_base;
+  logic [   RingRowW:0]                              plane_rows;
   logic [          2:0]                              limit;
   logic [SlotBanks-1:0][RowBanks-1:0]                rd_act;
   logic [SlotBanks-1:0][RowBanks-1:0][BankAddrW-1:0] rd_addr;
 
   always_comb begin
     if (RingB && rd_chroma_i) begin
-      col       = 8'(head_desc.phase[2:1]) + 8'(rd_x_i);
+      col = 8'(head_desc.phase[2:1]) + 8'(rd_x_i);
       first_off = 5'(col >> 2);
-      sub       = {1'b0, col[1:0]};
-      first_row = RingRowW'(ChromaRowBase) + RingRowW'(rd_y_i);
-      limit     = 3'd7;
+      sub = {1'b0, col[1:0]};
+      // Chroma rows past 63 lie outside every window, so the sum stays below three circles
+      first_local = row_wrap(
+        (RingRowW + 1)'(row_wrap(
+          (RingRowW + 1)'(head_desc.chroma_row) + (RingRowW + 1)'(rd_y_i[5:0]), ChromaCircle
+        )),
+        ChromaCircle
+      );
+      plane_base = RingRowW'(LumaRingRows);
+      plane_rows = ChromaCircle;
+      limit = 3'd7;
     end else begin
-      col       = 8'(head_desc.phase) + 8'(rd_x_i);
+      col = 8'(head_desc.phase) + 8'(rd_x_i);
       first_off = 5'(col >> 3);
-      sub       = col[2:0];
-      first_row = RingRowW'(rd_y_i);
-      limit     = RingB ? 3'd4 : 3'd5;
+      sub = col[2:0];
+      first_local = row_wrap(
+        (RingRowW + 1)'(row_wrap(
+          (RingRowW + 1)'(head_desc.row) + (RingRowW + 1)'(rd_y_i), LumaCircle
+        )),
+        LumaCircle
+      );
+      plane_base = '0;
+      plane_rows = LumaCircle;
+      limit = RingB ? 3'd4 : 3'd5;
     end
+    // The chroma rows start on a row bank, so the bank of a row is its local one
+    first_row   = first_local[1:0];
     first_slot  = wrap((SlotW + 1)'(head_desc.base) + (SlotW + 1)'(first_off));
     first_bank  = slot_bank(first_slot);
     first_index = slot_index(first_slot);
@@ -252,11 +363,9 @@ module alr_fetch_ring
       for (int rb = 0; rb < RowBanks; rb++) begin
         logic [         1:0] j;
         logic [RingRowW-1:0] row;
-        j = 2'(rb) - first_row[1:0];
-        row = first_row + RingRowW'(j);
-        // Rows past the slot hold nothing a reader uses, so they are not read
-        rd_act[sb][rb] = rd_valid_i && (k < (SlotBankW + 1)'(limit)) && (RingB || (j == 2'd0)) &&
-            (32'(row) < RowsPerSlot);
+        j = 2'(rb) - first_row;
+        row = plane_base + row_wrap((RingRowW + 1)'(first_local) + (RingRowW + 1)'(j), plane_rows);
+        rd_act[sb][rb] = rd_valid_i && (k < (SlotBankW + 1)'(limit)) && (RingB || (j == 2'd0));
         rd_addr[sb][rb] = bank_addr(index, row);
       end
     end
@@ -328,12 +437,48 @@ module alr_fetch_ring
       end
     end
 
-    // Writes land only in the slots of the newest allocation
-    logic [SlotW-1:0] fill_offset;
+    // Writes land in the newest window: in any of its rows in its new slots,
+    // and only in the rows it adds in the slots it shares with the window before
+    logic      [   SlotW-1:0] fill_offset;
+    logic      [   SlotW-1:0] reused_count;
+    logic                     write_chroma;
+    logic      [RingRowW-1:0] window_row;
+    logic                     in_rows;
+    logic                     new_row;
+    row_move_t                move;
+
     assign fill_offset = wrap(
-        (SlotW + 1)'(q_head[sb].slot) + (SlotW + 1)'(Slots) - (SlotW + 1)'(fill_start_q)
+        (SlotW + 1)'(q_head[sb].slot) + (SlotW + 1)'(Slots) - (SlotW + 1)'(fill_base_q)
     );
-    `ALR_ASSERT(write_in_fill_run, q_pop[sb] |-> (fill_offset < fill_count_q))
+    assign reused_count = wrap(
+        (SlotW + 1)'(fill_start_q) + (SlotW + 1)'(Slots) - (SlotW + 1)'(fill_base_q)
+    );
+    assign write_chroma = RingB && (32'(q_head[sb].row) >= LumaRingRows);
+    assign move = write_chroma ? fill_chroma_move_q : fill_move_q;
+
+    always_comb begin
+      int rows;
+      if (write_chroma) begin
+        rows = int'(ChromaRows);
+        window_row = row_wrap(
+          (RingRowW + 1)'(q_head[sb].row) + ChromaCircle -
+                              (RingRowW + 1)'(LumaRingRows) - (RingRowW + 1)'(fill_chroma_row_q),
+          ChromaCircle
+        );
+      end else begin
+        rows = int'(WindowRows);
+        window_row = row_wrap((RingRowW + 1)'(q_head[sb].row) + LumaCircle -
+                              (RingRowW + 1)'(fill_row_q), LumaCircle);
+      end
+      in_rows = (int'(window_row) < rows);
+      new_row = fill_reuse_q && (((move > 0) && (int'(window_row) + int'(move) >= rows)) ||
+                                 ((move < 0) && (int'(window_row) < -int'(move))));
+    end
+
+    `ALR_ASSERT(write_in_fill_run,
+                q_pop[sb] |-> in_rows &&
+                (fill_offset < reused_count + fill_count_q) &&
+                ((fill_offset >= reused_count) || new_row))
   end
 
   // Gather the words of the request in slot and row order
@@ -439,6 +584,9 @@ module alr_fetch_ring
   `ALR_ASSERT(write_slot_range, wr_valid_i |-> (wr_i.slot < SlotW'(Slots)))
   `ALR_ASSERT(alloc_fits, alloc_valid_i |-> (alloc_count_i < free_o))
   `ALR_ASSERT(alloc_has_room, alloc_valid_i |-> (count_q < (DescW + 1)'(MaxWindows)))
+  `ALR_ASSERT(
+      alloc_rows_fit,
+      alloc_valid_i && alloc_reuse_i |-> (count_q != '0) && (count_q <= (DescW + 1)'(LaterWindows)) && (alloc_move_i <= row_move_t'(MaxMove)) && (alloc_move_i >= -row_move_t'(MaxMove)) && (alloc_chroma_move_i <= row_move_t'(MaxMove / 2)) && (alloc_chroma_move_i >= -row_move_t'(MaxMove / 2)))
   `ALR_ASSERT(read_needs_window, rd_valid_i |-> (count_q != '0))
   `ALR_ASSERT(release_needs_window, release_i |-> (count_q != '0))
   `ALR_ASSERT(never_full, used_q < SlotW'(Slots))

@@ -1,5 +1,5 @@
 // S0 sequencer of alr_fetch. For each CTU it takes the predictor and window
-// origin, allocates the window in both rings with group reuse, then walks
+// origin, allocates the window in both rings with group and row reuse, then walks
 // the list of row reads (ROI, co-located motion, above line, and the window and
 // source rows interleaved) through an address pipeline and a burst splitter.
 // It reports done once every job has been unpacked and written.
@@ -23,19 +23,24 @@ module alr_fetch_seq
     input mv_t  ime_ctu_mv_i,
 
     // Ring allocation
-    input  logic [SlotW-1:0] ringa_wr_ptr_i,
-    input  logic [SlotW-1:0] ringa_free_i,
-    input  logic             ringa_newest_valid_i,
-    input  logic [SlotW-1:0] ringa_newest_base_i,
-    input  logic [SlotW-1:0] ringb_wr_ptr_i,
-    input  logic [SlotW-1:0] ringb_free_i,
-    input  logic             ringb_newest_valid_i,
-    input  logic [SlotW-1:0] ringb_newest_base_i,
-    output logic             alloc_valid_o,
-    output logic [SlotW-1:0] alloc_base_a_o,
-    output logic [SlotW-1:0] alloc_base_b_o,
-    output logic [      2:0] alloc_phase_o,
-    output logic [SlotW-1:0] alloc_count_o,
+    input  logic      [SlotW-1:0] ringa_wr_ptr_i,
+    input  logic      [SlotW-1:0] ringa_free_i,
+    input  logic                  ringa_newest_valid_i,
+    input  logic      [SlotW-1:0] ringa_newest_base_i,
+    input  logic      [      2:0] ringa_windows_i,
+    input  logic      [SlotW-1:0] ringb_wr_ptr_i,
+    input  logic      [SlotW-1:0] ringb_free_i,
+    input  logic                  ringb_newest_valid_i,
+    input  logic      [SlotW-1:0] ringb_newest_base_i,
+    input  logic      [      2:0] ringb_windows_i,
+    output logic                  alloc_valid_o,
+    output logic      [SlotW-1:0] alloc_base_a_o,
+    output logic      [SlotW-1:0] alloc_base_b_o,
+    output logic      [      2:0] alloc_phase_o,
+    output logic      [SlotW-1:0] alloc_count_o,
+    output logic                  alloc_reuse_o,
+    output row_move_t             alloc_move_o,
+    output row_move_t             alloc_chroma_move_o,
 
     // Jobs and read requests
     output logic     job_valid_o,
@@ -169,51 +174,56 @@ module alr_fetch_seq
       .win_y_o        (win_y)
   );
 
-  // Reuse of the previous window's column groups
-  logic                     prev_valid_q;
-  pos_t                     prev_win_y_q;
-  logic signed [GroupW-1:0] prev_first_q;
-  logic signed [GroupW-1:0] prev_last_q;
+  // Allocation with reuse of the previous window's groups and rows
   logic signed [GroupW-1:0] win_first;
   logic signed [GroupW-1:0] win_last;
-  logic                     reuse;
   logic signed [GroupW-1:0] new_first;
-  logic signed [GroupW-1:0] new_span;
-  logic        [ SlotW-1:0] new_count;
-  logic        [ SlotW-1:0] shift;
-  logic        [   SlotW:0] base_a_sum;
-  logic        [   SlotW:0] base_b_sum;
-  logic                     room;
 
-  assign win_first = GroupW'(win_x_q >>> 3);
-  assign win_last = GroupW'((win_x_q + pos_t'(WinWidth - 1)) >>> 3);
-  assign reuse = prev_valid_q && (win_y_q == prev_win_y_q) && (win_first >= prev_first_q) &&
-                 (win_first <= prev_last_q) && ringa_newest_valid_i && ringb_newest_valid_i;
-  assign new_first = reuse ? prev_last_q + 1'b1 : win_first;
-  assign new_span = win_last - new_first + 1'b1;
-  assign new_count = (new_span > 0) ? SlotW'(new_span) : '0;
-  assign shift = SlotW'(win_first - prev_first_q);
-  assign base_a_sum = (SlotW + 1)'(ringa_newest_base_i) + (SlotW + 1)'(shift);
-  assign base_b_sum = (SlotW + 1)'(ringb_newest_base_i) + (SlotW + 1)'(shift);
-  // One slot always stays free, so a full ring is never mistaken for an empty one
-  assign room = (new_count < ringa_free_i) && (new_count < ringb_free_i);
+  alr_fetch_alloc u_alloc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear_i),
+      .frame_start_i       (frame_start_i),
+      .request_i           (state_q == SAlloc),
+      .win_x_i             (win_x_q),
+      .win_y_i             (win_y_q),
+      .ringa_wr_ptr_i      (ringa_wr_ptr_i),
+      .ringa_free_i        (ringa_free_i),
+      .ringa_newest_valid_i(ringa_newest_valid_i),
+      .ringa_newest_base_i (ringa_newest_base_i),
+      .ringa_windows_i     (ringa_windows_i),
+      .ringb_wr_ptr_i      (ringb_wr_ptr_i),
+      .ringb_free_i        (ringb_free_i),
+      .ringb_newest_valid_i(ringb_newest_valid_i),
+      .ringb_newest_base_i (ringb_newest_base_i),
+      .ringb_windows_i     (ringb_windows_i),
+      .alloc_valid_o       (alloc_valid_o),
+      .alloc_base_a_o      (alloc_base_a_o),
+      .alloc_base_b_o      (alloc_base_b_o),
+      .alloc_phase_o       (alloc_phase_o),
+      .alloc_count_o       (alloc_count_o),
+      .alloc_reuse_o       (alloc_reuse_o),
+      .alloc_move_o        (alloc_move_o),
+      .alloc_chroma_move_o (alloc_chroma_move_o),
+      .win_first_o         (win_first),
+      .win_last_o          (win_last),
+      .new_first_o         (new_first)
+  );
 
-  assign alloc_valid_o = (state_q == SAlloc) && room;
-  assign alloc_phase_o = win_x_q[2:0];
-  assign alloc_count_o = new_count;
-  assign alloc_base_a_o = !reuse ? ringa_wr_ptr_i :
-                          (base_a_sum >= (SlotW + 1)'(RingASlots)) ?
-                          SlotW'(base_a_sum - (SlotW + 1)'(RingASlots)) : SlotW'(base_a_sum);
-  assign alloc_base_b_o = !reuse ? ringb_wr_ptr_i :
-                          (base_b_sum >= (SlotW + 1)'(RingBSlots)) ?
-                          SlotW'(base_b_sum - (SlotW + 1)'(RingBSlots)) : SlotW'(base_b_sum);
-
-  // Window jobs of this CTU
+  // Window jobs of this CTU. Rows the window adds span all its groups from
+  // its base, the other rows only its new groups from the fill start.
   logic signed [GroupW-1:0] job_win_first_q;
+  logic signed [GroupW-1:0] job_new_first_q;
   logic signed [GroupW-1:0] job_win_last_q;
-  logic        [ SlotW-1:0] job_slot_a_q;
-  logic        [ SlotW-1:0] job_slot_b_q;
+  logic        [ SlotW-1:0] job_base_a_q;
+  logic        [ SlotW-1:0] job_base_b_q;
+  logic        [ SlotW-1:0] job_fill_a_q;
+  logic        [ SlotW-1:0] job_fill_b_q;
+  row_move_t                job_move_q;
+  row_move_t                job_chroma_move_q;
   logic                     job_win_any_q;
+  logic                     new_row;
+  logic signed [GroupW-1:0] row_first;
 
   // Job walk
   logic                     adv;
@@ -233,6 +243,26 @@ module alr_fetch_seq
   assign take_window = job_win_any_q && (win_index_q < 7'(WinJobs)) &&
                        ((cadence_q < 4'(CadenceWin)) || (src_index_q == 6'(SrcJobs)));
   assign take_source = !take_window && (src_index_q < 6'(SrcJobs));
+
+  // Rows the window adds: the bottom rows after a move down, the top rows after
+  // a move up, and every row of a fresh window
+  always_comb begin
+    int index;
+    int rows;
+    int move;
+    if (win_index_q < 7'(WinLumaJobs)) begin
+      index = int'(win_index_q);
+      rows  = WinHeight;
+      move  = int'(job_move_q);
+    end else begin
+      index = int'(win_index_q) - WinLumaJobs;
+      rows  = ChromaWinHeight;
+      move  = int'(job_chroma_move_q);
+    end
+    new_row   = ((move > 0) && (index + move >= rows)) || ((move < 0) && (index < -move)) ||
+                (job_new_first_q == job_win_first_q);
+    row_first = new_row ? job_win_first_q : job_new_first_q;
+  end
 
   // Generated job: type, picture row, groups, then address parameters
   job_t                gen_job;
@@ -273,8 +303,8 @@ module alr_fetch_seq
 
     gen_job.two_per_beat = nv12;
     gen_job.bank = token_q.src_bank;
-    gen_job.slot_a = job_slot_a_q;
-    gen_job.slot_b = job_slot_b_q;
+    gen_job.slot_a = new_row ? job_base_a_q : job_fill_a_q;
+    gen_job.slot_b = new_row ? job_base_b_q : job_fill_b_q;
 
     case (phase_q)
       PhRoi: begin
@@ -314,14 +344,14 @@ module alr_fetch_seq
         last = GroupW'({token_q.ctu_x, 2'b00}) + GroupW'(7);
       end
       PhMain: begin
-        gen_valid = take_window || take_source;
+        gen_valid = take_source || (take_window && (row_first <= job_win_last_q));
         if (take_window && (win_index_q < 7'(WinLumaJobs))) begin
           row = clamp_pos(win_y_q + pos_t'(win_index_q), '0, luma_last);
           gen_job.dest = DestRingLuma;
           gen_job.row = RingRowW'(win_index_q);
           gen_base = cfg_i.ref_y_base;
           gen_stride = cfg_i.rec_stride;
-          first = job_win_first_q;
+          first = row_first;
           last = job_win_last_q;
         end else if (take_window) begin
           row = clamp_pos((win_y_q >>> 1) + pos_t'(win_index_q) - pos_t'(WinLumaJobs), '0,
@@ -331,7 +361,7 @@ module alr_fetch_seq
           gen_job.row = RingRowW'(win_index_q);
           gen_base = cfg_i.ref_c_base;
           gen_stride = cfg_i.rec_stride;
-          first = job_win_first_q;
+          first = row_first;
           last = job_win_last_q;
         end else if (src_index_q < 6'(CtuSize)) begin
           row = clamp_pos(ctu_top + pos_t'(src_index_q), '0, luma_last);
@@ -546,33 +576,30 @@ module alr_fetch_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= SIdle;
-      token_q         <= '0;
-      win_x_q         <= '0;
-      win_y_q         <= '0;
-      pmv_x_q         <= '0;
-      pmv_y_q         <= '0;
-      prev_valid_q    <= 1'b0;
-      prev_win_y_q    <= '0;
-      prev_first_q    <= '0;
-      prev_last_q     <= '0;
-      job_win_first_q <= '0;
-      job_win_last_q  <= '0;
-      job_slot_a_q    <= '0;
-      job_slot_b_q    <= '0;
-      job_win_any_q   <= 1'b0;
-      work_q          <= '0;
-      info_q          <= '0;
-      done_o          <= 1'b0;
+      state_q           <= SIdle;
+      token_q           <= '0;
+      win_x_q           <= '0;
+      win_y_q           <= '0;
+      pmv_x_q           <= '0;
+      pmv_y_q           <= '0;
+      job_win_first_q   <= '0;
+      job_new_first_q   <= '0;
+      job_win_last_q    <= '0;
+      job_base_a_q      <= '0;
+      job_base_b_q      <= '0;
+      job_fill_a_q      <= '0;
+      job_fill_b_q      <= '0;
+      job_move_q        <= '0;
+      job_chroma_move_q <= '0;
+      job_win_any_q     <= 1'b0;
+      work_q            <= '0;
+      info_q            <= '0;
+      done_o            <= 1'b0;
     end else if (clear_i) begin
-      state_q      <= SIdle;
-      prev_valid_q <= 1'b0;
-      done_o       <= 1'b0;
+      state_q <= SIdle;
+      done_o  <= 1'b0;
     end else begin
       done_o <= 1'b0;
-      if (frame_start_i) begin
-        prev_valid_q <= 1'b0;
-      end
       case (state_q)
         SIdle: begin
           if (slot_start_i && tokens_i[0].valid) begin
@@ -600,17 +627,18 @@ module alr_fetch_seq
           work_q.refresh_limit_x <= limited_q ? limit_x_q : '0;
           work_q.in_refresh_band <= band_q;
           work_q.refresh_edge    <= edge_q;
-          job_win_first_q        <= new_first;
+          job_win_first_q        <= win_first;
+          job_new_first_q        <= new_first;
           job_win_last_q         <= win_last;
-          job_slot_a_q           <= ringa_wr_ptr_i;
-          job_slot_b_q           <= ringb_wr_ptr_i;
-          job_win_any_q          <= (new_count != '0) && !cfg_i.idr;
-          if (room) begin
-            prev_valid_q <= 1'b1;
-            prev_win_y_q <= win_y_q;
-            prev_first_q <= win_first;
-            prev_last_q  <= win_last;
-            state_q      <= SJobs;
+          job_base_a_q           <= alloc_base_a_o;
+          job_base_b_q           <= alloc_base_b_o;
+          job_fill_a_q           <= ringa_wr_ptr_i;
+          job_fill_b_q           <= ringb_wr_ptr_i;
+          job_move_q             <= alloc_move_o;
+          job_chroma_move_q      <= alloc_chroma_move_o;
+          job_win_any_q          <= ((alloc_count_o != '0) || (alloc_move_o != '0)) && !cfg_i.idr;
+          if (alloc_valid_o) begin
+            state_q <= SJobs;
           end
         end
         SJobs: begin
@@ -675,8 +703,6 @@ module alr_fetch_seq
   `ALR_ASSERT(burst_len_range,
               rd_req_valid_o |-> (burst_beats != '0) && (burst_beats <= 5'(AxiMaxBurst)))
   `ALR_ASSERT_KNOWN(done_known, done_o)
-  `ALR_COVER(cover_reuse, alloc_valid_o && reuse)
-  `ALR_COVER(cover_fresh, alloc_valid_o && !reuse && prev_valid_q)
   `ALR_COVER(cover_4k_split, split_valid_q && rd_req_ready_i && !split_last)
 
 endmodule

@@ -1048,14 +1048,18 @@ module tb_fetch;
 
   // Internal events the stimulus must reach: window reuse and 4 KB splits
   int unsigned reuse_count = 0;
+  int unsigned row_down_count = 0;
+  int unsigned row_up_count = 0;
   int unsigned split_count = 0;
   int unsigned release_at_alloc = 0;
   bit          ctu_reused = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_seq.alloc_valid_o) begin
-      ctu_reused = u_dut.u_seq.reuse;
-      if (u_dut.u_seq.reuse) reuse_count++;
+      ctu_reused = u_dut.u_seq.alloc_reuse_o;
+      if (u_dut.u_seq.alloc_reuse_o) reuse_count++;
+      if (u_dut.u_seq.alloc_reuse_o && u_dut.u_seq.alloc_move_o > 0) row_down_count++;
+      if (u_dut.u_seq.alloc_reuse_o && u_dut.u_seq.alloc_move_o < 0) row_up_count++;
     end
     if (rst_n && u_dut.u_seq.alloc_valid_o && (ringa_release || ringb_release)) begin
       release_at_alloc++;
@@ -1435,6 +1439,8 @@ module tb_fetch;
              split_count);
     $display("%0d allocations met a release in the same cycle", release_at_alloc);
     if (reuse_count == 0) fail("no window reused groups");
+    $display("%0d reused windows moved down and %0d moved up", row_down_count, row_up_count);
+    if (row_down_count == 0 || row_up_count == 0) fail("no reused window moved both ways");
     if (split_count == 0) fail("no read crossed a 4 KB page");
 
     if (errors == 0) begin
