@@ -45,15 +45,27 @@ def smooth_texture(rng, height, width, scale):
 
 
 def pan(params, width, height, frames, p010, rng):
-    """A still picture moved by dx, dy quarter samples a frame, made 4x larger and box-filtered."""
+    """A still picture moved by dx, dy quarter samples a frame, made 4x larger and box-filtered.
+    CTU column c moves down by step * c more, and by jump more in odd columns and less in even
+    ones, so the columns' vectors and with them the search windows differ from column to column."""
     dx, dy = int(params.get("dx", 4)), int(params.get("dy", 0))
-    margin = 4 * (abs(dx) + abs(dy)) * frames // 4 + 64
+    step, jump = int(params.get("step", 0)), int(params.get("jump", 0))
+    columns = -(-width // 32)
+    moves = [dy + step * c + (jump if c % 2 else -jump) for c in range(columns)]
+    margin = 4 * (abs(dx) + max(abs(m) for m in moves)) * frames // 4 + 64
     big_h, big_w = 4 * height + 2 * margin, 4 * width + 2 * margin
     planes = [smooth_texture(rng, big_h, big_w, 4) for _ in range(3)]
     out = bytearray()
     for frame in range(frames):
-        top, left = margin + dy * frame, margin + dx * frame
-        crops = [plane[top:top + 4 * height, left:left + 4 * width] for plane in planes]
+        left = margin + dx * frame
+        crops = []
+        for plane in planes:
+            crop = np.empty((4 * height, 4 * width))
+            for c, move in enumerate(moves):
+                top = margin + move * frame
+                crop[:, 128 * c:128 * (c + 1)] = \
+                    plane[top:top + 4 * height, left + 128 * c:left + min(128 * (c + 1), 4 * width)]
+            crops.append(crop)
         luma = crops[0].reshape(height, 4, width, 4).mean(axis=(1, 3))
         cb = crops[1].reshape(height // 2, 8, width // 2, 8).mean(axis=(1, 3))
         cr = crops[2].reshape(height // 2, 8, width // 2, 8).mean(axis=(1, 3))
