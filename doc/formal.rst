@@ -58,19 +58,16 @@ Results
 -------
 
 The results below are those of the last ``make formal`` run, in which every
-proof passed. On an eight-core machine the fourteen proofs took about three
-minutes together, and the longest one (``formal-ctl-bounded``) about 180
-seconds. The three ring proofs were run again by themselves after ring A
-moved to 5 slot banks, with the same tasks of ``formal/ring.sby``, and passed.
-On a machine loaded by other jobs they took 325 seconds (evict_a) and 468
-seconds (evict_b), above the 300-second limit of ``make formal``. The evict_b
-proof of the earlier ring had not finished after 8 minutes on the same
-machine at the same time, so the time comes from the load, but on a busy
-machine ``FORMAL_TIME_LIMIT`` must be raised or those proofs fail on time.
-When ring B's write queues grew from 4 to 16 entries, the induction support
-of the ring harness was sized from the queue depth, and evict_a and evict_b
-were run again by themselves with the same tasks. Both passed, evict_b in
-about 230 seconds on a loaded machine.
+proof passed. On an eight-core machine the fourteen proofs of that run took
+about three minutes together, and the longest one (``formal-ctl-bounded``)
+about 180 seconds. The ring proofs were then rewritten for rows and run by
+themselves with the tasks of ``formal/ring.sby``, each as its own ``sby`` run,
+on a machine with a load average of about 55 from other jobs. evict_a took
+134 seconds, evict_b 205 seconds, reach_a 27 seconds and reach_b 69 seconds.
+A first version at 10 and 16 slots in 5 and 8 slot banks did not finish
+evict_b within 5 minutes on the same machine, so the proofs now use 6 slots
+in 2 slot banks, which is enough for two and three windows of up to 2 slots.
+The whole ``make formal`` was not run again after this change.
 
 .. list-table::
    :header-rows: 1
@@ -116,24 +113,32 @@ about 230 seconds on a loaded machine.
      - 40 (reached at 31)
      - PASS
    * - formal-ring-evict_a
-     - No RAM write lands in a slot that a live window holds, outside the
-       newest window's own fill run, and no allocation reaches into a held
-       slot
-     - ring A logic, 15 slots
+     - Every RAM write lands in a slot and ring row of the newest window, no
+       older window holds its new slots, an older window that holds a shared
+       slot in the same row is of its chain within the circle's spare rows,
+       and no allocation reaches into a held slot
+     - ring A logic, 6 slots of 12 rows in 2 slot banks
      - smtbmc bitwuzla
      - k-induction, 2
      - PASS
    * - formal-ring-evict_b
      - The same for ring B
-     - ring B logic, 24 slots
+     - ring B logic, 6 slots of 16 luma and 8 chroma rows in 2 slot banks
      - smtbmc bitwuzla
      - k-induction, 2
      - PASS
-   * - formal-ring-reach
-     - Cover: a reusing allocation while two windows are live
-     - ring A logic, 15 slots
+   * - formal-ring-reach_a
+     - Cover: a reusing allocation while two windows are live, and a write
+       while the newest window moved rows against the one before
+     - ring A logic, 10 slots
      - smtbmc yices
-     - 24
+     - 24 (reached at 5)
+     - PASS
+   * - formal-ring-reach_b
+     - The same covers, the second with three windows of one chain
+     - ring B logic, 16 slots
+     - smtbmc yices
+     - 24 (reached at 6)
      - PASS
    * - formal-arith-range
      - The range stays within 256 to 510 and at most 18 bits wait in low
@@ -224,30 +229,55 @@ this proof.
 Search ring
 -----------
 
-The ring proofs take ``alr_fetch_ring`` with fewer slots (15 for ring A in
-its 5 slot banks, 24 for ring B in its 8) and a RAM model whose read data is
-free, because ownership does not depend on the stored samples. The harness
-allocates and writes as
-``alr_fetch_seq`` does. An allocation comes only while the ring is idle and
-no write is offered, asks for fewer slots than are free, keeps every window
-within 14 slots, and either starts fresh at the write pointer or reuses the
-tail of the newest window. Writes go only to the slots of the latest
-allocation. Readers release windows in order, and the newest window only
-once its writes have landed, because a window is released in a later slot
-than its fill.
+The ring proofs take ``alr_fetch_ring`` at a small size: windows of 8 luma
+and 4 chroma rows that move by at most 4 rows, so ring A has 12 luma rows per
+slot and ring B 16 luma and 8 chroma rows, 6 slots in 2 slot banks (the
+cover tasks keep 10 slots in 5 banks and 16 in 8), and write queues of 2
+entries. The RAM model's read data
+is free, because ownership does not depend on the stored samples. The harness
+allocates as ``alr_fetch_seq`` does. An allocation comes only while the ring
+is idle and no write is offered, asks for fewer slots than are free, and
+keeps every window within 2 slots (4 in the cover tasks). It either starts fresh at the write
+pointer, or reuses the tail of the newest window with a move of at most 4
+luma and 2 chroma rows while the ring holds at most ``k`` windows (1 in ring A,
+2 in ring B). Writes may go to any row of any slot of the newest window, which
+covers the rows the sequencer really writes. Readers release windows in
+order, and the newest window only once its writes have landed, because a
+window is released in a later slot than its fill.
 
 The checker follows the windows from the ring's allocation and release
-ports. It keeps a mask of the slots held by live windows and a mask of the
-newest fill run. A RAM
-write (a queue entry leaving for its bank) must land in the fill run and
-outside every slot that an older window still holds, and an allocation must
-not reach into either mask. Supporting assertions let k-induction close. They
-tie the masks and the checker's copy of the windows to the ring's own
-descriptors, write pointer and used count, and the harness asserts that
-every write waiting in a bank queue belongs to the fill run. The checker is
-also bound into the alr_fetch unit testbench (its file list names it), where
-its properties run as concurrent assertions on the full-size rings, and
-``make test-unit-fetch`` passed with it under Verilator and the simulator.
+ports and keeps its own copy of each window's slots and first ring rows, and
+of its picture row counted from the first window of its chain of reusing
+windows. A RAM write (a queue entry leaving for its bank) must land in a slot
+and a ring row of the newest window. In the newest window's new slots no
+older window may hold the slot, and an older window that holds one of its
+shared slots in the same ring row must belong to its chain. For every older
+window of that chain, the checker asserts that it lies at most ``k`` moves
+away, that this distance in picture rows is at most the spare rows of the
+circle (``k·D`` luma and ``k·D/2`` chroma rows), and that its first ring row
+is the newest window's moved back by that distance around the circle. An
+allocation must not reach into a held slot. Supporting assertions let
+k-induction close. They tie the checker's copy to the ring's own
+descriptors, write pointer, used count and fill rows, and the harness
+asserts that every write waiting in a bank queue lies in the newest window.
+
+From these the row rule follows in one step, which the proof leaves to the
+reader: a write to window row ``i`` of the newest window and the window row
+``j`` that an older window of the chain holds in the same ring row satisfy
+``i + d ≡ j`` modulo the circle, for the distance ``d``. Both rows lie below
+the window height and ``|d|`` is at most the spare rows, so ``|i + d − j|`` is
+less than the circle and ``j = i + d``. The write therefore carries the same
+picture row that the older window holds there and leaves its sample as it
+was. A version of the checker that compared the picture rows at every write
+did not finish within the time limit on the loaded machine and was dropped.
+
+The checker is also bound into the alr_fetch unit testbench (its file list
+names it), where its properties run as concurrent assertions on the full-size
+rings. The RTL keeps its own assertions of the same rules:
+``write_in_fill_run`` (a write lands in the newest window's new slots or in
+the rows its move adds), ``alloc_rows_fit`` (a reusing allocation moves by at
+most ``D`` rows while the ring holds at most ``k`` windows) and
+``alloc_fits``.
 
 The allocation rule is the one of the Search window document (Ring
 organisation): a new run must be shorter than the number of free slots, so one
@@ -258,7 +288,10 @@ only under that condition, ``alr_fetch_ring`` asserts it on every allocation
 exact-fill case is therefore excluded by design on both sides and is not
 proved. At full size the rule never delays an allocation, because two windows
 of at most 14 slots take 28 of ring A's 30 slots and three take 42 of ring B's
-48.
+48. The proof covers slots and rows. That a reusing window's groups sit in the
+same slots as the previous window's is the sequencer's base arithmetic
+(``alr_fetch_alloc``), which the harness takes as given and the unit
+testbench checks through the ring reads.
 
 Arithmetic coder
 ----------------

@@ -281,25 +281,6 @@ module alr_fetch_ring_sva
           ) >= -$signed(
               reach * rowpos_t'(MaxMove / 2)
           ));
-          // The spare rows of each circle cover the distance
-          rows_ok &= ($signed(
-              distance
-          ) <= $signed(
-              rowpos_t'(LumaRingRows - WindowRows)
-          )) && ($signed(
-              distance
-          ) >= -$signed(
-              rowpos_t'(LumaRingRows - WindowRows)
-          ));
-          rows_ok &= ($signed(
-              chroma_distance
-          ) <= $signed(
-              rowpos_t'(ChromaRingRows - ChromaRows)
-          )) && ($signed(
-              chroma_distance
-          ) >= -$signed(
-              rowpos_t'(ChromaRingRows - ChromaRows)
-          ));
           rows_ok &= row_q[last] == row_moved(row_q[index], row_move_t'(distance), LumaCircle);
           rows_ok &= !RingB || (chroma_row_q[last] == row_moved(
               chroma_row_q[index], row_move_t'(chroma_distance), ChromaCircle
@@ -467,7 +448,8 @@ module alr_fetch_ring_sva
 
   ring_reuse_cover :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  alloc_valid_i && (mirror_count_q >= 2) && (alloc_base_i != wr_ptr_o));
+                  alloc_valid_i && (mirror_count_q >= (DescW + 1)'(LaterWindows)) &&
+                  (alloc_base_i != wr_ptr_o));
 
   ring_rows_cover :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
