@@ -45,6 +45,7 @@ Module                 Fault                                               Proof
 =====================  ==================================================  ======================
 ``alr_ctl_sched``      syntax bank counted modulo 4 instead of 3           formal-sched-banks
 ``alr_fetch_ring``     one slot more reported free                         formal-ring-evict_a
+``alr_fetch_ring``     ring B's luma circle one move short (12 rows)       formal-ring-evict_b
 ``alr_cabac_nal``      no emulation prevention before a 03 byte            formal-nal-startcode
 ``alr_cabac_arith``    MPS renormalization tested on bit 7 of the range    formal-arith-range
 =====================  ==================================================  ======================
@@ -52,7 +53,10 @@ Module                 Fault                                               Proof
 The first and third gave a counterexample trace from reset. The other two
 failed the induction step without a trace from reset within the proof depth.
 The ring fault was planted again in ring A with 5 slot banks and failed
-formal-ring-evict_a the same way.
+formal-ring-evict_a the same way. The short luma circle, planted after the
+rings became circular in rows, failed the induction step of
+formal-ring-evict_b in 7 seconds, on the harness's check that a queued write
+lies in the newest window's rows.
 
 Results
 -------

@@ -133,23 +133,20 @@ Targets and budgets
   0.4% to 3.4% in SATD and then spreads as a merge candidate), one comes
   from residual that the bin guard dropped in the I picture, and two from
   CUs at cycle guard levels 5 and 6. pan_whole_128x64 gives 24 of 24.
-- S0 takes up to 3,118 cycles against its budget of 2,400 in
-  ``make test-top-refresh_pan_p010_200x96`` (``+fetch_cycles``, see the
-  alr_fetch page), and that test's MAX_SLOT is 3,119 against 3,200. Its slow
-  slots are whole window reloads in CTU rows 1 and 2, where the window moves
-  vertically from one CTU to the next and no group is reused. The test's
-  memory model leaves a gap of 0 to 6 cycles after 25% of the read beats, so
-  the 1,717 beats of such a CTU alone take about 3,000 cycles. The 2,400-cycle
-  budget holds only for a read channel without gaps (1,951 at most in
-  ``make test-unit-fetch``). A window that moves by a few rows is fetched
-  whole, because reuse keeps column groups only. With 4-entry write queues in
-  ring B, alr_fme's reads had added up to 323 cycles to these slots and
-  MAX_SLOT was 3,354. The queues now hold 16 entries, which adds 12 entries of
-  93 bits to each of ring B's 8 slot banks (8,928 flops). The margin left in
-  this test is 81 cycles, so a test with more read gaps or more whole reloads
-  can still exceed 3,200. Synthesis of alr_fetch was not run again after
-  this change, so the register figure of alr_fetch in the Architecture
-  document predates it.
+- A whole window reload in P010 stays within the 2,400-cycle S0 budget only
+  when the read channel delivers one beat per cycle (1,951 at most in
+  ``make test-unit-fetch``, 2,045 in ``make
+  test-top-rows_down_nv12_256x96``). At the memory model's limit of 0.6
+  beats per cycle it takes up to 3,033 cycles and the slot 3,034 (``make
+  test-top-reload_jump_p010_192x96``), and below that limit a whole reload
+  can exceed the 3,200-cycle slot. The memory model of
+  refresh_pan_p010_200x96 delivers about 0.57 beats per cycle. Windows that
+  reuse groups, and now rows, read few beats but one burst per row, so at
+  read latency 150 the 16 outstanding bursts bound them to about 1,750
+  cycles. The write queues of ring B hold 16 entries since alr_fme's reads
+  held up the fill, and synthesis of alr_fetch was not run again after that
+  change or after the rows became circular, so the register figure of
+  alr_fetch in the Architecture document predates both.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
@@ -355,10 +352,13 @@ Weaknesses found by probes or by reasoning
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
   assertion in simulation only, not by a proof.
-- On a machine loaded by other jobs the ring proofs took 325 seconds
-  (formal-ring-evict_a) and 468 seconds (formal-ring-evict_b), above the
-  300-second limit of ``make formal``, so they fail on time there unless
-  ``FORMAL_TIME_LIMIT`` is raised.
+- The ring proofs use 6 slots in 2 slot banks and windows of up to 2 slots.
+  They prove that writes land in the newest window's slots and rows, that
+  only windows of its chain share its slots, and that those lie within the
+  spare rows of the circle. That a shared ring row then holds the same
+  picture row is argued in the Formal proofs document, because the version
+  that compared picture rows at every write did not finish. Under a load
+  average of about 55, evict_b took 205 of its 300 seconds.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests

@@ -679,6 +679,15 @@ Test                          What it covers
                               IDR
 ``unaligned_64x64``           Every base and stride register written with bits
                               3:0 set, P010, ring and ROI read on
+``rows_down_nv12_256x96``     Columns moving two rows more than the column to
+                              their left, so search windows step down from
+                              CTU to CTU and reuse rows, 150-cycle reads, S0
+                              within 2,400 cycles
+``rows_up_p010_192x96``       The same one row up with a horizontal pan, Main
+                              10
+``reload_jump_p010_192x96``   Columns 28 rows apart, so windows are fetched
+                              whole, with the read channel at 3 beats in 5
+                              cycles (the limit of the Search window page)
 ``random_6``, ``random_14``,  Drawn configurations (see Random tests)
 ``random_19``, ``random_33``
 ``random_38``, ``random_69``

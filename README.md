@@ -84,6 +84,8 @@ otherwise. Misses are explained in the Known issues document.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
+| S0 cycles per CTU, windows stepping down 1 or 2 rows from CTU to CTU, NV12, read latency 150 without gaps | 2,400 | 2,045 (whole reloads at row starts), 1,750 with rows reused | `make test-top-rows_down_nv12_256x96` |
+| S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
@@ -91,7 +93,7 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,219 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96, at most 2,559 in every other test | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96 (before rows were reused), 3,034 in reload_jump_p010_192x96 (read channel at its limit), at most 2,559 in every other test | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, design before the alr_mrg range check and the storage changes above | 217,600 | 76,462 in the first picture (partial last row 53,090), 137,427 in rows 0 to 17 of the second, where the run was stopped | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures, same design | 3,200 | 2,554 (stream and decode checks fail, see Known issues) | `make test-top-long_throughput_1080p` |
@@ -100,9 +102,9 @@ otherwise. Misses are explained in the Known issues document.
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 49 | 45 | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 52 | 45 of 49 in the last whole run; the three window tests added since pass alone | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
-| Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
+| Formal proofs passing | all 15 | 14 of 14 in the last whole run; the four ring proofs, rewritten for rows, passed alone afterwards (evict_b in 205 s under load) | `make formal` |
 | Mutants killed (four shown equivalent, one waived) | 30 | 23, with M06, M20, M30 and M33 shown equivalent (equivalence script of `tools/`) and M27 waived; M16 and M23 survive | `make mutants` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 150 ps in alr_tq's distortion statistics (met by 10 ps in the previous run) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed), before ring B's deeper write queues (8,842 more in alr_fetch alone) | `make synth` |
