@@ -182,11 +182,11 @@ of one column after another in every cycle, as alr_ime does.
 ================================ =========== ========== ==========
 Case (``make test-unit-fetch``)  Readers     Mean       Worst
 ================================ =========== ========== ==========
-P010                             idle        1,917      1,932
-P010                             50%         1,921      1,934
-P010                             every cycle 1,914      1,950
-P010                             rows swept  1,922      1,951
-NV12                             every cycle 1,916      1,944
+P010                             idle        1,922      1,927
+P010                             50%         1,920      1,932
+P010                             every cycle 1,912      1,929
+P010                             rows swept  1,921      1,935
+NV12                             every cycle 1,909      1,920
 ================================ =========== ========== ==========
 
 These figures come from the Verilator run with seed 1. The budget is 2,400
@@ -251,4 +251,5 @@ runs under Verilator and the simulator with fixed seeds and checks:
 * ring releases at random points of the slot, some in the cycle in which the
   next window is allocated;
 * a hard reset in mid-traffic, and a write request in the first cycle after it;
-* that some windows reuse groups and some reads are split at a 4 KB page.
+* that some windows reuse groups, that some reusing windows move down and
+  some up, and that some reads are split at a 4 KB page.

@@ -134,7 +134,7 @@ Targets and budgets
   from residual that the bin guard dropped in the I picture, and two from
   CUs at cycle guard levels 5 and 6. pan_whole_128x64 gives 24 of 24.
 - A whole window reload in P010 stays within the 2,400-cycle S0 budget only
-  when the read channel delivers one beat per cycle (1,951 at most in
+  when the read channel delivers one beat per cycle (1,935 at most in
   ``make test-unit-fetch``, 2,045 in ``make
   test-top-rows_down_nv12_256x96``). At the memory model's limit of 0.6
   beats per cycle it takes up to 3,033 cycles and the slot 3,034 (``make

@@ -83,7 +83,7 @@ otherwise. Misses are explained in the Known issues document.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
+| S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,935 | `make test-unit-fetch` |
 | S0 cycles per CTU, windows stepping down 1 or 2 rows from CTU to CTU, NV12, read latency 150 without gaps | 2,400 | 2,045 (whole reloads at row starts), 1,750 with rows reused | `make test-top-rows_down_nv12_256x96` |
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
