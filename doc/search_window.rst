@@ -258,8 +258,8 @@ these hold:
 The condition on the last group keeps every run of slots ending with its
 window's last group. It fails only for a window of 13 groups after one of 14
 with the same first group, which is fetched whole. The last condition holds
-in normal operation, because alr_ime and alr_md release their windows before
-their stage reports done. Any other window is a
+in normal operation, because alr_ime and alr_md release each window in the
+slot in which they finish with it. Any other window is a
 whole reload: it is fetched entirely into a fresh run of slots at the write
 pointer, with first ring rows 0.
 
@@ -357,17 +357,19 @@ Read throughput
 A whole reload is the longest work of S0. In P010 it reads 1,512 window
 beats, and the source CTU, its above line, the co-located motion and the ROI
 row add at most 209 more, 1,721 beats (alr_fetch page, Budget). At read
-latency 150 S0 then takes about ``190 + 1721/t`` cycles when the read channel
-delivers ``t`` beats per cycle averaged over the CTU. With ``t`` = 1 this is
-the S0 budget of 2,400 cycles. A whole P010 reload still closes its slot of
-3,200 cycles when the read channel delivers at least 0.6 beats per cycle (3
-beats in every 5 cycles) over the CTU at read latency 150, which gives about
-3,060 cycles. NV12 needs fewer beats (865) for the same groups, and the
-unpacker's one group per cycle then bounds S0 down to 0.5 beats per cycle.
+latency 150 S0 then takes about ``170 + 1721/t`` cycles when the read channel
+delivers ``t`` beats per cycle averaged over the CTU. With one beat per cycle
+this is about 1,900 cycles, within the S0 budget of 2,400. A whole P010
+reload still closes its slot of 3,200 cycles when the read channel delivers
+at least 0.6 beats per cycle (3 beats in every 5 cycles) over the CTU at
+read latency 150, which gives about 3,040 cycles. NV12 needs fewer beats
+(865) for the same groups, and the unpacker's one group per cycle then
+bounds S0 down to 0.5 beats per cycle.
 
 The top-level memory model takes this limit as ``read_rate = 3/5`` with
-``read_latency_min`` and ``read_latency_max`` at 150 (``make
-test-top-reload_jump_p010_192x96``), where every window of CTU rows 1 and 2
-is a whole reload. Below the limit a whole reload can make its slot longer
-than 3,200 cycles.
+``read_latency_min`` and ``read_latency_max`` at 150 in ``make
+test-top-reload_jump_p010_192x96``, whose CTU columns move 28 rows apart, so
+the windows of the second CTU row of each P picture are fetched whole. There
+S0 took up to 3,033 cycles and the longest slot 3,034. Below the limit a whole
+reload can make its slot longer than 3,200 cycles.
 
