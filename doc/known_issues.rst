@@ -140,7 +140,10 @@ Targets and budgets
   beats per cycle it takes up to 3,033 cycles and the slot 3,034 (``make
   test-top-reload_jump_p010_192x96``), and below that limit a whole reload
   can exceed the 3,200-cycle slot. The memory model of
-  refresh_pan_p010_200x96 delivers about 0.57 beats per cycle. Windows that
+  refresh_pan_p010_200x96 delivers about 0.57 beats per cycle, and there 23
+  of 189 CTUs take more than 2,400 cycles in S0, up to 2,742, with a
+  longest slot of 2,743 (``make test-top-refresh_pan_p010_200x96``), against
+  3,118 and 3,119 before windows reused rows. Windows that
   reuse groups, and now rows, read few beats but one burst per row, so at
   read latency 150 the 16 outstanding bursts bound them to about 1,750
   cycles. The write queues of ring B hold 16 entries since alr_fme's reads

@@ -93,7 +93,7 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,219 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96 (before rows were reused), 3,034 in reload_jump_p010_192x96 (read channel at its limit), at most 2,559 in every other test | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,743 in refresh_pan_p010_200x96 (3,160 before rows were reused), at most 2,559 in every other test of the last whole run | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, design before the alr_mrg range check and the storage changes above | 217,600 | 76,462 in the first picture (partial last row 53,090), 137,427 in rows 0 to 17 of the second, where the run was stopped | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures, same design | 3,200 | 2,554 (stream and decode checks fail, see Known issues) | `make test-top-long_throughput_1080p` |
