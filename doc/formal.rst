@@ -66,8 +66,9 @@ proof passed. On an eight-core machine the fourteen proofs of that run took
 about three minutes together, and the longest one (``formal-ctl-bounded``)
 about 180 seconds. The ring proofs were then rewritten for rows and run by
 themselves with the tasks of ``formal/ring.sby``, each as its own ``sby`` run,
-on a machine with a load average of about 55 from other jobs. evict_a took
-134 seconds, evict_b 205 seconds, reach_a 27 seconds and reach_b 69 seconds.
+on a machine with a load average of about 55 from other jobs, twice. evict_a
+took 134 and 72 seconds, evict_b 205 and 201 seconds, reach_a 27 and 12
+seconds and reach_b 69 and 23 seconds.
 A first version at 10 and 16 slots in 5 and 8 slot banks did not finish
 evict_b within 5 minutes on the same machine, so the proofs now use 6 slots
 in 2 slot banks, which is enough for two and three windows of up to 2 slots.

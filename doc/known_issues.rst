@@ -361,7 +361,8 @@ Weaknesses found by probes or by reasoning
   spare rows of the circle. That a shared ring row then holds the same
   picture row is argued in the Formal proofs document, because the version
   that compared picture rows at every write did not finish. Under a load
-  average of about 55, evict_b took 205 of its 300 seconds.
+  average of about 55, evict_b took 201 and 205 of its 300 seconds in two
+  runs.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests
