@@ -147,9 +147,11 @@ Targets and budgets
   reuse groups, and now rows, read few beats but one burst per row, so at
   read latency 150 the 16 outstanding bursts bound them to about 1,750
   cycles. The write queues of ring B hold 16 entries since alr_fme's reads
-  held up the fill, and synthesis of alr_fetch was not run again after that
-  change or after the rows became circular, so the register figure of
-  alr_fetch in the Architecture document predates both.
+  held up the fill. Synthesized alone after that change and after the rows
+  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch has 28,978
+  registers and 58 macros and meets the clock by 30 ps, but the whole-design
+  figures and the register figure of alr_fetch in the Architecture document
+  predate both.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are

@@ -122,7 +122,11 @@ another path, so synthesis now spends the time differently there. The path is no
 made before the write queues of ring B in alr_fetch were deepened to 16
 entries. Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
 alr_fetch has 127,627 cells, 28,666 registers and 58 macros and meets the
-clock by 10 ps, against 95,179 cells and 19,824 registers in the table.
+clock by 10 ps, against 95,179 cells and 19,824 registers in the table. After
+its search rings became circular in rows it has 128,623 cells, 28,978
+registers and still 58 macros, and meets the clock by 30 ps, on a path from
+the window origin through the row move check of the allocation to ring A's
+used count.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
