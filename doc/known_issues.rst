@@ -194,23 +194,25 @@ Targets and budgets
   The figures of this analysis come from the model alone
   (``build/model/alr_model`` on the tests' sources) and from a copy of it
   with the probe and the changed rule, which is not kept.
-- S0 takes up to 3,118 cycles against its budget of 2,400 in
-  ``make test-top-refresh_pan_p010_200x96`` (``+fetch_cycles``, see the
-  alr_fetch page), and that test's MAX_SLOT is 3,119 against 3,200. Its slow
-  slots are whole window reloads in CTU rows 1 and 2, where the window moves
-  vertically from one CTU to the next and no group is reused. The test's
-  memory model leaves a gap of 0 to 6 cycles after 25% of the read beats, so
-  the 1,717 beats of such a CTU alone take about 3,000 cycles. The 2,400-cycle
-  budget holds only for a read channel without gaps (1,951 at most in
-  ``make test-unit-fetch``). A window that moves by a few rows is fetched
-  whole, because reuse keeps column groups only. With 4-entry write queues in
-  ring B, alr_fme's reads had added up to 323 cycles to these slots and
-  MAX_SLOT was 3,354. The queues now hold 16 entries, which adds 12 entries of
-  93 bits to each of ring B's 8 slot banks (8,928 flops). The margin left in
-  this test is 81 cycles, so a test with more read gaps or more whole reloads
-  can still exceed 3,200. Synthesis of alr_fetch was not run again after
-  this change, so the register figure of alr_fetch in the Architecture
-  document predates it.
+- A whole window reload in P010 stays within the 2,400-cycle S0 budget only
+  when the read channel delivers one beat per cycle (1,935 at most in
+  ``make test-unit-fetch``, 2,045 in ``make
+  test-top-rows_down_nv12_256x96``). At the memory model's limit of 0.6
+  beats per cycle it takes up to 3,033 cycles and the slot 3,034 (``make
+  test-top-reload_jump_p010_192x96``), and below that limit a whole reload
+  can exceed the 3,200-cycle slot. The memory model of
+  refresh_pan_p010_200x96 delivers about 0.57 beats per cycle, and there 23
+  of 189 CTUs take more than 2,400 cycles in S0, up to 2,742, with a
+  longest slot of 2,743 (``make test-top-refresh_pan_p010_200x96``), against
+  3,118 and 3,119 before windows reused rows. Windows that
+  reuse groups, and now rows, read few beats but one burst per row, so at
+  read latency 150 the 16 outstanding bursts bound them to about 1,750
+  cycles. The write queues of ring B hold 16 entries since alr_fme's reads
+  held up the fill. Synthesized alone after that change and after the rows
+  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch has 28,978
+  registers and 58 macros and meets the clock by 30 ps, but the whole-design
+  figures and the register figure of alr_fetch in the Architecture document
+  predate both.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
@@ -435,16 +437,17 @@ Weaknesses found by probes or by reasoning
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
   assertion in simulation only, not by a proof.
-- The ring proofs (formal-ring-evict_a, formal-ring-evict_b) took 230 to
-  468 seconds on loaded machines, and ``make ci`` holds every proof to 300
-  seconds, so on a busy machine they fail on time. Other engines for
-  evict_b (smtbmc with yices, boolector, or bitwuzla with ``--syn`` or
-  ``--nopresat``, and abc pdr) were tried with ``formal/ring.sby`` as it
-  stands, but the machine ran at a load average of 30 to 70 on 8 cores, and
-  none of them, nor the unchanged bitwuzla run, finished within 20 to 25
-  minutes there, so no engine could be judged faster. The proofs keep their
-  bitwuzla engine. The induction step at depth 0 is where the time goes (the
-  base case passed in 18 seconds).
+- The ring proofs use 6 slots in 2 slot banks and windows of up to 2 slots.
+  They prove that writes land in the newest window's slots and rows, that
+  only windows of its chain share its slots, and that those lie within the
+  spare rows of the circle. That a shared ring row then holds the same
+  picture row is argued in the Formal proofs document, because the version
+  that compared picture rows at every write did not finish. Under a load
+  average of about 55, evict_b took 201 and 205 of its 300 seconds in two
+  runs.
+  Other engines (smtbmc with yices or boolector, bitwuzla with other
+  options, abc pdr) were tried only on the earlier, larger proofs, and none
+  was seen to be faster there.
 - The unit testbenches of alr_md, alr_cabac, alr_lf and alr_rc use reference
   models written by the designer of the same unit. The top-level comparison
   against the independent C model covers them as far as the top-level tests

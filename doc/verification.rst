@@ -194,6 +194,9 @@ Check                     Passes when
                           ``report_s2 = 1``), reported with ``MAX_SLOT``
 ``s4_reported``           the longest S4 of the run was printed (only with
                           ``report_s4 = 1``)
+``s0_reported``           the longest S0 of the run was printed and is at
+                          most ``s0_budget`` when that is above 0 (only with
+                          ``report_s0 = 1``)
 ``rate``                  no picture after the first is over 1.25 times
                           ``rc_frame_bits`` and the virtual buffer never
                           exceeds ``rc_frame_bits`` (only in CBR)
@@ -364,9 +367,14 @@ The model ignores these keys.
 =====================  ==========  ============================================
 Key                    Default     Meaning
 =====================  ==========  ============================================
+``read_latency_min``   1           Smallest read latency in cycles
 ``read_latency_max``   20          Largest read latency in cycles, from the
                                    read address handshake to the first beat
-                                   (each burst draws from 1 to this value)
+                                   (each burst draws from the smallest to this
+                                   value)
+``read_rate``          1/1         ``BEATS/CYCLES``, at most that many read
+                                   beats in every that many cycles, with no
+                                   credit saved beyond one beat
 ``resp_delay_max``     4           Largest random delay on the address and
                                    write data ready signals, between read beats
                                    and before a write response
@@ -393,6 +401,10 @@ Key                    Default     Meaning
                                    S2 cycles of every CTU
 ``report_s4``          0           1 passes ``+alr_cycle_log``, so alr_cabac
                                    prints the S4 cycles of every CTU
+``report_s0``          0           1 passes ``+fetch_cycles``, so alr_fetch
+                                   prints the S0 cycles of every CTU
+``s0_budget``          0           With ``report_s0``, the most S0 cycles any
+                                   CTU may take, 0 for no check
 ``true_vector``        0           Percent of inter PUs that must carry the pan's
                                    true vector, 0 for no check
 ``sao_used``           0           1 requires SAO to be on in some CTU
@@ -752,6 +764,15 @@ Test                          What it covers
                               luma and chroma of frame 1, Main 10
 ``unaligned_64x64``           Every base and stride register written with bits
                               3:0 set, P010, ring and ROI read on
+``rows_down_nv12_256x96``     Columns moving two rows more than the column to
+                              their left, so search windows step down from
+                              CTU to CTU and reuse rows, 150-cycle reads, S0
+                              within 2,400 cycles
+``rows_up_p010_192x96``       The same one row up with a horizontal pan, Main
+                              10
+``reload_jump_p010_192x96``   Columns 28 rows apart, so windows are fetched
+                              whole, with the read channel at 3 beats in 5
+                              cycles (the limit of the Search window page)
 ``random_*``                  The eight drawn configurations of Random tests,
                               also run in the event simulator
 ``long_latency_1080p``        Full-size latency run at camera pacing (outside

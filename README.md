@@ -83,7 +83,9 @@ otherwise. Misses are explained in the Known issues document.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
+| S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,935 | `make test-unit-fetch` |
+| S0 cycles per CTU, windows stepping down 1 or 2 rows from CTU to CTU, NV12, read latency 150 without gaps | 2,400 | 2,045 (whole reloads at row starts), 1,750 with rows reused | `make test-top-rows_down_nv12_256x96` |
+| S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
@@ -91,7 +93,7 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96, at most 2,559 in every other test | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,743 in refresh_pan_p010_200x96 (3,160 before rows were reused), at most 2,559 in every other test of the last whole run | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, design before the alr_mrg range check and the storage changes above | 217,600 | 76,462 in the first picture (partial last row 53,090), 137,427 in rows 0 to 17 of the second, where the run was stopped | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures, same design | 3,200 | 2,554 (stream and decode checks fail, see Known issues) | `make test-top-long_throughput_1080p` |
@@ -100,9 +102,9 @@ otherwise. Misses are explained in the Known issues document.
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 49 | 45 | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 52 | 45 of 49 in the last whole run; the three window tests added since pass alone | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
-| Formal proofs passing | all 15 | 14 in the last full run, before formal-mvw-skip was added (it passes alone in 14 s); the ring proofs take 230 to 468 s on a loaded machine against the 300 s limit of `make ci` | `make formal` |
+| Formal proofs passing | all 15 | 14 in the last full run, before formal-mvw-skip was added (it passes alone in 14 s); the four ring proofs, rewritten for rows, passed alone afterwards (evict_b in 205 s under load, against the 300 s limit of `make ci`) | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed in the last full run; M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 waived (formal-mvw-skip and reading, the equivalence checker undecided) and M27 waived | `make mutants` |
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.6% (9,628 of 9,869), from 18 of the 51 top-level tests and the unit tests of alr_ime, alr_ctl, alr_md and alr_rc, not the whole suite | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.3% (4,380 of 4,503), same runs | `make coverage` |
@@ -123,7 +125,11 @@ another path, so synthesis now spends the time differently there. The path is no
 made before the write queues of ring B in alr_fetch were deepened to 16
 entries. Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
 alr_fetch has 127,627 cells, 28,666 registers and 58 macros and meets the
-clock by 10 ps, against 95,179 cells and 19,824 registers in the table.
+clock by 10 ps, against 95,179 cells and 19,824 registers in the table. After
+its search rings became circular in rows it has 128,623 cells, 28,978
+registers and still 58 macros, and meets the clock by 30 ps, on a path from
+the window origin through the row move check of the allocation to ring A's
+used count.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
