@@ -180,16 +180,15 @@ wrappers select.
 Register-file write mask
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fakeregfile macros have a write mask input (``wmask_in``, as wide as the
-word), and alr_ram_rf_macro ties every bit of it to one because every write
-is a whole word. The PDK's Liberty declares the mask as a bus written at the
-write address on the write clock, but it does not say whether a mask bit of
-one or of zero lets its data bit through, and our simulation models take one
-as write. If the macro writes on zero, every write to alr_tq's 128 transpose
-macros is lost, and the tests would not show it because they run on our
-models. This is open and must be settled from the macro's own documentation
-before layout. The single-port fakeram macros have no mask, so their use is
-not affected.
+The ASAP7 fake macros are placeholders for layout and define no function,
+and the PDK's own behavioural models ignore the write mask. The mask
+polarity is therefore our convention, set by our simulation models in
+``rtl/macros``: a data bit is written when its bit of ``wmask_in`` is one.
+Every write through alr_ram_1r1w is a whole word, and alr_ram_rf_macro
+drives every mask bit from its one constant ``MaskWrite``. No other module
+sees the mask, so a macro with the other polarity needs a change of that
+constant and of the models, and nothing else. The single-port fakeram
+macros have no mask.
 
 Combining banks
 ~~~~~~~~~~~~~~~

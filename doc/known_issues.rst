@@ -288,12 +288,6 @@ Area
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
-- The register-file macros (fakeregfile) take a write mask, which the
-  wrapper ties to all ones. The PDK's Liberty does not say which level of a
-  mask bit writes, and our simulation models take one as write. If the macro
-  writes on zero, every write to alr_tq's transpose buffers would be lost.
-  This must be checked against the macro's own documentation before layout
-  (Architecture, RAM macros).
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows
   it in its C++ model, where the language ignores such a write. alr_mrg's

@@ -45,8 +45,12 @@ module alr_ram_rf_macro #(
   assign macro_waddr = MacroAddrW'(waddr_i);
   assign macro_raddr = MacroAddrW'(raddr_i);
 
-  // One macro of the array, by its library name. Every bit is written, so
-  // the mask is all ones.
+  // Mask level that writes a bit. The fake macros define no function, so
+  // this is the convention of our macro models, and nothing outside this
+  // module may depend on it. Every write is a whole word.
+  localparam logic MaskWrite = 1'b1;
+
+  // One macro of the array, by its library name
   `define ALR_RF_MACRO(name) \
         name u_ram ( \
             .rclk     (clk_i), \
@@ -57,7 +61,7 @@ module alr_ram_rf_macro #(
             .wen_in   (wen), \
             .waddr_in (macro_waddr), \
             .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]), \
-            .wmask_in ({MacroWidth{1'b1}}) \
+            .wmask_in ({MacroWidth{MaskWrite}}) \
         );
 
   for (genvar r = 0; r < Rows; r++) begin : g_row
