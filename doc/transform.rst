@@ -183,6 +183,12 @@ therefore returns its levels 6 cycles after its residual beat is accepted,
 and a 4×4 inverse block its residual 5 cycles after its level beat. For the
 long path only the order rules above are the contract.
 
+The statistics of a block pass through six register stages (scaling back,
+error, square, two stages for the sum of the 32 squares of a beat, and the
+block accumulator) and the statistics queue. Those of a 4×4 block therefore
+leave 7 cycles after its level beat. A larger block's statistics leave no
+earlier than the cycle after its last level beat.
+
 Transpose buffers
 -----------------
 

@@ -20,10 +20,11 @@ module alr_tq_stats
     output tq_stat_t  stat_o
 );
 
-  localparam int unsigned Depth = 5;
+  localparam int unsigned Depth = 6;
   localparam int unsigned ErrW = CoefW + 1;
   localparam int unsigned SquareW = 2 * CoefW;
-  localparam int unsigned GroupW = SquareW + 3;
+  localparam int unsigned QuadW = SquareW + 2;
+  localparam int unsigned HalfW = SquareW + 4;
   localparam int unsigned AccW = DistW + 2;
 
   logic [Depth-1:0] valid_q;
@@ -121,21 +122,17 @@ module alr_tq_stats
     end
   end
 
-  // Stage 4: sums of eight squares
-  logic [3:0][GroupW-1:0] group_q;
+  // Stage 4: sums of four squares
+  logic [7:0][QuadW-1:0] quad_q;
   logic [5:0] nz4_q;
   logic [AbsSumW-1:0] abs4_q;
   logic any_big4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      for (int g = 0; g < 4; g++) begin
-        logic [GroupW-1:0] total;
-        total = '0;
-        for (int k = 0; k < 8; k++) begin
-          total = total + GroupW'(square_q[8*g+k]);
-        end
-        group_q[g] <= total;
+      for (int q = 0; q < 8; q++) begin
+        quad_q[q] <= QuadW'(square_q[4*q]) + QuadW'(square_q[4*q+1]) + QuadW'(square_q[4*q+2])
+            + QuadW'(square_q[4*q+3]);
       end
       nz4_q      <= nz3_q;
       abs4_q     <= abs3_q;
@@ -143,7 +140,25 @@ module alr_tq_stats
     end
   end
 
-  // Stage 5: block accumulators
+  // Stage 5: sums of sixteen squares
+  logic [1:0][HalfW-1:0] half_q;
+  logic [5:0] nz5_q;
+  logic [AbsSumW-1:0] abs5_q;
+  logic any_big5_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      for (int h = 0; h < 2; h++) begin
+        half_q[h] <= HalfW'(quad_q[4*h]) + HalfW'(quad_q[4*h+1]) + HalfW'(quad_q[4*h+2])
+            + HalfW'(quad_q[4*h+3]);
+      end
+      nz5_q      <= nz4_q;
+      abs5_q     <= abs4_q;
+      any_big5_q <= any_big4_q;
+    end
+  end
+
+  // Stage 6: block accumulators
   logic [AccW-1:0] dist_acc_q;
   logic [NumNzW-1:0] nz_acc_q;
   logic [AbsSumW:0] abs_acc_q;
@@ -154,14 +169,13 @@ module alr_tq_stats
   logic any_big_sum;
 
   always_comb begin
-    dist_sum = dist_acc_q + AccW'(group_q[0]) + AccW'(group_q[1]) + AccW'(group_q[2])
-        + AccW'(group_q[3]);
-    nz_sum = nz_acc_q + NumNzW'(nz4_q);
-    abs_sum = abs_acc_q + (AbsSumW + 1)'(abs4_q);
+    dist_sum = dist_acc_q + AccW'(half_q[0]) + AccW'(half_q[1]);
+    nz_sum   = nz_acc_q + NumNzW'(nz5_q);
+    abs_sum  = abs_acc_q + (AbsSumW + 1)'(abs5_q);
     if (abs_sum[AbsSumW]) begin
       abs_sum = {1'b0, {AbsSumW{1'b1}}};
     end
-    any_big_sum = any_big_acc_q || any_big4_q;
+    any_big_sum = any_big_acc_q || any_big5_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,12 +184,12 @@ module alr_tq_stats
       nz_acc_q      <= '0;
       abs_acc_q     <= '0;
       any_big_acc_q <= 1'b0;
-    end else if (clear_i || (valid_q[3] && meta_q[3].last)) begin
+    end else if (clear_i || (valid_q[4] && meta_q[4].last)) begin
       dist_acc_q    <= '0;
       nz_acc_q      <= '0;
       abs_acc_q     <= '0;
       any_big_acc_q <= 1'b0;
-    end else if (valid_q[3]) begin
+    end else if (valid_q[4]) begin
       dist_acc_q    <= dist_sum;
       nz_acc_q      <= nz_sum;
       abs_acc_q     <= abs_sum;
@@ -185,10 +199,10 @@ module alr_tq_stats
 
   // Result of the block
   always_ff @(posedge clk_i) begin
-    if (valid_q[3] && meta_q[3].last) begin
+    if (valid_q[4] && meta_q[4].last) begin
       logic [5:0] gain;
       logic [AccW-1:0] scaled;
-      gain   = 6'd2 * (6'd15 - 6'(meta_q[3].bit_depth) - 6'(meta_q[3].log2_size));
+      gain   = 6'd2 * (6'd15 - 6'(meta_q[4].bit_depth) - 6'(meta_q[4].log2_size));
       scaled = dist_sum >> gain;
       stat_o.distortion <= (scaled > AccW'({DistW{1'b1}})) ? {DistW{1'b1}} : scaled[DistW-1:0];
       stat_o.num_nz     <= nz_sum;
