@@ -705,7 +705,7 @@ Block                Work
 The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
 the rate that the guard sees is always the rate of the choice that the costs
 make.
-=======
+
 Working store
 -------------
 
@@ -722,9 +722,13 @@ two rows of 16, or four rows of 8 or 4 samples) meet each RAM once. Pair p
 
     b = 4 * ((p[3:2] + {r[0], r[1]}) mod 4) + (p[1:0] xor {r[2], 0})
 
-at address r. alr_md_tu tells the store which beat it will present in the
-next cycle, and the store reads that beat's words a cycle ahead, so the
-residual leaves at the same cycle as it would from flops. The load writes a
+at address r. alr_md_tu gathers each residual beat into a two-entry queue
+in front of alr_tq, so the store's selects and the subtraction end in a
+register. It tells the store which beat it will gather in the next cycle,
+and the store reads that beat's words a cycle ahead. A job's first beat is
+gathered while its command is offered, and the queue refills in the cycle
+its head leaves, so beats reach alr_tq in the same cycles as when they were
+gathered at the port (assertion ``tu_resid_ahead``). The load writes a
 row into every RAM and no transform job starts before the load is done, so
 the two never meet. The intra candidates read an 8×8 luma tile of the source
 every cycle while the load and the transform passes run, and take it from a

@@ -105,30 +105,39 @@ module alr_md_tu
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FIFO status not used by the control
-  logic          sse_fifo_push_ready;
-  logic          sse_fifo_pop_valid;
-  logic    [3:0] sse_fifo_count;
-  logic    [3:0] fwd_fifo_count;
-  logic    [4:0] level_fifo_count;
-  logic          inv_cmd_fifo_push_ready;
-  logic    [3:0] inv_cmd_fifo_count;
-  logic          inv_fifo_push_ready;
-  logic    [3:0] inv_fifo_count;
-  logic          keep_fifo_push_ready;
-  logic    [3:0] keep_fifo_count;
+  logic              sse_fifo_push_ready;
+  logic              sse_fifo_pop_valid;
+  logic        [3:0] sse_fifo_count;
+  logic        [3:0] fwd_fifo_count;
+  logic        [4:0] level_fifo_count;
+  logic              inv_cmd_fifo_push_ready;
+  logic        [3:0] inv_cmd_fifo_count;
+  logic              inv_fifo_push_ready;
+  logic        [3:0] inv_fifo_count;
+  logic              keep_fifo_push_ready;
+  logic        [3:0] keep_fifo_count;
 
   // Beat generator
-  logic          gen_active_q;
-  logic          cmd_sent_q;
-  tu_job_t       gen_job_q;
-  logic    [5:0] gen_beat_q;
-  logic          fwd_room;
-  logic    [5:0] level_reserved_q;
-  logic    [3:0] final_inflight_q;
-  logic    [5:0] job_beats;
-  logic          level_fits;
-  logic          in_fire;
-  logic          in_last;
+  logic              gen_active_q;
+  logic              cmd_sent_q;
+  tu_job_t           gen_job_q;
+  logic        [5:0] gen_beat_q;
+  logic              fwd_room;
+  logic        [5:0] level_reserved_q;
+  logic        [3:0] final_inflight_q;
+  logic        [5:0] job_beats;
+  logic              level_fits;
+  logic              in_fire;
+  logic              in_last;
+  logic        [4:0] prod_beat_q;
+  logic              prod_done_q;
+  logic              prod_last;
+  logic              produce;
+  logic              resid_room;
+  logic              resid_valid;
+  logic              resid_last;
+  resid_beat_t       resid_head;
+  logic        [1:0] resid_count;
 
   // Final jobs reserve their level beats in the level FIFO before they start.
   // A block larger than the FIFO starts only when nothing else is reserved,
@@ -173,31 +182,72 @@ module alr_md_tu
   assign gen_idle_o = !gen_active_q;
   assign tqf_cmd_valid_o = gen_active_q && !cmd_sent_q;
   assign tqf_cmd_o = make_cmd(gen_job_q, bit_depth_i);
-  assign tqf_in_valid_o = gen_active_q && cmd_sent_q;
+  assign tqf_in_valid_o = gen_active_q && cmd_sent_q && resid_valid;
+  assign tqf_in_o = resid_head;
   assign tqf_in_last_o = in_last;
-  assign tu_place_o = gen_job_q.place;
-  assign tu_beat_o = gen_beat_q[4:0];
 
-  // The store reads its source banks a cycle ahead, so it gets the beat the
-  // generator will hold next
+  // Residual beats are gathered into a two-entry queue ahead of alr_tq, so
+  // that the store's row and lane selects end in a register. The gather
+  // runs from the cycle after the job is taken, and the queue refills in
+  // the cycle its head leaves, so beats leave in the same cycles as when
+  // they were gathered at the port.
+  assign prod_last = ({1'b0, prod_beat_q} == num_beats(gen_job_q.place.log2_w) - 6'd1);
+  assign produce = gen_active_q && !prod_done_q && resid_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_beat_q <= '0;
+      prod_done_q <= 1'b0;
+    end else if (clear_i || (job_valid_i && job_ready_o)) begin
+      prod_beat_q <= '0;
+      prod_done_q <= 1'b0;
+    end else if (produce) begin
+      prod_beat_q <= prod_last ? prod_beat_q : prod_beat_q + 5'd1;
+      prod_done_q <= prod_last;
+    end
+  end
+
+  assign tu_place_o = gen_job_q.place;
+  assign tu_beat_o  = prod_beat_q;
+
+  // The store reads its source banks a cycle ahead, so it gets the beat to
+  // be gathered next
   always_comb begin
     tu_next_place_o = gen_job_q.place;
-    tu_next_beat_o  = gen_beat_q[4:0];
+    tu_next_beat_o  = prod_beat_q;
     if (clear_i) begin
       tu_next_beat_o = '0;
     end else if (job_valid_i && job_ready_o) begin
       tu_next_place_o = job_i.place;
       tu_next_beat_o  = '0;
-    end else if (in_fire) begin
-      tu_next_beat_o = 5'(gen_beat_q + 6'd1);
+    end else if (produce && !prod_last) begin
+      tu_next_beat_o = prod_beat_q + 5'd1;
     end
   end
 
+  resid_beat_t resid_gather;
+
   always_comb begin
     for (int i = 0; i < CtuSize; i++) begin
-      tqf_in_o[i] = ResidW'($signed({1'b0, tu_src_i[i]}) - $signed({1'b0, tu_pred_i[i]}));
+      resid_gather[i] = ResidW'($signed({1'b0, tu_src_i[i]}) - $signed({1'b0, tu_pred_i[i]}));
     end
   end
+
+  alr_fifo #(
+      .Width($bits(resid_beat_t) + 1),
+      .Depth(2)
+  ) u_resid_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(produce),
+      .push_ready_o(resid_room),
+      .push_data_i ({prod_last, resid_gather}),
+      .pop_valid_o (resid_valid),
+      .pop_ready_i (in_fire),
+      .pop_data_o  ({resid_last, resid_head}),
+      .count_o     (resid_count)
+  );
 
   // Residual energy, two stages behind the beats
   resid_beat_t        sse_lanes_q;
@@ -499,7 +549,7 @@ module alr_md_tu
       (level_reserved_q == '0);
 
   logic unused_status;
-  assign unused_status = (^inv_head) ^ (^sse_fifo_pop_valid) ^ (^sse_fifo_count) ^ (^fwd_fifo_count) ^ (^level_fifo_count) ^ (^inv_cmd_fifo_count) ^ (^inv_fifo_count) ^ (^keep_fifo_count) ^ (^out_fifo_count);
+  assign unused_status = (^resid_count) ^ (^inv_head) ^ (^sse_fifo_pop_valid) ^ (^sse_fifo_count) ^ (^fwd_fifo_count) ^ (^level_fifo_count) ^ (^inv_cmd_fifo_count) ^ (^inv_fifo_count) ^ (^keep_fifo_count) ^ (^out_fifo_count);
 
   `ALR_ASSERT(tu_sse_room, sse_push |-> sse_fifo_push_ready)
   `ALR_ASSERT(tu_inv_cmd_room, cmd_fire && gen_job_q.final_pass |-> inv_cmd_fifo_push_ready)
@@ -523,6 +573,9 @@ module alr_md_tu
               tqi_in_valid_o && !tqi_in_ready_i && !clear_i |=> tqi_in_valid_o || clear_i)
   `ALR_ASSERT(tu_inv_in_stable, tqi_in_valid_o && !tqi_in_ready_i && !clear_i |=> $stable(tqi_in_o)
                                 || clear_i)
+  `ALR_ASSERT(tu_resid_last_matches, in_fire |-> resid_last == in_last)
+  // A beat is always gathered by the time the previous one leaves
+  `ALR_ASSERT(tu_resid_ahead, gen_active_q && cmd_sent_q |-> resid_valid)
   `ALR_ASSERT(tu_stat_expected, tqf_stat_valid_i |-> fwd_head_valid)
   `ALR_ASSERT(tu_levels_fit, level_push |-> level_room)
   `ALR_ASSERT(tu_short_after_keep, inv_in_fire && head_short |-> keep_known)
