@@ -22,42 +22,36 @@ module alr_md_syn
     output ctu_syn_t [SynBanks-1:0] ctu_o
 );
 
-  cu_syn_t [SynBanks-1:0] ram_rdata;
-  logic [1:0] rd_bank_q;
+  localparam int unsigned SynAddrW = $clog2(SynBanks * MaxCusPerCtu);
 
-  // The address is one bit wider than the depth needs, because the range
-  // assertion of alr_ram_sp wraps for a power-of-two depth
-  for (genvar b = 0; b < SynBanks; b++) begin : g_bank
-    logic writing;
-    assign writing = wr_i && (wr_bank_i == 2'(b));
+  // The three banks share one register file, each bank a run of 16 words.
+  // Apart, a bank is just under the wrapper's macro threshold.
+  logic [SynAddrW-1:0] wr_addr;
+  logic [SynAddrW-1:0] rd_addr;
 
-    alr_ram_sp #(
-        .Width($bits(cu_syn_t)),
-        .Depth(MaxCusPerCtu),
-        .AddrW(5)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .en_i   (writing || (rd_valid_i && rd_bank_i == 2'(b))),
-        .we_i   (writing),
-        .addr_i ({1'b0, writing ? wr_idx_i : rd_idx_i}),
-        .wdata_i(wr_cu_i),
-        .rdata_o(ram_rdata[b])
-    );
+  assign wr_addr = SynAddrW'(wr_bank_i) * SynAddrW'(MaxCusPerCtu) + SynAddrW'(wr_idx_i);
+  assign rd_addr = SynAddrW'(rd_bank_i) * SynAddrW'(MaxCusPerCtu) + SynAddrW'(rd_idx_i);
 
-    `ALR_ASSERT(syn_no_port_clash, !(writing && rd_valid_i && rd_bank_i == 2'(b)))
-  end
+  alr_ram_1r1w #(
+      .Width($bits(cu_syn_t)),
+      .Depth(SynBanks * MaxCusPerCtu)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (wr_i),
+      .waddr_i(wr_addr),
+      .wdata_i(wr_cu_i),
+      .re_i   (rd_valid_i),
+      .raddr_i(rd_addr),
+      .rdata_o(rd_cu_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= '0;
       ctu_o <= '0;
     end else if (clear_i) begin
       ctu_o <= '0;
     end else begin
-      if (rd_valid_i) begin
-        rd_bank_q <= rd_bank_i;
-      end
       for (int b = 0; b < SynBanks; b++) begin
         if (ctu_wr_i && wr_bank_i == 2'(b)) begin
           ctu_o[b] <= ctu_i;
@@ -66,14 +60,8 @@ module alr_md_syn
     end
   end
 
-  always_comb begin
-    unique case (rd_bank_q)
-      2'd0: rd_cu_o = ram_rdata[0];
-      2'd1: rd_cu_o = ram_rdata[1];
-      default: rd_cu_o = ram_rdata[2];
-    endcase
-  end
-
+  `ALR_ASSERT(syn_no_port_clash, !(wr_i && rd_valid_i && rd_bank_i == wr_bank_i))
+  `ALR_ASSERT(syn_wr_bank_range, wr_i |-> wr_bank_i < 2'(SynBanks))
   `ALR_ASSERT(syn_rd_bank_range, rd_valid_i |-> rd_bank_i < 2'(SynBanks))
 
 endmodule

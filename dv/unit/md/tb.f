@@ -4,6 +4,8 @@
 ../../../rtl/common/alr_fifo.sv
 ../../../rtl/common/alr_ram_sp.sv
 ../../../rtl/common/alr_ram_macro.sv
+../../../rtl/common/alr_ram_1r1w.sv
+../../../rtl/common/alr_ram_rf_macro.sv
 ../../../rtl/fme/alr_fme_pkg.sv
 ../../../rtl/fme/alr_fme_satd.sv
 -F ../../../rtl/mrg/alr_mrg.f
