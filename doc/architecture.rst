@@ -177,6 +177,13 @@ the read. The simulation models of all macros are listed in
 ``rtl/macros_sim.f``, and the unit testbenches run with the macros the
 wrappers select.
 
+A FIFO whose entries fill macros is built with alr_fifo_ram, which has the
+ports, count and timing of the flop FIFO alr_fifo. Its two oldest entries sit
+in a head stage of flops, and the rest in an alr_ram_1r1w. A push goes
+straight to the head stage when nothing older waits in the RAM, and the RAM
+is read whenever the head stage has room, so the head is always a register
+and the RAM's read latency never shows at the ports.
+
 Register-file write mask
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -277,6 +284,18 @@ the share of the macro bits that the array uses.
      - 4 fakeram7_64x256
      - 84%
      - 4
+   * - alr_md
+     - CU syntax records of the three syntax banks (48 × 247 with one read
+       and one write port, 1)
+     - 4 fakeregfile_64x64
+     - 72%
+     - 4
+   * - alr_md
+     - Level FIFO of alr_md_tu (16 × 514 with one read and one write port, 1,
+       behind a head stage of two entries)
+     - 8 fakeregfile_64x64, 1 fakeregfile_32x46
+     - 24%
+     - 9
    * - alr_lf
      - Line buffer (241 × 915, 1)
      - 4 fakeram7_256x256
@@ -297,14 +316,14 @@ Unit        Macros
 =========== ========
 alr_fetch   58
 alr_tq      128
-alr_md      30
+alr_md      43
 alr_lf      4
 alr_rc      1
 alr_intra   5
-Total       226
+Total       239
 =========== ========
 
-The whole-design ``make synth`` counts these 226 macros.
+The whole-design ``make synth`` counts these 239 macros.
 
 Registers
 ~~~~~~~~~
@@ -370,11 +389,14 @@ access pattern:
    * - Search results of the last three CTUs in alr_md (3 × 3,186 bits)
      - The sequencer reads vectors, candidates and QPs of any CU of the CTU
        in the same cycle as it decides, from fields all over the record.
-   * - Level FIFO of alr_md_tu (16 × 514 bits) and strip queue of
-       alr_md_coef (4 × 2,064 bits)
-     - alr_tq's level beats cannot be stalled and the inverse path and the
-       coefficient RAMs take them the cycle they leave the queue head, which
-       a RAM's read latency would delay.
+       Three units of S1 write their parts of a record at different times,
+       so a RAM would need a word per part and bank, three words deep, and
+       the bank that S2 reads would still need a copy in flops.
+   * - Strip queue of alr_md_coef (4 × 2,064 bits)
+     - The head strip is read a column pair per cycle while it drains into
+       the coefficient RAMs. With alr_fifo_ram its two head entries would
+       stay in flops, so a queue of four would move only half its bits, into
+       33 register files filled to 6%.
 
 Memory
 ------

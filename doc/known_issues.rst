@@ -281,9 +281,10 @@ Area
   transform passes read is in RAMs. A register-file design of the
   reconstruction with 4-sample words and one RAM set per reader would need
   the write mask of the fakeregfile macros through alr_ram_1r1w.
-- alr_md's level FIFO (alr_md_tu), strip queue (alr_md_coef), candidate
-  strips (alr_md_icand) and search results (alr_md_sres) are flop arrays
-  over 4,096 bits, each read in the cycle it is needed.
+- alr_md's strip queue (alr_md_coef, 8,256 bits), candidate strips
+  (alr_md_icand, 5,120 bits) and search results (alr_md_sres, 9,558 bits)
+  are flop arrays over 4,096 bits, for the reasons in the Architecture
+  document. The syntax banks and the level FIFO are in register files.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------

@@ -2,6 +2,7 @@
 pkg/alr_pkg.sv
 common/alr_rst_sync.sv
 common/alr_fifo.sv
+common/alr_fifo_ram.sv
 common/alr_ram_sp.sv
 common/alr_ram_1r1w.sv
 common/alr_ram_macro.sv

@@ -412,7 +412,7 @@ module alr_md_tu
       inv_gate;
   assign level_push = level_new && !level_bypass;
 
-  alr_fifo #(
+  alr_fifo_ram #(
       .Width(CtuSize * CoefW + 2),
       .Depth(LevelDepth)
   ) u_level_fifo (

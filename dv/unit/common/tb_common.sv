@@ -1,4 +1,4 @@
-// FIFO and RAM wrappers against queue and array models
+// FIFOs and RAM wrappers against queue and array models
 `timescale 1ns / 1ps
 
 module tb_common;
@@ -9,6 +9,7 @@ module tb_common;
   localparam int unsigned RamDepth = 600;
   localparam int unsigned RfWidth = 100;
   localparam int unsigned RfDepth = 150;
+  localparam int unsigned RamFifoDepth = 48;
   localparam int unsigned Cycles = 20000;
 
   logic clk = 1'b0;
@@ -43,6 +44,33 @@ module tb_common;
       .pop_ready_i (pop_ready),
       .pop_data_o  (pop_data),
       .count_o     (count)
+  );
+
+  // FIFO in a register file, deep enough to use macros
+  logic                 rf_clear;
+  logic                 rf_push_valid;
+  logic                 rf_push_ready;
+  logic [RfWidth-1:0]   rf_push_data;
+  logic                 rf_pop_valid;
+  logic                 rf_pop_ready;
+  logic [RfWidth-1:0]   rf_pop_data;
+  logic [5:0]           rf_count;
+  logic [RfWidth-1:0]   rf_fifo_model[$];
+
+  alr_fifo_ram #(
+      .Width(RfWidth),
+      .Depth(RamFifoDepth)
+  ) u_fifo_ram (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (rf_clear),
+      .push_valid_i(rf_push_valid),
+      .push_ready_o(rf_push_ready),
+      .push_data_i (rf_push_data),
+      .pop_valid_o (rf_pop_valid),
+      .pop_ready_i (rf_pop_ready),
+      .pop_data_o  (rf_pop_data),
+      .count_o     (rf_count)
   );
 
   // Single-port RAM large enough to use macros
@@ -120,6 +148,10 @@ module tb_common;
     for (int i = 0; i < RamDepth; i++) begin
       ram_written[i] = 1'b0;
     end
+    rf_clear = 1'b0;
+    rf_push_valid = 1'b0;
+    rf_push_data = '0;
+    rf_pop_ready = 1'b0;
     rf_we = 1'b0;
     rf_waddr = '0;
     rf_wdata = '0;
@@ -161,6 +193,19 @@ module tb_common;
         errors++;
       end
 
+      if (rf_pop_valid !== (rf_fifo_model.size() != 0)) begin
+        $error("register file fifo valid %b with %0d entries", rf_pop_valid,
+               rf_fifo_model.size());
+        errors++;
+      end else if (rf_pop_valid && rf_pop_data !== rf_fifo_model[0]) begin
+        $error("register file fifo data %h, expected %h", rf_pop_data, rf_fifo_model[0]);
+        errors++;
+      end
+      if (rf_count != rf_fifo_model.size()) begin
+        $error("register file fifo count %0d, expected %0d", rf_count, rf_fifo_model.size());
+        errors++;
+      end
+
       // New stimulus
       clear = ($urandom_range(0, 499) == 0);
       push_valid = ($urandom_range(0, 99) < 60);
@@ -170,6 +215,11 @@ module tb_common;
       ram_we = ($urandom_range(0, 99) < 40);
       ram_addr = 10'($urandom_range(0, RamDepth - 1));
       ram_wdata = random_word();
+      // The register-file FIFO alternates between filling and draining
+      rf_clear = ($urandom_range(0, 1999) == 0);
+      rf_push_valid = ($urandom_range(0, 99) < 60);
+      rf_push_data = RfWidth'(random_word());
+      rf_pop_ready = ($urandom_range(0, 99) < (((cycle / 500) % 2 == 0) ? 40 : 85));
       rf_we = ($urandom_range(0, 99) < 50);
       rf_waddr = 8'($urandom_range(0, RfDepth - 1));
       rf_wdata = RfWidth'(random_word());
@@ -192,6 +242,16 @@ module tb_common;
       if (rf_we) begin
         rf_model[rf_waddr] = rf_wdata;
         rf_written[rf_waddr] = 1'b1;
+      end
+      if (rf_clear) begin
+        rf_fifo_model.delete();
+      end else begin
+        if (rf_pop_valid && rf_pop_ready) begin
+          void'(rf_fifo_model.pop_front());
+        end
+        if (rf_push_valid && rf_push_ready) begin
+          rf_fifo_model.push_back(rf_push_data);
+        end
       end
       if (clear) begin
         fifo_model.delete();
