@@ -99,17 +99,42 @@ module alr_md_decide
   end
 
   // Evaluation results, gathered as the statistics come back
-  logic             merge_pend_q;
-  logic             intra_pend_q;
-  logic [      2:0] inter_left_q;
-  logic             merge_zero_q;
-  logic [DistW-1:0] skip_d_q;
-  logic [DistW-1:0] merge_d_q;
-  logic [RateW-1:0] merge_r_q;
-  logic [DistW-1:0] inter_d_q;
-  logic [RateW-1:0] inter_r_q;
-  logic [DistW-1:0] intra_d_q;
-  logic [RateW-1:0] intra_r_q;
+  logic                 merge_pend_q;
+  logic                 intra_pend_q;
+  logic     [      2:0] inter_left_q;
+  logic                 merge_zero_q;
+  logic     [DistW-1:0] skip_d_q;
+  logic     [DistW-1:0] merge_d_q;
+  logic     [RateW-1:0] merge_r_q;
+  logic     [DistW-1:0] inter_d_q;
+  logic     [RateW-1:0] inter_r_q;
+  logic     [DistW-1:0] intra_d_q;
+  logic     [RateW-1:0] intra_r_q;
+
+  // Statistics are taken into the sums a cycle after they arrive, so that
+  // the adders start from registers. The counts that end the evaluation
+  // follow at once, and the cost states read the sums two cycles after the
+  // evaluation is done at the earliest.
+  logic                 late_valid_q;
+  tu_job_t              late_job_q;
+  tq_stat_t             late_stat_q;
+  logic     [     31:0] late_sse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= stat_valid_i && !stat_job_i.final_pass && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stat_valid_i) begin
+      late_job_q  <= stat_job_i;
+      late_stat_q <= stat_i;
+      late_sse_q  <= stat_sse_i;
+    end
+  end
 
   // Bit estimate of one luma TU
   function automatic logic [RateW-1:0] coef_bits(input logic cbf, input logic [10:0] num_nz,
@@ -252,21 +277,33 @@ module alr_md_decide
         if (stat_job_i.tag == TagMerge) begin
           merge_pend_q <= 1'b0;
           merge_zero_q <= !stat_i.cbf || stat_i.pzb;
-          skip_d_q <= DistW'(stat_sse_i);
-          merge_d_q <= stat_i.distortion;
+        end else if (stat_job_i.tag == TagIntra) begin
+          intra_pend_q <= 1'b0;
+        end else begin
+          inter_left_q <= inter_left_q - 3'd1;
+        end
+      end
+
+      // Their sums, a cycle later
+      if (late_valid_q) begin
+        if (late_job_q.tag == TagMerge) begin
+          skip_d_q <= DistW'(late_sse_q);
+          merge_d_q <= late_stat_q.distortion;
           merge_r_q <= RateW'(5) + RateW'(merge_idx_bits(
               skip_idx_q
           )) + coef_bits(
-              stat_i.cbf, stat_i.num_nz, stat_i.abs_sum
+              late_stat_q.cbf, late_stat_q.num_nz, late_stat_q.abs_sum
           );
-        end else if (stat_job_i.tag == TagIntra) begin
-          intra_pend_q <= 1'b0;
-          intra_d_q <= stat_i.distortion;
-          intra_r_q <= intra_r_q + coef_bits(stat_i.cbf, stat_i.num_nz, stat_i.abs_sum);
+        end else if (late_job_q.tag == TagIntra) begin
+          intra_d_q <= late_stat_q.distortion;
+          intra_r_q <= intra_r_q + coef_bits(
+              late_stat_q.cbf, late_stat_q.num_nz, late_stat_q.abs_sum
+          );
         end else begin
-          inter_left_q <= inter_left_q - 3'd1;
-          inter_d_q <= inter_d_q + stat_i.distortion;
-          inter_r_q <= inter_r_q + coef_bits(stat_i.cbf, stat_i.num_nz, stat_i.abs_sum);
+          inter_d_q <= inter_d_q + late_stat_q.distortion;
+          inter_r_q <= inter_r_q + coef_bits(
+              late_stat_q.cbf, late_stat_q.num_nz, late_stat_q.abs_sum
+          );
         end
       end
     end
@@ -306,6 +343,16 @@ module alr_md_decide
   assign azb_o = azb_q;
 
   logic unused_stat;
-  assign unused_stat = ^{stat_job_i, cu_i.node, cu_i.x, cu_i.y, cu_i.intra_only, cu_i.nxn};
+  assign unused_stat = ^{stat_job_i, late_job_q, late_stat_q.pzb, cu_i.node, cu_i.x, cu_i.y, cu_i.intra_only,
+                         cu_i.nxn};
+
+  // Nothing else writes the sums in the cycle a late statistic lands, and
+  // the cost states start after it
+  `ALR_ASSERT(decide_late_alone, late_valid_q |-> state_i != SCuStart && state_i != SDecideCost)
+  `ALR_ASSERT(
+      decide_late_inter_rate,
+      late_valid_q && late_job_q.tag != TagMerge && late_job_q.tag != TagIntra |-> state_i != SPuFix)
+  `ALR_ASSERT(decide_late_intra_rate,
+              late_valid_q && late_job_q.tag == TagIntra |-> !mode_rate_valid_i)
 
 endmodule
