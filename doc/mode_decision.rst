@@ -806,34 +806,40 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - Measured
      - Charged
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,286
+     - 2,279
      - 2,832
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
      - 1,837
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,524
+     - 2,561
      - 2,838
    * - ``make test-top-s2_intra_nxn_64x64``
-     - 2,389
+     - 2,432
      - 2,832
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,531
+     - 2,555
      - 2,828
    * - ``make test-top-s2_amp_128x64``
-     - 2,389
+     - 2,432
      - 2,832
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
 figures are lower than the top level's for the same kind of CTU. The event
-simulator gives 2,274 for picture 3 of the unit test. Per CU, the closest
-margins in the top-level runs with ``+md_cycles`` are 8×8 two-PU CUs at
-level 5 (203 cycles against 210), 8×8 2N×2N CUs at level 6 (137 against
-146), N×N CUs (212 against 228) and 32×32 inter CUs at level 0 (1,178
-against 1,254). CUs that end at the AZB test took 70, 87 and 217 cycles at
-8×8, 16×16 and 32×32 against 92, 114 and 262. Those runs are the tests
-above and main10_p010_64x64, edge_72x40, random_6, random_19,
-pan_whole_128x64 and rc_cbr_static_20m run again with ``+md_cycles``.
+simulator gives 2,291 for picture 3 of the unit test. When registers were
+added to alr_md's decision unit, Verilator's figures moved by a few cycles
+per CTU while the event simulator's stayed the same for every CTU. We take
+this to be Verilator's random start values and the testbench's random stalls
+drawing from one stream, which was not checked further. The top-level figures
+include the cycle that the split sum of squares added to alr_tq's
+statistics, which every evaluation waits for. Per CU, the closest margins in
+the four top-level runs above (all run with ``+md_cycles``) are 8×8 two-PU
+CUs at level 5 (205 cycles against 210), 8×8 2N×2N CUs at level 5 (198
+against 204) and level 6 (139 against 146), and N×N CUs (216 against 228).
+No CU in them took more than its charge. The other runs that once measured
+margins (main10_p010_64x64, edge_72x40, random_6, random_19,
+pan_whole_128x64 and rc_cbr_static_20m with ``+md_cycles``) and the CUs that
+end at the AZB test were not measured again after that change.
 
 Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
 ``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
