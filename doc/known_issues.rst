@@ -151,11 +151,17 @@ Targets and budgets
   this change, so the register figure of alr_fetch in the Architecture
   document predates it.
 - S2 stays within its cycle guard charge on every CTU of the top-level
-  tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
+  tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
   the largest cycles measured per CU kind at the top level with a margin,
-  not a derivation from the RTL, and the closest margins seen are 7 cycles
-  (8×8 two-PU CUs at level 5) and 9 cycles (8×8 2N×2N at level 6). CU kinds
+  not a derivation from the RTL. The cycle that alr_tq's statistics gained
+  when the sum of squares was split over two stages narrowed the closest
+  margins to 5 cycles (8×8 two-PU CUs at level 5, 205 against 210) and 6
+  and 7 cycles (8×8 2N×2N at levels 5 and 6), in the four S2 tests of the
+  Mode decision document. Of the other top-level tests, main_nv12_64x64,
+  aq_p010_64x64, edge_72x40, main10_p010_64x64, pan_whole_128x64 and
+  rc_cbr_static_20m were run after the change (``make test-top-NAME``) and
+  pass, without ``+md_cycles``. CU kinds
   that no test measured with ``+md_cycles`` (16×16 and 32×32 CUs at levels 1
   to 5) or a slower engine path could take more than their charge, and the
   assertion checks whole CTUs, so an overrun of one CU can hide behind the
