@@ -323,7 +323,9 @@ alr_intra   5
 Total       239
 =========== ========
 
-The whole-design ``make synth`` counts these 239 macros.
+The last complete whole-design ``make synth`` counted 226, before alr_md's
+syntax banks and level FIFO moved into register files, and alr_md alone now
+counts its 43 (``make synth SYN_TOP=alr_md``).
 
 Registers
 ~~~~~~~~~

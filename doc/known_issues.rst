@@ -189,32 +189,31 @@ Targets and budgets
   which the bin guard does not count. The densest CTU of
   ``make test-top-bins_noise_p010_64x64`` coded 3,426 bits in 1,642 cycles,
   but no bound is derived.
-- The whole design misses 2,500 ps at the slow corner by 150 ps by
-  synthesis's own layout estimate (``make synth``, README). The latest path
-  is inside alr_tq's distortion statistics, from the squared errors of a
-  beat (``u_stats_long.square_q``) through the sum of eight 32-bit squares
-  into ``group_q``, one pipeline stage. The block did not change, and the
-  previous whole-design run met the clock with 10 ps to spare on a path from
-  alr_md's sequencer into alr_fme. This was the second attempt at the clock
-  with the area work in, and it is not mended. Splitting the eight-square sum
-  over two stages adds a cycle to every transform job's statistics, which
-  alr_md waits for, so the cycle guard's charges would have to be measured
-  again. Synthesized alone, alr_md misses by 125 ps on the path from its
-  working store's row multiplexer to ``tqf_in_o`` (``make synth
-  SYN_TOP=alr_md``, with the unit's output delay taken as 500 ps). Whether
-  that path also misses in the whole design is not known, because the
-  whole-design run reports only its latest path. The units alone meet by
-  small margins that synthesis leaves after its area recovery (alr_intra
-  26 ps, alr_intra_rough 7 ps, alr_ime 17 ps, alr_fetch 1 ps, alr_lf 98 ps).
-- Registers: 331,718 in the whole design against the aim of fewer than half
-  of the 458,000 before the area work, 229,000 (``make synth``). This was the
-  second attempt at the figure. The largest holders are alr_md (92,774),
-  alr_tq (52,502), alr_fme (43,587), alr_lf (43,063), alr_intra (35,899) and
-  alr_ime (32,541). The whole-design run predates the deeper write queues of
-  ring B (8,928 more flops in alr_fetch). The three syntax banks of
-  alr_md_syn (12,575 registers) stay in flops because each bank is just under
-  the wrapper's 4,096 bits, although the three together would fill
-  register-file macros.
+- The whole design has not been timed since alr_tq's sum of squares was
+  split over two stages. The last complete run (``make synth``, README)
+  missed 2,500 ps at the slow corner by 150 ps by synthesis's own layout
+  estimate, from the squared errors of a beat (``u_stats_long.square_q``)
+  through the sum of eight 32-bit squares into ``group_q``, the path that
+  the split mends. The run on the current design was stopped by the
+  operating system for lack of memory after 27 minutes, in its mapping step,
+  while another whole-design synthesis ran on the same machine, and there
+  was no time to run it again. Whether another path of the whole design
+  misses is therefore not known. Synthesized alone with 500 ps input and
+  output delays (``make synth SYN_TOP=NAME``), alr_md meets by 17 ps, alr_tq
+  by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps. alr_md's latest paths alone
+  were the store's row select into ``tqf_in_o`` (125 ps late, now ending in
+  a register) and ``tqf_stat_i`` into the distortion sums (40 ps late, now
+  added a cycle after the statistic arrives), both measured against the 500
+  ps port delays that the unit run assumes.
+- Registers: 331,718 in the last complete whole-design run against the aim
+  of fewer than half of the 458,000 before the area work, 229,000 (``make
+  synth``). This was the second attempt at the figure. The largest holders
+  were alr_md (92,774), alr_tq (52,502), alr_fme (43,587), alr_lf (43,063),
+  alr_intra (35,899) and alr_ime (32,541). That run predates the deeper write
+  queues of ring B (8,928 more flops in alr_fetch) and the move of alr_md's
+  syntax banks (11,856 bits) and level FIFO (14 of its 16 entries of 514
+  bits) into register files. alr_md alone now has 78,744 registers (``make
+  synth SYN_TOP=alr_md``).
 - Full-size runs. Both ran outside CI on the design before the alr_mrg
   range check, the rough intra search's single engine, alr_md's working
   store in RAM and ring B's deeper write queues, and neither was run again

@@ -86,8 +86,8 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010, full window reload, read latency 150 | 2,400 | 1,951 | `make test-unit-fetch` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,531 | `make test-top-bins_noise_p010_64x64` |
-| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,286 | `make test-unit-md` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,561 | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,279 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,219 | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,628 | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
@@ -104,21 +104,22 @@ otherwise. Misses are explained in the Known issues document.
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
 | Mutants killed (four shown equivalent, one waived) | 30 | 23, with M06, M20, M30 and M33 shown equivalent (equivalence script of `tools/`) and M27 waived; M16 and M23 survive | `make mutants` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 150 ps in alr_tq's distortion statistics (met by 10 ps in the previous run) | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed), before ring B's deeper write queues (8,842 more in alr_fetch alone) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | not measured on the current design (the last run was stopped for lack of memory); the run before it missed by 150 ps in alr_tq's distortion statistics, since split over two stages | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed) in the last complete run, before ring B's deeper write queues (8,842 more in alr_fetch alone) and before alr_md's syntax banks and level FIFO moved into register files | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 32 min 22 s (missed), with two full-size simulations on two of the cores | `.ci/run` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
-gives the figures below. Area is in µm² and includes the macros. The run took
-14 minutes on four threads. It misses the 2,500 ps clock by 150 ps, by
-synthesis's own layout estimate, on a path inside alr_tq's distortion
-statistics, from the squared errors (`u_tq/u_stats_long.square_q`) through
-the sum of eight squares to `group_q`. That block did not change since the
-previous whole-design run, which met the clock with 10 ps to spare on
-another path, so synthesis now spends the time differently there. The path is not mended (Known issues). The run was
-made before the write queues of ring B in alr_fetch were deepened to 16
-entries. Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
+gives the figures below. Area is in µm² and includes the macros. These are
+the figures of the last complete run, which took 14 minutes on four threads
+and missed the 2,500 ps clock by 150 ps, by synthesis's own layout
+estimate, on the sum of eight squares in alr_tq's distortion statistics.
+That sum now takes two stages. The run on the current design (`make synth
+JOBS=4`) was stopped by the operating system for lack of memory after 27
+minutes, on a machine shared with other synthesis runs, so the whole design
+has not been timed since. The run in the table was also made before the
+write queues of ring B in alr_fetch were deepened to 16 entries.
+Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
 alr_fetch has 127,627 cells, 28,666 registers and 58 macros and meets the
 clock by 10 ps, against 95,179 cells and 19,824 registers in the table.
 
@@ -141,11 +142,21 @@ clock by 10 ps, against 95,179 cells and 19,824 registers in the table.
 The previous run was made before the rate control, intra refresh and cycle
 guard changes were merged, and before the rough intra search went to one
 engine, alr_md's transform source moved into RAM macros and ring A of
-alr_fetch went to 5 slot banks. Synthesized alone, the units meet the clock by small margins
-that synthesis leaves after its area recovery (alr_intra 26 ps, alr_lf 98
-ps, alr_ime 17 ps, alr_fetch 10 ps), except alr_md, which misses by 125 ps
-alone on the path from its working store's row multiplexer to the transform
-input `tqf_in_o`, whose output delay the unit run takes as 500 ps.
+alr_fetch went to 5 slot banks.
+
+The units of S2 were synthesized alone on the current design with
+`make synth SYN_TOP=NAME`, which takes the input and output delays of the
+unit as 500 ps. Every one meets the clock, by the margins below that
+synthesis leaves after its area recovery. The other units met it alone by
+similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
+17 ps, alr_fetch 10 ps).
+
+| Unit alone | Cells | Registers | Macros | Area | Slack |
+|---|---|---|---|---|---|
+| alr_md | 546,320 | 78,744 | 43 | 98,339 | 17 ps |
+| alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
+| alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
+| alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
 
 ## Building and testing
 
