@@ -5,8 +5,8 @@
 `include "alr_assert.svh"
 
 module alr_fifo_ram #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 16,
+    parameter int unsigned Width  = 8,
+    parameter int unsigned Depth  = 16,
     parameter int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -14,10 +14,10 @@ module alr_fifo_ram #(
     input  logic              clear_i,
     input  logic              push_valid_i,
     output logic              push_ready_o,
-    input  logic [Width-1:0]  push_data_i,
+    input  logic [ Width-1:0] push_data_i,
     output logic              pop_valid_o,
     input  logic              pop_ready_i,
-    output logic [Width-1:0]  pop_data_o,
+    output logic [ Width-1:0] pop_data_o,
     output logic [CountW-1:0] count_o
 );
 
@@ -95,7 +95,7 @@ module alr_fifo_ram #(
       if (ram_read) begin
         rd_ptr_q <= next_ptr(rd_ptr_q);
       end
-      head_count_q <= kept + 2'(direct);
+      head_count_q   <= kept + 2'(direct);
       read_pending_q <= ram_read;
     end
   end

@@ -343,8 +343,9 @@ module alr_md_decide
   assign azb_o = azb_q;
 
   logic unused_stat;
-  assign unused_stat = ^{stat_job_i, late_job_q, late_stat_q.pzb, cu_i.node, cu_i.x, cu_i.y, cu_i.intra_only,
-                         cu_i.nxn};
+  logic unused_cu;
+  assign unused_stat = ^{stat_job_i, late_job_q, late_stat_q.pzb};
+  assign unused_cu   = ^{cu_i.node, cu_i.x, cu_i.y, cu_i.intra_only, cu_i.nxn};
 
   // Nothing else writes the sums in the cycle a late statistic lands, and
   // the cost states start after it
