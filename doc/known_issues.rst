@@ -194,11 +194,12 @@ Targets and budgets
   missed 2,500 ps at the slow corner by 150 ps by synthesis's own layout
   estimate, from the squared errors of a beat (``u_stats_long.square_q``)
   through the sum of eight 32-bit squares into ``group_q``, the path that
-  the split mends. The run on the current design was stopped by the
-  operating system for lack of memory after 27 minutes, in its mapping step,
-  while another whole-design synthesis ran on the same machine, and there
-  was no time to run it again. Whether another path of the whole design
-  misses is therefore not known. Synthesized alone with 500 ps input and
+  the split mends. Two runs on the current design did not finish while
+  another whole-design synthesis ran on the same machine. The operating
+  system stopped the first for lack of memory after 27 minutes, in its
+  mapping step, and the second was stopped by hand after 20 minutes, short
+  of memory again and too late to finish. Whether another path of the whole
+  design misses is therefore not known. Synthesized alone with 500 ps input and
   output delays (``make synth SYN_TOP=NAME``), alr_md meets by 17 ps, alr_tq
   by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps. alr_md's latest paths alone
   were the store's row select into ``tqf_in_o`` (125 ps late, now ending in

@@ -104,7 +104,7 @@ otherwise. Misses are explained in the Known issues document.
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 14 | 14, run alone after the CI run | `make formal` |
 | Mutants killed (four shown equivalent, one waived) | 30 | 23, with M06, M20, M30 and M33 shown equivalent (equivalence script of `tools/`) and M27 waived; M16 and M23 survive | `make mutants` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | not measured on the current design (the last run was stopped for lack of memory); the run before it missed by 150 ps in alr_tq's distortion statistics, since split over two stages | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | not measured on the current design (two runs stopped short of memory); the run before it missed by 150 ps in alr_tq's distortion statistics, since split over two stages | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed) in the last complete run, before ring B's deeper write queues (8,842 more in alr_fetch alone) and before alr_md's syntax banks and level FIFO moved into register files | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 32 min 22 s (missed), with two full-size simulations on two of the cores | `.ci/run` |
 
@@ -114,10 +114,12 @@ gives the figures below. Area is in µm² and includes the macros. These are
 the figures of the last complete run, which took 14 minutes on four threads
 and missed the 2,500 ps clock by 150 ps, by synthesis's own layout
 estimate, on the sum of eight squares in alr_tq's distortion statistics.
-That sum now takes two stages. The run on the current design (`make synth
-JOBS=4`) was stopped by the operating system for lack of memory after 27
-minutes, on a machine shared with other synthesis runs, so the whole design
-has not been timed since. The run in the table was also made before the
+That sum now takes two stages. Two runs on the current design (`make synth
+JOBS=4`) did not finish on a machine shared with another whole-design
+synthesis: the operating system stopped the first for lack of memory after
+27 minutes, and the second was stopped by hand after 20 minutes, short of
+memory again and too late to finish in the time available. The whole design
+has therefore not been timed since. The run in the table was also made before the
 write queues of ring B in alr_fetch were deepened to 16 entries.
 Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
 alr_fetch has 127,627 cells, 28,666 registers and 58 macros and meets the
