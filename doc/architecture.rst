@@ -177,19 +177,25 @@ the read. The simulation models of all macros are listed in
 ``rtl/macros_sim.f``, and the unit testbenches run with the macros the
 wrappers select.
 
+A FIFO whose entries fill macros is built with alr_fifo_ram, which has the
+ports, count and timing of the flop FIFO alr_fifo. Its two oldest entries sit
+in a head stage of flops, and the rest in an alr_ram_1r1w. A push goes
+straight to the head stage when nothing older waits in the RAM, and the RAM
+is read whenever the head stage has room, so the head is always a register
+and the RAM's read latency never shows at the ports.
+
 Register-file write mask
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fakeregfile macros have a write mask input (``wmask_in``, as wide as the
-word), and alr_ram_rf_macro ties every bit of it to one because every write
-is a whole word. The PDK's Liberty declares the mask as a bus written at the
-write address on the write clock, but it does not say whether a mask bit of
-one or of zero lets its data bit through, and our simulation models take one
-as write. If the macro writes on zero, every write to alr_tq's 128 transpose
-macros is lost, and the tests would not show it because they run on our
-models. This is open and must be settled from the macro's own documentation
-before layout. The single-port fakeram macros have no mask, so their use is
-not affected.
+The ASAP7 fake macros are placeholders for layout and define no function,
+and the PDK's own behavioural models ignore the write mask. The mask
+polarity is therefore our convention, set by our simulation models in
+``rtl/macros``: a data bit is written when its bit of ``wmask_in`` is one.
+Every write through alr_ram_1r1w is a whole word, and alr_ram_rf_macro
+drives every mask bit from its one constant ``MaskWrite``. No other module
+sees the mask, so a macro with the other polarity needs a change of that
+constant and of the models, and nothing else. The single-port fakeram
+macros have no mask.
 
 Combining banks
 ~~~~~~~~~~~~~~~
@@ -278,6 +284,18 @@ the share of the macro bits that the array uses.
      - 4 fakeram7_64x256
      - 84%
      - 4
+   * - alr_md
+     - CU syntax records of the three syntax banks (48 × 247 with one read
+       and one write port, 1)
+     - 4 fakeregfile_64x64
+     - 72%
+     - 4
+   * - alr_md
+     - Level FIFO of alr_md_tu (16 × 514 with one read and one write port, 1,
+       behind a head stage of two entries)
+     - 8 fakeregfile_64x64, 1 fakeregfile_32x46
+     - 24%
+     - 9
    * - alr_lf
      - Line buffer (241 × 915, 1)
      - 4 fakeram7_256x256
@@ -298,14 +316,16 @@ Unit        Macros
 =========== ========
 alr_fetch   58
 alr_tq      128
-alr_md      30
+alr_md      43
 alr_lf      4
 alr_rc      1
 alr_intra   5
-Total       226
+Total       239
 =========== ========
 
-The whole-design ``make synth`` counts these 226 macros.
+The last complete whole-design ``make synth`` counted 226, before alr_md's
+syntax banks and level FIFO moved into register files, and alr_md alone now
+counts its 43 (``make synth SYN_TOP=alr_md``).
 
 Registers
 ~~~~~~~~~
@@ -371,11 +391,14 @@ access pattern:
    * - Search results of the last three CTUs in alr_md (3 × 3,186 bits)
      - The sequencer reads vectors, candidates and QPs of any CU of the CTU
        in the same cycle as it decides, from fields all over the record.
-   * - Level FIFO of alr_md_tu (16 × 514 bits) and strip queue of
-       alr_md_coef (4 × 2,064 bits)
-     - alr_tq's level beats cannot be stalled and the inverse path and the
-       coefficient RAMs take them the cycle they leave the queue head, which
-       a RAM's read latency would delay.
+       Three units of S1 write their parts of a record at different times,
+       so a RAM would need a word per part and bank, three words deep, and
+       the bank that S2 reads would still need a copy in flops.
+   * - Strip queue of alr_md_coef (4 × 2,064 bits)
+     - The head strip is read a column pair per cycle while it drains into
+       the coefficient RAMs. With alr_fifo_ram its two head entries would
+       stay in flops, so a queue of four would move only half its bits, into
+       33 register files filled to 6%.
 
 Memory
 ------

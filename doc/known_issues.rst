@@ -214,11 +214,17 @@ Targets and budgets
   figures and the register figure of alr_fetch in the Architecture document
   predate both.
 - S2 stays within its cycle guard charge on every CTU of the top-level
-  tests and of ``make test-unit-md`` (2,286 against a charge of 2,832), and
+  tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
   the largest cycles measured per CU kind at the top level with a margin,
-  not a derivation from the RTL, and the closest margins seen are 7 cycles
-  (8×8 two-PU CUs at level 5) and 9 cycles (8×8 2N×2N at level 6). CU kinds
+  not a derivation from the RTL. The cycle that alr_tq's statistics gained
+  when the sum of squares was split over two stages narrowed the closest
+  margins to 5 cycles (8×8 two-PU CUs at level 5, 205 against 210) and 6
+  and 7 cycles (8×8 2N×2N at levels 5 and 6), in the four S2 tests of the
+  Mode decision document. Of the other top-level tests, main_nv12_64x64,
+  aq_p010_64x64, edge_72x40, main10_p010_64x64, pan_whole_128x64 and
+  rc_cbr_static_20m were run after the change (``make test-top-NAME``) and
+  pass, without ``+md_cycles``. CU kinds
   that no test measured with ``+md_cycles`` (16×16 and 32×32 CUs at levels 1
   to 5) or a slower engine path could take more than their charge, and the
   assertion checks whole CTUs, so an overrun of one CU can hide behind the
@@ -243,32 +249,32 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design misses 2,500 ps at the slow corner by 150 ps by
-  synthesis's own layout estimate (``make synth``, README). The latest path
-  is inside alr_tq's distortion statistics, from the squared errors of a
-  beat (``u_stats_long.square_q``) through the sum of eight 32-bit squares
-  into ``group_q``, one pipeline stage. The block did not change, and the
-  previous whole-design run met the clock with 10 ps to spare on a path from
-  alr_md's sequencer into alr_fme. This was the second attempt at the clock
-  with the area work in, and it is not mended. Splitting the eight-square sum
-  over two stages adds a cycle to every transform job's statistics, which
-  alr_md waits for, so the cycle guard's charges would have to be measured
-  again. Synthesized alone, alr_md misses by 125 ps on the path from its
-  working store's row multiplexer to ``tqf_in_o`` (``make synth
-  SYN_TOP=alr_md``, with the unit's output delay taken as 500 ps). Whether
-  that path also misses in the whole design is not known, because the
-  whole-design run reports only its latest path. The units alone meet by
-  small margins that synthesis leaves after its area recovery (alr_intra
-  26 ps, alr_intra_rough 7 ps, alr_ime 17 ps, alr_fetch 1 ps, alr_lf 98 ps).
-- Registers: 331,718 in the whole design against the aim of fewer than half
-  of the 458,000 before the area work, 229,000 (``make synth``). This was the
-  second attempt at the figure. The largest holders are alr_md (92,774),
-  alr_tq (52,502), alr_fme (43,587), alr_lf (43,063), alr_intra (35,899) and
-  alr_ime (32,541). The whole-design run predates the deeper write queues of
-  ring B (8,928 more flops in alr_fetch). The three syntax banks of
-  alr_md_syn (12,575 registers) stay in flops because each bank is just under
-  the wrapper's 4,096 bits, although the three together would fill
-  register-file macros.
+- The whole design has not been timed since alr_tq's sum of squares was
+  split over two stages. The last complete run (``make synth``, README)
+  missed 2,500 ps at the slow corner by 150 ps by synthesis's own layout
+  estimate, from the squared errors of a beat (``u_stats_long.square_q``)
+  through the sum of eight 32-bit squares into ``group_q``, the path that
+  the split mends. Two runs on the current design did not finish while
+  another whole-design synthesis ran on the same machine. The operating
+  system stopped the first for lack of memory after 27 minutes, in its
+  mapping step, and the second was stopped by hand after 20 minutes, short
+  of memory again and too late to finish. Whether another path of the whole
+  design misses is therefore not known. Synthesized alone with 500 ps input and
+  output delays (``make synth SYN_TOP=NAME``), alr_md meets by 17 ps, alr_tq
+  by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps. alr_md's latest paths alone
+  were the store's row select into ``tqf_in_o`` (125 ps late, now ending in
+  a register) and ``tqf_stat_i`` into the distortion sums (40 ps late, now
+  added a cycle after the statistic arrives), both measured against the 500
+  ps port delays that the unit run assumes.
+- Registers: 331,718 in the last complete whole-design run against the aim
+  of fewer than half of the 458,000 before the area work, 229,000 (``make
+  synth``). This was the second attempt at the figure. The largest holders
+  were alr_md (92,774), alr_tq (52,502), alr_fme (43,587), alr_lf (43,063),
+  alr_intra (35,899) and alr_ime (32,541). That run predates the deeper write
+  queues of ring B (8,928 more flops in alr_fetch) and the move of alr_md's
+  syntax banks (11,856 bits) and level FIFO (14 of its 16 entries of 514
+  bits) into register files. alr_md alone now has 78,744 registers (``make
+  synth SYN_TOP=alr_md``).
 - Full-size runs. Both ran outside CI on the design before the alr_mrg
   range check, the rough intra search's single engine, alr_md's working
   store in RAM and ring B's deeper write queues, and neither was run again
@@ -358,19 +364,14 @@ Area
   transform passes read is in RAMs. A register-file design of the
   reconstruction with 4-sample words and one RAM set per reader would need
   the write mask of the fakeregfile macros through alr_ram_1r1w.
-- alr_md's level FIFO (alr_md_tu), strip queue (alr_md_coef), candidate
-  strips (alr_md_icand) and search results (alr_md_sres) are flop arrays
-  over 4,096 bits, each read in the cycle it is needed.
+- alr_md's strip queue (alr_md_coef, 8,256 bits), candidate strips
+  (alr_md_icand, 5,120 bits) and search results (alr_md_sres, 9,558 bits)
+  are flop arrays over 4,096 bits, for the reasons in the Architecture
+  document. The syntax banks and the level FIFO are in register files.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
-- The register-file macros (fakeregfile) take a write mask, which the
-  wrapper ties to all ones. The PDK's Liberty does not say which level of a
-  mask bit writes, and our simulation models take one as write. If the macro
-  writes on zero, every write to alr_tq's transpose buffers would be lost.
-  This must be checked against the macro's own documentation before layout
-  (Architecture, RAM macros).
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows
   it in its C++ model, where the language ignores such a write. alr_mrg's

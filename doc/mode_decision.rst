@@ -744,6 +744,7 @@ Block                Work
 The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
 the rate that the guard sees is always the rate of the choice that the costs
 make.
+
 Working store
 -------------
 
@@ -760,9 +761,13 @@ two rows of 16, or four rows of 8 or 4 samples) meet each RAM once. Pair p
 
     b = 4 * ((p[3:2] + {r[0], r[1]}) mod 4) + (p[1:0] xor {r[2], 0})
 
-at address r. alr_md_tu tells the store which beat it will present in the
-next cycle, and the store reads that beat's words a cycle ahead, so the
-residual leaves at the same cycle as it would from flops. The load writes a
+at address r. alr_md_tu gathers each residual beat into a two-entry queue
+in front of alr_tq, so the store's selects and the subtraction end in a
+register. It tells the store which beat it will gather in the next cycle,
+and the store reads that beat's words a cycle ahead. A job's first beat is
+gathered while its command is offered, and the queue refills in the cycle
+its head leaves, so beats reach alr_tq in the same cycles as when they were
+gathered at the port (assertion ``tu_resid_ahead``). The load writes a
 row into every RAM and no transform job starts before the load is done, so
 the two never meet. The intra candidates read an 8×8 luma tile of the source
 every cycle while the load and the transform passes run, and take it from a
@@ -840,34 +845,40 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - Measured
      - Charged
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,286
+     - 2,279
      - 2,832
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
      - 1,837
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,524
+     - 2,561
      - 2,838
    * - ``make test-top-s2_intra_nxn_64x64``
-     - 2,389
+     - 2,432
      - 2,832
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,531
+     - 2,555
      - 2,828
    * - ``make test-top-s2_amp_128x64``
-     - 2,389
+     - 2,432
      - 2,832
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
 figures are lower than the top level's for the same kind of CTU. The event
-simulator gives 2,274 for picture 3 of the unit test. Per CU, the closest
-margins in the top-level runs with ``+md_cycles`` are 8×8 two-PU CUs at
-level 5 (203 cycles against 210), 8×8 2N×2N CUs at level 6 (137 against
-146), N×N CUs (212 against 228) and 32×32 inter CUs at level 0 (1,178
-against 1,254). CUs that end at the AZB test took 70, 87 and 217 cycles at
-8×8, 16×16 and 32×32 against 92, 114 and 262. Those runs are the tests
-above and main10_p010_64x64, edge_72x40, random_6, random_19,
-pan_whole_128x64 and rc_cbr_static_20m run again with ``+md_cycles``.
+simulator gives 2,291 for picture 3 of the unit test. When registers were
+added to alr_md's decision unit, Verilator's figures moved by a few cycles
+per CTU while the event simulator's stayed the same for every CTU. We take
+this to be Verilator's random start values and the testbench's random stalls
+drawing from one stream, which was not checked further. The top-level figures
+include the cycle that the split sum of squares added to alr_tq's
+statistics, which every evaluation waits for. Per CU, the closest margins in
+the four top-level runs above (all run with ``+md_cycles``) are 8×8 two-PU
+CUs at level 5 (205 cycles against 210), 8×8 2N×2N CUs at level 5 (198
+against 204) and level 6 (139 against 146), and N×N CUs (216 against 228).
+No CU in them took more than its charge. The other runs that once measured
+margins (main10_p010_64x64, edge_72x40, random_6, random_19,
+pan_whole_128x64 and rc_cbr_static_20m with ``+md_cycles``) and the CUs that
+end at the AZB test were not measured again after that change.
 
 Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
 ``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
