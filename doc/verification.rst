@@ -612,6 +612,10 @@ Test                          What it covers
                               window cropping both
 ``tall_64x1080``              1080 lines, a 24-line last CTU row
 ``tall_32x1088_p010``         1088 lines cropped to 1080, one CTU column, P010
+``wide_noise_1024x64``        Noise at QP 4 over 32 CTU columns and two rows,
+                              an IDR and two P pictures, so columns from
+                              sample 512 on need ten bits, also run in the
+                              event simulator
 ``soft_reset``                Soft reset 3,000 cycles into frame 1 with reads
                               outstanding, then an IDR from the next source
                               frame
