@@ -209,29 +209,50 @@ Targets and budgets
   alr_md_syn (12,575 registers) stay in flops because each bank is just under
   the wrapper's 4,096 bits, although the three together would fill
   register-file macros.
-- Full-size runs. Both ran outside CI on the design before the alr_mrg
-  range check, the rough intra search's single engine, alr_md's working
-  store in RAM and ring B's deeper write queues, and neither was run again
-  after them. ``make test-top-long_latency_1080p`` (1920×1080, rows paced as
-  a 60 frames/s camera, read latency up to 150 cycles, 20% output
-  backpressure) finished its first picture with every one of the 34 rows
-  within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse: the worst
-  was row 24 with 76,462 cycles, the partial last row took 53,090, and the
-  longest slot was 2,358. Rows 0 to 17 of the second picture took up to
-  137,427 cycles (longest slot 2,507), because that picture cannot start
-  before the first has drained. The run was stopped there, so the test's own
-  verdict is not available. ``make test-top-long_throughput_1080p`` (noise
-  at QP 4, two pictures, every row ready) ran to its end with a longest slot
-  of 2,554 against 3,200, but it fails three checks. The stream differs from
-  the model from byte 3,325 of the first slice segment of the P picture
-  (about CTU 16 of row 0), and ffmpeg's decode of the design's own stream
-  differs from the reconstruction in memory in that picture in 700 bytes,
-  the first at luma x 518, y 31, the bottom line of that CTU. The design's
-  reconstruction therefore drifts from its stream there. Its trace also
-  differs at its first SAO line, which is the testbench corruption that the
-  alr_mrg range check has since removed. The cause of the drift is not
-  found, and whether the changes since remove it is not known. No test under
-  256 samples wide shows it.
+- Full-size runs. Neither full-size run has reached its end on the design as
+  it stands, so neither has a verdict. On the shared machine the top-level
+  testbench ran at 500 to 1,600 cycles a second under Verilator (the Verilator
+  half of ``make test-top-wide_noise_1024x64`` took 494,000 cycles in 6
+  minutes, and the 576×1080 run below 2,968,046 cycles in 55 minutes), and the
+  throughput and latency runs need about 10.6 and 13.5 million cycles, which
+  is 2 to 7 hours each. A ten-second profile of the throughput run found its
+  time in the model's clocked blocks and in Verilator's helpers for wide-word
+  inserts (13%), signed compares (5%) and signed divides (4%). Which source
+  lines the helpers serve was not traced, so the share that testbench work
+  could save is not known, and the runs were not made faster. ``make
+  test-top-long_latency_1080p`` was stopped after row 0 of the first picture,
+  which left 121,816 cycles after its row-ready pulse (longest slot 2,358).
+  ``make test-top-long_throughput_1080p`` was stopped after rows 0 to 4 of the
+  first picture (723,795 cycles, longest slot 2,390), in a run of the same
+  test file through the runner with the watchdog lowered to 5.4 million
+  cycles. The earlier runs, on the design before the alr_mrg range check, the
+  rough intra search's single engine, alr_md's working store in RAM and ring
+  B's deeper write queues, kept every row of the latency run's first picture
+  within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse (worst
+  76,462) and rows 0 to 17 of its second picture within 137,427, and the
+  throughput run ran to its end with a longest slot of 2,554. The single
+  engine makes S1 of an I picture take about 1,981 cycles, and row 0 of the
+  first picture now leaves 121,816 cycles after its pulse. The second picture
+  starts only when the first has drained, so its rows, the closest to the
+  bound before, have not been measured since.
+- Full-width drift. The earlier throughput run found the design's
+  reconstruction drifting from its own stream in the P picture. The stream
+  left the model from about CTU 16 of row 0, and ffmpeg's decode of the stream
+  differed from the reconstruction in memory in 700 bytes, the first at luma x
+  518, y 31. The cause is not found, and the drift is not reproduced on the
+  design as it stands. ``wide_noise_1024x64`` (32 CTU columns, two rows, three
+  pictures), a 1920×64 run of three pictures of noise at QP 4 with the
+  throughput run's seed, and a 576×1080 run of two pictures with that seed (a
+  P picture after an I picture of full height, with CTU column 16 in every
+  row) pass every check, the first under both simulators and the other two in
+  Verilator. Their streams and traces equal the model, and ffmpeg's decode
+  equals the reconstruction in memory. Whether the full-size run still drifts
+  is not known, because it was not run as far as the P picture. One possible
+  cause is the out-of-range write of alr_mrg (Weaknesses). By our reading
+  alr_mrg takes no request in an I picture, so under Verilator the write could
+  go on for the whole first picture, and in the same run it corrupted the
+  testbench's SAO record, which made the trace differ. That it also reached
+  the design's own state was not shown.
 - ``make ci`` took 32 minutes 22 seconds in a fresh clone on 8 cores with
   an empty compiler cache (``.ci/run`` with an empty HOME), against the
   half-hour aim. Two full-size simulations used two of the cores during the
