@@ -220,8 +220,9 @@ Targets and budgets
   inserts (13%), signed compares (5%) and signed divides (4%). Which source
   lines the helpers serve was not traced, so the share that testbench work
   could save is not known, and the runs were not made faster. ``make
-  test-top-long_latency_1080p`` was stopped after row 0 of the first picture,
-  which left 121,816 cycles after its row-ready pulse (longest slot 2,358).
+  test-top-long_latency_1080p`` was stopped after rows 0 to 16 of the first
+  picture (3,480,368 cycles), each within 121,122 to 122,609 cycles of its
+  row-ready pulse against the bound of 217,600, with a longest slot of 2,358.
   ``make test-top-long_throughput_1080p`` was stopped after rows 0 to 4 of the
   first picture (723,795 cycles, longest slot 2,390), in a run of the same
   test file through the runner with the watchdog lowered to 5.4 million
@@ -231,10 +232,10 @@ Targets and budgets
   within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse (worst
   76,462) and rows 0 to 17 of its second picture within 137,427, and the
   throughput run ran to its end with a longest slot of 2,554. The single
-  engine makes S1 of an I picture take about 1,981 cycles, and row 0 of the
-  first picture now leaves 121,816 cycles after its pulse. The second picture
-  starts only when the first has drained, so its rows, the closest to the
-  bound before, have not been measured since.
+  engine makes S1 of an I picture take about 1,981 cycles, so each row of the
+  first picture now leaves about 121,000 to 123,000 cycles after its pulse.
+  The second picture starts only when the first has drained, so its rows, the
+  closest to the bound before, have not been measured since.
 - Full-width drift. The earlier throughput run found the design's
   reconstruction drifting from its own stream in the P picture. The stream
   left the model from about CTU 16 of row 0, and ffmpeg's decode of the stream

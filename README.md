@@ -93,7 +93,7 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,734 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,160 in refresh_pan_p010_200x96, at most 2,559 in every other test | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 121,816 in row 0 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 122,609 in rows 0 to 16 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,390 in rows 0 to 4 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) (missed) | `make test-motion` |
