@@ -221,7 +221,7 @@ Targets and budgets
   lines the helpers serve was not traced, so the share that testbench work
   could save is not known, and the runs were not made faster. ``make
   test-top-long_latency_1080p`` was stopped after rows 0 to 16 of the first
-  picture (3,480,368 cycles), each within 121,122 to 122,609 cycles of its
+  picture (3,480,368 cycles), each within 121,077 to 122,609 cycles of its
   row-ready pulse against the bound of 217,600, with a longest slot of 2,358.
   ``make test-top-long_throughput_1080p`` was stopped after rows 0 to 4 of the
   first picture (723,795 cycles, longest slot 2,390), in a run of the same
