@@ -19,6 +19,7 @@ import subprocess
 import sys
 
 MUTANT_WALL_S = 3600
+VERDICTS = {0: "EQUIVALENT", 1: "DIFFERENT"}
 
 
 def library_files():
@@ -39,6 +40,35 @@ def dont_use():
                           "print-dont-use"], input=rule, capture_output=True, text=True,
                          check=True)
     return out.stdout.split()
+
+
+def write_job(job, module, netlist, hints, libs, wall_s):
+    """Job of a check from reset against the reference in/ref.v, netlist and hints below job."""
+    with open(os.path.join(job, "job.yaml"), "w") as handle:
+        handle.write("input_paths:\n"
+                     "  - ['in/ref.v', 'in/ref.v.boxes']\n"
+                     f"  - ['{netlist}', 'in/ref.v.boxes']\n"
+                     f"verilog_design1_top: '{module}'\n"
+                     f"verilog_design2_top: '{module}'\n"
+                     f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
+                     "mode: reset\n"
+                     "reset: {rst_ni: 0}\n"
+                     "reset_cycles: 2\n"
+                     "golden_x: free\n"
+                     "coarse_cells: true\n"
+                     "clock: ['clk_i']\n"
+                     f"hints: ['{hints}']\n"
+                     f"budget_wall_s: {wall_s}\n"
+                     "report_json: report.json\n"
+                     "trace_vcd: difference.vcd\n")
+
+
+def prove(job):
+    """eqcheck on the job file of write_job, in its own folder; the exit code."""
+    boxes = os.path.join(job, "in", "ref.v.boxes")
+    if not os.path.exists(boxes):
+        open(boxes, "w").close()
+    return run(["eqcheck", "--config", "job.yaml"], os.path.join(job, "eqcheck.log"), job)
 
 
 def mutant_row(table, ident):
@@ -144,29 +174,9 @@ def main():
               f"{' '.join(params)} (synthesis of the mutant and of the unchanged module)")
         return 0 if same else 1
 
-    with open(os.path.join(job, "job.yaml"), "w") as handle:
-        handle.write("input_paths:\n"
-                     "  - ['in/ref.v', 'in/ref.v.boxes']\n"
-                     "  - ['in/net.v', 'in/ref.v.boxes']\n"
-                     f"verilog_design1_top: '{module}'\n"
-                     f"verilog_design2_top: '{module}'\n"
-                     f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
-                     "mode: reset\n"
-                     "reset: {rst_ni: 0}\n"
-                     "reset_cycles: 2\n"
-                     "golden_x: free\n"
-                     "coarse_cells: true\n"
-                     "clock: ['clk_i']\n"
-                     "hints: ['in/net_st']\n"
-                     f"budget_wall_s: {MUTANT_WALL_S}\n"
-                     "report_json: report.json\n"
-                     "trace_vcd: difference.vcd\n")
-    if not os.path.exists(os.path.join(inputs, "ref.v.boxes")):
-        open(os.path.join(inputs, "ref.v.boxes"), "w").close()
-    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(job, "eqcheck.log"), job)
-
-    verdicts = {0: "EQUIVALENT", 1: "DIFFERENT"}
-    print(f"{verdicts.get(code, 'NO ANSWER')}: {ident} {module} {' '.join(params)} "
+    write_job(job, module, "in/net.v", "in/net_st", libs, MUTANT_WALL_S)
+    code = prove(job)
+    print(f"{VERDICTS.get(code, 'NO ANSWER')}: {ident} {module} {' '.join(params)} "
           f"(exit {code}, eqcheck.log in {label})")
     return 0 if code == 0 else 1
 

@@ -1,0 +1,56 @@
+#!/usr/bin/env python3
+"""Proves the routed netlist of one unit equal to its RTL with eqcheck.
+
+usage: tools/equiv_layout.py UNIT NETLIST STAGES WORK
+
+Run from the top of the tree. WORK gets a reference of the unit's RTL (gatesyn ref, with the
+RAM macros as boxes), a copy of the routed NETLIST and the synthesis STAGES as hints below
+in/, and the job file. The last line is "EQUIVALENT", "DIFFERENT" or "NO ANSWER" with the
+reason, and only the first exits 0.
+"""
+import os
+import shutil
+import sys
+
+from equiv_mutant import VERDICTS, library_files, prove, run, write_job
+
+LAYOUT_WALL_S = 3600
+
+
+def main():
+    if len(sys.argv) != 5:
+        raise SystemExit(__doc__)
+    unit, netlist, stages, work = sys.argv[1:]
+    job = os.path.realpath(work)
+    inputs = os.path.join(job, "in")
+    shutil.rmtree(job, ignore_errors=True)
+    os.makedirs(inputs)
+
+    for path in (netlist, stages):
+        if not os.path.exists(path):
+            print(f"NO ANSWER: {unit}: {path} is missing")
+            return 2
+    shutil.copy(netlist, os.path.join(inputs, "routed.v"))
+    shutil.copytree(stages, os.path.join(inputs, "stages"))
+
+    # Reference of the RTL, macros as boxes compared at their pins
+    macros = sorted(os.path.join("rtl/macros", name) for name in os.listdir("rtl/macros"))
+    boxes = []
+    for macro in macros:
+        boxes += ["--blackbox", os.path.splitext(os.path.basename(macro))[0]]
+    command = ["gatesyn", "ref", "--top", unit] + boxes + \
+        ["--findings", os.path.join(inputs, "ref.findings"),
+         "-o", os.path.join(inputs, "ref.v")] + macros + ["-F", "rtl/alr_venc.f"]
+    if run(command, os.path.join(job, "ref.log"), os.getcwd()) != 0:
+        print(f"NO ANSWER: {unit}: the reference failed, see ref.log")
+        return 2
+
+    write_job(job, unit, "in/routed.v", "in/stages", library_files(), LAYOUT_WALL_S)
+    code = prove(job)
+    print(f"{VERDICTS.get(code, 'NO ANSWER')}: {unit} routed netlist against its RTL "
+          f"(exit {code}, eqcheck.log)")
+    return 0 if code == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
