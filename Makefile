@@ -278,3 +278,40 @@ synth:
 .PHONY: formal
 formal:
 	@JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
+
+# Layout of each unit on ASAP7 with the OpenROAD flow, outside CI: make pnr, or make
+# pnr-alr_ctl for one unit. Each unit is synthesized with its stages kept, laid out from
+# flow/config.mk on PNR_CORES cores, its routed netlist checked against its RTL, and its
+# reports read by flow/check_layout.py. Units run one after another.
+PNR_UNITS ?= alr_ctl alr_mrg alr_rc alr_ime alr_intra alr_cabac alr_fetch alr_lf alr_fme alr_tq alr_md
+PNR_CORES ?= 3
+PNR_DIR := $(abspath $(BUILD))/pnr
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/flow/config.mk WORK_HOME=$(PNR_DIR)/$(1)/flow PNR_ROOT=$(CURDIR) \
+  PNR_UNIT=$(1) PNR_NETLIST=$(PNR_DIR)/$(1)/synth/$(1).v OPENROAD_EXE=$(PNR_EXE) \
+  NUM_CORES=$(PNR_CORES)
+.PHONY: pnr $(addprefix pnr-,$(SYN_UNITS)) $(addprefix pnr-layout-,$(SYN_UNITS))
+.PHONY: $(addprefix pnr-equiv-,$(SYN_UNITS))
+
+pnr:
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
+	@python3 flow/check_layout.py $(PNR_DIR) $(PNR_UNITS)
+
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%:
+	-@$(MAKE) --no-print-directory pnr-layout-$*
+	-@$(MAKE) --no-print-directory pnr-equiv-$*
+	@python3 flow/check_layout.py $(PNR_DIR) $*
+
+# A layout starts from empty folders, so no report of an older run is read
+$(addprefix pnr-layout-,$(SYN_UNITS)): SYN_KEEP :=
+$(addprefix pnr-layout-,$(SYN_UNITS)): pnr-layout-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
+	$(call syn_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/synth/stages)
+	@test -s $(PNR_DIR)/$*/synth/$*.v
+	$(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+# The verdict line goes to equiv.txt for the check
+$(addprefix pnr-equiv-,$(SYN_UNITS)): pnr-equiv-%:
+	-@$(call equiv_layout,$*,$(PNR_DIR)/$*/flow/results/asap7/alr_venc/$*/6_final.v, \
+	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) | tee $(PNR_DIR)/$*/equiv.txt

@@ -1,0 +1,34 @@
+# One unit of the encoder on ASAP7, from its synthesized netlist: see the make target pnr-UNIT.
+# PNR_ROOT, PNR_UNIT and PNR_NETLIST come from the top-level Makefile.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = alr_venc
+export FLOW_VARIANT = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_ROOT)/syn/alr_layout.sdc
+
+# Slow and fast corners, with the RAM macros' own Liberty at both
+export CORNER = WC
+export CORNERS = WC BC
+
+PNR_MACROS := $(basename $(notdir $(wildcard $(PNR_ROOT)/rtl/macros/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired with a margin so that the fast corner keeps it after routing
+export HOLD_SLACK_MARGIN ?= 20
+
+# Figures of the finished layout for the sign-off check
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/flow/signoff.tcl

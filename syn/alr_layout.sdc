@@ -1,0 +1,18 @@
+# Layout constraints of one unit: one 400 MHz clock, times in ps as the ASAP7 libraries use
+set clock_period 2500
+set io_max 500
+set io_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Every port but the clock, reset included
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+
+# Inside the encoder each unit's rst_ni comes from the register of the reset synchronizer, so
+# its release is timed here like any data input. The flow buffers the reset net, which
+# synthesis leaves unbuffered and takes off timing (syn/alr_venc.sdc).
+set_input_delay -max $io_max -clock clk $inputs
+set_input_delay -min $io_min -clock clk $inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
