@@ -20,12 +20,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
+# Floorplan. The 2048x39 RAM of alr_rc is 167 um tall, more than the side of a core sized
+# by utilization, so that unit gets its size.
+ifeq ($(PNR_UNIT),alr_rc)
+  export DIE_AREA = 0 0 190 190
+  export CORE_AREA = 2 2 188 188
+else
+  export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 export MACRO_PLACE_HALO = 2 2
+
+# Pins on every track: alr_mrg has more ports than every second track of its edge holds
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold is repaired with a margin so that the fast corner keeps it after routing
 export HOLD_SLACK_MARGIN ?= 20
