@@ -282,7 +282,8 @@ formal:
 # Layout of each unit on ASAP7 with the OpenROAD flow, outside CI: make pnr, or make
 # pnr-alr_ctl for one unit. Each unit is synthesized with its stages kept, laid out from
 # flow/config.mk on PNR_CORES cores, its routed netlist checked against its RTL, and its
-# reports read by flow/check_layout.py. Units run one after another.
+# reports read by flow/check_layout.py. make pnr lays out every unit, one after another, before
+# the first equivalence check, which can take up to an hour for a large unit.
 PNR_UNITS ?= alr_ctl alr_mrg alr_rc alr_ime alr_intra alr_cabac alr_fetch alr_lf alr_fme alr_tq alr_md
 PNR_CORES ?= 3
 PNR_DIR := $(abspath $(BUILD))/pnr
@@ -294,7 +295,8 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 .PHONY: $(addprefix pnr-equiv-,$(SYN_UNITS))
 
 pnr:
-	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-layout-$$unit; done
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-equiv-$$unit; done
 	@python3 flow/check_layout.py $(PNR_DIR) $(PNR_UNITS)
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
@@ -304,6 +306,7 @@ $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
 
 # A layout starts from empty folders, so no report of an older run is read
 $(addprefix pnr-layout-,$(SYN_UNITS)): SYN_KEEP :=
+$(addprefix pnr-layout-,$(SYN_UNITS)): JOBS = $(PNR_CORES)
 $(addprefix pnr-layout-,$(SYN_UNITS)): pnr-layout-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
 	$(call syn_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/synth/stages)
@@ -315,3 +318,4 @@ $(addprefix pnr-layout-,$(SYN_UNITS)): pnr-layout-%:
 $(addprefix pnr-equiv-,$(SYN_UNITS)): pnr-equiv-%:
 	-@$(call equiv_layout,$*,$(PNR_DIR)/$*/flow/results/asap7/alr_venc/$*/6_final.v, \
 	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) | tee $(PNR_DIR)/$*/equiv.txt
+
