@@ -37,7 +37,7 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold is repaired with a margin so that the fast corner keeps it after routing
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
 
 # Figures of the finished layout for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/flow/signoff.tcl
