@@ -40,3 +40,8 @@ PNR_EXE = $(shell command -v $(PNR_BIN))
 
 # $(call equiv_layout,UNIT,ROUTED_NETLIST,STAGES_DIR,WORK_DIR): routed netlist against the RTL
 equiv_layout = python3 tools/equiv_layout.py $(1) $(2) $(3) $(4)
+
+# Gate-level runs: the kit's cell models with their timing paths and checks off, since the
+# netlist is simulated without delays
+GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+SIM_GATE_OPTIONS = -nospecify --threads $(JOBS)
