@@ -319,3 +319,40 @@ $(addprefix pnr-equiv-,$(SYN_UNITS)): pnr-equiv-%:
 	-@$(call equiv_layout,$*,$(PNR_DIR)/$*/flow/results/asap7/alr_venc/$*/6_final.v, \
 	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) | tee $(PNR_DIR)/$*/equiv.txt
 
+# Gate-level runs of the netlist of make synth (SYN_TOP=alr_venc), outside CI. gate-reset
+# starts the whole netlist from unknown values and checks its handshake and interrupt outputs
+# after reset. gate-top runs GATE_TEST with the netlists of the eleven units under the RTL
+# of the top level, whose nets the testbench's trace probe reads.
+GATE_NETLIST ?= $(BUILD)/synth/alr_venc.v
+GATE_TEST ?= bins_noise_p010_64x64
+GATE_DIR := $(abspath $(BUILD))/gate
+.PHONY: gate-reset gate-top gate-netlist
+
+gate-netlist:
+	@test -s $(GATE_NETLIST) || { echo "FAIL: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@awk '/^module alr_venc\(/ { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' \
+	  $(GATE_NETLIST) > $(GATE_DIR)/units.v
+	@grep -q "^module alr_cabac(" $(GATE_DIR)/units.v
+	@printf '%s\n' $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
+	  $(CURDIR)/rtl/pkg/alr_pkg.sv $(abspath $(GATE_NETLIST)) $(CURDIR)/dv/gate/tb_reset.sv \
+	  > $(GATE_DIR)/reset.f
+	@printf '%s\n' $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
+	  +incdir+$(CURDIR)/rtl/common $(CURDIR)/rtl/pkg/alr_pkg.sv $(CURDIR)/rtl/common/alr_rst_sync.sv \
+	  $(CURDIR)/rtl/top/alr_venc.sv $(GATE_DIR)/units.v \
+	  $(addprefix $(CURDIR)/dv/tb/,$(filter %.sv,$(shell cat dv/tb/tb.f))) +incdir+$(CURDIR)/dv/tb \
+	  > $(GATE_DIR)/top.f
+
+gate-reset: gate-netlist
+	@mkdir -p $(GATE_DIR)/reset
+	@if $(call sim_run,$(GATE_DIR)/reset.f,tb_reset,$(SEED),$(GATE_DIR)/reset) \
+	    > $(GATE_DIR)/reset/run.log 2>&1 && grep -q "TEST PASSED" $(GATE_DIR)/reset/run.log; \
+	  then echo "PASS gate-reset"; \
+	  else tail -20 $(GATE_DIR)/reset/run.log; echo "FAIL gate-reset"; exit 1; fi
+
+gate-top: gate-netlist
+	@mkdir -p $(GATE_DIR)/top
+	@if TB_FILELIST=$(GATE_DIR)/top.f TOP_SIM=simulator \
+	    bash dv/run_top.sh $(GATE_TEST) $(GATE_DIR)/top/$(GATE_TEST) > $(GATE_DIR)/top/run.log 2>&1; \
+	  then echo "PASS gate-top $(GATE_TEST)"; \
+	  else tail -20 $(GATE_DIR)/top/run.log; echo "FAIL gate-top $(GATE_TEST)"; exit 1; fi

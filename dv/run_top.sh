@@ -131,13 +131,14 @@ run_verilator() {
   finish_run $? "$outdir"
 }
 
-# The event simulator's command comes from the tool include
+# The event simulator's command comes from the tool include. TB_FILELIST replaces the
+# testbench's file list, for the gate-level run of make gate-top.
 run_simulator() {
   local dir=$1 command
   mkdir -p "$dir"
   rm -f "$dir"/rtl.*
   command=$(make -s --no-print-directory -C "$root" -f - sim-command \
-    FILELIST="$root/dv/tb/tb.f" SEED="$seed" DIR="$dir" <<'EOF'
+    FILELIST="${TB_FILELIST:-$root/dv/tb/tb.f}" SEED="$seed" DIR="$dir" <<'EOF'
 include tools/tools.mk
 sim-command:
 	@echo '$(call sim_run,$(FILELIST),tb_top,$(SEED),$(DIR))'
