@@ -45,10 +45,9 @@ def main():
         print(f"NO ANSWER: {unit}: the reference failed, see ref.log")
         return 2
 
-    # The boxes stand for the macros on both sides, so their Liberty stays out
-    names = tuple(f"{os.path.basename(box)[:-3]}." for box in macros)
-    libs = [lib for lib in library_files() if not os.path.basename(lib).startswith(names)]
-    write_job(job, unit, "in/routed.v", "in/stages", libs, LAYOUT_WALL_S)
+    # The macros are cells of their Liberty files on both sides and in the stages, which do
+    # not read the reference's box file
+    write_job(job, unit, "in/routed.v", "in/stages", library_files(), LAYOUT_WALL_S, boxes=False)
     code = prove(job)
     print(f"{VERDICTS.get(code, 'NO ANSWER')}: {unit} routed netlist against its RTL "
           f"(exit {code}, eqcheck.log)")

@@ -42,12 +42,14 @@ def dont_use():
     return out.stdout.split()
 
 
-def write_job(job, module, netlist, hints, libs, wall_s):
-    """Job of a check from reset against the reference in/ref.v, netlist and hints below job."""
+def write_job(job, module, netlist, hints, libs, wall_s, boxes=True):
+    """Job of a check from reset against the reference in/ref.v, netlist and hints below job.
+    Without boxes the black boxes of the reference are cells of the Liberty files."""
+    box_file = ", 'in/ref.v.boxes'" if boxes else ""
     with open(os.path.join(job, "job.yaml"), "w") as handle:
         handle.write("input_paths:\n"
-                     "  - ['in/ref.v', 'in/ref.v.boxes']\n"
-                     f"  - ['{netlist}', 'in/ref.v.boxes']\n"
+                     f"  - ['in/ref.v'{box_file}]\n"
+                     f"  - ['{netlist}'{box_file}]\n"
                      f"verilog_design1_top: '{module}'\n"
                      f"verilog_design2_top: '{module}'\n"
                      f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
