@@ -8,8 +8,8 @@ module tb_reset;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned CheckCycles = 64;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                 clk = 1'b0;
+  logic                 rst_n = 1'b0;
 
   // Outputs of the register port, the memory port and the stream
   logic                 axil_awready;
@@ -121,14 +121,32 @@ module tb_reset;
   // Handshake and interrupt outputs, by name for the messages
   logic [11:0] control;
   assign control = {
-    axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid,
-    axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready,
-    axis_tvalid, irq
+    axil_awready,
+    axil_wready,
+    axil_bvalid,
+    axil_arready,
+    axil_rvalid,
+    axi_awvalid,
+    axi_wvalid,
+    axi_bready,
+    axi_arvalid,
+    axi_rready,
+    axis_tvalid,
+    irq
   };
   localparam string Names[12] = '{
-      "s_axil_awready_o", "s_axil_wready_o", "s_axil_bvalid_o", "s_axil_arready_o",
-      "s_axil_rvalid_o", "m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_bready_o",
-      "m_axi_arvalid_o", "m_axi_rready_o", "m_axis_tvalid_o", "irq_o"
+      "s_axil_awready_o",
+      "s_axil_wready_o",
+      "s_axil_bvalid_o",
+      "s_axil_arready_o",
+      "s_axil_rvalid_o",
+      "m_axi_awvalid_o",
+      "m_axi_wvalid_o",
+      "m_axi_bready_o",
+      "m_axi_arvalid_o",
+      "m_axi_rready_o",
+      "m_axis_tvalid_o",
+      "irq_o"
   };
 
   int errors = 0;
