@@ -118,9 +118,8 @@ Features not built yet
 - In P pictures, intra is evaluated as 2N×2N only.
 - A CTU whose CUs are all forced by the frame-bit guard is coded with the
   split that S1 chose, not as one 32×32 skip CU.
-- ``make pnr`` (place and route at both corners, equivalence of the routed
-  netlist, the gate-level test) is not written, so no corner has been timed
-  after layout and hold is not checked.
+- Not every unit has been through ``make pnr`` yet, and the gate-level runs
+  are incomplete (see Layout and gate-level runs below).
 - Line and branch coverage and ``make formal`` are not part of ``make ci``
   yet, because not every unit is feature complete.
 
@@ -284,6 +283,56 @@ Area
 - alr_md's level FIFO (alr_md_tu), strip queue (alr_md_coef), candidate
   strips (alr_md_icand) and search results (alr_md_sres) are flop arrays
   over 4,096 bits, each read in the cycle it is needed.
+
+Layout and gate-level runs
+--------------------------
+
+- ``make pnr`` has run on alr_ctl, alr_mrg, alr_rc and alr_cabac, whose
+  layouts meet every check of ``flow/check_layout.py`` (README, Place and
+  route), apart from the equivalence check below. alr_ime has no finished
+  layout with the current constraints (see below), and alr_intra, alr_fetch,
+  alr_lf, alr_fme, alr_tq and alr_md have not been laid out. The shared
+  machine ran at a load of about 60 on 8 cores during these runs, and the
+  first layout of alr_ime took about 15 minutes after its synthesis, the third over 30.
+- The routed netlists of alr_rc and alr_cabac are not yet proved equal to
+  their RTL, so neither unit passes ``make pnr``. The check of alr_rc used
+  its whole budget of an hour and ended with no answer. The checker reports
+  that it found no relation between the registers and that the proof may
+  hold if registers that the reset leaves unset are allowed to power up as
+  any value chosen after the reset, which the job does not allow. alr_ctl
+  and alr_mrg, whose proofs passed within a minute, hold no such registers
+  on their paths to the outputs. The check of alr_cabac had no answer after
+  50 of its 60 minutes when this was written.
+- alr_ime misses hold. Its best layout, the first, with the port delays
+  counted from the ideal clock edge and a minimum input delay of 50 ps, has
+  199,350 cells, setup slack of 503 ps (WC) and 1,298 ps (BC), and hold slack
+  of 41 ps (WC) and −4.2 ps (BC), every net routed, after the flow had added
+  34,056 hold buffers and reached its buffer limit. Its equivalence check was
+  stopped. The second, with a minimum input delay of 200 ps, still needed
+  28,311 hold buffers at the clock tree step and was stopped there. The third,
+  with the port delays counted from the clock at a register of the unit,
+  still found 25,825 endpoints under the 10 ps hold margin at the clock tree
+  step (worst −37 ps, most within a few ps), so most of them are paths from
+  register to register, such as the shifts of the search array, and not
+  ports. It had not finished when this was written. Mending it needs either
+  a delay cell in the shift paths or a hold repair allowed more buffers, and
+  was not tried.
+- The layout constraints count the port delays from the clock's arrival at
+  one register of the unit. This assumes that the clock tree of a
+  whole-design layout reaches every unit with the same insertion delay, which
+  must be checked when the units are put together.
+- ``make gate-reset`` and ``make gate-top`` have not been run on the
+  netlist. Both take the whole-design netlist of ``make synth``, and that
+  synthesis, started beside the layouts on the loaded machine, had not
+  finished after 2 hours 30 minutes (the README gives 14 to 30 minutes on a
+  quieter machine). The reset testbench was run once with the RTL in place of
+  the netlist, to check the testbench itself, and passed. That run says
+  nothing about the netlist.
+- ``make gate-top`` runs the netlists of the eleven units under the RTL of
+  the top level, because the testbench's trace probe reads nets of the top
+  level that the netlist does not keep. The top level's own 463 cells (the
+  reset synchronizer and the glue between units) are therefore run as RTL
+  there, and only ``make gate-reset`` runs them as gates.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------

@@ -73,8 +73,8 @@ the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
 tests fail today, and what is not built yet (the speculative 4×4 intra loop,
-a shared reference fetch for the refinement, place and route), is in the
-Known issues document.
+a shared reference fetch for the refinement, the layout of six units), is in
+the Known issues document.
 
 ## Measured results
 
@@ -170,19 +170,78 @@ Other targets: `make test-unit-NAME` (or `make test-unit-NAME-verilator` and
 (full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
 random top-level test), `make test-motion` and `make test-rate` (the motion and
 rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
-`make model`, `make model-check`, `make formal`, and `make synth SYN_TOP=NAME`.
+`make model`, `make model-check`, `make formal`, `make synth SYN_TOP=NAME`, and the
+layout and gate-level targets of the next section.
 
 The simulator, synthesis, router and equivalence checker are named only in `tools/`, whose README gives their
 versions and the step each one runs.
 
-## Layout
+## Place and route
+
+The whole design is about 2.3 million cells, far more than one layout run
+takes, so `make pnr` lays out each of the eleven units as its own block, with
+its RAM macros, on ASAP7. It runs outside CI, one unit after another on
+three cores (`PNR_CORES`). For each unit it synthesizes the unit alone (as
+`make synth SYN_TOP=NAME` does), runs the OpenROAD flow on that netlist from
+`flow/config.mk` with the constraints of `syn/alr_layout.sdc`, proves the
+routed netlist equal to the unit's RTL, and reads the reports with
+`flow/check_layout.py`. `make pnr-NAME` does the same for one unit, and
+`PNR_UNITS` chooses the units of `make pnr`. Every unit is laid out whole,
+with the parameters it has in the encoder.
+
+A unit passes when every net is routed, the router reports no DRC violation,
+no slew or capacitance limit is broken, setup and hold slack are zero or
+more at the slow corner (WC: SS, 0.63 V, 100 °C) and at the fast corner (BC:
+FF, 0.77 V, 25 °C), and the equivalence check proves the routed netlist
+equal to the RTL. A missing report, a line the script does not know or a
+missing figure fails the unit as well.
+
+The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
+uncertainty. Every other input, the reset included, has a maximum delay of
+500 ps and a minimum of 50 ps, and every output the same. The reset is timed
+because inside the encoder it comes from the register of the reset
+synchronizer. The ports face registers of other units that sit on the same
+balanced clock tree, so their delays count from the clock's arrival at one
+register of the unit (`-reference_pin`), not from the ideal edge at the
+clock port. There is no timing exception. The core is square at 40%
+utilization, except for alr_rc, whose 2048x39 RAM is 167 µm tall and gets a
+190 µm die. The flow repairs hold with a margin of 10 ps.
+
+The table gives each unit's figures from its own `make pnr-NAME` run, with
+the layout constraints and flow settings described above. Cells count every
+standard cell but fillers and taps, so they include the flow's buffers, hold
+buffers and clock tree. Area is that of those cells and the macros in µm².
+Slack is in ps. DRC counts the router's violations after the last
+iteration.
+
+| Unit | Run | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed netlist equal to RTL | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| alr_ctl | whole | 10,652 | 0 | 1,503 | 170 | 26 | 1,075 | 8.7 | 0 | yes | pass (`make pnr-alr_ctl`) |
+| alr_mrg | whole | 3,964 | 0 | 488 | 154 | 24 | 1,069 | 9.9 | 0 | yes | pass (`make pnr-alr_mrg`) |
+| alr_rc | whole | 24,717 | 1 | 6,612 | 73 | 37 | 1,026 | 7.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
+| alr_cabac | whole | 38,597 | 0 | 5,073 | 220 | 34 | 1,096 | 8.5 | 0 | no answer yet | fails on the equivalence check (`make pnr-alr_cabac`) |
+| alr_ime | whole, first attempt with the port delays from the ideal edge | 199,350 | 0 | 26,359 | 503 | 41 | 1,298 | −4.2 | not kept | not run | misses hold (Known issues) |
+| alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
+
+Two gate-level targets run the netlist of the whole design from `make synth`
+in the event simulator. `make gate-reset` starts it from unknown values with
+idle inputs, releases the reset and checks that every handshake output and
+the interrupt are known in the 64 cycles after the synchronizer lets go.
+`make gate-top` runs one top-level test (`GATE_TEST`, by default
+bins_noise_p010_64x64, an I and a P picture) with the model, stream and
+decode checks of `make test-top-NAME`, on the netlists of the eleven units
+under the RTL of the top level, whose nets the testbench's trace probe
+reads. Neither has run on the netlist yet (Known issues).
+
+## Repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, one folder per unit, with `alr_venc.f` as the file list |
 | `dv/` | Testbenches, the C reference model, top-level tests and mutants |
 | `doc/` | Specification in reStructuredText, starting with the Interface specification |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints of synthesis and layout |
+| `flow/` | Layout configuration, its sign-off hook and the script that reads the reports |
 | `formal/` | Proof harnesses |
 | `sw/` | Register header |
 | `tools/` | Tool-specific make include and notes |
