@@ -299,10 +299,9 @@ Layout and gate-level runs
   its whole budget of an hour and ended with no answer. The checker reports
   that it found no relation between the registers and that the proof may
   hold if registers that the reset leaves unset are allowed to power up as
-  any value chosen after the reset, which the job does not allow. alr_ctl
-  and alr_mrg, whose proofs passed within a minute, hold no such registers
-  on their paths to the outputs. The check of alr_cabac had no answer after
-  50 of its 60 minutes when this was written.
+  any value chosen after the reset, which the job does not allow. The proofs
+  of alr_ctl and alr_mrg passed within a minute each. The check of alr_cabac
+  had no answer after 50 of its 60 minutes when this was written.
 - alr_ime misses hold. Its best layout, the first, with the port delays
   counted from the ideal clock edge and a minimum input delay of 50 ps, has
   199,350 cells, setup slack of 503 ps (WC) and 1,298 ps (BC), and hold slack
