@@ -289,8 +289,9 @@ Layout and gate-level runs
 
 - ``make pnr`` has run on alr_ctl, alr_mrg, alr_rc and alr_cabac, whose
   layouts meet every check of ``flow/check_layout.py`` (README, Place and
-  route), apart from the equivalence check below. alr_ime has no finished
-  layout with the current constraints (see below), and alr_intra, alr_fetch,
+  route), apart from the equivalence check below. alr_ime meets every check
+  but its equivalence check, which had not finished when this was written,
+  and alr_intra, alr_fetch,
   alr_lf, alr_fme, alr_tq and alr_md have not been laid out. The shared
   machine ran at a load of about 60 on 8 cores during these runs, and the
   first layout of alr_ime took about 15 minutes after its synthesis, the third over 30.
@@ -302,20 +303,16 @@ Layout and gate-level runs
   any value chosen after the reset, which the job does not allow. The proofs
   of alr_ctl and alr_mrg passed within a minute each. The check of alr_cabac
   had no answer after 50 of its 60 minutes when this was written.
-- alr_ime misses hold. Its best layout, the first, with the port delays
-  counted from the ideal clock edge and a minimum input delay of 50 ps, has
-  199,350 cells, setup slack of 503 ps (WC) and 1,298 ps (BC), and hold slack
-  of 41 ps (WC) and −4.2 ps (BC), every net routed, after the flow had added
-  34,056 hold buffers and reached its buffer limit. Its equivalence check was
-  stopped. The second, with a minimum input delay of 200 ps, still needed
-  28,311 hold buffers at the clock tree step and was stopped there. The third,
-  with the port delays counted from the clock at a register of the unit,
-  still found 25,825 endpoints under the 10 ps hold margin at the clock tree
-  step (worst −37 ps, most within a few ps), so most of them are paths from
-  register to register, such as the shifts of the search array, and not
-  ports. It had not finished when this was written. Mending it needs either
-  a delay cell in the shift paths or a hold repair allowed more buffers, and
-  was not tried.
+- alr_ime needs 28,310 hold buffers, the most the flow's hold repair adds,
+  and its layout meets hold by only 5.9 ps at the fast corner
+  (``make pnr-alr_ime``). With the port delays counted from the clock at a
+  register of the unit, 25,825 endpoints were still under the 10 ps hold
+  margin at the clock tree step (worst −37 ps, most within a few ps), so most
+  are paths from register to register, such as the shifts of the search
+  array, and not ports. The first of three attempts, with the port delays
+  counted from the ideal clock edge, missed hold by 4.2 ps at the fast
+  corner after 34,056 hold buffers. A layout with fewer hold buffers needs a
+  delay cell in the shift paths, which was not tried.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
