@@ -290,11 +290,11 @@ Layout and gate-level runs
 - ``make pnr`` has run on alr_ctl, alr_mrg, alr_rc and alr_cabac, whose
   layouts meet every check of ``flow/check_layout.py`` (README, Place and
   route), apart from the equivalence check below. alr_ime meets every check
-  but its equivalence check, which had not finished when this was written,
-  and alr_intra, alr_fetch,
-  alr_lf, alr_fme, alr_tq and alr_md have not been laid out. The shared
-  machine ran at a load of about 60 on 8 cores during these runs, and the
-  first layout of alr_ime took about 15 minutes after its synthesis, the third over 30.
+  but its equivalence check, which had not finished when this was written.
+  alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq and alr_md have not been
+  laid out. The shared machine ran at a load of about 60 on 8 cores during
+  these runs, and the first layout of alr_ime took about 15 minutes after its
+  synthesis, the third about 45.
 - The routed netlists of alr_rc and alr_cabac are not yet proved equal to
   their RTL, so neither unit passes ``make pnr``. The check of alr_rc used
   its whole budget of an hour and ended with no answer. The checker reports
@@ -308,11 +308,10 @@ Layout and gate-level runs
   (``make pnr-alr_ime``). With the port delays counted from the clock at a
   register of the unit, 25,825 endpoints were still under the 10 ps hold
   margin at the clock tree step (worst −37 ps, most within a few ps), so most
-  are paths from register to register, such as the shifts of the search
-  array, and not ports. The first of three attempts, with the port delays
-  counted from the ideal clock edge, missed hold by 4.2 ps at the fast
-  corner after 34,056 hold buffers. A layout with fewer hold buffers needs a
-  delay cell in the shift paths, which was not tried.
+  of them are paths from register to register, not from ports. Which
+  registers these are was not analysed. The first of three attempts, with
+  the port delays counted from the ideal clock edge, missed hold by 4.2 ps
+  at the fast corner after 34,056 hold buffers.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
