@@ -296,13 +296,12 @@ Layout and gate-level runs
   these runs, and the first layout of alr_ime took about 15 minutes after its
   synthesis, the third about 45.
 - The routed netlists of alr_rc and alr_cabac are not yet proved equal to
-  their RTL, so neither unit passes ``make pnr``. The check of alr_rc used
-  its whole budget of an hour and ended with no answer. The checker reports
-  that it found no relation between the registers and that the proof may
-  hold if registers that the reset leaves unset are allowed to power up as
-  any value chosen after the reset, which the job does not allow. The proofs
-  of alr_ctl and alr_mrg passed within a minute each. The check of alr_cabac
-  had no answer after 50 of its 60 minutes when this was written.
+  their RTL, so neither unit passes ``make pnr``. Both checks used their
+  whole budget of an hour and ended with no answer. For both the checker
+  reports that it found no relation between the registers and that the
+  proof may hold if registers that the reset leaves unset are allowed to
+  power up as any value chosen after the reset, which the job does not
+  allow. The proofs of alr_ctl and alr_mrg passed within a minute each.
 - alr_ime needs 28,310 hold buffers, the most the flow's hold repair adds,
   and its layout meets hold by only 5.9 ps at the fast corner
   (``make pnr-alr_ime``). With the port delays counted from the clock at a
