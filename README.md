@@ -231,7 +231,10 @@ the interrupt are known in the 64 cycles after the synchronizer lets go.
 bins_noise_p010_64x64, an I and a P picture) with the model, stream and
 decode checks of `make test-top-NAME`, on the netlists of the eleven units
 under the RTL of the top level, whose nets the testbench's trace probe
-reads. Neither has run on the netlist yet (Known issues).
+reads. `make gate-reset` passes on the netlist of the whole design (2,382,182
+cells, 340,154 registers, missing the clock by 12 ps by synthesis's own
+estimate, on a path inside alr_tq's 4-point forward transform). `make gate-top`
+has not run yet (Known issues).
 
 ## Repository
 
