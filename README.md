@@ -233,7 +233,7 @@ decode checks of `make test-top-NAME`, on the netlists of the eleven units
 under the RTL of the top level, whose nets the testbench's trace probe
 reads. `make gate-reset` passes on the netlist of the whole design (2,382,182
 cells, 340,154 registers, missing the clock by 12 ps by synthesis's own
-estimate, on a path inside alr_tq's 4-point forward transform). `make gate-top`
+estimate, on a path inside alr_tq from `u_fwd_tr4.meta_q` to `u_fwd_tr4.second_q`). `make gate-top`
 has not run yet (Known issues).
 
 ## Repository
