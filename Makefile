@@ -328,3 +328,81 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 formal-list:
 	@mkdir -p $(BUILD)
 	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "FAIL formal-list" >> $(BUILD)/results.txt; fi
+
+# Layout of each unit on ASAP7 with the OpenROAD flow, outside CI: make pnr, or make
+# pnr-alr_ctl for one unit. Each unit is synthesized with its stages kept, laid out from
+# flow/config.mk on PNR_CORES cores, its routed netlist checked against its RTL, and its
+# reports read by flow/check_layout.py. make pnr lays out every unit, one after another, before
+# the first equivalence check, which can take up to an hour for a large unit.
+PNR_UNITS ?= alr_ctl alr_mrg alr_rc alr_ime alr_intra alr_cabac alr_fetch alr_lf alr_fme alr_tq alr_md
+PNR_CORES ?= 3
+PNR_DIR := $(abspath $(BUILD))/pnr
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/flow/config.mk WORK_HOME=$(PNR_DIR)/$(1)/flow PNR_ROOT=$(CURDIR) \
+  PNR_UNIT=$(1) PNR_NETLIST=$(PNR_DIR)/$(1)/synth/$(1).v OPENROAD_EXE=$(PNR_EXE) \
+  NUM_CORES=$(PNR_CORES)
+.PHONY: pnr $(addprefix pnr-,$(SYN_UNITS)) $(addprefix pnr-layout-,$(SYN_UNITS))
+.PHONY: $(addprefix pnr-equiv-,$(SYN_UNITS))
+
+pnr:
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-layout-$$unit; done
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-equiv-$$unit; done
+	@python3 flow/check_layout.py $(PNR_DIR) $(PNR_UNITS)
+
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%:
+	-@$(MAKE) --no-print-directory pnr-layout-$*
+	-@$(MAKE) --no-print-directory pnr-equiv-$*
+	@python3 flow/check_layout.py $(PNR_DIR) $*
+
+# A layout starts from empty folders, so no report of an older run is read
+$(addprefix pnr-layout-,$(SYN_UNITS)): SYN_KEEP :=
+$(addprefix pnr-layout-,$(SYN_UNITS)): JOBS = $(PNR_CORES)
+$(addprefix pnr-layout-,$(SYN_UNITS)): pnr-layout-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
+	$(call syn_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/synth/stages)
+	@test -s $(PNR_DIR)/$*/synth/$*.v
+	$(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+# The verdict line goes to equiv.txt for the check
+$(addprefix pnr-equiv-,$(SYN_UNITS)): pnr-equiv-%:
+	-@$(call equiv_layout,$*,$(PNR_DIR)/$*/flow/results/asap7/alr_venc/$*/6_final.v, \
+	  $(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) | tee $(PNR_DIR)/$*/equiv.txt
+
+# Gate-level runs of the netlist of make synth (SYN_TOP=alr_venc), outside CI. gate-reset
+# starts the whole netlist from unknown values and checks its handshake and interrupt outputs
+# after reset. gate-top runs GATE_TEST with the netlists of the eleven units under the RTL
+# of the top level, whose nets the testbench's trace probe reads.
+GATE_NETLIST ?= $(BUILD)/synth/alr_venc.v
+GATE_TEST ?= bins_noise_p010_64x64
+GATE_DIR := $(abspath $(BUILD))/gate
+.PHONY: gate-reset gate-top gate-netlist
+
+gate-netlist:
+	@test -s $(GATE_NETLIST) || { echo "FAIL: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@awk '/^module alr_venc\(/ { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' \
+	  $(GATE_NETLIST) > $(GATE_DIR)/units.v
+	@grep -q "^module alr_cabac(" $(GATE_DIR)/units.v
+	@printf '%s\n' $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
+	  $(CURDIR)/rtl/pkg/alr_pkg.sv $(abspath $(GATE_NETLIST)) $(CURDIR)/dv/gate/tb_reset.sv \
+	  > $(GATE_DIR)/reset.f
+	@printf '%s\n' $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
+	  +incdir+$(CURDIR)/rtl/common $(CURDIR)/rtl/pkg/alr_pkg.sv $(CURDIR)/rtl/common/alr_rst_sync.sv \
+	  $(CURDIR)/rtl/top/alr_venc.sv $(GATE_DIR)/units.v \
+	  $(addprefix $(CURDIR)/dv/tb/,$(filter %.sv,$(shell cat dv/tb/tb.f))) +incdir+$(CURDIR)/dv/tb \
+	  > $(GATE_DIR)/top.f
+
+gate-reset: gate-netlist
+	@mkdir -p $(GATE_DIR)/reset
+	@if $(call sim_run,$(GATE_DIR)/reset.f,tb_reset,$(SEED),$(GATE_DIR)/reset) \
+	    > $(GATE_DIR)/reset/run.log 2>&1 && grep -q "TEST PASSED" $(GATE_DIR)/reset/run.log; \
+	  then echo "PASS gate-reset"; \
+	  else tail -20 $(GATE_DIR)/reset/run.log; echo "FAIL gate-reset"; exit 1; fi
+
+gate-top: gate-netlist
+	@mkdir -p $(GATE_DIR)/top
+	@if TB_FILELIST=$(GATE_DIR)/top.f TOP_SIM=simulator \
+	    bash dv/run_top.sh $(GATE_TEST) $(GATE_DIR)/top/$(GATE_TEST) > $(GATE_DIR)/top/run.log 2>&1; \
+	  then echo "PASS gate-top $(GATE_TEST)"; \
+	  else tail -20 $(GATE_DIR)/top/run.log; echo "FAIL gate-top $(GATE_TEST)"; exit 1; fi

@@ -151,9 +151,8 @@ Features not built yet
 - In P pictures, intra is evaluated as 2N×2N only.
 - A CTU whose CUs are all forced by the frame-bit guard is coded with the
   split that S1 chose, not as one 32×32 skip CU.
-- ``make pnr`` (place and route at both corners, equivalence of the routed
-  netlist, the gate-level test) is not written, so no corner has been timed
-  after layout and hold is not checked.
+- Not every unit has been through ``make pnr`` yet, and the gate-level runs
+  are incomplete (see Layout and gate-level runs below).
 
 Targets and budgets
 -------------------
@@ -390,6 +389,48 @@ Area
   (alr_md_icand, 5,120 bits) and search results (alr_md_sres, 9,558 bits)
   are flop arrays over 4,096 bits, for the reasons in the Architecture
   document. The syntax banks and the level FIFO are in register files.
+
+Layout and gate-level runs
+--------------------------
+
+- ``make pnr`` has run on alr_ctl, alr_mrg, alr_rc and alr_cabac, whose
+  layouts meet every check of ``flow/check_layout.py`` (README, Place and
+  route), apart from the equivalence check below. alr_ime meets every check
+  but its equivalence check, which had not finished when this was written.
+  alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq and alr_md have not been
+  laid out. The shared machine ran at a load of about 60 on 8 cores during
+  these runs, and the first layout of alr_ime took about 15 minutes after its
+  synthesis, the third about 45.
+- The routed netlists of alr_rc and alr_cabac are not yet proved equal to
+  their RTL, so neither unit passes ``make pnr``. Both checks used their
+  whole budget of an hour and ended with no answer. For both the checker
+  reports that it found no relation between the registers and that the
+  proof may hold if registers that the reset leaves unset are allowed to
+  power up as any value chosen after the reset, which the job does not
+  allow. The proofs of alr_ctl and alr_mrg passed within a minute each.
+- alr_ime needs 28,310 hold buffers, the most the flow's hold repair adds,
+  and its layout meets hold by only 5.9 ps at the fast corner
+  (``make pnr-alr_ime``). With the port delays counted from the clock at a
+  register of the unit, 25,825 endpoints were still under the 10 ps hold
+  margin at the clock tree step (worst −37 ps, most within a few ps), so most
+  of them are paths from register to register, not from ports. Which
+  registers these are was not analysed. The first of three attempts, with
+  the port delays counted from the ideal clock edge, missed hold by 4.2 ps
+  at the fast corner after 34,056 hold buffers.
+- The layout constraints count the port delays from the clock's arrival at
+  one register of the unit. This assumes that the clock tree of a
+  whole-design layout reaches every unit with the same insertion delay, which
+  must be checked when the units are put together.
+- ``make gate-top`` has not been run. It takes the whole-design netlist of
+  ``make synth``, and that synthesis, started beside the layouts on the
+  loaded machine, took 2 hours 20 minutes (the README gives 14 to 30 minutes
+  on a quieter machine), which left time only for ``make gate-reset``, which
+  passes.
+- ``make gate-top`` runs the netlists of the eleven units under the RTL of
+  the top level, because the testbench's trace probe reads nets of the top
+  level that the netlist does not keep. The top level's own 463 cells (the
+  reset synchronizer and the glue between units) are therefore run as RTL
+  there, and only ``make gate-reset`` runs them as gates.
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------
