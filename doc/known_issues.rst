@@ -248,32 +248,26 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design has not been timed since alr_tq's sum of squares was
-  split over two stages. The last complete run (``make synth``, README)
-  missed 2,500 ps at the slow corner by 150 ps by synthesis's own layout
-  estimate, from the squared errors of a beat (``u_stats_long.square_q``)
-  through the sum of eight 32-bit squares into ``group_q``, the path that
-  the split mends. Two runs on the current design did not finish while
-  another whole-design synthesis ran on the same machine. The operating
-  system stopped the first for lack of memory after 27 minutes, in its
-  mapping step, and the second was stopped by hand after 20 minutes, short
-  of memory again and too late to finish. Whether another path of the whole
-  design misses is therefore not known. Synthesized alone with 500 ps input and
-  output delays (``make synth SYN_TOP=NAME``), alr_md meets by 17 ps, alr_tq
-  by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps. alr_md's latest paths alone
-  were the store's row select into ``tqf_in_o`` (125 ps late, now ending in
-  a register) and ``tqf_stat_i`` into the distortion sums (40 ps late, now
-  added a cycle after the statistic arrives), both measured against the 500
-  ps port delays that the unit run assumes.
-- Registers: 331,718 in the last complete whole-design run against the aim
-  of fewer than half of the 458,000 before the area work, 229,000 (``make
-  synth``). This was the second attempt at the figure. The largest holders
-  were alr_md (92,774), alr_tq (52,502), alr_fme (43,587), alr_lf (43,063),
-  alr_intra (35,899) and alr_ime (32,541). That run predates the deeper write
-  queues of ring B (8,928 more flops in alr_fetch) and the move of alr_md's
-  syntax banks (11,856 bits) and level FIFO (14 of its 16 entries of 514
-  bits) into register files. alr_md alone now has 78,744 registers (``make
-  synth SYN_TOP=alr_md``).
+- The whole design misses 2,500 ps at the slow corner by 47 ps by
+  synthesis's own layout estimate (``make synth``, README). The latest path
+  runs from the row valid register of alr_tq's inverse transform
+  (``u_tq/u_inv.u_inv_rows.valid_q``) through alr_md's working store into
+  its reconstruction flops (``u_md/u_store.rec_q``). Only the end points
+  of the path were read from the report, not the logic between them. This
+  is the second attempt at the clock with the area work in (150 ps late
+  before, on alr_tq's sum of squares, now split over two stages), and the
+  path is not mended. A register for the inverse beat on alr_md's side would
+  probably mend it, at the cost of a cycle per reconstruction beat that the
+  cycle guard's charges would have to absorb. Synthesized alone with 500 ps
+  input and output delays (``make synth SYN_TOP=NAME``), alr_md meets by
+  17 ps, alr_tq by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps, so the miss
+  comes from the two units together.
+- Registers: 326,086 in the whole design against the aim of fewer than half
+  of the 458,000 before the area work, 229,000 (``make synth``). This is
+  the third attempt at the figure. The largest holders are alr_md (78,116),
+  alr_tq (52,894), alr_fme (43,585), alr_lf (43,063), alr_intra (35,531),
+  alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
+  queues). alr_md's syntax banks and level FIFO are now in register files.
 - Full-size runs. Neither full-size run has reached its end on the design as
   it stands, so neither has a verdict. On the shared machine the top-level
   testbench ran at 500 to 1,600 cycles a second under Verilator (the Verilator

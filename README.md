@@ -109,51 +109,42 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.6% (9,628 of 9,869), from 18 of the 51 top-level tests and the unit tests of alr_ime, alr_ctl, alr_md and alr_rc, not the whole suite | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.3% (4,380 of 4,503), same runs | `make coverage` |
 | Cover points of the test plan hit | all | 232 of 303 in the same runs (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | not measured on the current design (two runs stopped short of memory); the run before it missed by 150 ps in alr_tq's distortion statistics, since split over two stages | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 331,718 (missed) in the last complete run, before ring B's deeper write queues (8,842 more in alr_fetch alone) and before alr_md's syntax banks and level FIFO moved into register files | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops (missed by 150 ps in the previous run) | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 32 min 22 s (missed) before coverage, proofs and the alr_ime stimulus tables; with them not timed, estimated at about 35 min from the jobs' CPU times (see Known issues) | `.ci/run` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
-gives the figures below. Area is in µm² and includes the macros. These are
-the figures of the last complete run, which took 14 minutes on four threads
-and missed the 2,500 ps clock by 150 ps, by synthesis's own layout
-estimate, on the sum of eight squares in alr_tq's distortion statistics.
-That sum now takes two stages. Two runs on the current design (`make synth
-JOBS=4`) did not finish on a machine shared with another whole-design
-synthesis: the operating system stopped the first for lack of memory after
-27 minutes, and the second was stopped by hand after 20 minutes, short of
-memory again and too late to finish in the time available. The whole design
-has therefore not been timed since. The run in the table was also made before the
-write queues of ring B in alr_fetch were deepened to 16 entries.
-Synthesized alone after that change (`make synth SYN_TOP=alr_fetch`),
-alr_fetch has 127,627 cells, 28,666 registers and 58 macros and meets the
-clock by 10 ps, against 95,179 cells and 19,824 registers in the table. After
-its search rings became circular in rows it has 128,623 cells, 28,978
-registers and still 58 macros, and meets the clock by 30 ps, on a path from
-the window origin through the row move check of the allocation to ring A's
-used count.
+gives the figures below for the design as it stands. Area is in µm² and
+includes the macros. The run took about 20 minutes on four threads on a
+machine busy with other jobs. It misses the 2,500 ps clock by 47 ps, by
+synthesis's own layout estimate, on a path from the row valid register of
+alr_tq's inverse transform (`u_tq/u_inv.u_inv_rows.valid_q`) to the
+reconstruction flops of alr_md's working store (`u_md/u_store.rec_q`). The
+sum of squares in alr_tq's statistics, the latest path of the previous run
+(150 ps late), now takes two stages. The miss is listed in the Known issues
+document.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 7,539 | 1,848 | 0 | 1,235 | 7,415, 1,829 |
-| alr_fetch | 95,179 | 19,824 | 58 | 86,644 | 99,544, 20,720 |
-| alr_ime | 124,492 | 32,541 | 0 | 19,763 | 123,978, 32,534 |
-| alr_intra | 315,654 | 35,899 | 5 | 44,636 | 530,620, 56,271 |
-| alr_rc | 19,662 | 3,372 | 1 | 6,141 | 16,318, 2,781 |
-| alr_fme | 317,992 | 43,587 | 0 | 45,437 | 318,070, 43,516 |
-| alr_mrg | 2,914 | 526 | 0 | 395 | 2,807, 513 |
-| alr_tq | 530,601 | 52,502 | 128 | 86,583 | 533,449, 52,488 |
-| alr_md | 641,136 | 92,774 | 30 | 107,368 | 1,717,099, 102,468 |
-| alr_lf | 254,804 | 43,063 | 4 | 48,154 | 255,475, 43,063 |
-| alr_cabac | 30,219 | 5,780 | 0 | 4,339 | 29,403, 5,732 |
-| Top level | 463 | 2 | 0 | 70 | 332, 2 |
-| Whole design | 2,340,655 | 331,718 | 226 | 450,764 | 3,634,510, 361,917 |
+| alr_ctl | 7,495 | 1,848 | 0 | 1,231 | 7,539, 1,848 |
+| alr_fetch | 127,965 | 28,821 | 58 | 91,469 | 95,179, 19,824 |
+| alr_ime | 123,715 | 32,541 | 0 | 19,735 | 124,492, 32,541 |
+| alr_intra | 311,406 | 35,531 | 5 | 43,978 | 315,654, 35,899 |
+| alr_rc | 19,788 | 3,367 | 1 | 6,156 | 19,662, 3,372 |
+| alr_fme | 321,979 | 43,585 | 0 | 45,547 | 317,992, 43,587 |
+| alr_mrg | 2,930 | 526 | 0 | 401 | 2,914, 526 |
+| alr_tq | 534,463 | 52,894 | 128 | 86,751 | 530,601, 52,502 |
+| alr_md | 586,082 | 78,116 | 43 | 102,149 | 641,136, 92,774 |
+| alr_lf | 257,083 | 43,063 | 4 | 48,373 | 254,804, 43,063 |
+| alr_cabac | 30,943 | 5,792 | 0 | 4,436 | 30,219, 5,780 |
+| Top level | 507 | 2 | 0 | 80 | 463, 2 |
+| Whole design | 2,324,356 | 326,086 | 239 | 450,307 | 2,340,655, 331,718 |
 
-The previous run was made before the rate control, intra refresh and cycle
-guard changes were merged, and before the rough intra search went to one
-engine, alr_md's transform source moved into RAM macros and ring A of
-alr_fetch went to 5 slot banks.
+The previous run was made before ring B's write queues grew to 16 entries
+and its rings became circular in rows (alr_fetch), before alr_md's syntax
+banks and level FIFO moved into register files, and before the statistics
+split in alr_tq and the NAL path in alr_cabac widened.
 
 The units of S2 were synthesized alone on the current design with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
