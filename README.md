@@ -35,7 +35,7 @@ What the RTL does today:
   source frame, soft reset and the CTU slot scheduler (alr_ctl).
 - AXI4 master with 16 reads outstanding and a port stage that survives the
   soft reset; source CTU and line above in NV12 and P010; two sliding search
-  rings with on-the-fly padding; co-located motion and ROI reads; write
+  rings, circular in column groups and in rows, with on-the-fly padding; co-located motion and ROI reads; write
   arbitration (alr_fetch).
 - Full integer search over ±32×±16 around the median predictor, one point per
   cycle, 145 PU costs, CU split and PartMode with AMP (alr_ime).
@@ -58,7 +58,8 @@ What the RTL does today:
   reconstruction (alr_lf).
 - CABAC with all syntax the encoder produces, one regular bin plus up to
   four bypass bins per cycle, parameter sets, dependent slice segments, NAL
-  packing, the AXI4-Stream output and the stream ring with its write-error
+  packing that takes the coder's three bytes a cycle with emulation
+  prevention, the AXI4-Stream output and the stream ring with its write-error
   rule and status bit (alr_cabac).
 - Column intra refresh: intra-only band CTUs, the refresh limit on every
   reference read with the predictor clamp and the search points left out,
