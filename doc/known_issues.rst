@@ -25,6 +25,21 @@ Failing tests
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
        Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
+   * - top-wide_noise_1024x64
+     - Under the event simulator, alr_fme's prediction carries unknown
+       values (``fme_pred_known``, followed by ``fwd_out_known`` of alr_tq
+       and ``store_wr_valid_known`` of alr_md) from about cycle 169,000,
+       early in the first P picture, and the stream, trace and
+       reconstruction of that run then differ from Verilator's. The design
+       before the search rings became circular in rows passes the same run
+       under the event simulator, and the design right after that change
+       fails it, so the unknown values come with the row reuse, most likely
+       from ring rows that no write has filled since reset. The Verilator
+       run, whose memories start from random values, equals the model and
+       ffmpeg's decode, so in that run no such sample reached a decision,
+       but which ring rows are read and why was not analysed. Until it is,
+       a read of a ring row that holds no sample of the current window
+       cannot be ruled out.
    * - top-random_33
      - Rate target missed in its drawn CBR configuration, under Verilator and
        the event simulator alike: picture 2, an IDR picture forced by the

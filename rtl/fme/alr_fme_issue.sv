@@ -371,9 +371,11 @@ module alr_fme_issue
 
   `ALR_ASSERT_HANDSHAKE(fme_cmd_hs, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, active)
   // A soft reset returns the tokens to their reset values a cycle before the
-  // clear ends the running command, so the check pauses for the clear
-  `ALR_ASSERT(fme_place_settled, (cmd_valid_i || busy_q) |-> offset_q == offsets(place), clk_i,
-              active)
+  // clear ends the running command, so the check pauses for the clear. The
+  // clear is also sampled in the antecedent, because simulators differ on the
+  // value that disable iff sees at the edge where a one-cycle clear falls.
+  `ALR_ASSERT(fme_place_settled,
+              (cmd_valid_i || busy_q) && !clear_i |-> offset_q == offsets(place), clk_i, active)
   `ALR_ASSERT(
       fme_cmd_size_legal,
       cmd_valid_i |-> cmd_i.w inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && cmd_i.h inside {6'd4, 6'd8, 6'd12, 6'd16, 6'd24, 6'd32} && (32'(cmd_i.x) + 32'(cmd_i.w) <= 32) && (32'(cmd_i.y) + 32'(cmd_i.h) <= 32))
