@@ -119,8 +119,12 @@ machine:
      - 344 s
      - ``fme_place_settled`` fired at cycle 92,577 under both simulators,
        with equal outputs that equal the model. The assertion stated the
-       wrong rule during a soft reset's clear (Interpolation and SATD), and
-       with the rule corrected the test passes
+       wrong rule during a soft reset's clear (Interpolation and SATD). With
+       the rule corrected it still fired in the event simulator, which
+       reads disable iff at the edge where the one-cycle clear falls, so the
+       clear is now also sampled in the antecedent, and the test passes
+       under both simulators (the event simulator's half run alone after
+       the change)
    * - random_33
      - 251 s
      - rate target missed under both simulators (Failing tests), with equal
