@@ -48,14 +48,18 @@ Failing tests
        codes the same stream, so the frame-bit guard as specified lets it
        through. The cause is not analysed.
    * - coverage-cover-points
-     - Not every cover point of the test plan is hit. In the runs that
-       finished (18 of the 51 top-level tests and the unit tests of
-       alr_ime, alr_ctl, alr_md and alr_rc) 232 of 303 were hit. Unhit were luma modes in 16×16 and 32×32 PUs, 2N×nU
-       and nL×2N in 32×32 CUs, the SAO band positions 29 to 31, a CU forced
-       to intra by the frame-bit guard, and reset, ring and design points
-       that those runs did not reach. ``make coverage`` has not run over the
-       whole suite, so which of them the suite hits is not known, and no
-       test was written for the rest (Verification document, Coverage).
+     - Not every cover point of the test plan is hit. The whole suite of a
+       ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
+       luma modes at 16×16 (8, 17, 20) and 18 at 32×32, the SAO band
+       positions 29 to 31 (luma 30 was hit), the write error responses on
+       the reconstruction, motion and ring writes, the port points for a
+       packet, reads and writes in flight at a hard or soft reset,
+       ``ring_wrap``, ``ring_full_stall``, ``bin_amp`` of alr_cabac and
+       ``credit_row_and_start`` of alr_ctl. Some of these have tests meant
+       to reach them (``ring_wrap``, ``hard_reset``, ``soft_reset``), so
+       either the tests or the cover properties miss their case, which was
+       not analysed. No test was written for the rest (Verification
+       document, Coverage).
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -343,22 +347,21 @@ Targets and budgets
   were not yet listed, random_6 and roi_nv12_96x64, both resolved since. Its
   results against the final list give 132 passed, 0 failed and 11 skipped.
 - ``make ci`` now also runs the formal proofs, the coverage report and the
-  Verilator builds with coverage, and it was not timed again in a fresh
-  clone, because the shared machine ran at a load average of 30 to 70 on 8
-  cores. What was measured: alr_ime's unit build takes 106 s of CPU time
-  with its stimulus in tables (560 s in the last recorded run), coverage
-  made alr_ctl's unit build 19% longer in CPU time, the top-level build with
-  coverage took 944 s of CPU time from an empty cache (55 minutes of wall
-  clock on that machine with three compile jobs), and small top-level tests
-  took 28 to 48 s of CPU time each. Mutants shown equivalent (five rows) no
-  longer run. From the 185 minutes of CPU time of the 32-minute run, less
-  about 8 for alr_ime, plus about 10 for coverage in the builds and an
-  estimated 15 to 25 for the proofs, the run needs about 200 to 215 minutes
-  of CPU time, so at the previous run's packing it would take about 35
-  minutes on 8 free cores. This is an estimate, not a measurement, and it
-  misses the half hour. The next largest costs are the unit builds of
-  alr_lf (454 s), alr_fetch (358 s) and alr_cabac (316 s), whose stimulus
-  is compiled as code the way alr_ime's was.
+  Verilator builds with coverage. One ``.ci/run`` in a fresh clone with an
+  empty HOME took about 50 minutes on 8 cores, against the half-hour aim,
+  while a whole-design synthesis on four threads and a full-size simulation
+  ran beside it for most of that time. It was stopped at 49 minutes with
+  every job done but mutant M18, whose copy of alr_intra_rough's unit
+  testbench had just started to build. The jobs took 258 minutes of CPU
+  time, so on 8 free cores the run cannot take much less than 33 minutes.
+  The longest job was alr_intra_rough's unit build, 31 minutes of wall
+  clock and 32 of CPU time, because Verilator turns its stimulus into 179
+  MB of C++ (the way alr_ime's was before its stimulus went into tables),
+  and mutant M18 builds it a second time. Then came the top-level build (24
+  minutes, 17 of CPU time) and the unit builds of alr_lf (21 minutes),
+  alr_fetch (19) and alr_cabac (17), whose stimulus is compiled as code
+  too. alr_ime's unit build takes 2 minutes of CPU time with its stimulus
+  in tables.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the

@@ -94,7 +94,7 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,743 in refresh_pan_p010_200x96 (3,160 before rows were reused), at most 2,559 in every other test of the last whole run | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,766 in the next longest, at most 2,576 in the others | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 122,609 in rows 0 to 16 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,390 in rows 0 to 4 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p` |
@@ -103,16 +103,16 @@ otherwise. Misses are explained in the Known issues document.
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 52 | 45 of 49 in the last whole run; the three window tests added since pass alone | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target, wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
-| Formal proofs passing | all 15 | 14 in the last full run, before formal-mvw-skip was added (it passes alone in 14 s); the four ring proofs, rewritten for rows, passed alone afterwards (evict_b in 205 s under load, against the 300 s limit of `make ci`) | `make formal` |
-| Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed in the last full run; M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 waived (formal-mvw-skip and reading, the equivalence checker undecided) and M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.6% (9,628 of 9,869), from 18 of the 51 top-level tests and the unit tests of alr_ime, alr_ctl, alr_md and alr_rc, not the whole suite | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 97.3% (4,380 of 4,503), same runs | `make coverage` |
-| Cover points of the test plan hit | all | 232 of 303 in the same runs (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
+| Formal proofs passing | all 16 | 16 | `make formal` |
+| Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped | `make mutants` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (9,910 of 10,119), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,561 of 4,662), every unit at 96.3% or more | `make coverage` |
+| Cover points of the test plan hit | all | 274 of 314 (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops (missed by 150 ps in the previous run) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 32 min 22 s (missed) before coverage, proofs and the alr_ime stimulus tables; with them not timed, estimated at about 35 min from the jobs' CPU times (see Known issues) | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | about 50 min (missed), on a machine running a whole-design synthesis and a full-size simulation beside it; the run was stopped at 49 minutes with only mutant M18 unfinished; 258 min of CPU time in all, of which alr_intra_rough's unit build with coverage took 32 | `.ci/run` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
