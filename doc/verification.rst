@@ -1023,25 +1023,23 @@ SAO (trace)                     for luma and for chroma each type, each edge
                                 alr_cabac_ring)
 ==============================  ===============================================
 
-In the runs of the coverage results above, 232 of the 303 points then
-defined were hit. Those runs still had the decision points as cover
-properties in generate loops as well, which Verilator merged, so the
-count is not that of the list above. Not hit:
+A ``make ci`` run of the whole suite in a fresh clone hit 274 of the 314
+points, with 97.9% of lines (9,910 of 10,119) and 97.8% of branches (4,561
+of 4,662), every unit at 96.1% of lines and 96.3% of branches or more. The
+unit table above comes from an earlier, partial set of runs. Not hit in the
+whole suite:
 
-* 13 luma modes in 16×16 PUs and 29 in 32×32 PUs, 2N×nU and nL×2N in 32×32
-  CUs, the SAO band positions 29 to 31 in luma and chroma, and a CU forced
-  to intra by the frame-bit guard. No test in those runs aims at them, and
+* Luma modes 8, 17 and 20 in 16×16 PUs and 18 modes in 32×32 PUs, and the
+  SAO band positions 29 to 31 (luma 30 was hit). No test aims at them, and
   the rough intra search rarely keeps a large PU on the test sources.
-* The resets with traffic in flight and the ring wrap, full and error
-  points, because ``soft_reset``, ``soft_reset_stream``, ``hard_reset``,
-  ``ring_wrap`` and the random seeds with resets were not among the runs.
-* Design points of alr_ctl (a row-ready pulse in the cycle of a frame
-  start), alr_fetch (drain
-  with reads or writes outstanding after a soft reset, release with an
-  allocation, all writers requesting), alr_cabac (carry run, two bytes in a
-  cycle, AMP binarization, long NAL run, tail byte) and alr_tq (inverse
-  release wait), most of which the unit tests of those units were written
-  for and which were not run.
+* The write error responses on the reconstruction, motion field and ring
+  writes, for which no test injects write errors on those clients.
+* The port points for a packet, reads and writes in flight at a hard or
+  soft reset, and ``ring_wrap`` and ``ring_full_stall``, although
+  ``hard_reset``, ``soft_reset``, ``soft_reset_stream`` and ``ring_wrap``
+  are meant to reach them. Whether the tests or the cover properties miss
+  their case was not analysed.
+* ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl.
 
 Whether each of these is hit by the whole suite is not known until
 ``make coverage`` runs in full.
