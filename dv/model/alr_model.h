@@ -161,6 +161,7 @@ typedef struct {
   long long qf, v0, v0_next, v1;
   int have_previous, detect, changed, cut, q_prev;
   int forced_ctus; /* CTUs that the frame-bit guard ended forced */
+  int reserve_ctus; /* CTUs whose allowance is their reserve alone */
   long m32[MAX_CTUS];
   long long bits[MAX_CTUS], allow[MAX_CTUS];
 } rc_state_t;
@@ -206,6 +207,9 @@ typedef struct {
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
   int *roi_map;   /* ROI offsets by coding index, NULL when ROI is off */
   int bin_used;
+  int bin_drops;  /* blocks the bin guard dropped in the picture */
+  int s2_charge;  /* final cycle guard charge of the CTU */
+  int nxn_cus;    /* 8x8 intra-only CUs of the CTU with NxN in the CU list */
   long long bit_estimate; /* frame-bit guard of the CTU */
   int bit_forced;
   int cu_checked, cu_no_residual;

@@ -265,6 +265,7 @@ static void encode_frame(enc_t *e, FILE *stream) {
   }
   picture_bytes = params_bytes;
   rc_frame_start(e);
+  e->bin_drops = 0;
 
   memset(e->blk, 0, sizeof(blk_t) * (size_t)e->blk_stride * ((e->src.height + 3) / 4 + 1));
   e->qp_prev = e->slice_qp;
@@ -291,6 +292,7 @@ static void encode_frame(enc_t *e, FILE *stream) {
       cabac_terminate(&e->cabac, col == e->ctu_cols - 1);
       e->rcs.bits[e->ctu_idx] = e->cabac.shifts + (col == 0 ? header_bits : 0);
       write_trace(e);
+      printf("ctu %d charge %d nxn %d\n", e->ctu_idx, e->s2_charge, e->nxn_cus);
     }
     cabac_finish(&e->cabac);
     e->rcs.bits[e->ctu_idx] += 2 + (8 - b.nbits) % 8;
@@ -308,8 +310,9 @@ static void encode_frame(enc_t *e, FILE *stream) {
     exit(2);
   }
   rc_frame_close(e);
-  printf("picture %d %s bits %lld stream_bytes %ld buffer %lld\n", e->frame_num, e->idr ? "idr" : "p",
-         counted, ftell(stream) - stream_start, e->rcs.v1);
+  printf("picture %d %s bits %lld stream_bytes %ld buffer %lld forced %d reserve %d bin_drops %d\n",
+         e->frame_num, e->idr ? "idr" : "p", counted, ftell(stream) - stream_start, e->rcs.v1,
+         e->rcs.forced_ctus, e->rcs.reserve_ctus, e->bin_drops);
 
   /* loop filters, then the picture becomes the next reference */
   if (c->dbk) deblock_picture(e, &e->rec);

@@ -223,6 +223,7 @@ static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
     e->bin_used += cycles;
     return 1;
   }
+  e->bin_drops++;
   return 0;
 }
 
@@ -740,11 +741,13 @@ void md_ctu(enc_t *e) {
   e->bit_estimate = 80 * (e->ctu_x == 0);
   e->bit_forced = 0;
   int log2[16], floor_after = 0, used = CTU_CHARGE;
+  e->nxn_cus = 0;
   for (int i = 0; i < count; i++) {
     int nx, ny, size;
     node_geometry(nodes[i], &nx, &ny, &size);
     log2[i] = size == 32 ? 5 : size == 16 ? 4 : 3;
     floor_after += cu_charge(e, nodes[i], log2[i], TOP_LEVEL);
+    e->nxn_cus += intra_only && log2[i] == 3 && e->intra.nxn[nodes[i] - 5];
   }
   for (int i = 0; i < count; i++) {
     int nx, ny, size, level;
@@ -764,4 +767,5 @@ void md_ctu(enc_t *e) {
       used += cu_charge(e, nodes[i], log2[i], level);
   }
   e->rcs.forced_ctus += e->bit_forced;
+  e->s2_charge = used;
 }

@@ -59,6 +59,7 @@ void rc_frame_start(enc_t *e) {
   r->changed = 0;
   r->cut = 0;
   r->forced_ctus = 0;
+  r->reserve_ctus = 0;
   memset(r->bits, 0, sizeof(long long) * ctu_count(e));
 }
 
@@ -182,6 +183,7 @@ void rc_ctu(enc_t *e) {
     for (int m = n - 3; m < n; m++)
       if (m >= 0) free_bits -= r->allow[m];
     long long a = 8 + 80 * first + ((free_bits > 0 ? free_bits : 0) >> 2);
+    r->reserve_ctus += free_bits < 4;
     r->allow[n] = a < 0xFFFFFFFFLL ? a : 0xFFFFFFFFLL;
   }
   e->rc.bit_allow = r->allow[n];
