@@ -161,9 +161,10 @@ typedef struct {
   long long qf, v0, v0_next, v1;
   int have_previous, detect, changed, cut, q_prev;
   int forced_ctus; /* CTUs that the frame-bit guard ended forced */
-  int reserve_ctus; /* CTUs whose allowance is their reserve alone */
+  int reserve_ctus; /* CTUs forced as a whole, coded in their reserved forced form */
   long m32[MAX_CTUS];
   long long bits[MAX_CTUS], allow[MAX_CTUS];
+  long long bound[MAX_CTUS]; /* frame-bit bound that each CTU left at its end in S2 */
 } rc_state_t;
 
 typedef struct {
@@ -210,9 +211,9 @@ typedef struct {
   int bin_drops;  /* blocks the bin guard dropped in the picture */
   int s2_charge;  /* final cycle guard charge of the CTU */
   int nxn_cus;    /* 8x8 intra-only CUs of the CTU with NxN in the CU list */
-  long long bit_estimate; /* frame-bit guard of the CTU */
+  long long bit_flight, bit_base, bit_used; /* frame-bit guard of the CTU */
   int bit_forced;
-  int cu_checked, cu_no_residual;
+  int cu_no_residual;
 } enc_t;
 
 /* transform.c */
@@ -247,6 +248,14 @@ void code_ctu(enc_t *e);
 void rc_frame_start(enc_t *e);
 void rc_frame_close(enc_t *e);
 void rc_ctu(enc_t *e);
+int guard_sao_max(const enc_t *e);
+int guard_sao_off(const enc_t *e);
+int guard_split(void);
+int guard_cu_extra(void);
+int guard_forced_cu(const enc_t *e, int size);
+int guard_end(const enc_t *e, int n);
+int guard_header(const enc_t *e, int n);
+long long guard_forced_ctu(const enc_t *e, int n);
 int md_lambda_of(int q);
 
 /* search.c */

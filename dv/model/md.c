@@ -197,23 +197,34 @@ static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const p
   return center;
 }
 
-/* Bin guard of the S4 slot */
-static int tu_cycles(int log2, const tq_stat_t *s) {
-  int nsb = 1 << (2 * log2 - 4);
-  int n = s->num_nz;
-  int g = nsb < n ? nsb : n;
-  int coded = nsb < n + 1 ? nsb : n + 1;
-  long a = s->abs_sum;
+/* Bin counts of a block's residual_coding, as the bin guard bounds them */
+typedef struct {
+  long nsb, g, p, s, r, regular;
+} tu_bins_t;
+
+static tu_bins_t tu_bins(int log2, const tq_stat_t *st) {
+  tu_bins_t b;
+  long n = st->num_nz, a = st->abs_sum;
   int lg = 0;
   while ((a >> lg) > 0) lg++;
-  long capped = a < (long)n * lg ? a : (long)n * lg;
-  long remaining = (a > n ? a - n : 0) + (n > 8 ? n - 8 : 0);
-  if (remaining > n) remaining = n;
-  long flags = n < 8 * g ? n : 8 * g;
-  long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + flags + g;
-  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + remaining + (capped + remaining) / 2;
-  long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
-  return (int)(regular + bypass + idle);
+  b.nsb = 1L << (2 * log2 - 4);
+  b.g = b.nsb < n ? b.nsb : n;
+  b.p = b.nsb < n + 1 ? b.nsb : n + 1;
+  b.s = a < n * lg ? a : n * lg;
+  b.r = (a > n ? a - n : 0) + (n > 8 ? n - 8 : 0);
+  if (b.r > n) b.r = n;
+  long flags = n < 8 * b.g ? n : 8 * b.g;
+  b.regular = 2 * (2 * log2 - 1) + (b.nsb > 2 ? b.nsb - 2 : 0) + 16 * b.p + flags + b.g;
+  return b;
+}
+
+/* Bin guard of the S4 slot */
+static int tu_cycles(int log2, const tq_stat_t *s) {
+  tu_bins_t b = tu_bins(log2, s);
+  long n = s->num_nz;
+  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + b.r + (b.s + b.r) / 2;
+  long idle = b.nsb == 1 ? 6 + 2 * b.p : 9 + b.nsb + 2 * b.p;
+  return (int)(b.regular + bypass + idle);
 }
 
 static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
@@ -227,10 +238,16 @@ static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
   return 0;
 }
 
-/* Frame-bit estimate of the coded sub-block and zero significance flags of a TU */
-static long long sub_block_bits(int log2, const tq_stat_t *s) {
-  int sub_blocks = 1 << (2 * log2 - 4);
-  return 8LL * (s->num_nz < sub_blocks ? s->num_nz : sub_blocks);
+/* Frame-bit bound of a block's residual_coding: 6 bits a regular bin, 1 a bypass bin */
+static long long tu_frame_bits(int log2, const tq_stat_t *s) {
+  tu_bins_t b = tu_bins(log2, s);
+  return 6LL * b.regular + 2 * (log2 - 2) + s->num_nz + 8 * b.r + 2 * b.s;
+}
+
+/* Left-hand side of a frame-bit check that commits `bits` with `cus_after` forced CUs to come */
+static long long frame_bits_sum(const enc_t *e, long long bits, int cus_after) {
+  return e->bit_flight + e->bit_base + e->bit_used + bits +
+         (long long)cus_after * guard_forced_cu(e, 8);
 }
 
 /* Quantizes one block of the final pass, applies the guard and reconstructs it */
@@ -244,19 +261,13 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
     for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, comp, x + i, y + j) - pred[j * n + i];
   tq_forward(e, resid, log2, dst, qp, intra, q, &st);
   int keep = 0;
-  if (!st.cbf || e->cu_no_residual) {
-    keep = 0;
-  } else if (comp == 0 && !e->cu_checked) {
-    keep = guard_keeps(e, log2, &st, cus_after);
-    if (keep) e->bit_estimate += sub_block_bits(log2, &st);
-  } else {
-    /* residual that the CU's rate did not count */
-    long long cost = 5 + 2LL * st.num_nz + st.abs_sum + sub_block_bits(log2, &st);
-    if (e->bit_forced || e->bit_estimate + cost + 2LL * cus_after > e->rc.bit_allow) {
+  if (st.cbf && !e->cu_no_residual) {
+    long long bits = tu_frame_bits(log2, &st);
+    if (e->bit_forced || frame_bits_sum(e, bits, cus_after) > e->rc.bit_allow) {
       e->bit_forced = 1;
     } else if (guard_keeps(e, log2, &st, cus_after)) {
       keep = 1;
-      e->bit_estimate += cost;
+      e->bit_used += bits;
     }
   }
   if (keep) {
@@ -442,14 +453,41 @@ static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
 static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
 static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
 
-/* Frame-bit guard on the rate of a CU's choice; returns 1 when the CU is forced */
-static int frame_guard_forces(enc_t *e, int rate, int cus_after) {
-  if (e->bit_forced || e->bit_estimate + rate + 2LL * cus_after > e->rc.bit_allow) {
+enum { INTRA_DC = 1 };
+
+/* Frame-bit check of a CU with bound x; returns 1 when the CU is forced */
+static int frame_guard_forces(enc_t *e, long long x, int cus_after) {
+  if (e->bit_forced || frame_bits_sum(e, x, cus_after) > e->rc.bit_allow) {
     e->bit_forced = 1;
+    e->bit_used += guard_forced_cu(e, 8);
     return 1;
   }
-  e->bit_estimate += rate;
+  e->bit_used += x;
   return 0;
+}
+
+/* Forced form of a CU: skip with the lowest usable merge index, or DC intra without residual */
+static void code_forced(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_after,
+                        const pu_lists_t *lists) {
+  int n = 1 << cu->log2_size;
+  int m = -1;
+  for (int k = 0; lists && k < MAX_MERGE && m < 0; k++)
+    if (k != lists->merge_block && luma_in_window(e, x0, y0, n, n, lists->merge[k])) m = k;
+  cu->frame_guard = 1;
+  e->cu_no_residual = 1;
+  if (m >= 0) {
+    cu->pred = PRED_SKIP;
+    cu->part = PART_2Nx2N;
+    cu->merge_flag[0] = 1;
+    cu->merge_idx[0] = m;
+    cu->mv[0] = lists->merge[m];
+    final_inter(e, cu, x0, y0, qp, cus_after);
+  } else {
+    cu->pred = PRED_INTRA;
+    cu->part = PART_2Nx2N;
+    cu->luma_mode[0] = INTRA_DC;
+    final_intra(e, cu, x0, y0, qp, cus_after, NULL, NULL);
+  }
 }
 
 static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
@@ -475,12 +513,11 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int azb_skip = 0;
   e->bin_used += e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
 
-  e->cu_checked = intra_only;
   e->cu_no_residual = 0;
-  if (intra_only) {
-    int nxn_bit = n == 8 && e->intra.nxn[node - 5];
-    cu->frame_guard = frame_guard_forces(e, nxn_bit ? 28 : 10, cus_after);
-    e->cu_no_residual = cu->frame_guard;
+  int nxn_bit = intra_only && n == 8 && e->intra.nxn[node - 5];
+  if (intra_only && frame_guard_forces(e, 6LL * (nxn_bit ? 28 : 10) + guard_cu_extra(), cus_after)) {
+    code_forced(e, cu, x0, y0, qp, cus_after, NULL);
+  } else if (intra_only) {
     cu->pred = PRED_INTRA;
     cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
     int cand4[4][3];
@@ -622,16 +659,12 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       choice = CHOICE_SKIP;
     }
 
-    /* frame-bit guard: a forced CU becomes skip, or intra without residual */
-    int forced = frame_guard_forces(e, rate[choice], cus_after);
-    if (forced && m_best >= 0) {
-      choice = CHOICE_SKIP;
-    } else if (forced) {
-      choice = CHOICE_INTRA;
-      e->cu_no_residual = 1;
-    }
-
-    if (choice == CHOICE_INTRA) {
+    /* frame-bit guard on the choice, with the CU's extra flags unless it is skip */
+    long long bound = 6LL * rate[choice] + (choice == CHOICE_SKIP ? 0 : guard_cu_extra());
+    int forced = frame_guard_forces(e, bound, cus_after);
+    if (forced) {
+      code_forced(e, cu, x0, y0, qp, cus_after, &skip_lists);
+    } else if (choice == CHOICE_INTRA) {
       cu->luma_mode[0] = intra_mode;
       cu->pred = PRED_INTRA;
       cu->part = PART_2Nx2N;
@@ -651,7 +684,6 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       cu->mv[0] = list[m_best];
       final_inter(e, cu, x0, y0, qp, cus_after);
     }
-    cu->frame_guard = forced;
   }
   e->cu_no_residual = 0;
 
@@ -738,8 +770,26 @@ void md_ctu(enc_t *e) {
 
   t->num_cu = count;
   e->bin_used = 0;
-  e->bit_estimate = 80 * (e->ctu_x == 0);
+
+  /* frame-bit guard: the bounds of the three CTUs before, and the start check */
+  int n = e->ctu_idx;
+  long long fixed = guard_split() + guard_end(e, n) + guard_header(e, n);
+  e->bit_flight = 0;
+  for (int m = n - 3; m < n; m++)
+    if (m >= 0) e->bit_flight += e->rcs.bound[m];
+  e->bit_base = guard_sao_max(e) + fixed;
+  e->bit_used = 0;
   e->bit_forced = 0;
+  if (e->bit_flight + guard_sao_off(e) + fixed + (long long)count * guard_forced_cu(e, 8) >
+      e->rc.bit_allow) {
+    e->rcs.reserve_ctus++;
+    fflush(stdout);
+    fprintf(stderr,
+            "CTU %d of picture %d is forced as a whole: the Rate control document gives no "
+            "cycle guard levels for the CUs of its forced form\n",
+            n, e->frame_num);
+    exit(3);
+  }
   int log2[16], floor_after = 0, used = CTU_CHARGE;
   e->nxn_cus = 0;
   for (int i = 0; i < count; i++) {
@@ -767,5 +817,6 @@ void md_ctu(enc_t *e) {
       used += cu_charge(e, nodes[i], log2[i], level);
   }
   e->rcs.forced_ctus += e->bit_forced;
+  e->rcs.bound[n] = e->bit_used + fixed + (e->bit_forced ? guard_sao_off(e) : guard_sao_max(e));
   e->s2_charge = used;
 }

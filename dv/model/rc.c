@@ -61,6 +61,7 @@ void rc_frame_start(enc_t *e) {
   r->forced_ctus = 0;
   r->reserve_ctus = 0;
   memset(r->bits, 0, sizeof(long long) * ctu_count(e));
+  memset(r->bound, 0, sizeof(long long) * ctu_count(e));
 }
 
 void rc_frame_close(enc_t *e) {
@@ -107,6 +108,53 @@ static void block_activity(enc_t *e, long act[16]) {
     act[b] = sum >> (e->bit_depth - 8);
   }
 #undef SRC
+}
+
+/* Fixed terms of the frame-bit guard, in bits */
+enum { GUARD_SPLIT = 30, GUARD_CU_EXTRA = 124, GUARD_SAO_OFF = 24 };
+
+int guard_sao_max(const enc_t *e) {
+  if (!e->cfg->sao) return 0;
+  return e->bit_depth > 8 ? 425 : 137;
+}
+
+int guard_sao_off(const enc_t *e) { return e->cfg->sao ? GUARD_SAO_OFF : 0; }
+
+int guard_split(void) { return GUARD_SPLIT; }
+
+int guard_cu_extra(void) { return GUARD_CU_EXTRA; }
+
+/* A forced CU of size s, the larger of skip and DC intra */
+int guard_forced_cu(const enc_t *e, int size) {
+  return (e->slice_p ? 47 : 35) + (size == 8 ? 6 : 0);
+}
+
+int guard_end(const enc_t *e, int n) { return n % e->ctu_cols == e->ctu_cols - 1 ? 16 : 1; }
+
+int guard_header(const enc_t *e, int n) {
+  if (n % e->ctu_cols) return 0;
+  if (n >= e->ctu_cols) return 64;
+  return e->idr ? 800 : 96;
+}
+
+/* Split flags and CUs of the split that HEVC infers for a w x h part of a CTU at a node of the
+   given size */
+static long long forced_split_bits(const enc_t *e, int w, int h, int size) {
+  if (w <= 0 || h <= 0) return 0;
+  if (w >= size && h >= size) return 6 * (size > 8) + guard_forced_cu(e, size);
+  int half = size / 2;
+  return forced_split_bits(e, w, h, half) + forced_split_bits(e, w - half, h, half) +
+         forced_split_bits(e, w, h - half, half) + forced_split_bits(e, w - half, h - half, half);
+}
+
+/* Forced form of CTU n: the inferred split with every CU forced, SAO off, its end and header */
+long long guard_forced_ctu(const enc_t *e, int n) {
+  int x = n % e->ctu_cols, y = n / e->ctu_cols;
+  int w = e->src.width - CTU_SIZE * x, h = e->src.height - CTU_SIZE * y;
+  w = w < CTU_SIZE ? w : CTU_SIZE;
+  h = h < CTU_SIZE ? h : CTU_SIZE;
+  return forced_split_bits(e, w, h, CTU_SIZE) + guard_sao_off(e) + guard_end(e, n) +
+         guard_header(e, n);
 }
 
 void rc_ctu(enc_t *e) {
@@ -168,7 +216,7 @@ void rc_ctu(enc_t *e) {
   e->rc.md_lambda = md_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
   e->rc.ime_lambda = ime_lambda_table[e->rc.ctu_qp + e->qp_bd_offset];
 
-  /* frame-bit allowance, with the row headers still to come kept back */
+  /* frame-bit allowance: the cap less the bits known in S1 and the forced form of every later CTU */
   if (c->rc_mode == RC_FIXED || e->first_picture) {
     r->allow[n] = 0xFFFFFFFFLL;
   } else {
@@ -177,14 +225,9 @@ void rc_ctu(enc_t *e) {
       long long room = f + ctu_bits * total - r->v0;
       cap = f + (f >> 2) < room ? f + (f >> 2) : room;
     }
-    int first = e->ctu_x == 0;
-    int rows = e->ctu_rows - e->ctu_y - (first ? 0 : 1);
-    long long free_bits = cap - spent - (8LL * (total - n) + 80LL * rows);
-    for (int m = n - 3; m < n; m++)
-      if (m >= 0) free_bits -= r->allow[m];
-    long long a = 8 + 80 * first + ((free_bits > 0 ? free_bits : 0) >> 2);
-    r->reserve_ctus += free_bits < 4;
-    r->allow[n] = a < 0xFFFFFFFFLL ? a : 0xFFFFFFFFLL;
+    long long allow = cap - spent;
+    for (int m = n + 1; m < total; m++) allow -= guard_forced_ctu(e, m);
+    r->allow[n] = allow < 0 ? 0 : allow < 0xFFFFFFFFLL ? allow : 0xFFFFFFFFLL;
   }
   e->rc.bit_allow = r->allow[n];
 }
