@@ -214,6 +214,7 @@ typedef struct {
   long long bit_flight, bit_base, bit_used; /* frame-bit guard of the CTU */
   int bit_forced;
   int cu_no_residual;
+  int cu_kept; /* a block of the CU has kept its residual */
 } enc_t;
 
 /* transform.c */
@@ -251,7 +252,8 @@ void rc_ctu(enc_t *e);
 int guard_sao_max(const enc_t *e);
 int guard_sao_off(const enc_t *e);
 int guard_split(void);
-int guard_cu_extra(void);
+int guard_intra_cbf(void);
+int guard_res_extra(void);
 int guard_forced_cu(const enc_t *e, int size);
 int guard_end(const enc_t *e, int n);
 int guard_header(const enc_t *e, int n);

@@ -262,11 +262,13 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
   tq_forward(e, resid, log2, dst, qp, intra, q, &st);
   int keep = 0;
   if (st.cbf && !e->cu_no_residual) {
-    long long bits = tu_frame_bits(log2, &st);
+    /* the CU's cbf flags and QP delta count with its first kept block */
+    long long bits = tu_frame_bits(log2, &st) + (e->cu_kept ? 0 : guard_res_extra());
     if (e->bit_forced || frame_bits_sum(e, bits, cus_after) > e->rc.bit_allow) {
       e->bit_forced = 1;
     } else if (guard_keeps(e, log2, &st, cus_after)) {
       keep = 1;
+      e->cu_kept = 1;
       e->bit_used += bits;
     }
   }
@@ -514,8 +516,9 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   e->bin_used += e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
 
   e->cu_no_residual = 0;
+  e->cu_kept = 0;
   int nxn_bit = intra_only && n == 8 && e->intra.nxn[node - 5];
-  if (intra_only && frame_guard_forces(e, 6LL * (nxn_bit ? 28 : 10) + guard_cu_extra(), cus_after)) {
+  if (intra_only && frame_guard_forces(e, 6LL * (nxn_bit ? 28 : 10) + guard_intra_cbf(), cus_after)) {
     code_forced(e, cu, x0, y0, qp, cus_after, NULL);
   } else if (intra_only) {
     cu->pred = PRED_INTRA;
@@ -659,8 +662,8 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       choice = CHOICE_SKIP;
     }
 
-    /* frame-bit guard on the choice, with the CU's extra flags unless it is skip */
-    long long bound = 6LL * rate[choice] + (choice == CHOICE_SKIP ? 0 : guard_cu_extra());
+    /* frame-bit guard on the choice, with the cbf flags that an intra CU always codes */
+    long long bound = 6LL * rate[choice] + (choice == CHOICE_INTRA ? guard_intra_cbf() : 0);
     int forced = frame_guard_forces(e, bound, cus_after);
     if (forced) {
       code_forced(e, cu, x0, y0, qp, cus_after, &skip_lists);

@@ -111,7 +111,7 @@ static void block_activity(enc_t *e, long act[16]) {
 }
 
 /* Fixed terms of the frame-bit guard, in bits */
-enum { GUARD_SPLIT = 30, GUARD_CU_EXTRA = 124, GUARD_SAO_OFF = 24 };
+enum { GUARD_SPLIT = 30, GUARD_INTRA_CBF = 36, GUARD_RES_EXTRA = 124, GUARD_SAO_OFF = 24 };
 
 int guard_sao_max(const enc_t *e) {
   if (!e->cfg->sao) return 0;
@@ -122,7 +122,9 @@ int guard_sao_off(const enc_t *e) { return e->cfg->sao ? GUARD_SAO_OFF : 0; }
 
 int guard_split(void) { return GUARD_SPLIT; }
 
-int guard_cu_extra(void) { return GUARD_CU_EXTRA; }
+int guard_intra_cbf(void) { return GUARD_INTRA_CBF; }
+
+int guard_res_extra(void) { return GUARD_RES_EXTRA; }
 
 /* A forced CU of size s, the larger of skip and DC intra */
 int guard_forced_cu(const enc_t *e, int size) {
