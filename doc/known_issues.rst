@@ -45,8 +45,27 @@ Failing tests
        the event simulator alike: picture 2, an IDR picture forced by the
        read error in picture 1, takes 192% of 1.25 times its budget and the
        buffer reaches 134% of a frame. The model
-       codes the same stream, so the frame-bit guard as specified lets it
-       through. The cause is not analysed.
+       codes the same stream, so the frame-bit guard as specified then let it
+       through. With the guard now specified as a bound the model stops at
+       CTU 0 of picture 1 (see the frame-bit guard entry below).
+   * - top-rc_cbr_error_idr_4m, top-rc_cbr_sao_p010_cut_256x72,
+       top-rc_cbr_refresh_pan_4m, top-rc_cbr_mosaic_cut_4m,
+       top-rc_cbr_noise_cut_4m, top-rc_cbr_mosaic_cut_10m,
+       top-rc_vbr_mosaic_cut_4m, top-random_38, model-cbr_cut, model-vbr_aq,
+       model-roi_cbr_p010
+     - The model of the frame-bit guard as a bound (Rate control, Frame-bit
+       guard) stops with an error at the first CTU that the start check
+       forces as a whole, because neither the Rate control nor the Mode
+       decision document gives the cycle guard levels of the CUs of its
+       forced form (see Weaknesses). It stops at CTU 0 of picture 1 in every
+       test at the 4 Mbit/s rate, at CTU 0 of picture 3 in
+       rc_cbr_mosaic_cut_10m and at CTU 3 of picture 2 in random_38. The RTL
+       implements the earlier guard, so these tests also wait for the guard
+       as a bound in the RTL.
+   * - top-rc_cbr_static_20m, top-rc_cbr_pan_10m
+     - The model codes these with the guard as a bound, which the RTL does
+       not implement yet, so stream and trace are expected to differ until
+       it does. Not run against the RTL since the model change.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. The whole suite of a
        ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
@@ -450,6 +469,36 @@ Layout and gate-level runs
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------
+
+- The frame-bit guard as a bound (Rate control, Frame-bit guard) codes a CTU
+  that fails its start check in its forced form, one 32×32 CU or the split
+  that HEVC infers at the picture edges, in place of S1's split. The cycle
+  guard (Mode decision, Cycle guard) gives levels from the CU list, and the
+  decision trace prints a level for every CU, but neither document says
+  which list and which charges apply to such a CTU: the forced form's CUs
+  with the usual charges (and then which PartMode an inter-allowed CU is
+  charged with), S1's list, or a fixed level. The model stops with an error
+  at such a CTU rather than choose. Two smaller points keep the model's
+  earlier behaviour and are not written down either: a CU fixed as skip at
+  the AZB test and then forced is charged as an AZB skip, and R of the CU
+  check at cycle guard levels 5 and 6 is the rate that the decision formed
+  there, without ``R_coef``.
+- By the figures of the same section, the forced form of a P CTU inside the
+  picture is bounded at 53 + 24 + 1 = 78 bits with SAO on, more than the
+  32 bits per CTU of 4 Mbit/s at 1080p60, and each CTU of the last row
+  (24 lines) at 343. Summed over a 1080-line P picture the forced forms come
+  to 177,738 bits against a cap of 83,333 (128,778 with SAO off), so
+  ``bit_allow`` is 0 from CTU 0 on and
+  every CTU of every P picture after the first is forced as a whole at that
+  rate. The model shows the same at the 4 Mbit/s per-CTU rate of the CBR
+  tests, where it meets the first such CTU at CTU 0 of picture 1. This is
+  worked out from the document and the model, not seen in the RTL.
+- Under the frame-bit guard as specified before it became a bound,
+  ``make test-top-rc_cbr_error_idr_4m`` coded picture 2, an IDR picture
+  forced by a read error in picture 1, in 2,432 bits against a cap of 660
+  (376% of 1.25 times the budget, the buffer at 361% of a frame), with the
+  RTL's stream and trace equal to the model's. The guard then held
+  intra-only CUs to estimates, not bounds.
 
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows

@@ -200,6 +200,14 @@ Check                     Passes when
 ``rate``                  no picture after the first is over 1.25 times
                           ``rc_frame_bits`` and the virtual buffer never
                           exceeds ``rc_frame_bits`` (only in CBR)
+``guard_reserve``         in some picture after the first the model's
+                          frame-bit guard forced a CTU as a whole, so it was
+                          coded in the forced form held in reserve for it
+                          (only with ``guard_reserve = 1``)
+``forced_refresh``        ``rtl.trace`` holds CUs forced by the frame-bit
+                          guard in refresh band CTUs and in the refreshed
+                          column next to the band (only with
+                          ``forced_refresh = 1``)
 ========================  ===================================================
 
 For the ``rate`` check a picture's size is its bytes on the stream, and the
@@ -221,6 +229,16 @@ closest 0 columns from it`` in ``refresh_pan_p010_200x96``. The model ends
 its log with the longest run of outstanding bits it released and the longest
 that a carry resolved, which ``carry_run`` reads. The RTL's stream equals
 the model's byte for byte, so the RTL coded the same carry.
+
+The model's log also gives, for every CTU, its final cycle guard charge and
+the number of N×N CUs in its CU list (``ctu 3 charge 2832 nxn 16``), and for
+every picture the CTUs that the frame-bit guard ended forced, the CTUs that
+its start check forced as a whole (``reserve``) and the blocks that the bin
+guard dropped, for example ``picture 1 p bits 336 stream_bytes 42 buffer 0
+forced 1 reserve 0 bin_drops 0``. The checks
+``guard_reserve``, ``bin_drops``, ``nxn_cus`` and ``s2_charge`` read these
+lines. Like ``carry_run``, they rest on the stream and trace checks to show
+that the RTL made the same decisions.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -425,6 +443,9 @@ Key                    Default     Meaning
 ``carry_run``          0           Outstanding bits that the longest run
                                    carried in the model's coder must reach,
                                    0 for no check
+``guard_reserve``      0           1 requires a CTU forced as a whole
+``forced_refresh``     0           1 requires frame-bit guard forcing in and
+                                   next to the refresh band
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -689,108 +710,128 @@ The four refresh tests are:
 
 The suite holds these tests:
 
-============================  ================================================
-Test                          What it covers
-============================  ================================================
-``main_nv12_64x64``           IDR and three P pictures, Main, fixed QP, also run
-                              in the event simulator
-``main10_p010_64x64``         The same in Main 10 from P010
-``pan_96x64``                 Quarter-sample pan over three CTU columns, slower
-                              memory
-``edge_72x40``                Width and height not multiples of 32, conformance
-                              window cropping both
-``tall_64x1080``              1080 lines, a 24-line last CTU row
-``tall_32x1088_p010``         1088 lines cropped to 1080, one CTU column, P010
-``wide_noise_1024x64``        Noise at QP 4 over 32 CTU columns and two rows,
-                              an IDR and two P pictures, so columns from
-                              sample 512 on need ten bits, also run in the
-                              event simulator
-``soft_reset``                Soft reset 3,000 cycles into frame 1 with reads
-                              outstanding, then an IDR from the next source
-                              frame
-``soft_reset_stream``         Soft reset 30,000 cycles into frame 1 of a
-                              64×256 picture with 30% backpressure, meant to
-                              cut a slice segment on the stream
-``hard_reset``                Block reset with the memory model in frame 2,
-                              reset values, reprogramming and an IDR
-``read_error``                ``SLVERR`` on luma source reads of frame 1, the
-                              stream stays decodable and frame 2 is IDR
-``ring_wrap``                 Stream port and a 2 KB ring together, ring wraps
-                              and fills, 20% backpressure
-``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
-                              latency bound
-``bottom_64x80``              A last CTU row of 16 lines
-``bottom_96x48``              A last CTU row of 16 lines under flat bars, IDR
-                              every other picture (for mutant M18)
-``sao_nv12_40x1080``          SAO and deblocking, 1080 lines, a width that is
-                              not a multiple of 32, Main
-``sao_p010_40x1080``          The same in Main 10
-``sao_no_dbk_64x64``          SAO with deblocking disabled
-``dbk_no_sao_64x64``          Deblocking with SAO disabled, Main 10
-``pan_whole_128x64``          Whole-sample pan, 95% of inter PUs with the true
-                              vector
-``pan_quarter_128x64``        Quarter-sample pan (5, −3), the same target
-``pan_quarter_256x128``       The same pan over 256×128 and eight pictures,
-                              224 inter PUs
-``s2_intra_nxn_64x64``        Two I pictures of noise at QP 12, where CUs are
-                              8×8 with N×N PUs, longest S2 reported
-``s2_inter_8x8_64x64``        ``blocks`` source asking for 8×8 CUs with two
-                              inter PUs, longest S2 reported
-``s2_amp_128x64``             ``blocks`` source asking for 2N×nU, longest S2
-                              reported
-``tmvp_halves_96x64``         ``blocks`` source whose 16-row halves of every
-                              32×32 block move apart, so the two motion-field
-                              rows of a CTU differ and the temporal
-                              candidates of the next picture read both, also
-                              run in the event simulator
-``bins_noise_p010_64x64``     Noise at QP −12 in Main 10, the most bins per CTU
-``rc_cbr_static_20m``         CBR on a static picture at the per-CTU rate of
-                              20 Mbit/s at 1080p60 (163 bits a CTU)
-``rc_cbr_pan_10m``            CBR on a pan at the rate of 10 Mbit/s (82 bits)
-``rc_cbr_noise_cut_4m``       CBR at the rate of 4 Mbit/s (33 bits), cut to
-                              noise at frame 3
-``rc_cbr_mosaic_cut_4m``      CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
-``rc_cbr_mosaic_cut_10m``     The same cut at 10 Mbit/s
-``aq_nv12_64x64``             Adaptive quantization with 8×8 quantization
-                              groups at QP 50 (offsets clamped at 51), Main
-``aq_p010_64x64``             Adaptive quantization with 16×16 groups at
-                              QP −10 (offsets clamped at −12), Main 10
-``roi_nv12_96x64``            ROI offsets of −128 to 127 (clamped to ±51) with
-                              AQ, Main
-``roi_p010_96x64``            ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
-                              groups, Main 10
-``roi_read_error``            ``DECERR`` on the ROI read of frame 1, frame 2
-                              IDR
-``read_slverr_clients``       ``SLVERR`` on the reference luma and chroma, the
-                              co-located motion and the ROI reads of frame 1
-                              (both buffers of each, whichever is read)
-``read_decerr_clients``       ``DECERR`` on the same reads and on the source
-                              luma and chroma of frame 1, Main 10
-``unaligned_64x64``           Every base and stride register written with bits
-                              3:0 set, P010, ring and ROI read on
-``rows_down_nv12_256x96``     Columns moving two rows more than the column to
-                              their left, so search windows step down from
-                              CTU to CTU and reuse rows, 150-cycle reads, S0
-                              within 2,400 cycles
-``rows_up_p010_192x96``       The same one row up with a horizontal pan, Main
-                              10
-``reload_jump_p010_192x96``   Columns 28 rows apart, so windows are fetched
-                              whole, with the read channel at 3 beats in 5
-                              cycles (the limit of the Search window page)
-``random_*``                  The eight drawn configurations of Random tests,
-                              also run in the event simulator
-``long_latency_1080p``        Full-size latency run at camera pacing (outside
-                              CI)
-``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
-                              with every row ready, for the longest slot
-                              (outside CI)
-``long_pan_p010_256x128``     Eight Main 10 pictures of a pan (outside CI)
-============================  ================================================
+===================================  ================================================
+Test                                 What it covers
+===================================  ================================================
+``main_nv12_64x64``                  IDR and three P pictures, Main, fixed QP, also run
+                                     in the event simulator
+``main10_p010_64x64``                The same in Main 10 from P010
+``pan_96x64``                        Quarter-sample pan over three CTU columns, slower
+                                     memory
+``edge_72x40``                       Width and height not multiples of 32, conformance
+                                     window cropping both
+``tall_64x1080``                     1080 lines, a 24-line last CTU row
+``tall_32x1088_p010``                1088 lines cropped to 1080, one CTU column, P010
+``wide_noise_1024x64``               Noise at QP 4 over 32 CTU columns and two rows,
+                                     an IDR and two P pictures, so columns from
+                                     sample 512 on need ten bits, also run in the
+                                     event simulator
+``soft_reset``                       Soft reset 3,000 cycles into frame 1 with reads
+                                     outstanding, then an IDR from the next source
+                                     frame
+``soft_reset_stream``                Soft reset 30,000 cycles into frame 1 of a
+                                     64×256 picture with 30% backpressure, meant to
+                                     cut a slice segment on the stream
+``hard_reset``                       Block reset with the memory model in frame 2,
+                                     reset values, reprogramming and an IDR
+``read_error``                       ``SLVERR`` on luma source reads of frame 1, the
+                                     stream stays decodable and frame 2 is IDR
+``ring_wrap``                        Stream port and a 2 KB ring together, ring wraps
+                                     and fills, 20% backpressure
+``latency_64x256``                   Row pacing, 150-cycle reads, 20% backpressure,
+                                     latency bound
+``bottom_64x80``                     A last CTU row of 16 lines
+``bottom_96x48``                     A last CTU row of 16 lines under flat bars, IDR
+                                     every other picture (for mutant M18)
+``sao_nv12_40x1080``                 SAO and deblocking, 1080 lines, a width that is
+                                     not a multiple of 32, Main
+``sao_p010_40x1080``                 The same in Main 10
+``sao_no_dbk_64x64``                 SAO with deblocking disabled
+``dbk_no_sao_64x64``                 Deblocking with SAO disabled, Main 10
+``pan_whole_128x64``                 Whole-sample pan, 95% of inter PUs with the true
+                                     vector
+``pan_quarter_128x64``               Quarter-sample pan (5, −3), the same target
+``pan_quarter_256x128``              The same pan over 256×128 and eight pictures,
+                                     224 inter PUs
+``s2_intra_nxn_64x64``               Two I pictures of noise at QP 12, where CUs are
+                                     8×8 with N×N PUs, longest S2 reported
+``s2_inter_8x8_64x64``               ``blocks`` source asking for 8×8 CUs with two
+                                     inter PUs, longest S2 reported
+``s2_amp_128x64``                    ``blocks`` source asking for 2N×nU, longest S2
+                                     reported
+``tmvp_halves_96x64``                ``blocks`` source whose 16-row halves of every
+                                     32×32 block move apart, so the two motion-field
+                                     rows of a CTU differ and the temporal
+                                     candidates of the next picture read both, also
+                                     run in the event simulator
+``bins_noise_p010_64x64``            Noise at QP −12 in Main 10, the most bins per CTU
+``rc_cbr_static_20m``                CBR on a static picture at the per-CTU rate of
+                                     20 Mbit/s at 1080p60 (163 bits a CTU)
+``rc_cbr_pan_10m``                   CBR on a pan at the rate of 10 Mbit/s (82 bits)
+``rc_cbr_noise_cut_4m``              CBR at the rate of 4 Mbit/s (33 bits), cut to
+                                     noise at frame 3
+``rc_cbr_mosaic_cut_4m``             CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
+``rc_cbr_mosaic_cut_10m``            The same cut at 10 Mbit/s
+``rc_cbr_error_idr_4m``              CBR at 4 Mbit/s with ``SLVERR`` on the luma
+                                     source of frame 1, so frame 2 is an IDR
+                                     picture that the frame-bit guard must hold to
+                                     its cap
+``rc_cbr_sao_p010_cut_256x72``       CBR at 4 Mbit/s in Main 10 with SAO on 72
+                                     lines, so the last CTU row has 8, cut to the
+                                     8×8 mosaic at frame 3, which drives the
+                                     frame-bit guard onto its reserve
+                                     (``guard_reserve``)
+``rc_cbr_refresh_pan_4m``            Refresh band of two columns on a pan at CBR
+                                     4 Mbit/s, with CUs forced in band CTUs and in
+                                     the refreshed column next to the band
+                                     (``forced_refresh``) and the recovery check
+``aq_nv12_64x64``                    Adaptive quantization with 8×8 quantization
+                                     groups at QP 50 (offsets clamped at 51), Main
+``aq_p010_64x64``                    Adaptive quantization with 16×16 groups at
+                                     QP −10 (offsets clamped at −12), Main 10
+``roi_nv12_96x64``                   ROI offsets of −128 to 127 (clamped to ±51) with
+                                     AQ, Main
+``roi_p010_96x64``                   ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
+                                     groups, Main 10
+``roi_read_error``                   ``DECERR`` on the ROI read of frame 1, frame 2
+                                     IDR
+``read_slverr_clients``              ``SLVERR`` on the reference luma and chroma, the
+                                     co-located motion and the ROI reads of frame 1
+                                     (both buffers of each, whichever is read)
+``read_decerr_clients``              ``DECERR`` on the same reads and on the source
+                                     luma and chroma of frame 1, Main 10
+``unaligned_64x64``                  Every base and stride register written with bits
+                                     3:0 set, P010, ring and ROI read on
+``rows_down_nv12_256x96``            Columns moving two rows more than the column to
+                                     their left, so search windows step down from
+                                     CTU to CTU and reuse rows, 150-cycle reads, S0
+                                     within 2,400 cycles
+``rows_up_p010_192x96``              The same one row up with a horizontal pan, Main
+                                     10
+``reload_jump_p010_192x96``          Columns 28 rows apart, so windows are fetched
+                                     whole, with the read channel at 3 beats in 5
+                                     cycles (the limit of the Search window page)
+``random_*``                         The eight drawn configurations of Random tests,
+                                     also run in the event simulator
+``long_latency_1080p``               Full-size latency run at camera pacing (outside
+                                     CI)
+``long_throughput_1080p``            Full-size run of two pictures of noise at QP 4
+                                     with every row ready, for the longest slot
+                                     (outside CI)
+``long_pan_p010_256x128``            Eight Main 10 pictures of a pan (outside CI)
+===================================  ================================================
 
 The CBR tests code 256×64 pictures (16 CTUs), six of them, and give each CTU
 the bits that a 1920×1080 picture gets per CTU at the named rate and 60
 frames/s. The slice segment header of each row therefore weighs more than at
-full size. ``make test-rate`` runs them and prints, per test, the largest
+full size. ``rc_cbr_refresh_pan_4m`` codes nine such pictures, and
+``rc_cbr_sao_p010_cut_256x72`` five pictures of 256×72 with the targets of the
+Register settings for CBR (Rate control document), ``F`` = 833 and ``C`` = 34.
+Under the frame-bit guard as first specified, the cut picture gave 8 of its 24
+CTUs no more than their reserve and took 1,040 bits against a cap of 1,041,
+in the model and the RTL alike. With the guard as a bound, the forced forms
+of a 4 Mbit/s picture add up to more than its cap, and the model forces CTU 0
+of picture 1 as a whole (Known issues). ``make test-rate`` runs them and prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
 virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the three
 pans and prints the share of inter PUs that carry the true vector, in the RTL

@@ -159,6 +159,23 @@ def compare_traces(rtl, model):
     return False, f"mismatch at line {at + 1}: RTL '{seen}', model '{expected}'"
 
 
+def forced_near_band(lines, keys):
+    """CUs that the frame-bit guard forced in refresh band CTUs and in the refreshed column
+    next to the band, over the P pictures with refresh active."""
+    band = edge = 0
+    width = int(keys["refresh_width"])
+    for (_, column), ctus in zip(vectors.picture_plan(keys), vectors.pictures(lines)):
+        if column is None:
+            continue
+        for ctu_x, _, cus in ctus:
+            forced = sum(cu["frame"][0] for cu in cus)
+            if column <= ctu_x < column + width:
+                band += forced
+            elif ctu_x == column - 1:
+                edge += forced
+    return band, edge
+
+
 def read_status(path):
     status = {}
     errors = []
@@ -326,6 +343,19 @@ def main():
                        f"longest outstanding run {run[0]} bits, longest carried {run[1]} bits, "
                        f"at least {target} required" if run
                        else "no cabac line in model.log")
+    if int(keys["guard_reserve"]):
+        pictures = measure.picture_field(path("model.log"), "reserve")
+        reached = [(frame, count) for frame, count in pictures or [] if frame > 0 and count]
+        checks.verdict("guard_reserve", bool(reached),
+                       ", ".join(f"frame {frame} {count} CTUs" for frame, count in reached)
+                       + " coded in their reserved forced form" if reached
+                       else "no CTU after the first picture was forced as a whole"
+                       if pictures else "no picture line in model.log")
+    if int(keys["forced_refresh"]):
+        band, edge = forced_near_band(rtl_trace, keys) if rtl_trace else (0, 0)
+        checks.verdict("forced_refresh", band > 0 and edge > 0,
+                       f"{band} forced CUs in band CTUs and {edge} in the refreshed column "
+                       f"next to the band" if rtl_trace else "no RTL trace")
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")

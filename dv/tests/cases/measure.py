@@ -101,6 +101,15 @@ def carry_run(log_path):
     return (int(match.group(1)), int(match.group(2))) if match else None
 
 
+def picture_field(log_path, name):
+    """(frame, value of field `name`) of every picture line of the model's log, or None without
+    a log."""
+    if not os.path.exists(log_path):
+        return None
+    return [(int(m.group(1)), int(m.group(2))) for m in re.finditer(
+        rf"^picture (\d+) \S+ .* {name} (\d+)\b", open(log_path).read(), re.M)]
+
+
 def frames_done(log_text):
     """(frame, coded bits from LAST_FRAME_BITS, stream bytes) of every picture done."""
     return [(int(m.group(1)), int(m.group(2)), int(m.group(3))) for m in re.finditer(
