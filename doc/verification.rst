@@ -208,6 +208,15 @@ Check                     Passes when
                           guard in refresh band CTUs and in the refreshed
                           column next to the band (only with
                           ``forced_refresh = 1``)
+``bin_drops``             the bin guard dropped a block in the model's
+                          stream (only with ``bin_drops = 1``)
+``nxn_cus``               some CTU's CU list holds at least ``nxn_cus``
+                          8×8 CUs with N×N chosen by the rough intra
+                          search, whatever the cycle guard then drops
+``s2_charge``             every CTU's S2 cycles, as alr_md prints them, are
+                          at most its final cycle guard charge in the
+                          model, one CTU against the next in coding order
+                          (only with ``s2_charge = 1`` and ``report_s2 = 1``)
 ========================  ===================================================
 
 For the ``rate`` check a picture's size is its bytes on the stream, and the
@@ -446,6 +455,11 @@ Key                    Default     Meaning
 ``guard_reserve``      0           1 requires a CTU forced as a whole
 ``forced_refresh``     0           1 requires frame-bit guard forcing in and
                                    next to the refresh band
+``bin_drops``          0           1 requires a block dropped by the bin guard
+``nxn_cus``            0           N×N CUs that one CTU's CU list must hold,
+                                   0 for no check
+``s2_charge``          0           1 checks the S2 cycles of every CTU against
+                                   its cycle guard charge
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -759,6 +773,16 @@ Test                                 What it covers
                                      inter PUs, longest S2 reported
 ``s2_amp_128x64``                    ``blocks`` source asking for 2N×nU, longest S2
                                      reported
+``s2_intra_nxn_p010_qpmin_64x64``    Two I pictures of noise at QP −12 in Main 10,
+                                     where the CU lists hold sixteen N×N CUs and the
+                                     bin guard drops blocks (``bin_drops``,
+                                     ``nxn_cus``), under a watchdog of 120,000
+                                     cycles, about three times the run
+``s2_intra_nxn_ctu_32x32``           One I CTU of noise at QP 12 whose CU list holds
+                                     sixteen 8×8 N×N CUs, in two pictures, with each
+                                     CTU's S2 cycles against its cycle guard charge
+                                     (``s2_charge``) and the guard levels in the
+                                     result line
 ``tmvp_halves_96x64``                ``blocks`` source whose 16-row halves of every
                                      32×32 block move apart, so the two motion-field
                                      rows of a CTU differ and the temporal

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Checks of a top-level run: model and RTL streams, traces, decoding and status."""
 import os
+import re
 import subprocess
 import sys
 
@@ -356,6 +357,33 @@ def main():
         checks.verdict("forced_refresh", band > 0 and edge > 0,
                        f"{band} forced CUs in band CTUs and {edge} in the refreshed column "
                        f"next to the band" if rtl_trace else "no RTL trace")
+    if int(keys["bin_drops"]):
+        pictures = measure.picture_field(path("model.log"), "bin_drops")
+        drops = sum(count for _, count in pictures or [])
+        checks.verdict("bin_drops", drops > 0,
+                       f"the bin guard dropped {drops} blocks in the model's stream"
+                       if pictures else "no picture line in model.log")
+    charges = measure.ctu_charges(path("model.log")) or []
+    target = int(keys["nxn_cus"])
+    if target:
+        most = max((nxn for _, nxn in charges), default=-1)
+        checks.verdict("nxn_cus", most >= target,
+                       f"at most {most} CUs with NxN in the CU list of one CTU, at least "
+                       f"{target} required" if charges else "no CTU line in model.log")
+    if int(keys["s2_charge"]):
+        measured = [int(cycles) for cycles in re.findall(r"md_cycles ctu \d+ cycles (\d+)", log)]
+        over = [(index, cycles, charge) for index, (cycles, (charge, _)) in
+                enumerate(zip(measured, charges)) if cycles > charge]
+        ok = bool(measured) and len(measured) == len(charges) and not over
+        if not measured or not charges:
+            detail = "no md_cycles lines in rtl.log" if not measured else "no CTU line in model.log"
+        else:
+            detail = ", ".join(f"CTU {index} {cycles} of {charge} cycles" for index, (cycles, (
+                charge, _)) in enumerate(zip(measured, charges)))
+            detail = f"S2 measured against the charge: {detail}"
+            if len(measured) != len(charges):
+                detail += f"; {len(measured)} CTUs measured, {len(charges)} in the model"
+        checks.verdict("s2_charge", ok, detail)
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")

@@ -110,6 +110,15 @@ def picture_field(log_path, name):
         rf"^picture (\d+) \S+ .* {name} (\d+)\b", open(log_path).read(), re.M)]
 
 
+def ctu_charges(log_path):
+    """(cycle guard charge, NxN CUs in the CU list) of every CTU in coding order, from the
+    model's log, or None without a log."""
+    if not os.path.exists(log_path):
+        return None
+    return [(int(m.group(1)), int(m.group(2))) for m in re.finditer(
+        r"^ctu \d+ charge (\d+) nxn (\d+)$", open(log_path).read(), re.M)]
+
+
 def frames_done(log_text):
     """(frame, coded bits from LAST_FRAME_BITS, stream bytes) of every picture done."""
     return [(int(m.group(1)), int(m.group(2)), int(m.group(3))) for m in re.finditer(
