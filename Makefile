@@ -257,13 +257,15 @@ top-build:
 	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,top-build)
 
-# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
+# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner. The result
+# line carries the number of CUs at each cycle guard level of the RTL trace.
 $(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%: top-build
 	@mkdir -p $(BUILD)/top/$*
 	@$(JOB_START); \
 	if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
-	  then echo "PASS top-$*" >> $(BUILD)/results.txt; \
-	  else echo "FAIL top-$*" >> $(BUILD)/results.txt; fi; \
+	  then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict top-$* $$(python3 dv/tests/cases/measure.py guard $(BUILD)/top/$*)" \
+	  >> $(BUILD)/results.txt; \
 	$(call job_time,top-$*)
 
 clean:

@@ -249,6 +249,12 @@ forced 1 reserve 0 bin_drops 0``. The checks
 lines. Like ``carry_run``, they rest on the stream and trace checks to show
 that the RTL made the same decisions.
 
+``make test`` writes one result line per top-level test, and the line also
+carries the number of CUs of ``rtl.trace`` at each cycle guard level, 0 to
+6, for example ``PASS top-s2_intra_nxn_ctu_32x32 guard 18 6 8 0 0 0 0``.
+``dv/summary.py`` adds these up over the tests of the run and prints the
+totals with their shares.
+
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
 initial value. Both simulators log a failed assertion and go on, so a run

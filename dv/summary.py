@@ -19,8 +19,22 @@ try:
 except FileNotFoundError:
     pass
 
+# A top-level result line ends with "guard" and its CU count at each cycle guard level
+GUARD_LEVELS = 7
+guard_totals = [0] * GUARD_LEVELS
+guard_tests = 0
+guard_missing = []
+for parts in lines:
+    if len(parts) > 2 and parts[2] == "guard":
+        counts = parts[3:]
+        if len(counts) == GUARD_LEVELS and all(count.isdigit() for count in counts):
+            guard_totals = [total + int(count) for total, count in zip(guard_totals, counts)]
+            guard_tests += 1
+        else:
+            guard_missing.append(parts[1])
+
 passed = failed = known_failed = 0
-for verdict, name in sorted(lines, key=lambda v: v[1]):
+for verdict, name, *_ in sorted(lines, key=lambda v: v[1]):
     if verdict == "PASS":
         passed += 1
     elif name in known:
@@ -48,6 +62,15 @@ if times_path:
             print(f"  {wall // 60:3d} min {wall % 60:02d} s  {cpu // 60:4d} min  {name}")
         total = sum(cpu for _, cpu, _ in times)
         print(f"CPU time of all {len(times)} jobs: {total // 60} min")
+
+if guard_tests or guard_missing:
+    cus = sum(guard_totals)
+    print(f"cycle guard levels of the CUs of {guard_tests} top-level tests:")
+    for level, count in enumerate(guard_totals):
+        share = 100 * count / cus if cus else 0.0
+        print(f"  level {level}  {count:8d} CUs  {share:5.1f}%")
+    for name in guard_missing:
+        print(f"  no guard levels from {name} (no RTL trace)")
 
 if passed + failed + known_failed == 0:
     print("no test ran")

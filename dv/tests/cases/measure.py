@@ -3,6 +3,8 @@
 
 Run as a script, it prints the figures of finished runs:
 measure.py motion|rate OUTDIR TEST_FILE [OUTDIR TEST_FILE ...]
+or the cycle guard levels of one run, as the result line of make test carries them:
+measure.py guard OUTDIR
 """
 import os
 import re
@@ -99,6 +101,18 @@ def carry_run(log_path):
     match = re.search(r"cabac longest_outstanding (\d+) longest_carried (\d+)",
                       open(log_path).read())
     return (int(match.group(1)), int(match.group(2))) if match else None
+
+
+GUARD_LEVELS = 7
+
+
+def guard_levels(trace_lines):
+    """CUs at each cycle guard level 0 to 6 in a decision trace."""
+    counts = [0] * GUARD_LEVELS
+    for line in trace_lines:
+        if line.startswith("cu ") and not line.startswith("cu missing"):
+            counts[fields(line)["guard"][0]] += 1
+    return counts
 
 
 def picture_field(log_path, name):
@@ -208,6 +222,14 @@ def report(kind, outdir, test_path):
 
 def main():
     kind, pairs = sys.argv[1], sys.argv[2:]
+    if kind == "guard":
+        path = os.path.join(pairs[0], "rtl.trace")
+        if not os.path.exists(path):
+            print("guard missing")
+            return
+        counts = guard_levels(open(path).read().splitlines())
+        print("guard " + " ".join(str(count) for count in counts))
+        return
     ok = True
     for index in range(0, len(pairs), 2):
         ok &= bool(report(kind, pairs[index], pairs[index + 1]))
