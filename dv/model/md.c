@@ -468,11 +468,12 @@ static int frame_guard_forces(enc_t *e, long long x, int cus_after) {
   return 0;
 }
 
-/* Forced form of a CU: skip with the lowest usable merge index, or DC intra without residual */
+/* Forced form of a CU: skip with index `keep` when the evaluation ended as skip there, otherwise
+   skip with the lowest usable merge index, or DC intra without residual */
 static void code_forced(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_after,
-                        const pu_lists_t *lists) {
+                        const pu_lists_t *lists, int keep) {
   int n = 1 << cu->log2_size;
-  int m = -1;
+  int m = keep;
   for (int k = 0; lists && k < MAX_MERGE && m < 0; k++)
     if (k != lists->merge_block && luma_in_window(e, x0, y0, n, n, lists->merge[k])) m = k;
   cu->frame_guard = 1;
@@ -519,7 +520,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   e->cu_kept = 0;
   int nxn_bit = intra_only && n == 8 && e->intra.nxn[node - 5];
   if (intra_only && frame_guard_forces(e, 6LL * (nxn_bit ? 28 : 10) + guard_intra_cbf(), cus_after)) {
-    code_forced(e, cu, x0, y0, qp, cus_after, NULL);
+    code_forced(e, cu, x0, y0, qp, cus_after, NULL, -1);
   } else if (intra_only) {
     cu->pred = PRED_INTRA;
     cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
@@ -666,7 +667,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     long long bound = 6LL * rate[choice] + (choice == CHOICE_INTRA ? guard_intra_cbf() : 0);
     int forced = frame_guard_forces(e, bound, cus_after);
     if (forced) {
-      code_forced(e, cu, x0, y0, qp, cus_after, &skip_lists);
+      code_forced(e, cu, x0, y0, qp, cus_after, &skip_lists, early_skip ? m_best : -1);
     } else if (choice == CHOICE_INTRA) {
       cu->luma_mode[0] = intra_mode;
       cu->pred = PRED_INTRA;
@@ -738,15 +739,10 @@ static int cu_charge(enc_t *e, int node, int log2, int level) {
   return w;
 }
 
-void md_ctu(enc_t *e) {
+/* CU list of a split in z-order, nodes crossing the picture edge split, nodes outside left out */
+static int cu_list(enc_t *e, int split32, const int *split16, int *nodes) {
   ctu_t *t = &e->ctu;
-  int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE;
-  int intra_only = !e->slice_p || e->info.in_band;
-  int split32 = intra_only ? e->intra.split32 : e->ime.split32;
-  const int *split16 = intra_only ? e->intra.split16 : e->ime.split16;
-  int nodes[16], count = 0;
-
-  /* CU list of the split, crossing nodes split, outside nodes left out */
+  int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE, count = 0;
   t->split32 = split32 || x0 + 32 > e->src.width || y0 + 32 > e->src.height;
   for (int i = 0; i < 4; i++) {
     int x = x0 + (i & 1) * 16, y = y0 + (i >> 1) * 16;
@@ -770,7 +766,16 @@ void md_ctu(enc_t *e) {
       }
     }
   }
+  return count;
+}
 
+void md_ctu(enc_t *e) {
+  ctu_t *t = &e->ctu;
+  int intra_only = !e->slice_p || e->info.in_band;
+  static const int no_split16[4] = {0, 0, 0, 0};
+  int nodes[16];
+  int count = cu_list(e, intra_only ? e->intra.split32 : e->ime.split32,
+                      intra_only ? e->intra.split16 : e->ime.split16, nodes);
   t->num_cu = count;
   e->bin_used = 0;
 
@@ -783,15 +788,15 @@ void md_ctu(enc_t *e) {
   e->bit_base = guard_sao_max(e) + fixed;
   e->bit_used = 0;
   e->bit_forced = 0;
-  if (e->bit_flight + guard_sao_off(e) + fixed + (long long)count * guard_forced_cu(e, 8) >
-      e->rc.bit_allow) {
+  int whole = e->bit_flight + guard_sao_off(e) + fixed + (long long)count * guard_forced_cu(e, 8) >
+              e->rc.bit_allow;
+
+  /* a CTU forced whole is coded in the split that HEVC infers, every CU forced */
+  if (whole) {
     e->rcs.reserve_ctus++;
-    fflush(stdout);
-    fprintf(stderr,
-            "CTU %d of picture %d is forced as a whole: the Rate control document gives no "
-            "cycle guard levels for the CUs of its forced form\n",
-            n, e->frame_num);
-    exit(3);
+    e->bit_forced = 1;
+    count = cu_list(e, 0, no_split16, nodes);
+    t->num_cu = count;
   }
   int log2[16], floor_after = 0, used = CTU_CHARGE;
   e->nxn_cus = 0;
@@ -820,6 +825,7 @@ void md_ctu(enc_t *e) {
       used += cu_charge(e, nodes[i], log2[i], level);
   }
   e->rcs.forced_ctus += e->bit_forced;
-  e->rcs.bound[n] = e->bit_used + fixed + (e->bit_forced ? guard_sao_off(e) : guard_sao_max(e));
+  e->rcs.bound[n] = whole ? guard_forced_ctu(e, n)
+                          : e->bit_used + fixed + (e->bit_forced ? guard_sao_off(e) : guard_sao_max(e));
   e->s2_charge = used;
 }
