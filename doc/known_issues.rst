@@ -41,31 +41,28 @@ Failing tests
        a read of a ring row that holds no sample of the current window
        cannot be ruled out.
    * - top-random_33
-     - Rate target missed in its drawn CBR configuration, under Verilator and
-       the event simulator alike: picture 2, an IDR picture forced by the
-       read error in picture 1, takes 192% of 1.25 times its budget and the
-       buffer reaches 134% of a frame. The model
-       codes the same stream, so the frame-bit guard as specified then let it
-       through. With the guard now specified as a bound the model stops at
-       CTU 0 of picture 1 (see the frame-bit guard entry below).
+     - Before the frame-bit guard became a bound, the rate target was missed
+       in its drawn CBR configuration, under Verilator and the event
+       simulator alike: picture 2, an IDR picture forced by the read error in
+       picture 1, took 192% of 1.25 times its budget and the buffer reached
+       134% of a frame, in the model as well. With the guard as a bound the
+       model codes that picture in 808 bits against a cap of 1,016, but the
+       RTL on this branch still implements the earlier guard (see below).
    * - top-rc_cbr_error_idr_4m, top-rc_cbr_sao_p010_cut_256x72,
        top-rc_cbr_refresh_pan_4m, top-rc_cbr_mosaic_cut_4m,
        top-rc_cbr_noise_cut_4m, top-rc_cbr_mosaic_cut_10m,
-       top-rc_vbr_mosaic_cut_4m, top-random_38, model-cbr_cut, model-vbr_aq,
-       model-roi_cbr_p010
-     - The model of the frame-bit guard as a bound (Rate control, Frame-bit
-       guard) stops with an error at the first CTU that the start check
-       forces as a whole, because neither the Rate control nor the Mode
-       decision document gives the cycle guard levels of the CUs of its
-       forced form (see Weaknesses). It stops at CTU 0 of picture 1 in every
-       test at the 4 Mbit/s rate, at CTU 0 of picture 3 in
-       rc_cbr_mosaic_cut_10m and at CTU 3 of picture 2 in random_38. The RTL
-       implements the earlier guard, so these tests also wait for the guard
-       as a bound in the RTL.
-   * - top-rc_cbr_static_20m, top-rc_cbr_pan_10m
-     - The model codes these with the guard as a bound, which the RTL does
-       not implement yet, so stream and trace are expected to differ until
-       it does. Not run against the RTL since the model change.
+       top-rc_vbr_mosaic_cut_4m, top-rc_cbr_static_20m, top-rc_cbr_pan_10m,
+       top-random_38
+     - The model follows the frame-bit guard as a bound (Rate control,
+       Frame-bit guard), and the RTL on this branch still implements the
+       guard as first specified, so their streams and traces are expected to
+       differ until the RTL of the bound is merged. Under the bound the model
+       forces every CTU of every P picture after the first as a whole at the
+       4 Mbit/s rate (see Weaknesses). In rc_cbr_error_idr_4m it also misses
+       the rate target: picture 2, the IDR picture forced by the read error,
+       is forced whole and still takes 840 bits on the stream against a cap
+       of 660 (127%), because its parameter sets and slice segment header
+       alone come near the cap of a 256×64 picture at this rate.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. The whole suite of a
        ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
@@ -470,19 +467,14 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
-- The frame-bit guard as a bound (Rate control, Frame-bit guard) codes a CTU
-  that fails its start check in its forced form, one 32×32 CU or the split
-  that HEVC infers at the picture edges, in place of S1's split. The cycle
-  guard (Mode decision, Cycle guard) gives levels from the CU list, and the
-  decision trace prints a level for every CU, but neither document says
-  which list and which charges apply to such a CTU: the forced form's CUs
-  with the usual charges (and then which PartMode an inter-allowed CU is
-  charged with), S1's list, or a fixed level. The model stops with an error
-  at such a CTU rather than choose. Two smaller points keep the model's
-  earlier behaviour and are not written down either: a CU fixed as skip at
-  the AZB test and then forced is charged as an AZB skip, and R of the CU
-  check at cycle guard levels 5 and 6 is the rate that the decision formed
-  there, without ``R_coef``.
+- The Rate control document now gives the cycle guard of a CTU forced whole
+  the forced form's CU list, and keeps skip index m* for a forced CU whose
+  evaluation ended as skip at the AZB test or after the merge residual. One
+  point is still not written down, and the model keeps its earlier
+  behaviour there: R of the CU check at cycle guard levels 5 and 6 is the
+  rate that the decision formed there, without ``R_coef`` (the earlier text
+  gave these values, the current one says only "the rate of the choice as
+  the decision formed it").
 - By the figures of the same section, the forced form of a P CTU inside the
   picture is bounded at 53 + 24 + 1 = 78 bits with SAO on, more than the
   32 bits per CTU of 4 Mbit/s at 1080p60, and each CTU of the last row
@@ -490,8 +482,9 @@ Weaknesses found by probes or by reasoning
   to 177,738 bits against a cap of 83,333 (128,778 with SAO off), so
   ``bit_allow`` is 0 from CTU 0 on and
   every CTU of every P picture after the first is forced as a whole at that
-  rate. The model shows the same at the 4 Mbit/s per-CTU rate of the CBR
-  tests, where it meets the first such CTU at CTU 0 of picture 1. This is
+  rate, so those pictures are all skip or DC intra. The model shows the same
+  in every P picture of the CBR tests at the 4 Mbit/s per-CTU rate
+  (rc_cbr_mosaic_cut_4m: 16 of 16 CTUs in each of pictures 1 to 5). This is
   worked out from the document and the model, not seen in the RTL.
 - Under the frame-bit guard as specified before it became a bound,
   ``make test-top-rc_cbr_error_idr_4m`` coded picture 2, an IDR picture

@@ -859,9 +859,12 @@ full size. ``rc_cbr_refresh_pan_4m`` codes nine such pictures, and
 Register settings for CBR (Rate control document), ``F`` = 833 and ``C`` = 34.
 Under the frame-bit guard as first specified, the cut picture gave 8 of its 24
 CTUs no more than their reserve and took 1,040 bits against a cap of 1,041,
-in the model and the RTL alike. With the guard as a bound, the forced forms
-of a 4 Mbit/s picture add up to more than its cap, and the model forces CTU 0
-of picture 1 as a whole (Known issues). ``make test-rate`` runs them and prints, per test, the largest
+in the model and the RTL alike (``make test-top-rc_cbr_sao_p010_cut_256x72``).
+With the guard as a bound, the forced forms of a 4 Mbit/s picture add up to
+more than its cap, and the model forces all 24 CTUs of every P picture as a
+whole (Known issues).
+
+``make test-rate`` runs them and prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
 virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the three
 pans and prints the share of inter PUs that carry the true vector, in the RTL
