@@ -783,7 +783,7 @@ Test                                 What it covers
                                      where the CU lists hold sixteen N×N CUs and the
                                      bin guard drops blocks (``bin_drops``,
                                      ``nxn_cus``), under a watchdog of 120,000
-                                     cycles, about three times the run
+                                     cycles, four times the run
 ``s2_intra_nxn_ctu_32x32``           One I CTU of noise at QP 12 whose CU list holds
                                      sixteen 8×8 N×N CUs, in two pictures, with each
                                      CTU's S2 cycles against its cycle guard charge
@@ -864,7 +864,7 @@ With the guard as a bound, the forced forms of a 4 Mbit/s picture add up to
 more than its cap, and the model forces all 24 CTUs of every P picture as a
 whole (Known issues).
 
-``make test-rate`` runs them and prints, per test, the largest
+The CBR tests are run by ``make test-rate``, which prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
 virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the three
 pans and prints the share of inter PUs that carry the true vector, in the RTL
@@ -877,6 +877,15 @@ budget at the fixed QP of 32 as well (208 bits against a cap of 3,260 in the
 model's stream). The model's own decisions cap the residual of noise at low QP
 through the S4 bin guard, so no test reaches a residual in every CU. In the
 model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
+
+The two directed I-picture tests of N×N CUs passed every check
+(``make test-top-NAME``). ``s2_intra_nxn_ctu_32x32`` measured 2,432 S2 cycles
+in each of its two CTUs against a final charge of 2,832. Each CTU codes its
+first nine CUs at cycle guard level 0 and the last seven at levels 1 and 2,
+so N×N is still dropped from them (Design review, RR-3).
+``s2_intra_nxn_p010_qpmin_64x64`` ended in 30,512 cycles, with 523 blocks
+dropped by the bin guard in the model's stream, CU lists of up to sixteen
+N×N CUs and a longest slot of 2,433 cycles.
 
 These tests are still to be written, each when its feature exists:
 
