@@ -264,7 +264,8 @@ $(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%: top-build
 	@$(JOB_START); \
 	if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
 	  then verdict=PASS; else verdict=FAIL; fi; \
-	echo "$$verdict top-$* $$(python3 dv/tests/cases/measure.py guard $(BUILD)/top/$*)" \
+	echo "$$verdict top-$* $$(python3 dv/tests/cases/measure.py guard $(BUILD)/top/$* || \
+	  echo guard missing)" \
 	  >> $(BUILD)/results.txt; \
 	$(call job_time,top-$*)
 
