@@ -115,14 +115,25 @@ module alr_tb_cover
   `ALR_COVER(write_decerr_motion, bvalid_i && bready_i && bresp_i == 2'd3 && bclass == ClassMotion)
   `ALR_COVER(write_decerr_ring, bvalid_i && bready_i && bresp_i == 2'd3 && bclass == ClassRing)
 
-  // Resets in mid-traffic. The block reset is seen at the first clock edge of the reset.
-  logic reset_q;
+  // Resets in mid-traffic. The block reset is seen at the first clock edge of the reset. The
+  // counters above are cleared by rst_ni itself before that edge, so what was in flight when
+  // it came is kept at every edge in flops without reset. reset_q starts low, so the reset at
+  // time 0 never counts, whatever the random start state of the other flops.
+  logic reset_q = 1'b0;
+  logic reads_open_q;
+  logic writes_open_q;
+  logic packet_open_q;
 
-  always_ff @(posedge clk_i) reset_q <= rst_ni;
+  always_ff @(posedge clk_i) begin
+    reset_q       <= rst_ni;
+    reads_open_q  <= read_tail + int'(ar_take) != read_head + int'(r_done);
+    writes_open_q <= write_tail + int'(aw_take) != write_head + int'(b_take);
+    packet_open_q <= tvalid_i && tready_i ? !tlast_i : packet_open;
+  end
 
-  `ALR_COVER(hard_reset_reads, reset_q && !rst_ni && read_tail != read_head, clk_i, 1'b1)
-  `ALR_COVER(hard_reset_writes, reset_q && !rst_ni && write_tail != write_head, clk_i, 1'b1)
-  `ALR_COVER(hard_reset_packet, reset_q && !rst_ni && packet_open, clk_i, 1'b1)
+  `ALR_COVER(hard_reset_reads, reset_q && !rst_ni && reads_open_q, clk_i, 1'b1)
+  `ALR_COVER(hard_reset_writes, reset_q && !rst_ni && writes_open_q, clk_i, 1'b1)
+  `ALR_COVER(hard_reset_packet, reset_q && !rst_ni && packet_open_q, clk_i, 1'b1)
   `ALR_COVER(soft_reset_reads, clear_i && read_tail != read_head)
   `ALR_COVER(soft_reset_writes, clear_i && write_tail != write_head)
   `ALR_COVER(soft_reset_packet, clear_i && packet_open)
