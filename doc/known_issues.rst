@@ -71,11 +71,12 @@ Failing tests
        the reconstruction, motion and ring writes, the port points for a
        packet, reads and writes in flight at a hard or soft reset,
        ``ring_wrap``, ``ring_full_stall``, ``bin_amp`` of alr_cabac and
-       ``credit_row_and_start`` of alr_ctl. Some of these have tests meant
-       to reach them (``ring_wrap``, ``hard_reset``, ``soft_reset``), so
-       either the tests or the cover properties miss their case, which was
-       not analysed. No test was written for the rest (Verification
-       document, Coverage).
+       ``credit_row_and_start`` of alr_ctl. The write, reset and ring points
+       were since found missed by their tests and by the hard-reset
+       properties, and single runs of the corrected tests hit all of them
+       (Verification document, Coverage). The whole suite has not been
+       measured again. No test was written for the intra modes, the band
+       positions, ``bin_amp`` and ``credit_row_and_start``.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the

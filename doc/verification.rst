@@ -424,7 +424,8 @@ Key                    Default     Meaning
 ``soft_reset``         (none)      ``FRAME:CYCLES``, a soft reset that many
                                    cycles after the frame's doorbell
 ``hard_reset``         (none)      ``FRAME:CYCLES``, the same with ``rst_ni``,
-                                   which also resets the memory model
+                                   which also resets the memory model (see
+                                   also ``reset_when``)
 ``sim``                verilator   ``verilator``, ``simulator`` or ``both``
 ``max_cycles``         2000000     Watchdog for the whole run
 ``progress``           0           1 prints a note as each slice segment leaves,
@@ -458,6 +459,9 @@ Key                    Default     Meaning
 ``carry_run``          0           Outstanding bits that the longest run
                                    carried in the model's coder must reach,
                                    0 for no check
+``reset_when``         (none)      Traffic that a reset waits for once its
+                                   delay has passed, any of ``reads``,
+                                   ``writes`` and ``packet`` joined by ``+``
 ``guard_reserve``      0           1 requires a CTU forced as a whole
 ``forced_refresh``     0           1 requires frame-bit guard forcing in and
                                    next to the refresh band
@@ -493,6 +497,19 @@ A frame cut by a reset is re-encoded from the same source frame, and its
 partial stream, NAL units and trace lines are dropped before the comparison.
 A test with a reset uses the stream port only, because both resets return the
 ring pointers to 0.
+
+With ``reset_when`` the reset waits, once its delay has passed, for a falling
+clock edge at which all of the named traffic is in flight at the ports: a
+read burst whose last beat has not been taken, a write burst whose response
+has not been taken, or a NAL unit on the stream port without its ``tlast``.
+A hard reset then takes the register port, which the main sequence needs to
+see the end of the frame, and falls at the next falling edge if the traffic
+is still there, or goes back to waiting. A soft reset starts its ``CMD`` write
+at that edge, so the traffic must still be in flight a few cycles later, when
+the write takes effect. The test fails when the frame ends before the traffic
+comes. For example, ``hard_reset = 1:3000`` with ``reset_when = reads+writes``
+resets the block at the first falling edge from cycle 3,000 of frame 1 at
+which reads and writes are both open.
 
 Sources
 ~~~~~~~
@@ -746,18 +763,23 @@ Test                                 What it covers
                                      an IDR and two P pictures, so columns from
                                      sample 512 on need ten bits, also run in the
                                      event simulator
-``soft_reset``                       Soft reset 3,000 cycles into frame 1 with reads
-                                     outstanding, then an IDR from the next source
-                                     frame
-``soft_reset_stream``                Soft reset 30,000 cycles into frame 1 of a
-                                     64×256 picture with 30% backpressure, meant to
-                                     cut a slice segment on the stream
+``soft_reset``                       Soft reset from 3,000 cycles into frame 1, once
+                                     reads and writes are both in flight, then an
+                                     IDR from the next source frame
+``soft_reset_stream``                Soft reset from 30,000 cycles into frame 1 of a
+                                     64×256 picture with 30% backpressure, once a
+                                     NAL unit is on the stream, so it is cut
 ``hard_reset``                       Block reset with the memory model in frame 2,
-                                     reset values, reprogramming and an IDR
+                                     once writes and a NAL unit are in flight
+                                     (30% backpressure), reset values,
+                                     reprogramming and an IDR
+``hard_reset_reads``                 The same in frame 1, once reads and writes
+                                     are in flight
 ``read_error``                       ``SLVERR`` on luma source reads of frame 1, the
                                      stream stays decodable and frame 2 is IDR
-``ring_wrap``                        Stream port and a 2 KB ring together, ring wraps
-                                     and fills, 20% backpressure
+``ring_wrap``                        Stream port and a 256-byte ring together, so the
+                                     1,771 bytes of the stream wrap the ring and
+                                     fill it between two polls, 20% backpressure
 ``latency_64x256``                   Row pacing, 150-cycle reads, 20% backpressure,
                                      latency bound
 ``bottom_64x80``                     A last CTU row of 16 lines
@@ -830,6 +852,12 @@ Test                                 What it covers
                                      (both buffers of each, whichever is read)
 ``read_decerr_clients``              ``DECERR`` on the same reads and on the source
                                      luma and chroma of frame 1, Main 10
+``write_error_clients``              ``SLVERR`` on the reconstruction luma and the
+                                     motion-field writes of frame 0, ``DECERR``
+                                     on the reconstruction luma and chroma writes
+                                     of frame 2 and ``SLVERR`` on the ring lines
+                                     of frame 4, the first two followed by an IDR
+                                     picture
 ``unaligned_64x64``                  Every base and stride register written with bits
                                      3:0 set, P010, ring and ROI read on
 ``rows_down_nv12_256x96``            Columns moving two rows more than the column to
@@ -1116,12 +1144,33 @@ whole suite:
   SAO band positions 29 to 31 (luma 30 was hit). No test aims at them, and
   the rough intra search rarely keeps a large PU on the test sources.
 * The write error responses on the reconstruction, motion field and ring
-  writes, for which no test injects write errors on those clients.
+  writes. Of the eight, the random seeds give three (``DECERR`` on the
+  motion field in ``random_14``, ``SLVERR`` on chroma reconstruction in
+  ``random_153`` and ``DECERR`` on the ring in ``random_69``), and no test
+  gave the other five, which ``write_error_clients`` now gives.
 * The port points for a packet, reads and writes in flight at a hard or
   soft reset, and ``ring_wrap`` and ``ring_full_stall``, although
   ``hard_reset``, ``soft_reset``, ``soft_reset_stream`` and ``ring_wrap``
-  are meant to reach them. Whether the tests or the cover properties miss
-  their case was not analysed.
+  are meant to reach them. There were three causes. The ``hard_reset_*``
+  properties read counters that ``rst_ni`` clears asynchronously, so at the
+  first clock edge of the reset nothing was ever in flight. They now read
+  what was in flight after the last edge before it, kept in flops without
+  reset. The reset tests reset at a fixed cycle, so what was in flight was
+  chance, and in ``hard_reset`` the reset fell between two pictures' NAL
+  units (0 bytes of the cut frame dropped). The resets now wait for their
+  traffic (``reset_when``). ``ring_wrap`` made 1,771 bytes in three
+  pictures, which never filled or wrapped its 2 KB ring, and now uses 256
+  bytes.
+
+After these changes, single runs (``make test-top-NAME``) hit every one of
+these points, each test passing all its checks: ``ring_wrap`` (``ring_wrap``
+6 times, ``ring_full_stall`` in 1,308 cycles), ``write_error_clients`` (the
+five write points it aims at), ``hard_reset`` (``hard_reset_writes`` and
+``hard_reset_packet``), ``hard_reset_reads`` (``hard_reset_reads`` and
+``hard_reset_writes``), ``soft_reset`` (``soft_reset_reads`` and
+``soft_reset_writes``) and ``soft_reset_stream`` (``soft_reset_reads`` and
+``soft_reset_packet``). The random seeds' three write points and the rest of
+the suite were not run again.
 * ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl.
 
 Whether each of these is hit by the whole suite is not known until

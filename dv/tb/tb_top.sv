@@ -317,6 +317,9 @@ module tb_top;
   bit                  hard_reset = 0;
   int                  reset_frame = -1;
   int                  reset_cycles = 0;
+  int                  reset_when = 0;
+  int                  reads_open = 0;
+  int                  writes_open = 0;
   byte unsigned        ring_bytes             [$];
   logic         [31:0] ring_rdptr = '0;
   int                  frame_errors           [int];
@@ -722,23 +725,66 @@ module tb_top;
     end
   end
 
-  // A soft or hard reset in the middle of the chosen frame
+  // Bursts open at the memory port, for a reset that waits for traffic
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open  <= 0;
+      writes_open <= 0;
+    end else begin
+      reads_open <= reads_open + int'(axi_arvalid && axi_arready) -
+          int'(axi_rvalid && axi_rready && axi_rlast);
+      writes_open <= writes_open + int'(axi_awvalid && axi_awready) -
+          int'(axi_bvalid && axi_bready);
+    end
+  end
+
+  // Whether the traffic that reset_when asks for (bit 0 reads, bit 1 writes, bit 2 a stream
+  // packet) is in flight
+  function automatic bit traffic_in_flight();
+    return (!reset_when[0] || reads_open != 0) && (!reset_when[1] || writes_open != 0) &&
+        (!reset_when[2] || u_sink.busy());
+  endfunction
+
+  // A soft or hard reset in the middle of the chosen frame. With reset_when it waits past the
+  // delay for that traffic, checked at falling edges, where every port transfer has settled.
+  // The register port is taken for a hard reset only once the traffic is there, and the
+  // traffic is checked again at the edge after, because the main sequence needs the port to
+  // see the frame end while we wait.
   task automatic mid_frame_reset(input int first_nal);
     logic [31:0] value;
+    bit locked = 0;
     repeat (reset_cycles) @(posedge clk);
+    if (hard_reset || reset_when != 0) begin
+      do begin
+        if (locked) u_axil.unlock();
+        locked = 0;
+        @(negedge clk);
+        while (!traffic_in_flight() && frames_done == reset_frame) @(negedge clk);
+        if (hard_reset && frames_done == reset_frame) begin
+          u_axil.lock();
+          locked = 1;
+          @(negedge clk);
+        end
+      end while (locked && !traffic_in_flight() && frames_done == reset_frame);
+    end
     if (frames_done != reset_frame) begin
       tb_error($sformatf(
-               "frame %0d finished before the reset %0d cycles after its doorbell",
+               "frame %0d finished before the reset %0d cycles after its doorbell%0s",
                reset_frame,
-               reset_cycles
+               reset_cycles,
+               reset_when != 0 ? " and the traffic it waits for" : ""
                ));
+      if (locked) u_axil.unlock();
       return;
     end
     tb_note($sformatf(
-            "%s reset in frame %0d, stream at byte %0d",
+            "%s reset in frame %0d, stream at byte %0d, %0d read and %0d write bursts open%0s",
             hard_reset ? "hard" : "soft",
             reset_frame,
-            stream_bytes.size()
+            stream_bytes.size(),
+            reads_open,
+            writes_open,
+            u_sink.busy() ? ", inside a NAL unit" : ""
             ));
     reset_done = 1;
 
@@ -748,8 +794,10 @@ module tb_top;
     // so no other process takes the port in between.
     if (hard_reset) begin
       void'(u_sink.mark_cut());
-      u_axil.lock();
-      apply_reset(20);
+      rst_n = 1'b0;
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
       u_axil.unlock();
       check_reset_values();
     end else begin
@@ -809,6 +857,7 @@ module tb_top;
       hard_reset = $test$plusargs("hard_reset=");
       if ($sscanf(text, "%d:%d", reset_frame, reset_cycles) != 2)
         tb_error($sformatf("reset setting '%s' not understood", text));
+      void'($value$plusargs("reset_when=%d", reset_when));
     end
     setup_memory();
     rec_fd   = $fopen({cfg.out_prefix, ".yuv"}, "wb");

@@ -22,6 +22,7 @@ DEFAULTS = {
     "report_s4": "0", "report_s0": "0", "s0_budget": "0", "roi_map": "zero", "aligned": "1",
     "edge_vectors": "0", "refresh_motion": "0", "carry_run": "0", "guard_reserve": "0",
     "forced_refresh": "0", "bin_drops": "0", "nxn_cus": "0", "s2_charge": "0",
+    "reset_when": "",
 }
 
 ENCODER_KEYS = [
@@ -39,6 +40,7 @@ REGIONS = ["src0_y", "src0_c", "src1_y", "src1_c", "rec0_y", "rec0_c", "rec1_y",
 MAP_BASE = 0x10_0000_0000
 RC_MODES = {"fixed": 0, "cbr": 1, "vbr": 2}
 ERROR_KINDS = {"r": 1, "w": 2, "rw": 3, "dr": 5, "dw": 6, "drw": 7}
+RESET_TRAFFIC = {"reads": 1, "writes": 2, "packet": 4}
 
 
 def load(path):
@@ -145,6 +147,11 @@ def plusargs(keys, source, out):
     for name in ("soft_reset", "hard_reset"):
         if keys[name]:
             args.append(f"+{name}={keys[name]}")
+    if keys["reset_when"]:
+        mask = 0
+        for item in keys["reset_when"].split("+"):
+            mask |= RESET_TRAFFIC[item.strip()]
+        args.append(f"+reset_when={mask}")
     for index, (start, length, kind, frame) in enumerate(error_ranges(keys)):
         args.append(f"+error_range{index}={start:x}:{length:x}:{kind}:{frame}")
     return args
