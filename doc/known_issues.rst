@@ -56,7 +56,13 @@ Failing tests
      - The model follows the frame-bit guard as a bound (Rate control,
        Frame-bit guard), and the RTL on this branch still implements the
        guard as first specified, so their streams and traces are expected to
-       differ until the RTL of the bound is merged. Under the bound the model
+       differ until the RTL of the bound is merged. Of these, rc_cbr_static_20m
+       and rc_cbr_mosaic_cut_4m were run against the model of the bound
+       (``make test-top-NAME``): the streams differ from byte 11 of the first
+       slice segment of picture 1, where the RTL codes a residual that the
+       model's bound drops or forces away, and the RTL's streams meet the rate target
+       (41% and 74% of 1.25 times the budget). The others were run only
+       against the earlier model. Under the bound the model
        forces every CTU of every P picture after the first as a whole at the
        4 Mbit/s rate (see Weaknesses). In rc_cbr_error_idr_4m it also misses
        the rate target: picture 2, the IDR picture forced by the read error,
