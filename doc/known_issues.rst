@@ -474,16 +474,9 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
-- The Rate control document now gives the cycle guard of a CTU forced whole
-  the forced form's CU list, and keeps skip index m* for a forced CU whose
-  evaluation ended as skip at the AZB test or after the merge residual. One
-  point is still not written down, and the model keeps its earlier
-  behaviour there: R of the CU check at cycle guard levels 5 and 6 is the
-  rate that the decision formed there, without ``R_coef`` (the earlier text
-  gave these values, the current one says only "the rate of the choice as
-  the decision formed it").
-- By the figures of the same section, the forced form of a P CTU inside the
-  picture is bounded at 53 + 24 + 1 = 78 bits with SAO on, more than the
+- By the figures of the Frame-bit guard section of the Rate control
+  document, the forced form of a P CTU inside the picture is bounded at
+  53 + 24 + 1 = 78 bits with SAO on, more than the
   32 bits per CTU of 4 Mbit/s at 1080p60, and each CTU of the last row
   (24 lines) at 343. Summed over a 1080-line P picture the forced forms come
   to 177,738 bits against a cap of 83,333 (128,778 with SAO off), so
