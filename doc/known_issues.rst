@@ -61,8 +61,16 @@ Failing tests
        (``make test-top-NAME``): the streams differ from byte 11 of the first
        slice segment of picture 1, where the RTL codes a residual that the
        model's bound drops or forces away, and the RTL's streams meet the rate target
-       (41% and 74% of 1.25 times the budget). The others were run only
-       against the earlier model. Under the bound the model
+       (41% and 74% of 1.25 times the budget). rc_cbr_error_idr_4m,
+       rc_cbr_sao_p010_cut_256x72 and rc_cbr_refresh_pan_4m were run against
+       both models. Against the earlier one, rc_cbr_sao_p010_cut_256x72 passed
+       every check, and the other two matched the model in stream, trace and
+       decode but missed the rate target: 376% of 1.25 times the budget in
+       picture 2 with the buffer at 361% of a frame, and 128% in picture 1
+       with the buffer at 173% in picture 8 (``forced_refresh`` and
+       ``refresh_recovery`` passed). Against the bound all three differ from
+       the first slice segment of picture 1 on. The other tests of this row
+       were run only against the earlier model. Under the bound the model
        forces every CTU of every P picture after the first as a whole at the
        4 Mbit/s rate (see Weaknesses). In rc_cbr_error_idr_4m it also misses
        the rate target: picture 2, the IDR picture forced by the read error,
