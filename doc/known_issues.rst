@@ -69,8 +69,9 @@ Failing tests
        picture 2 with the buffer at 361% of a frame, and 128% in picture 1
        with the buffer at 173% in picture 8 (``forced_refresh`` and
        ``refresh_recovery`` passed). Against the bound all three differ from
-       the first compared picture that the guard acts on. The other tests of this row
-       were run only against the earlier model. Under the bound the model
+       the first compared picture that the guard acts on. The other tests
+       of this row were run only against the earlier model. Under the bound
+       the model
        forces every CTU of every P picture after the first as a whole at the
        4 Mbit/s rate (see Weaknesses). In rc_cbr_error_idr_4m it also misses
        the rate target: picture 2, the IDR picture forced by the read error,
