@@ -703,6 +703,14 @@ the decision is in, and asserts that every release is taken in its cycle
 (``md_release_taken``) and that the decision is there before the first
 residual beat (``tu_keep_before_residual``).
 
+Every residual beat from alr_tq is registered on alr_md's side before the
+store adds it to the prediction. Without that register the path from
+alr_tq's inverse row valid through the store's add and clip into the
+reconstruction flops was too long for the 2,500 ps clock. A TU's
+reconstruction is therefore complete one cycle after alr_tq's last residual
+beat, and the next 4×4 PU of an N×N CU starts its candidates a cycle later
+than it would without the register.
+
 FME and intra prediction beats share the write port of the working store.
 FME beats take the port, and an intra beat that meets one waits in a
 four-entry buffer, because neither engine can be stalled. The sequencer does

@@ -449,6 +449,29 @@ module alr_md_tu
       .count_o     (inv_cmd_fifo_count)
   );
 
+  // Inverse beat register
+  // Every inverse beat is registered here before the store adds it, because
+  // alr_tq's row valid and the store's add and clip were too long for the
+  // clock as one path. alr_tq never stalls these beats, so no ready is needed.
+  logic       inv_out_valid_q;
+  coef_beat_t inv_out_q;
+  logic       inv_out_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_out_valid_q <= 1'b0;
+    end else begin
+      inv_out_valid_q <= tqi_out_valid_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tqi_out_valid_i) begin
+      inv_out_q <= tqi_out_i;
+      inv_out_last_q <= tqi_out_last_i;
+    end
+  end
+
   assign tqi_cmd_valid_o = inv_cmd_valid;
   assign tqi_cmd_o = make_cmd(inv_cmd_head, bit_depth_i);
   assign inv_cmd_fire = tqi_cmd_valid_o && tqi_cmd_ready_i;
@@ -478,7 +501,7 @@ module alr_md_tu
       end
       final_inflight_q <= final_inflight_q +
           4'(job_valid_i && job_ready_o && job_i.final_pass) -
-          4'(tqi_out_valid_i && tqi_out_last_i);
+          4'(inv_out_valid_q && inv_out_last_q);
       inv_ahead_q <= inv_ahead_q + 4'(inv_cmd_fire) -
           4'(tqi_in_valid_o && tqi_in_ready_i && tqi_in_last_o);
       level_reserved_q <= level_reserved_q +
@@ -505,7 +528,7 @@ module alr_md_tu
       .push_ready_o(inv_fifo_push_ready),
       .push_data_i (inv_cmd_head),
       .pop_valid_o (inv_head_valid),
-      .pop_ready_i (tqi_out_valid_i && tqi_out_last_i),
+      .pop_ready_i (inv_out_valid_q && inv_out_last_q),
       .pop_data_o  (inv_head),
       .count_o     (inv_fifo_count)
   );
@@ -521,7 +544,7 @@ module alr_md_tu
       .push_ready_o(keep_fifo_push_ready),
       .push_data_i (keep_i),
       .pop_valid_o (keep_head_valid),
-      .pop_ready_i (tqi_out_valid_i && tqi_out_last_i),
+      .pop_ready_i (inv_out_valid_q && inv_out_last_q),
       .pop_data_o  (keep_head),
       .count_o     (keep_fifo_count)
   );
@@ -531,17 +554,17 @@ module alr_md_tu
       inv_beat_q <= '0;
     end else if (clear_i) begin
       inv_beat_q <= '0;
-    end else if (tqi_out_valid_i) begin
-      inv_beat_q <= tqi_out_last_i ? '0 : inv_beat_q + 6'd1;
+    end else if (inv_out_valid_q) begin
+      inv_beat_q <= inv_out_last_q ? '0 : inv_beat_q + 6'd1;
     end
   end
 
   // A TU that the guard strips keeps its prediction in the store
-  assign rw_valid_o = tqi_out_valid_i && keep_head;
+  assign rw_valid_o = inv_out_valid_q && keep_head;
   assign rw_place_o = inv_head.place;
   assign rw_beat_o = inv_beat_q[4:0];
-  assign rw_data_o = tqi_out_i;
-  assign done_valid_o = tqi_out_valid_i && tqi_out_last_i;
+  assign rw_data_o = inv_out_q;
+  assign done_valid_o = inv_out_valid_q && inv_out_last_q;
   assign done_tag_o = inv_head.tag;
   assign done_keep_o = keep_head;
 
@@ -579,7 +602,7 @@ module alr_md_tu
   `ALR_ASSERT(tu_stat_expected, tqf_stat_valid_i |-> fwd_head_valid)
   `ALR_ASSERT(tu_levels_fit, level_push |-> level_room)
   `ALR_ASSERT(tu_short_after_keep, inv_in_fire && head_short |-> keep_known)
-  `ALR_ASSERT(tu_keep_before_residual, tqi_out_valid_i |-> inv_head_valid && keep_head_valid)
+  `ALR_ASSERT(tu_keep_before_residual, inv_out_valid_q |-> inv_head_valid && keep_head_valid)
   `ALR_ASSERT(tu_out_expected, tqf_out_valid_i |-> out_head_valid)
 
 endmodule
