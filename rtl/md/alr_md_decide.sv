@@ -86,39 +86,64 @@ module alr_md_decide
     return 3'd4;
   endfunction
 
-  // Cost unit: J = (D << 6) + md_lambda * R, two cycles
+  // Cost unit: J = (D << 6) + md_lambda * R, three cycles
+  // The 48-bit sum is split at its middle over two cycles, because as one
+  // adder after the product register it did not meet the clock.
+  localparam int unsigned CostHalfW = CostW / 2;
+  localparam int unsigned DistHalfW = DistW / 2;
+  localparam logic [3:0] CostStepLast = 4'd8;
+
   logic [CostW-1:0] prod_q;
-  logic [CostW-1:0] cost_q;
   logic [DistW-1:0] cost_dist_q;
-  logic [      2:0] cost_step_q;
+  logic [CostW-1:0] cost_shifted;
+  logic [CostHalfW:0] cost_low_q;
+  logic [CostHalfW-1:0] cost_high_dist_q;
+  logic [CostHalfW-1:0] cost_high_prod_q;
+  logic [CostW-1:0] cost_q;
+  logic [3:0] cost_step_q;
+
+  assign cost_shifted = CostW'(cost_dist_q) << 6;
 
   always_ff @(posedge clk_i) begin
     prod_q <= CostW'(md_lambda_i) * CostW'(rate_q);
     cost_dist_q <= dist_q;
-    cost_q <= (CostW'(cost_dist_q) << 6) + prod_q;
+    cost_low_q <= (CostHalfW + 1)'(cost_shifted[CostHalfW-1:0]) +
+        (CostHalfW + 1)'(prod_q[CostHalfW-1:0]);
+    cost_high_dist_q <= cost_shifted[CostW-1:CostHalfW];
+    cost_high_prod_q <= prod_q[CostW-1:CostHalfW];
+    cost_q <= {
+      cost_high_dist_q + cost_high_prod_q + CostHalfW'(cost_low_q[CostHalfW]),
+      cost_low_q[CostHalfW-1:0]
+    };
   end
 
   // Evaluation results, gathered as the statistics come back
-  logic                 merge_pend_q;
-  logic                 intra_pend_q;
-  logic     [      2:0] inter_left_q;
-  logic                 merge_zero_q;
-  logic     [DistW-1:0] skip_d_q;
-  logic     [DistW-1:0] merge_d_q;
-  logic     [RateW-1:0] merge_r_q;
-  logic     [DistW-1:0] inter_d_q;
-  logic     [RateW-1:0] inter_r_q;
-  logic     [DistW-1:0] intra_d_q;
-  logic     [RateW-1:0] intra_r_q;
+  logic                           merge_pend_q;
+  logic                           intra_pend_q;
+  logic     [                2:0] inter_left_q;
+  logic                           merge_zero_q;
+  logic     [          DistW-1:0] skip_d_q;
+  logic     [          DistW-1:0] merge_d_q;
+  logic     [          RateW-1:0] merge_r_q;
+  // The sum of the searched vectors' distortion is kept in two halves, and
+  // the low half's carry reaches the high half with the next add or in the
+  // cycle after the last one, because one 40-bit accumulator missed the clock
+  logic     [        DistHalfW:0] inter_low_q;
+  logic     [DistW-DistHalfW-1:0] inter_high_q;
+  logic     [          DistW-1:0] inter_d;
+  logic                           inter_add;
+  logic     [          RateW-1:0] inter_r_q;
+  logic     [          DistW-1:0] intra_d_q;
+  logic     [          RateW-1:0] intra_r_q;
 
   // Statistics are taken into the sums a cycle after they arrive, so that
   // the adders start from registers. The counts that end the evaluation
   // follow at once, and the cost states read the sums two cycles after the
   // evaluation is done at the earliest.
-  logic                 late_valid_q;
-  tu_job_t              late_job_q;
-  tq_stat_t             late_stat_q;
-  logic     [     31:0] late_sse_q;
+  logic                           late_valid_q;
+  tu_job_t                        late_job_q;
+  tq_stat_t                       late_stat_q;
+  logic     [               31:0] late_sse_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,7 +187,8 @@ module alr_md_decide
       skip_d_q <= '0;
       merge_d_q <= '0;
       merge_r_q <= '0;
-      inter_d_q <= '0;
+      inter_low_q <= '0;
+      inter_high_q <= '0;
       inter_r_q <= '0;
       intra_d_q <= '0;
       intra_r_q <= '0;
@@ -182,7 +208,8 @@ module alr_md_decide
           skip_d_q <= '0;
           merge_d_q <= '0;
           merge_r_q <= '0;
-          inter_d_q <= '0;
+          inter_low_q <= '0;
+          inter_high_q <= '0;
           intra_d_q <= '0;
           azb_q <= 1'b0;
         end
@@ -223,7 +250,7 @@ module alr_md_decide
               j_intra_q <= CostMax;
               // One cycle in the cost states, so the frame-bit guard has
               // registered the rate of this choice before SDecide reads it
-              cost_step_q <= 3'd7;
+              cost_step_q <= CostStepLast;
             end
           end
         end
@@ -233,29 +260,29 @@ module alr_md_decide
           end
         end
         SDecideCost: begin
-          // Four pairs through the cost unit, each result three cycles later
-          cost_step_q <= cost_step_q + 3'd1;
+          // Four pairs through the cost unit, each result four cycles later
+          cost_step_q <= cost_step_q + 4'd1;
           unique case (cost_step_q)
-            3'd0: begin
+            4'd0: begin
               dist_q <= skip_d_q;
               rate_q <= RateW'(merge_idx_bits(skip_idx_q)) + RateW'(1);
             end
-            3'd1: begin
+            4'd1: begin
               dist_q <= merge_d_q;
               rate_q <= merge_r_q;
             end
-            3'd2: begin
-              dist_q <= inter_d_q;
+            4'd2: begin
+              dist_q <= inter_d;
               rate_q <= inter_r_q;
             end
-            3'd3: begin
-              dist_q   <= intra_d_q;
-              rate_q   <= intra_r_q;
-              j_skip_q <= skip_ok_q ? cost_q : CostMax;
+            4'd3: begin
+              dist_q <= intra_d_q;
+              rate_q <= intra_r_q;
             end
-            3'd4: j_merge_q <= skip_ok_q ? cost_q : CostMax;
-            3'd5: j_inter_q <= inter_ok_q ? cost_q : CostMax;
-            3'd6: j_intra_q <= no_intra_check_i ? CostMax : cost_q;
+            4'd4: j_skip_q <= skip_ok_q ? cost_q : CostMax;
+            4'd5: j_merge_q <= skip_ok_q ? cost_q : CostMax;
+            4'd6: j_inter_q <= inter_ok_q ? cost_q : CostMax;
+            4'd7: j_intra_q <= no_intra_check_i ? CostMax : cost_q;
             default: ;
           endcase
         end
@@ -284,6 +311,12 @@ module alr_md_decide
         end
       end
 
+      // Carry of the low half into the high half
+      if (!inter_add && inter_low_q[DistHalfW]) begin
+        inter_low_q[DistHalfW] <= 1'b0;
+        inter_high_q <= inter_high_q + (DistW - DistHalfW)'(1);
+      end
+
       // Their sums, a cycle later
       if (late_valid_q) begin
         if (late_job_q.tag == TagMerge) begin
@@ -300,7 +333,10 @@ module alr_md_decide
               late_stat_q.cbf, late_stat_q.num_nz, late_stat_q.abs_sum
           );
         end else begin
-          inter_d_q <= inter_d_q + late_stat_q.distortion;
+          inter_low_q <= (DistHalfW + 1)'(inter_low_q[DistHalfW-1:0]) +
+              (DistHalfW + 1)'(late_stat_q.distortion[DistHalfW-1:0]);
+          inter_high_q <= inter_high_q + late_stat_q.distortion[DistW-1:DistHalfW] +
+              (DistW - DistHalfW)'(inter_low_q[DistHalfW]);
           inter_r_q <= inter_r_q + coef_bits(
               late_stat_q.cbf, late_stat_q.num_nz, late_stat_q.abs_sum
           );
@@ -309,10 +345,13 @@ module alr_md_decide
     end
   end
 
+  assign inter_add = late_valid_q && late_job_q.tag != TagMerge && late_job_q.tag != TagIntra;
+  assign inter_d = {inter_high_q, inter_low_q[DistHalfW-1:0]};
+
   // Every evaluation is back; a zero merge residual makes the CU a skip
-  assign eval_done_o  = !merge_pend_q && !intra_pend_q && (inter_left_q == '0);
+  assign eval_done_o = !merge_pend_q && !intra_pend_q && (inter_left_q == '0);
   assign early_skip_o = skip_ok_q && !merge_pend_q && merge_zero_q;
-  assign cost_last_o  = (cost_step_q == 3'd7);
+  assign cost_last_o = (cost_step_q == CostStepLast);
 
   // Cheapest choice, ties to skip, then merge, then the searched vectors
   always_comb begin
@@ -349,6 +388,8 @@ module alr_md_decide
 
   // Nothing else writes the sums in the cycle a late statistic lands, and
   // the cost states start after it
+  `ALR_ASSERT(decide_inter_settled,
+              state_i inside {SCuStart, SDecideCost} |-> !inter_low_q[DistHalfW])
   `ALR_ASSERT(decide_late_alone, late_valid_q |-> state_i != SCuStart && state_i != SDecideCost)
   `ALR_ASSERT(
       decide_late_inter_rate,
