@@ -145,6 +145,16 @@ module alr_md
       .rc_o         (rc)
   );
 
+  // Bit allowance of the CTU
+  // The frame-bit guard takes the allowance from a register, because the bank
+  // select of the read and the guard's room subtraction missed the clock as
+  // one path. The allowance is first used three cycles after the slot starts.
+  logic [31:0] bit_allow_q;
+
+  always_ff @(posedge clk_i) begin
+    bit_allow_q <= rc.bit_allow;
+  end
+
   // Sequencer wiring
   logic                                                                        copy_valid;
   blk_place_t                                                                  copy_place;
@@ -815,7 +825,7 @@ module alr_md
       .clear_i     (clear_i),
       .ctu_start_i (guard_ctu_start),
       .row_first_i (pic_x == '0),
-      .allow_i     (rc.bit_allow),
+      .allow_i     (bit_allow_q),
       .cu_start_i  (guard_cu_start),
       .intra_only_i(intra_only),
       .nxn_i       (cu_list[4'(num_cu-cus_after-5'd1)].nxn),
@@ -1032,5 +1042,6 @@ module alr_md
   `ALR_ASSERT(md_copy_after_choice, copy_valid |-> $past(cand_done))
   `ALR_ASSERT_KNOWN(md_done_known, done_o)
   `ALR_ASSERT(md_release_with_done, ringb_release_o == done_o)
+  `ALR_ASSERT(md_allow_settled, guard_cu_start |-> bit_allow_q == rc.bit_allow)
 
 endmodule
