@@ -586,8 +586,10 @@ The charges are not derived from the engines' latencies stage by stage.
 They are the largest cycles measured per CU kind and level at the top level
 and in the unit test (see Cycle budget), rounded up with some margin, and
 split into the parts above. A CU kind or an engine timing that no test has
-measured could exceed them, so every simulation asserts that a CTU's cycles
-in S2 stay within its final U (``seq_cycles_within_charge``).
+measured could exceed them, so every simulation asserts that each CU's
+cycles, from its first state to its last, stay within the charge the guard
+added for it (``seq_cu_within_charge``), and that a CTU's cycles in S2 stay
+within its final U (``seq_cycles_within_charge``).
 
 The level of each CU goes into its syntax record as ``guard_level`` and into
 the decision trace, whose CU line ends with ``guard L``. The hardware must

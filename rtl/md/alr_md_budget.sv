@@ -152,7 +152,8 @@ module alr_md_budget
     end
   end
 
-  // The final charge U bounds the CTU
+  // Each CU within its own charge, and the CTU within its final U
+  `ALR_ASSERT(seq_cu_within_charge, cu_done_q |-> 32'(cu_cycles_q) <= 32'(used - cu_used_q))
   `ALR_ASSERT(seq_cycles_within_charge, done_i |-> 32'(cycles_q) <= 32'(used))
 `else
   logic unused_report;
