@@ -220,3 +220,34 @@ run that covers it, or says that it is still to be written.
        document, Transform units, and the Internal interfaces document).
      - To be written: directed tests for both cases with AQ on, decoded by
        ffmpeg.
+   * - RS-4
+     - An I CTU with S2 working on two CUs at once. The 4×4 winner of CU 8
+       waits at the keep handshake for a running total that includes the
+       chroma levels of CU 7, which sit behind it in alr_tq's in-order path,
+       so neither can move.
+     - high
+     - Keep decisions are made strictly in coding order, and CU i+1 issues
+       no job that needs a keep until every keep of CU i is made. S2 still
+       works on one CU at a time and starts a CU only once every transform
+       job of the one before has returned, so the case cannot arise in the
+       RTL as it stands. The two-CU sequencer that needs the rule is not
+       built (Known issues, Features not built yet).
+     - Not covered. The test it needs, an I picture of N×N CUs at the
+       lowest QP in Main 10 with the bin guard acting and the cycle
+       watchdog on, is still to be written, and it only means something
+       once two CUs are in flight.
+   * - RS-5
+     - An I CTU of sixteen 8×8 N×N CUs has no inter work to overlap, and the
+       4×4 loop of CU i+1 needs the luma reconstruction of CU i, released
+       only after its chroma. All sixteen CUs need about 3,400 cycles, so the
+       guard still drops N×N on every textured IDR picture.
+     - medium
+     - Not built. The plan releases the luma reconstruction of CU i at its
+       luma keep, charges its chroma to the bin guard at its worst case, and
+       gives the I CTU its own row in the budget table. Today an N×N CU
+       quantizes its chroma before its luma TUs and the next CU starts after
+       the last luma TU. The budget table's row for this CTU codes its last
+       seven CUs 2N×2N (Mode decision document, Cycle budget).
+     - Not covered as planned. ``make test-top-s2_intra_nxn_64x64`` reports
+       the guard levels and the cycles measured and charged of the serial
+       sequencer (Mode decision document, Cycle budget).
