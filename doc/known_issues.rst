@@ -160,13 +160,36 @@ jobs. No ``make ci`` run measured this.
 Features not built yet
 ----------------------
 
-- The speculative 4×4 intra loop (three candidates through alr_tq's short
-  path back to back) and the overlap of the next CU's skip check with the
-  current CU's final pass. Without them a 4×4 PU takes its candidates and the
-  winner's transform one after the other (Loop4 of 48 cycles), so the cycle
-  guard codes the last seven CUs of an I CTU of sixteen N×N CUs as 2N×2N
-  (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU run at
-  level 6 with no refinement, intra check or merge residual.
+- S2 still works on one CU at a time. The plan has CU i+1 evaluated (lists,
+  skip check, refinement, intra candidates and check, residual costs) while
+  CU i takes its final pass, with keep decisions in coding order (design
+  review RS-4) and CU i's luma reconstruction released at its luma keep
+  (RS-5). None of it is built. The sequencer is one state machine whose
+  state every block of alr_md decodes, and each block keeps the data of one
+  CU, so the overlap needs a second state machine for the CU under
+  evaluation, a second set of per-CU data in every block and an order of
+  issue on alr_tq, the SATD engine and the store's write port. No part of
+  it is in the design. Without the overlap a 4×4 PU takes its candidates and
+  the winner's transform one after the other (Loop4 of 48 cycles), so the
+  cycle guard codes the last seven CUs of an I CTU of sixteen N×N CUs as
+  2N×2N (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU
+  run at level 6 with no refinement, intra check or merge residual (the
+  level histograms are under Targets and budgets).
+- The charges of the cycle guard are still the largest cycles measured per
+  CU kind with a margin (Mode decision document, Cycle guard), not a
+  derivation from the engines' worst-case latency and occupancy stage by
+  stage. A derivation only pays with the overlap above, because the worst
+  P CTUs of the budget table can fit with every CU at level 2 or lower only
+  when CU i+1's evaluation runs under CU i's final pass. For the serial
+  sequencer a bound derived from worst cases can be no smaller than the
+  largest cycles measured, which today's charges already hold with margins
+  of a few cycles, so it could only make the guard drop as much or more.
+  The model computes its levels from the same table, so the table is left
+  as it is until the overlap is built.
+- The speculative 4×4 intra loop (the three candidates of a 4×4 PU through
+  alr_tq's short path back to back while their SATDs are compared, keep
+  decided per TU, design review RR-1 and RR-3) is not built. It needs the
+  same per-TU keep order as the overlap above.
 - alr_fme costs the nine points of a refinement step one after another, each
   with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
   for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
