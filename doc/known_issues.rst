@@ -258,22 +258,130 @@ Targets and budgets
   registers and 58 macros and meets the clock by 30 ps, but the whole-design
   figures and the register figure of alr_fetch in the Architecture document
   predate both.
-- S2 stays within its cycle guard charge on every CTU of the top-level
-  tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
-  ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
-  the largest cycles measured per CU kind at the top level with a margin,
-  not a derivation from the RTL. The cycle that alr_tq's statistics gained
-  when the sum of squares was split over two stages narrowed the closest
-  margins to 5 cycles (8×8 two-PU CUs at level 5, 205 against 210) and 6
-  and 7 cycles (8×8 2N×2N at levels 5 and 6), in the four S2 tests of the
-  Mode decision document. Of the other top-level tests, main_nv12_64x64,
-  aq_p010_64x64, edge_72x40, main10_p010_64x64, pan_whole_128x64 and
-  rc_cbr_static_20m were run after the change (``make test-top-NAME``) and
-  pass, without ``+md_cycles``. CU kinds
-  that no test measured with ``+md_cycles`` (16×16 and 32×32 CUs at levels 1
-  to 5) or a slower engine path could take more than their charge, and the
-  assertion checks whole CTUs, so an overrun of one CU can hide behind the
-  margin of others.
+- S2 stays within its cycle guard charge on every CTU and every CU of the
+  top-level tests run after the inverse beat register (main_nv12_64x64,
+  main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
+  pan_quarter_128x64 and the three S2 tests, each with ``+md_cycles``) and of
+  ``make test-unit-md`` (2,320 against a charge of 2,832).
+  ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
+  each CTU in simulation. The charges are the largest cycles measured per CU
+  kind at the top level with a margin, not a derivation from the RTL. The
+  closest margins are now 3 cycles (8×8 N×2N CUs at level 5, 207 against
+  210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
+  2N×N at level 5). The other top-level tests were not run on this design.
+  CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
+  CUs at levels 1 to 5) or a slower engine path could take more than their
+  charge, which the per-CU assertion would then report.
+- The cycle guard still drops most of the work of dense CTUs. The guard
+  levels of the CUs in those runs (level: CUs) are:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Test
+       - CUs
+       - 0
+       - 1
+       - 2
+       - 3
+       - 4
+       - 5
+       - 6
+       - Longest S2
+     * - aq_p010_64x64
+       - 189
+       - 54
+       - 6
+       - 8
+       - 5
+       - 10
+       - 8
+       - 98
+       - 2,579
+     * - roi_nv12_96x64
+       - 180
+       - 76
+       - 2
+       - 9
+       - 3
+       - 2
+       - 3
+       - 85
+       - 2,592
+     * - s2_inter_8x8_64x64
+       - 180
+       - 57
+       - 4
+       - 16
+       - 0
+       - 3
+       - 2
+       - 98
+       - 2,578
+     * - bins_noise_p010_64x64
+       - 128
+       - 39
+       - 9
+       - 16
+       - 4
+       - 0
+       - 4
+       - 56
+       - 2,573
+     * - s2_intra_nxn_64x64
+       - 128
+       - 79
+       - 17
+       - 32
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,475
+     * - s2_amp_128x64
+       - 171
+       - 134
+       - 8
+       - 24
+       - 1
+       - 1
+       - 0
+       - 3
+       - 2,475
+     * - pan_quarter_128x64
+       - 164
+       - 123
+       - 15
+       - 24
+       - 0
+       - 0
+       - 1
+       - 1
+       - 2,475
+     * - main_nv12_64x64
+       - 106
+       - 85
+       - 5
+       - 8
+       - 2
+       - 1
+       - 2
+       - 3
+       - 2,475
+     * - main10_p010_64x64
+       - 73
+       - 63
+       - 6
+       - 4
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,475
+
+  In every run the trace, and with it each CU's level, equals the model's.
+  The figures were taken with the top-level runner on copies of the tests
+  with ``report_s2`` set.
 - S4 stays within 2,850 cycles in every run measured (at most 1,628 in
   ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and

@@ -855,46 +855,49 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - Measured
      - Charged
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,279
+     - 2,320
      - 2,832
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
-     - 1,837
+     - 1,872
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,561
+     - 2,578
      - 2,838
    * - ``make test-top-s2_intra_nxn_64x64``
-     - 2,432
+     - 2,475
      - 2,832
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,555
+     - 2,573
      - 2,828
    * - ``make test-top-s2_amp_128x64``
-     - 2,432
+     - 2,475
      - 2,832
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
-figures are lower than the top level's for the same kind of CTU. The event
-simulator gives 2,291 for picture 3 of the unit test. When registers were
-added to alr_md's decision unit, Verilator's figures moved by a few cycles
-per CTU while the event simulator's stayed the same for every CTU. We take
-this to be Verilator's random start values and the testbench's random stalls
-drawing from one stream, which was not checked further. The top-level figures
-include the cycle that the split sum of squares added to alr_tq's
-statistics, which every evaluation waits for. Per CU, the closest margins in
-the four top-level runs above (all run with ``+md_cycles``) are 8×8 two-PU
-CUs at level 5 (205 cycles against 210), 8×8 2N×2N CUs at level 5 (198
-against 204) and level 6 (139 against 146), and N×N CUs (216 against 228).
-No CU in them took more than its charge. The other runs that once measured
-margins (main10_p010_64x64, edge_72x40, random_6, random_19,
-pan_whole_128x64 and rc_cbr_static_20m with ``+md_cycles``) and the CUs that
-end at the AZB test were not measured again after that change.
+figures are lower than the top level's for the same kind of CTU. The unit
+test's figures come from its Verilator run with ``+md_cycles`` added. The
+figures include the register for alr_tq's residual beats, one cycle per
+reconstructed TU, and the cycle that the split sum of the cost unit added to
+each cost, both of which the CUs wait for. Per CU, the closest margins in
+the four top-level runs above (all run with ``+md_cycles``) are 8×8 N×2N
+CUs at level 5 (207 cycles against 210), 8×8 2N×2N CUs at level 5 (200
+against 204) and level 6 (140 against 146), 8×8 2N×N CUs at level 5 (205
+against 210) and N×N CUs (220 against 228). No CU in them took more than its
+charge, and ``seq_cu_within_charge`` checked every CU. The same holds for
+main_nv12_64x64, main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64 and
+pan_quarter_128x64, run through the top-level runner with ``report_s2`` set
+(which adds ``+md_cycles``), where the closest margin of another kind is a
+16×16 nL×2N CU at level 5 (292 against 299) and the longest CTU takes 2,592
+cycles against a charge of 2,850 (roi_nv12_96x64). The other top-level tests
+have not been run with the per-CU assertion.
 
 Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
 ``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
 cycles in the skip check, 17 predicting the searched vectors, 16 predicting
 the chroma of the final pass and 42 in the final pass's transform and
-reconstruction, which the next CU waits for. The unit test's engine models
+reconstruction, which the next CU waits for. These figures were taken before
+the register for alr_tq's residual beats, which adds a cycle to the last
+one. The unit test's engine models
 are faster, mostly in the skip check, whose five alr_fme commands take
 about 43 cycles per CU at the top level against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles in
 the candidate comparison and in the transform and reconstruction of each
