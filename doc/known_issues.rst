@@ -402,20 +402,30 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design misses 2,500 ps at the slow corner by 47 ps by
-  synthesis's own layout estimate (``make synth``, README). The latest path
-  runs from the row valid register of alr_tq's inverse transform
+- The whole design missed 2,500 ps at the slow corner by 47 ps by
+  synthesis's own layout estimate (``make synth``, README), on the path from
+  the row valid register of alr_tq's inverse transform
   (``u_tq/u_inv.u_inv_rows.valid_q``) through alr_md's working store into
-  its reconstruction flops (``u_md/u_store.rec_q``). Only the end points
-  of the path were read from the report, not the logic between them. This
-  is the second attempt at the clock with the area work in (150 ps late
-  before, on alr_tq's sum of squares, now split over two stages), and the
-  path is not mended. A register for the inverse beat on alr_md's side would
-  probably mend it, at the cost of a cycle per reconstruction beat that the
-  cycle guard's charges would have to absorb. Synthesized alone with 500 ps
-  input and output delays (``make synth SYN_TOP=NAME``), alr_md meets by
-  17 ps, alr_tq by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps, so the miss
-  comes from the two units together.
+  its reconstruction flops (``u_md/u_store.rec_q``). alr_md now registers
+  every inverse beat before the store adds it, which ends that path at
+  alr_md's input, and the cycle this adds per TU is inside the cycle guard's
+  charges (Mode decision document, Cycle budget). The whole design was not
+  synthesized again, because that run needs more memory than the shared
+  machine leaves, so whether it now meets the clock is not known.
+  Synthesized alone with 500 ps input and output delays, alr_md meets the
+  clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
+  index of the sequencer to the frame-bit guard's room register) and alr_tq
+  by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
+  statistics of the forward path, whose sum of the 32 squares of a beat
+  takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
+  three other paths (the bit allowance into the frame-bit guard, the cost
+  unit's 48-bit sum and the 40-bit sum of the searched vectors' distortion),
+  each now split by a register. The cost unit's sum was the same in the
+  first two runs, which differed only by the allowance register, yet it missed
+  by at most 18 ps in one and by 108 ps in the other, so the estimate of
+  a path can move by about 90 ps between small changes elsewhere, and 7 ps
+  is no margin. alr_fme (70 ps) and alr_mrg (5 ps) were
+  not synthesized again.
 - Registers: 326,086 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the third attempt at the figure. The largest holders are alr_md (78,116),

@@ -110,7 +110,7 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (9,910 of 10,119), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,561 of 4,662), every unit at 96.3% or more | `make coverage` |
 | Cover points of the test plan hit | all | 274 of 314 (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops (missed by 150 ps in the previous run) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops, before alr_md registered the inverse beats; not run since (see Known issues) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | about 50 min (missed), on a machine running a whole-design synthesis and a full-size simulation beside it; the run was stopped at 49 minutes with only mutant M18 unfinished; 258 min of CPU time in all, of which alr_intra_rough's unit build with coverage took 32 | `.ci/run` |
 
@@ -123,8 +123,9 @@ synthesis's own layout estimate, on a path from the row valid register of
 alr_tq's inverse transform (`u_tq/u_inv.u_inv_rows.valid_q`) to the
 reconstruction flops of alr_md's working store (`u_md/u_store.rec_q`). The
 sum of squares in alr_tq's statistics, the latest path of the previous run
-(150 ps late), now takes two stages. The miss is listed in the Known issues
-document.
+(150 ps late), now takes two stages. alr_md now registers those beats
+before its store adds them, and the whole design has not been synthesized
+since. The miss is listed in the Known issues document.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
@@ -156,7 +157,7 @@ similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 546,320 | 78,744 | 43 | 98,339 | 17 ps |
+| alr_md | 557,217 | 79,373 | 43 | 99,392 | 7 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
