@@ -734,7 +734,7 @@ other block of the sequencer decodes. The state machine owns the CU's choice
 and the counters that pace the engine commands and transform jobs. The
 other blocks keep the data of their own step and follow the state.
 
-===================  ==============================================
+===================  =====================================================
 Block                Work
 ===================  =====================================================
 ``alr_md_fsm``       CU walk, state machine, choice, final-pass counters
