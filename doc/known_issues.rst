@@ -261,7 +261,8 @@ Targets and budgets
 - S2 stays within its cycle guard charge on every CTU and every CU of the
   top-level tests run after the inverse beat register (main_nv12_64x64,
   main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
-  pan_quarter_128x64 and the three S2 tests, each with ``+md_cycles``) and of
+  pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m,
+  random_19 and the three S2 tests, each with ``+md_cycles``) and of
   ``make test-unit-md`` (2,320 against a charge of 2,832).
   ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
   each CTU in simulation. The charges are the largest cycles measured per CU

@@ -884,8 +884,9 @@ CUs at level 5 (207 cycles against 210), 8×8 2N×2N CUs at level 5 (200
 against 204) and level 6 (140 against 146), 8×8 2N×N CUs at level 5 (205
 against 210) and N×N CUs (220 against 228). No CU in them took more than its
 charge, and ``seq_cu_within_charge`` checked every CU. The same holds for
-main_nv12_64x64, main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64 and
-pan_quarter_128x64, run through the top-level runner with ``report_s2`` set
+main_nv12_64x64, main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64,
+pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m and
+random_19, run through the top-level runner with ``report_s2`` set
 (which adds ``+md_cycles``), where the closest margin of another kind is a
 16×16 nL×2N CU at level 5 (292 against 299) and the longest CTU takes 2,592
 cycles against a charge of 2,850 (roi_nv12_96x64). The other top-level tests
