@@ -192,13 +192,36 @@ jobs. No ``make ci`` run measured this.
 Features not built yet
 ----------------------
 
-- The speculative 4×4 intra loop (three candidates through alr_tq's short
-  path back to back) and the overlap of the next CU's skip check with the
-  current CU's final pass. Without them a 4×4 PU takes its candidates and the
-  winner's transform one after the other (Loop4 of 48 cycles), so the cycle
-  guard codes the last seven CUs of an I CTU of sixteen N×N CUs as 2N×2N
-  (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU run at
-  level 6 with no refinement, intra check or merge residual.
+- S2 still works on one CU at a time. The plan has CU i+1 evaluated (lists,
+  skip check, refinement, intra candidates and check, residual costs) while
+  CU i takes its final pass, with keep decisions in coding order (design
+  review RS-4) and CU i's luma reconstruction released at its luma keep
+  (RS-5). None of it is built. The sequencer is one state machine whose
+  state every block of alr_md decodes, and each block keeps the data of one
+  CU, so the overlap needs a second state machine for the CU under
+  evaluation, a second set of per-CU data in every block and an order of
+  issue on alr_tq, the SATD engine and the store's write port. No part of
+  it is in the design. Without the overlap a 4×4 PU takes its candidates and
+  the winner's transform one after the other (Loop4 of 48 cycles), so the
+  cycle guard codes the last seven CUs of an I CTU of sixteen N×N CUs as
+  2N×2N (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU
+  run at level 6 with no refinement, intra check or merge residual (the
+  level histograms are under Targets and budgets).
+- The charges of the cycle guard are still the largest cycles measured per
+  CU kind with a margin (Mode decision document, Cycle guard), not a
+  derivation from the engines' worst-case latency and occupancy stage by
+  stage. A derivation only pays with the overlap above, because the worst
+  P CTUs of the budget table can fit with every CU at level 2 or lower only
+  when CU i+1's evaluation runs under CU i's final pass. For the serial
+  sequencer a bound derived from worst cases can be no smaller than the
+  largest cycles measured, which today's charges already hold with margins
+  of a few cycles, so it could only make the guard drop as much or more.
+  The model computes its levels from the same table, so the table is left
+  as it is until the overlap is built.
+- The speculative 4×4 intra loop (the three candidates of a 4×4 PU through
+  alr_tq's short path back to back while their SATDs are compared, keep
+  decided per TU, design review RR-1 and RR-3) is not built. It needs the
+  same per-TU keep order as the overlap above.
 - alr_fme costs the nine points of a refinement step one after another, each
   with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
   for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
@@ -267,22 +290,131 @@ Targets and budgets
   registers and 58 macros and meets the clock by 30 ps, but the whole-design
   figures and the register figure of alr_fetch in the Architecture document
   predate both.
-- S2 stays within its cycle guard charge on every CTU of the top-level
-  tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
-  ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
-  the largest cycles measured per CU kind at the top level with a margin,
-  not a derivation from the RTL. The cycle that alr_tq's statistics gained
-  when the sum of squares was split over two stages narrowed the closest
-  margins to 5 cycles (8×8 two-PU CUs at level 5, 205 against 210) and 6
-  and 7 cycles (8×8 2N×2N at levels 5 and 6), in the four S2 tests of the
-  Mode decision document. Of the other top-level tests, main_nv12_64x64,
-  aq_p010_64x64, edge_72x40, main10_p010_64x64, pan_whole_128x64 and
-  rc_cbr_static_20m were run after the change (``make test-top-NAME``) and
-  pass, without ``+md_cycles``. CU kinds
-  that no test measured with ``+md_cycles`` (16×16 and 32×32 CUs at levels 1
-  to 5) or a slower engine path could take more than their charge, and the
-  assertion checks whole CTUs, so an overrun of one CU can hide behind the
-  margin of others.
+- S2 stays within its cycle guard charge on every CTU and every CU of the
+  top-level tests run after the inverse beat register (main_nv12_64x64,
+  main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
+  pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m,
+  random_19 and the three S2 tests, each with ``+md_cycles``) and of
+  ``make test-unit-md`` (2,320 against a charge of 2,832).
+  ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
+  each CTU in simulation. The charges are the largest cycles measured per CU
+  kind at the top level with a margin, not a derivation from the RTL. The
+  closest margins are now 3 cycles (8×8 N×2N CUs at level 5, 207 against
+  210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
+  2N×N at level 5). The other top-level tests were not run on this design.
+  CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
+  CUs at levels 1 to 5) or a slower engine path could take more than their
+  charge, which the per-CU assertion would then report.
+- The cycle guard still drops most of the work of dense CTUs. The guard
+  levels of the CUs in those runs (level: CUs) are:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Test
+       - CUs
+       - 0
+       - 1
+       - 2
+       - 3
+       - 4
+       - 5
+       - 6
+       - Longest S2
+     * - aq_p010_64x64
+       - 189
+       - 54
+       - 6
+       - 8
+       - 5
+       - 10
+       - 8
+       - 98
+       - 2,579
+     * - roi_nv12_96x64
+       - 180
+       - 76
+       - 2
+       - 9
+       - 3
+       - 2
+       - 3
+       - 85
+       - 2,592
+     * - s2_inter_8x8_64x64
+       - 180
+       - 57
+       - 4
+       - 16
+       - 0
+       - 3
+       - 2
+       - 98
+       - 2,578
+     * - bins_noise_p010_64x64
+       - 128
+       - 39
+       - 9
+       - 16
+       - 4
+       - 0
+       - 4
+       - 56
+       - 2,573
+     * - s2_intra_nxn_64x64
+       - 128
+       - 79
+       - 17
+       - 32
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,475
+     * - s2_amp_128x64
+       - 171
+       - 134
+       - 8
+       - 24
+       - 1
+       - 1
+       - 0
+       - 3
+       - 2,475
+     * - pan_quarter_128x64
+       - 164
+       - 123
+       - 15
+       - 24
+       - 0
+       - 0
+       - 1
+       - 1
+       - 2,475
+     * - main_nv12_64x64
+       - 106
+       - 85
+       - 5
+       - 8
+       - 2
+       - 1
+       - 2
+       - 3
+       - 2,475
+     * - main10_p010_64x64
+       - 73
+       - 63
+       - 6
+       - 4
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,475
+
+  In every run the trace, and with it each CU's level, equals the model's.
+  The figures were taken with the top-level runner on copies of the tests
+  with ``report_s2`` set.
 - S4 stays within 2,850 cycles in every run measured (at most 1,628 in
   ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and
@@ -303,20 +435,30 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design misses 2,500 ps at the slow corner by 47 ps by
-  synthesis's own layout estimate (``make synth``, README). The latest path
-  runs from the row valid register of alr_tq's inverse transform
+- The whole design missed 2,500 ps at the slow corner by 47 ps by
+  synthesis's own layout estimate (``make synth``, README), on the path from
+  the row valid register of alr_tq's inverse transform
   (``u_tq/u_inv.u_inv_rows.valid_q``) through alr_md's working store into
-  its reconstruction flops (``u_md/u_store.rec_q``). Only the end points
-  of the path were read from the report, not the logic between them. This
-  is the second attempt at the clock with the area work in (150 ps late
-  before, on alr_tq's sum of squares, now split over two stages), and the
-  path is not mended. A register for the inverse beat on alr_md's side would
-  probably mend it, at the cost of a cycle per reconstruction beat that the
-  cycle guard's charges would have to absorb. Synthesized alone with 500 ps
-  input and output delays (``make synth SYN_TOP=NAME``), alr_md meets by
-  17 ps, alr_tq by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps, so the miss
-  comes from the two units together.
+  its reconstruction flops (``u_md/u_store.rec_q``). alr_md now registers
+  every inverse beat before the store adds it, which ends that path at
+  alr_md's input, and the cycle this adds per TU is inside the cycle guard's
+  charges (Mode decision document, Cycle budget). The whole design was not
+  synthesized again, because that run needs more memory than the shared
+  machine leaves, so whether it now meets the clock is not known.
+  Synthesized alone with 500 ps input and output delays, alr_md meets the
+  clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
+  index of the sequencer to the frame-bit guard's room register) and alr_tq
+  by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
+  statistics of the forward path, whose sum of the 32 squares of a beat
+  takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
+  three other paths (the bit allowance into the frame-bit guard, the cost
+  unit's 48-bit sum and the 40-bit sum of the searched vectors' distortion),
+  each now split by a register. The cost unit's sum was the same in the
+  first two runs, which differed only by the allowance register, yet it missed
+  by at most 18 ps in one and by 108 ps in the other, so the estimate of
+  a path can move by about 90 ps between small changes elsewhere, and 7 ps
+  is no margin. alr_fme (70 ps) and alr_mrg (5 ps) were
+  not synthesized again.
 - Registers: 326,086 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the third attempt at the figure. The largest holders are alr_md (78,116),
