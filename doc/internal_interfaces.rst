@@ -65,8 +65,10 @@ sample (0,0) is chroma sample (``win_x`` >> 1, ``win_y`` >> 1), with
 arithmetic shifts. Every sample is padded by clamping its picture coordinates
 into the picture. A ring A request
 returns the 33 samples x to x+32 of row y; a ring B request returns the four
-rows y to y+3 of the 24 samples x to x+23. Coordinates past the window return
-undefined data. Data comes back exactly two cycles after the request, and a
+rows y to y+3 of the 24 samples x to x+23. Rows past the window and column
+groups that hold none of its columns return zero, and the rest of a group
+that the window only partly covers returns its picture samples (Search
+window, Samples and padding). Data comes back exactly two cycles after the request, and a
 request can be made every cycle. ``ringa_release`` (from alr_ime) and
 ``ringb_release`` (from alr_md) pulse once per CTU when the reader is finished
 with its oldest window. alr_fetch reports S0 done only when both windows of

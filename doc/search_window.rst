@@ -207,8 +207,26 @@ stored as its 8-bit value, a P010 sample as bits 15:6 of its 16-bit word.
 
 A ring A request (x, y) returns luma samples x to x+32 of row y. A ring B
 request returns rows y to y+3, each with the 24 samples x to x+23, of luma or
-of the chosen chroma component. Samples past the window edges (x+32 > 103 on
-ring A, and so on) are undefined.
+of the chosen chroma component.
+
+alr_fme reads whole segments, so a ring B request near the right or bottom
+edge of the window reaches past it. For example, the chroma block of an 8×8
+PU whose taps end on chroma row 35 is read as two segments from row 29, and
+the second one also covers row 36. Samples past the edge are read as follows:
+
+* a row below the last window row (luma y ≥ 72, chroma y ≥ 36) returns zero;
+* a column group that holds no column of the window in the plane read (a
+  group offset past ``(phase + 103) >> 3`` in luma or ``(phase/2 + 51) >> 2``
+  in chroma, with ``phase = win_x & 7``) returns zero;
+* the other samples of a group that the window only partly covers return
+  the picture samples of that group as given above.
+
+alr_fme gives these samples a nonzero weight only in outputs that it drops,
+and meets them elsewhere with zero taps (Interpolation and SATD), so they
+never reach a prediction or a cost. They read as zero, rather than as whatever the ring
+holds, because those ring rows may not have been written since reset and a
+four-state simulation would carry their unknown values through the zero
+taps. Ring A requests stay inside the window.
 
 Bounds of coded vectors
 -----------------------
@@ -383,7 +401,11 @@ before rows became circular. ``D`` must be a multiple of 4 (see above), and
 
 A request addresses the oldest unreleased window, also in the cycle in which
 that window's release pulse arrives. Requests made with no window in the ring
-return undefined data and fire an assertion.
+return undefined data and fire an assertion. In simulation the ring also tags
+every entry it writes with its window chain (a fresh window and the windows
+that reuse it one after another) and its picture row within that chain, and
+asserts on every RAM read that the entry holds the requested row of the
+oldest window (``read_current_window``).
 
 Read throughput
 ---------------

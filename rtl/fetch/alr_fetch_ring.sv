@@ -267,6 +267,11 @@ module alr_fetch_ring
     end
   end
 
+`ifndef SYNTHESIS
+  logic [SlotBanks-1:0][RingRowW-1:0] pop_window_row;
+  logic [SlotBanks-1:0]               pop_chroma;
+`endif
+
   // One write queue per slot bank, so a write waits only for its own bank
   logic     [SlotBanks-1:0]                           q_valid;
   logic     [SlotBanks-1:0]                           q_ready;
@@ -310,8 +315,12 @@ module alr_fetch_ring
   logic [ RingRowW-1:0]                              plane_base;
   logic [   RingRowW:0]                              plane_rows;
   logic [          2:0]                              limit;
+  logic [          4:0]                              last_off;
+  logic [   RingRowW:0]                              window_rows;
   logic [SlotBanks-1:0][RowBanks-1:0]                rd_act;
   logic [SlotBanks-1:0][RowBanks-1:0][BankAddrW-1:0] rd_addr;
+  logic [ RowBanks-1:0][RingRowW-1:0]                rd_row;
+  logic [ReadSlots-1:0][ReadRows-1:0]                in_window;
 
   always_comb begin
     if (RingB && rd_chroma_i) begin
@@ -328,6 +337,8 @@ module alr_fetch_ring
       plane_base = RingRowW'(LumaRingRows);
       plane_rows = ChromaCircle;
       limit = 3'd7;
+      last_off = 5'((32'(head_desc.phase[2:1]) + WinWidth / 2 - 1) >> 2);
+      window_rows = (RingRowW + 1)'(ChromaRows);
     end else begin
       col = 8'(head_desc.phase) + 8'(rd_x_i);
       first_off = 5'(col >> 3);
@@ -341,12 +352,32 @@ module alr_fetch_ring
       plane_base = '0;
       plane_rows = LumaCircle;
       limit = RingB ? 3'd4 : 3'd5;
+      last_off = 5'((32'(head_desc.phase) + WinWidth - 1) >> 3);
+      window_rows = (RingRowW + 1)'(WindowRows);
     end
     // The chroma rows start on a row bank, so the bank of a row is its local one
     first_row   = first_local[1:0];
     first_slot  = wrap((SlotW + 1)'(head_desc.base) + (SlotW + 1)'(first_off));
     first_bank  = slot_bank(first_slot);
     first_index = slot_index(first_slot);
+
+    // Readers take whole segments, so a segment at the window's right or
+    // bottom edge reaches slots and rows outside the window. We leave those
+    // RAMs idle and return zero, because the rows may not have been written
+    // since reset and alr_fme's zero taps would still carry unknown values.
+    for (int k = 0; k < int'(ReadSlots); k++) begin
+      for (int j = 0; j < int'(ReadRows); j++) begin
+        in_window[k][j] = (32'(first_off) + k <= 32'(last_off)) &&
+            (32'(rd_y_i) + j < 32'(window_rows));
+      end
+    end
+
+    for (int rb = 0; rb < RowBanks; rb++) begin
+      logic [1:0] j;
+      j = 2'(rb) - first_row;
+      rd_row[rb] = plane_base +
+          row_wrap((RingRowW + 1)'(first_local) + (RingRowW + 1)'(j), plane_rows);
+    end
 
     // Banks below the first one hold the next slots of the request, one
     // position further on
@@ -361,12 +392,12 @@ module alr_fetch_ring
         index = (first_index == IndexW'(SlotsPerBank - 1)) ? '0 : first_index + 1'b1;
       end
       for (int rb = 0; rb < RowBanks; rb++) begin
-        logic [         1:0] j;
-        logic [RingRowW-1:0] row;
+        logic [1:0] j;
+        logic       needed;
         j = 2'(rb) - first_row;
-        row = plane_base + row_wrap((RingRowW + 1)'(first_local) + (RingRowW + 1)'(j), plane_rows);
-        rd_act[sb][rb] = rd_valid_i && (k < (SlotBankW + 1)'(limit)) && (RingB || (j == 2'd0));
-        rd_addr[sb][rb] = bank_addr(index, row);
+        needed = (k < (SlotBankW + 1)'(limit)) && (RingB || (j == 2'd0));
+        rd_act[sb][rb] = rd_valid_i && needed && in_window[int'(k)%ReadSlots][int'(j)%ReadRows];
+        rd_addr[sb][rb] = bank_addr(index, rd_row[rb]);
       end
     end
   end
@@ -479,32 +510,40 @@ module alr_fetch_ring
                 q_pop[sb] |-> in_rows &&
                 (fill_offset < reused_count + fill_count_q) &&
                 ((fill_offset >= reused_count) || new_row))
+
+`ifndef SYNTHESIS
+    assign pop_window_row[sb] = window_row;
+    assign pop_chroma[sb] = write_chroma;
+`endif
   end
 
   // Gather the words of the request in slot and row order
-  logic                 rd_valid_q;
-  logic [SlotBankW-1:0] first_sb_q;
-  logic [          1:0] first_rb_q;
-  logic [          2:0] sub_q;
-  logic                 chroma_q;
-  logic                 cr_q;
+  logic                               rd_valid_q;
+  logic [SlotBankW-1:0]               first_sb_q;
+  logic [          1:0]               first_rb_q;
+  logic [          2:0]               sub_q;
+  logic                               chroma_q;
+  logic                               cr_q;
+  logic [ReadSlots-1:0][ReadRows-1:0] in_window_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      first_sb_q <= '0;
-      first_rb_q <= '0;
-      sub_q      <= '0;
-      chroma_q   <= 1'b0;
-      cr_q       <= 1'b0;
+      rd_valid_q  <= 1'b0;
+      first_sb_q  <= '0;
+      first_rb_q  <= '0;
+      sub_q       <= '0;
+      chroma_q    <= 1'b0;
+      cr_q        <= 1'b0;
+      in_window_q <= '0;
     end else begin
       rd_valid_q <= rd_valid_i && !clear_i;
       if (rd_valid_i) begin
-        first_sb_q <= first_bank;
-        first_rb_q <= first_row[1:0];
-        sub_q      <= sub;
-        chroma_q   <= RingB && rd_chroma_i;
-        cr_q       <= rd_cr_i;
+        first_sb_q  <= first_bank;
+        first_rb_q  <= first_row[1:0];
+        sub_q       <= sub;
+        chroma_q    <= RingB && rd_chroma_i;
+        cr_q        <= rd_cr_i;
+        in_window_q <= in_window;
       end
     end
   end
@@ -516,7 +555,7 @@ module alr_fetch_ring
       for (int j = 0; j < ReadRows; j++) begin
         words[k][j] = '0;
         for (int sb = 0; sb < SlotBanks; sb++) begin
-          if (bank_plus(first_sb_q, SlotBankW'(k)) == SlotBankW'(sb)) begin
+          if (in_window_q[k][j] && (bank_plus(first_sb_q, SlotBankW'(k)) == SlotBankW'(sb))) begin
             words[k][j] = bank_rdata[sb][2'(first_rb_q+2'(j))];
           end
         end
@@ -579,6 +618,82 @@ module alr_fetch_ring
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Window check of every RAM read. Each entry is tagged with the chain of
+  // windows that wrote it (a fresh window and the windows that reuse it one
+  // after another) and with its picture row counted from the chain's first
+  // window. A read must find the tag of the oldest window's own row.
+  int unsigned tag_chain_q  [  2**SlotW] [2**RingRowW];
+  int          tag_row_q    [  2**SlotW] [2**RingRowW];
+  int unsigned chain_q;
+  int          luma_pos_q;
+  int          chroma_pos_q;
+  int unsigned desc_chain_q [MaxWindows];
+  int          desc_luma_q  [MaxWindows];
+  int          desc_chroma_q[MaxWindows];
+  logic        read_current;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < 2 ** SlotW; s++) begin
+        for (int r = 0; r < 2 ** RingRowW; r++) begin
+          tag_chain_q[s][r] <= 0;
+          tag_row_q[s][r]   <= 0;
+        end
+      end
+      chain_q      <= 0;
+      luma_pos_q   <= 0;
+      chroma_pos_q <= 0;
+    end else begin
+      if (alloc_valid_i && !clear_i) begin
+        int unsigned chain;
+        int luma;
+        int chroma;
+        chain  = alloc_reuse_i ? chain_q : chain_q + 1;
+        luma   = alloc_reuse_i ? luma_pos_q + int'(alloc_move_i) : 0;
+        chroma = alloc_reuse_i ? chroma_pos_q + int'(alloc_chroma_move_i) : 0;
+        chain_q <= chain;
+        luma_pos_q <= luma;
+        chroma_pos_q <= chroma;
+        desc_chain_q[DescW'(head_q+count_q[DescW-1:0])] <= chain;
+        desc_luma_q[DescW'(head_q+count_q[DescW-1:0])] <= luma;
+        desc_chroma_q[DescW'(head_q+count_q[DescW-1:0])] <= chroma;
+      end
+      for (int sb = 0; sb < int'(SlotBanks); sb++) begin
+        if (q_pop[sb]) begin
+          tag_chain_q[q_head[sb].slot][q_head[sb].row] <= chain_q;
+          tag_row_q[q_head[sb].slot][q_head[sb].row] <=
+              (pop_chroma[sb] ? chroma_pos_q : luma_pos_q) + int'(pop_window_row[sb]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    read_current = 1'b1;
+    for (int sb = 0; sb < int'(SlotBanks); sb++) begin
+      logic [SlotBankW:0] k;
+      logic [  SlotW-1:0] slot;
+      k = (SlotBankW'(sb) >= first_bank) ? (SlotBankW + 1)'(sb) - (SlotBankW + 1)'(first_bank) :
+          (SlotBankW + 1)'(sb + SlotBanks) - (SlotBankW + 1)'(first_bank);
+      slot = wrap((SlotW + 1)'(first_slot) + (SlotW + 1)'(k));
+      for (int rb = 0; rb < RowBanks; rb++) begin
+        int row;
+        row = ((RingB && rd_chroma_i) ? desc_chroma_q[head_q] : desc_luma_q[head_q]) +
+            int'(rd_y_i) + int'(2'(2'(rb) - first_row));
+        if (rd_act[sb][rb]) begin
+          if ((tag_chain_q[slot][rd_row[rb]] != desc_chain_q[head_q]) ||
+              (tag_row_q[slot][rd_row[rb]] != row)) begin
+            read_current = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `ALR_ASSERT(read_current_window, read_current)
+`endif
 
   `ALR_ASSERT(write_row_range, wr_valid_i |-> (wr_i.row < RingRowW'(RowsPerSlot)))
   `ALR_ASSERT(write_slot_range, wr_valid_i |-> (wr_i.slot < SlotW'(Slots)))
