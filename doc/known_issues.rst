@@ -25,21 +25,6 @@ Failing tests
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
        Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
-   * - top-wide_noise_1024x64
-     - Under the event simulator, alr_fme's prediction carries unknown
-       values (``fme_pred_known``, followed by ``fwd_out_known`` of alr_tq
-       and ``store_wr_valid_known`` of alr_md) from about cycle 169,000,
-       early in the first P picture, and the stream, trace and
-       reconstruction of that run then differ from Verilator's. The design
-       before the search rings became circular in rows passes the same run
-       under the event simulator, and the design right after that change
-       fails it, so the unknown values come with the row reuse, most likely
-       from ring rows that no write has filled since reset. The Verilator
-       run, whose memories start from random values, equals the model and
-       ffmpeg's decode, so in that run no such sample reached a decision,
-       but which ring rows are read and why was not analysed. Until it is,
-       a read of a ring row that holds no sample of the current window
-       cannot be ruled out.
    * - top-random_33
      - Rate target missed in its drawn CBR configuration, under Verilator and
        the event simulator alike: picture 2, an IDR picture forced by the
@@ -513,6 +498,32 @@ Weaknesses found by probes or by reasoning
 - Only refresh_tmvp_nv12_192x64 exercises the blocked temporal entries. The
   refresh recovery check decodes from one refresh start and against a
   decoder that made up the missing reference picture.
+- ``wide_noise_1024x64`` once failed under the event simulator with unknown
+  values in alr_fme's prediction from the first P picture on. alr_fme reads
+  ring B in whole segments, so a segment at the window's bottom edge also
+  covers luma window row 72 or chroma row 36. Since the rings became circular
+  in rows, those map to the spare rows of the circle (luma ring rows 72 to
+  95 and chroma rows 36 to 47 of a window that starts at ring row 0), which
+  no write fills until a window moves down. The IDR picture fetches no
+  window and every window of the first P picture before the first move
+  starts at ring row 0, so the first such read came at cycle 171,983, in CTU
+  (2, 0) of picture 1 (window at (28, −20)), a chroma segment of rows 33 to
+  36. alr_fme's vertical filter multiplies chroma row 36 only by zero taps
+  and leaves the last luma row unused, and four-state arithmetic carried the
+  unknown values through the zero taps into kept outputs. A probe run of the
+  test's first two pictures under the event simulator, with the zero taps
+  skipped in alr_fme's filter and every ring entry tagged with the window
+  row it holds, had no unknown value and equalled the model and ffmpeg's
+  decode. The reads it found of entries without the requested sample all
+  lay outside the window, the first ones in unfilled rows below it, and none
+  was inside the window in either ring. So no such sample reached a decision
+  or the reconstruction.
+  The ring now reads rows and column groups outside the window as zero
+  without enabling their RAMs (Search window, Samples and padding), and
+  ``read_current_window`` checks every RAM read of both rings in simulation.
+  The check is not part of the ring proofs. ``make
+  test-top-wide_noise_1024x64`` now passes under both simulators, with the
+  event simulator's stream, trace and reconstruction equal to Verilator's.
 - The ring proofs assume the allocation rule of the Search window document
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
