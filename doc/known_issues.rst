@@ -535,7 +535,10 @@ Weaknesses found by probes or by reasoning
   picture row is argued in the Formal proofs document, because the version
   that compared picture rows at every write did not finish. Under a load
   average of about 55, evict_b took 201 and 205 of its 300 seconds in two
-  runs.
+  runs. After the reads outside the window were masked, the four ring proofs
+  passed again (``make formal-ring-evict_b`` and the others, one at a time),
+  and evict_b took 292 seconds at a load average of about 40, close to the
+  limit.
   Other engines (smtbmc with yices or boolector, bitwuzla with other
   options, abc pdr) were tried only on the earlier, larger proofs, and none
   was seen to be faster there.
