@@ -216,10 +216,11 @@ Targets and budgets
   read latency 150 the 16 outstanding bursts bound them to about 1,750
   cycles. The write queues of ring B hold 16 entries since alr_fme's reads
   held up the fill. Synthesized alone after that change and after the rows
-  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch has 28,978
-  registers and 58 macros and meets the clock by 30 ps, but the whole-design
-  figures and the register figure of alr_fetch in the Architecture document
-  predate both.
+  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch had 28,978
+  registers and 58 macros and met the clock by 30 ps. With the reads outside
+  the window masked it has 29,010 registers and the same macros and meets
+  the clock by 34 ps. The whole-design figures and the register figure of
+  alr_fetch in the Architecture document predate these changes.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
