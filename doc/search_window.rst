@@ -405,7 +405,8 @@ return undefined data and fire an assertion. In simulation the ring also tags
 every entry it writes with its window chain (a fresh window and the windows
 that reuse it one after another) and its picture row within that chain, and
 asserts on every RAM read that the entry holds the requested row of the
-oldest window (``read_current_window``).
+oldest window (``read_current_window``). Chains that get no write, those of
+IDR pictures, are left out of the check.
 
 Read throughput
 ---------------

@@ -623,7 +623,9 @@ module alr_fetch_ring
   // Window check of every RAM read. Each entry is tagged with the chain of
   // windows that wrote it (a fresh window and the windows that reuse it one
   // after another) and with its picture row counted from the chain's first
-  // window. A read must find the tag of the oldest window's own row.
+  // window. A read must find the tag of the oldest window's own row. Chains
+  // that never got a write are those of IDR pictures, whose reads are left
+  // undefined, so they are not checked.
   int unsigned tag_chain_q  [  2**SlotW] [2**RingRowW];
   int          tag_row_q    [  2**SlotW] [2**RingRowW];
   int unsigned chain_q;
@@ -632,6 +634,7 @@ module alr_fetch_ring
   int unsigned desc_chain_q [MaxWindows];
   int          desc_luma_q  [MaxWindows];
   int          desc_chroma_q[MaxWindows];
+  logic        filled_q     [       256];
   logic        read_current;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -641,6 +644,9 @@ module alr_fetch_ring
           tag_chain_q[s][r] <= 0;
           tag_row_q[s][r]   <= 0;
         end
+      end
+      for (int c = 0; c < 256; c++) begin
+        filled_q[c] <= 1'b0;
       end
       chain_q      <= 0;
       luma_pos_q   <= 0;
@@ -659,9 +665,13 @@ module alr_fetch_ring
         desc_chain_q[DescW'(head_q+count_q[DescW-1:0])] <= chain;
         desc_luma_q[DescW'(head_q+count_q[DescW-1:0])] <= luma;
         desc_chroma_q[DescW'(head_q+count_q[DescW-1:0])] <= chroma;
+        if (!alloc_reuse_i) begin
+          filled_q[8'(chain)] <= 1'b0;
+        end
       end
       for (int sb = 0; sb < int'(SlotBanks); sb++) begin
         if (q_pop[sb]) begin
+          filled_q[8'(chain_q)] <= 1'b1;
           tag_chain_q[q_head[sb].slot][q_head[sb].row] <= chain_q;
           tag_row_q[q_head[sb].slot][q_head[sb].row] <=
               (pop_chroma[sb] ? chroma_pos_q : luma_pos_q) + int'(pop_window_row[sb]);
@@ -682,7 +692,7 @@ module alr_fetch_ring
         int row;
         row = ((RingB && rd_chroma_i) ? desc_chroma_q[head_q] : desc_luma_q[head_q]) +
             int'(rd_y_i) + int'(2'(2'(rb) - first_row));
-        if (rd_act[sb][rb]) begin
+        if (rd_act[sb][rb] && filled_q[8'(desc_chain_q[head_q])]) begin
           if ((tag_chain_q[slot][rd_row[rb]] != desc_chain_q[head_q]) ||
               (tag_row_q[slot][rd_row[rb]] != row)) begin
             read_current = 1'b0;
