@@ -705,6 +705,11 @@ Test                          What it covers
                               an IDR and two P pictures, so columns from
                               sample 512 on need ten bits, also run in the
                               event simulator
+``pan_rows_p010_1024x64``     Main 10 over 32 CTU columns, a pan across with
+                              columns moving two rows up and down in turn, so
+                              windows of the second CTU row step by a few
+                              rows and reuse groups and rows while the rings
+                              wrap, also run in the event simulator
 ``soft_reset``                Soft reset 3,000 cycles into frame 1 with reads
                               outstanding, then an IDR from the next source
                               frame
