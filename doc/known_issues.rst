@@ -321,7 +321,15 @@ Targets and budgets
   alr_mrg takes no request in an I picture, so under Verilator the write could
   go on for the whole first picture, and in the same run it corrupted the
   testbench's SAO record, which made the trace differ. That it also reached
-  the design's own state was not shown.
+  the design's own state was not shown. A reading of the widths of window
+  origins, column groups, ring slots and rows, job rows and burst addresses,
+  ROI and co-located motion addresses in alr_fetch, and of the picture
+  coordinates and line-buffer and write-back addresses in alr_ime,
+  alr_fme's command decoder, alr_mrg, alr_md (motion field writer,
+  neighbour and line buffers), alr_lf (line buffer, edges and write-back),
+  alr_cabac (row-above buffer and edge checks) and alr_rc (scene table)
+  found none too narrow for luma x up to 1,919 or y up to 1,087. The rest of
+  the RTL was not read for this.
 - ``make ci`` took 32 minutes 22 seconds in a fresh clone on 8 cores with
   an empty compiler cache (``.ci/run`` with an empty HOME), against the
   half-hour aim. Two full-size simulations used two of the cores during the
