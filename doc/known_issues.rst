@@ -529,8 +529,9 @@ Weaknesses found by probes or by reasoning
   or the reconstruction.
   The ring now reads rows and column groups outside the window as zero
   without enabling their RAMs (Search window, Samples and padding), and
-  ``read_current_window`` checks every RAM read of both rings in simulation.
-  The check is not part of the ring proofs. ``make
+  ``read_current_window`` checks every RAM read of both rings in simulation,
+  except reads of windows that never got a write (those of IDR pictures,
+  whose reads are undefined). The check is not part of the ring proofs. ``make
   test-top-wide_noise_1024x64`` now passes under both simulators, with the
   event simulator's stream, trace and reconstruction equal to Verilator's.
 - The ring proofs assume the allocation rule of the Search window document
