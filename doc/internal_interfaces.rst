@@ -68,8 +68,8 @@ returns the 33 samples x to x+32 of row y; a ring B request returns the four
 rows y to y+3 of the 24 samples x to x+23. Rows past the window and column
 groups that hold none of its columns return zero, and the rest of a group
 that the window only partly covers returns its picture samples (Search
-window, Samples and padding). Data comes back exactly two cycles after the request, and a
-request can be made every cycle. ``ringa_release`` (from alr_ime) and
+window, Samples and padding). Data comes back exactly two cycles after the
+request, and a request can be made every cycle. ``ringa_release`` (from alr_ime) and
 ``ringb_release`` (from alr_md) pulse once per CTU when the reader is finished
 with its oldest window. alr_fetch reports S0 done only when both windows of
 its CTU are complete in the rings.

@@ -223,10 +223,10 @@ the second one also covers row 36. Samples past the edge are read as follows:
 
 alr_fme gives these samples a nonzero weight only in outputs that it drops,
 and meets them elsewhere with zero taps (Interpolation and SATD), so they
-never reach a prediction or a cost. They read as zero, rather than as whatever the ring
-holds, because those ring rows may not have been written since reset and a
-four-state simulation would carry their unknown values through the zero
-taps. Ring A requests stay inside the window.
+never reach a prediction or a cost. They read as zero, rather than as
+whatever the ring holds, because those ring rows may not have been written
+since reset and a four-state simulation would carry their unknown values
+through the zero taps. Ring A requests stay inside the window.
 
 Bounds of coded vectors
 -----------------------
