@@ -25,21 +25,6 @@ Failing tests
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
        Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
-   * - top-wide_noise_1024x64
-     - Under the event simulator, alr_fme's prediction carries unknown
-       values (``fme_pred_known``, followed by ``fwd_out_known`` of alr_tq
-       and ``store_wr_valid_known`` of alr_md) from about cycle 169,000,
-       early in the first P picture, and the stream, trace and
-       reconstruction of that run then differ from Verilator's. The design
-       before the search rings became circular in rows passes the same run
-       under the event simulator, and the design right after that change
-       fails it, so the unknown values come with the row reuse, most likely
-       from ring rows that no write has filled since reset. The Verilator
-       run, whose memories start from random values, equals the model and
-       ffmpeg's decode, so in that run no such sample reached a decision,
-       but which ring rows are read and why was not analysed. Until it is,
-       a read of a ring row that holds no sample of the current window
-       cannot be ruled out.
    * - top-random_33
      - Before the frame-bit guard became a bound, the rate target was missed
        in its drawn CBR configuration, under Verilator and the event
@@ -286,10 +271,11 @@ Targets and budgets
   read latency 150 the 16 outstanding bursts bound them to about 1,750
   cycles. The write queues of ring B hold 16 entries since alr_fme's reads
   held up the fill. Synthesized alone after that change and after the rows
-  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch has 28,978
-  registers and 58 macros and meets the clock by 30 ps, but the whole-design
-  figures and the register figure of alr_fetch in the Architecture document
-  predate both.
+  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch had 28,978
+  registers and 58 macros and met the clock by 30 ps. With the reads outside
+  the window masked it has 29,010 registers and the same macros and meets
+  the clock by 34 ps. The whole-design figures and the register figure of
+  alr_fetch in the Architecture document predate these changes.
 - S2 stays within its cycle guard charge on every CTU and every CU of the
   top-level tests run after the inverse beat register (main_nv12_64x64,
   main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
@@ -509,7 +495,15 @@ Targets and budgets
   alr_mrg takes no request in an I picture, so under Verilator the write could
   go on for the whole first picture, and in the same run it corrupted the
   testbench's SAO record, which made the trace differ. That it also reached
-  the design's own state was not shown.
+  the design's own state was not shown. A reading of the widths of window
+  origins, column groups, ring slots and rows, job rows and burst addresses,
+  ROI and co-located motion addresses in alr_fetch, and of the picture
+  coordinates and line-buffer and write-back addresses in alr_ime,
+  alr_fme's command decoder, alr_mrg, alr_md (motion field writer,
+  neighbour and line buffers), alr_lf (line buffer, edges and write-back),
+  alr_cabac (row-above buffer and edge checks) and alr_rc (scene table)
+  found none too narrow for luma x up to 1,919 or y up to 1,087. The rest of
+  the RTL was not read for this.
 - ``make ci`` took 32 minutes 22 seconds in a fresh clone on 8 cores with
   an empty compiler cache (``.ci/run`` with an empty HOME), against the
   half-hour aim. Two full-size simulations used two of the cores during the
@@ -706,6 +700,33 @@ Weaknesses found by probes or by reasoning
 - Only refresh_tmvp_nv12_192x64 exercises the blocked temporal entries. The
   refresh recovery check decodes from one refresh start and against a
   decoder that made up the missing reference picture.
+- ``wide_noise_1024x64`` once failed under the event simulator with unknown
+  values in alr_fme's prediction from the first P picture on. alr_fme reads
+  ring B in whole segments, so a segment at the window's bottom edge also
+  covers luma window row 72 or chroma row 36. Since the rings became circular
+  in rows, those map to the spare rows of the circle (luma ring rows 72 to
+  95 and chroma rows 36 to 47 of a window that starts at ring row 0), which
+  no write fills until a window moves down. The IDR picture fetches no
+  window and every window of the first P picture before the first move
+  starts at ring row 0, so the first such read came at cycle 171,983, in CTU
+  (2, 0) of picture 1 (window at (28, −20)), a chroma segment of rows 33 to
+  36. alr_fme's vertical filter multiplies chroma row 36 only by zero taps
+  and leaves the last luma row unused, and four-state arithmetic carried the
+  unknown values through the zero taps into kept outputs. A probe run of the
+  test's first two pictures under the event simulator, with the zero taps
+  skipped in alr_fme's filter and every ring entry tagged with the window
+  row it holds, had no unknown value and equalled the model and ffmpeg's
+  decode. The reads it found of entries without the requested sample all
+  lay outside the window, the first ones in unfilled rows below it, and none
+  was inside the window in either ring. So no such sample reached a decision
+  or the reconstruction.
+  The ring now reads rows and column groups outside the window as zero
+  without enabling their RAMs (Search window, Samples and padding), and
+  ``read_current_window`` checks every RAM read of both rings in simulation,
+  except reads of windows that never got a write (those of IDR pictures,
+  whose reads are undefined). The check is not part of the ring proofs. ``make
+  test-top-wide_noise_1024x64`` now passes under both simulators, with the
+  event simulator's stream, trace and reconstruction equal to Verilator's.
 - The ring proofs assume the allocation rule of the Search window document
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
@@ -717,7 +738,10 @@ Weaknesses found by probes or by reasoning
   picture row is argued in the Formal proofs document, because the version
   that compared picture rows at every write did not finish. Under a load
   average of about 55, evict_b took 201 and 205 of its 300 seconds in two
-  runs.
+  runs. After the reads outside the window were masked, the four ring proofs
+  passed again (``make formal-ring-evict_b`` and the others, one at a time),
+  and evict_b took 292 seconds at a load average of about 40, close to the
+  limit.
   Other engines (smtbmc with yices or boolector, bitwuzla with other
   options, abc pdr) were tried only on the earlier, larger proofs, and none
   was seen to be faster there.
