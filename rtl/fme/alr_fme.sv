@@ -1,9 +1,9 @@
-// Interpolation and SATD engine of S2. Commands from alr_md are turned into
-// ring B reads of four rows by 24 samples; the returned segments are queued,
-// filtered horizontally and vertically sixteen columns at a time, and then
-// either packed into prediction beats or paired with the source for the SATD
-// cores. A refinement command is costed as nine SATD points. Every command
-// ends with one fme_stat_t, in command order.
+// Interpolation and SATD engine of S2. Each command's reference area (for a
+// refinement step the PU with its filter taps and the reach of the step) is
+// read from ring B once into an area RAM. The walker then takes it as 8x8
+// blocks, one per cycle and for every point of the step in turn, through the
+// filters into the SATD core or into prediction beats. Every command ends
+// with one fme_stat_t, in command order.
 `include "alr_assert.svh"
 
 module alr_fme
@@ -42,9 +42,6 @@ module alr_fme
     input  alr_pkg::pix_row_t src_data_i
 );
 
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueueW = $bits(ringb_seg_t) + $bits(seg_tag_t);
-
   // Bit depth comes with each command
   logic unused_cfg;
   assign unused_cfg = ^cfg_i;
@@ -72,92 +69,136 @@ module alr_fme
       .block_o         (src_block)
   );
 
-  // Requests
-  logic credit;
-  logic slot_valid;
-  seg_tag_t slot_tag;
-  logic [1:0] inflight;
-  logic [$clog2(QueueDepth+1)-1:0] queue_count;
-
-  assign credit = (32'(queue_count) + 32'(inflight)) < QueueDepth;
+  // Decoder and area loader
+  logic [Slots-1:0] slot_release;
+  logic [Slots-1:0] slot_busy;
+  cmd_desc_t [Slots-1:0] desc;
+  logic [Slots-1:0][LoadCntW-1:0] loaded;
+  logic take;
+  cmd_desc_t take_desc;
+  mv_t take_mv;
+  logic load_busy;
+  logic area_we;
+  logic area_bank;
+  logic [AreaAddrW-1:0] area_waddr;
 
   alr_fme_issue u_issue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear_i),
-      .info_i          (info_s2_i),
-      .token_i         (token_i),
-      .src_ready_i     (src_ready),
-      .cmd_valid_i     (cmd_valid_i),
-      .cmd_ready_o     (cmd_ready_o),
-      .cmd_i           (cmd_i),
-      .credit_i        (credit),
-      .stat_sent_i     (stat_valid_o),
-      .ringb_rd_valid_o(ringb_rd_valid_o),
-      .ringb_rd_o      (ringb_rd_o),
-      .slot_valid_o    (slot_valid),
-      .slot_tag_o      (slot_tag),
-      .inflight_o      (inflight)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .info_i            (info_s2_i),
+      .token_i           (token_i),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_ready_o       (cmd_ready_o),
+      .cmd_i             (cmd_i),
+      .stat_sent_i       (stat_valid_o),
+      .slot_release_i    (slot_release),
+      .slot_busy_o       (slot_busy),
+      .desc_o            (desc),
+      .loaded_o          (loaded),
+      .take_o            (take),
+      .take_desc_o       (take_desc),
+      .take_mv_o         (take_mv),
+      .busy_o            (load_busy),
+      .area_we_o         (area_we),
+      .area_bank_o       (area_bank),
+      .area_waddr_o      (area_waddr),
+      .ringb_rd_valid_o  (ringb_rd_valid_o),
+      .ringb_rd_o        (ringb_rd_o),
+      .ringb_data_valid_i(ringb_data_valid_i)
   );
 
-  // Returned segments wait here, because the ring has no backpressure
-  logic queue_push_ready;
-  logic queue_valid;
-  logic queue_ready;
-  logic [QueueW-1:0] queue_data;
-  ringb_seg_t seg;
-  seg_tag_t seg_tag;
+  // Area RAM, even row groups in bank 0 and odd ones in bank 1, so that one
+  // read gives eight rows
+  logic area_re;
+  logic [AreaAddrW-1:0] area_raddr;
+  pair_t area_pair;
 
-  alr_fifo #(
-      .Width(QueueW),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .push_valid_i(slot_valid),
-      .push_ready_o(queue_push_ready),
-      .push_data_i ({ringb_data_i, slot_tag}),
-      .pop_valid_o (queue_valid),
-      .pop_ready_i (queue_ready),
-      .pop_data_o  (queue_data),
-      .count_o     (queue_count)
+  for (genvar bank = 0; bank < 2; bank++) begin : g_area
+    alr_ram_1r1w #(
+        .Width($bits(group_t)),
+        .Depth(AreaDepth),
+        .AddrW(AreaAddrW)
+    ) u_area (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (area_we && (area_bank == 1'(bank))),
+        .waddr_i(area_waddr),
+        .wdata_i(ringb_data_i),
+        .re_i   (area_re),
+        .raddr_i(area_raddr),
+        .rdata_o(area_pair[bank])
+    );
+  end
+
+  // Walker
+  logic [1:0] bands_open;
+  logic band_claim;
+  logic pair_shift;
+  logic [1:0] pair_groups;
+  logic blk_valid;
+  blk_tag_t blk_tag;
+  logic walk_busy;
+
+  alr_fme_walk u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .slot_busy_i   (slot_busy),
+      .desc_i        (desc),
+      .loaded_i      (loaded),
+      .slot_release_o(slot_release),
+      .src_ready_i   (src_ready),
+      .bands_open_i  (bands_open),
+      .band_claim_o  (band_claim),
+      .area_re_o     (area_re),
+      .area_raddr_o  (area_raddr),
+      .pair_shift_o  (pair_shift),
+      .pair_groups_o (pair_groups),
+      .blk_valid_o   (blk_valid),
+      .blk_tag_o     (blk_tag),
+      .busy_o        (walk_busy)
   );
-
-  assign {seg, seg_tag} = queue_data;
 
   // Filters
-  logic rows_valid;
-  logic rows_ready;
-  logic rows_real;
-  group_pix_t rows;
-  seg_tag_t rows_tag;
+  logic next_valid;
+  blk_tag_t next_tag;
+  logic pix_valid;
+  blk_tag_t pix_tag;
+  blk_pix_t pix;
 
   alr_fme_filter u_filter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (queue_valid),
-      .in_ready_o (queue_ready),
-      .in_i       (seg),
-      .in_tag_i   (seg_tag),
-      .out_valid_o(rows_valid),
-      .out_ready_i(rows_ready),
-      .out_rows_o (rows_real),
-      .out_o      (rows),
-      .out_tag_o  (rows_tag)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .in_valid_i   (blk_valid),
+      .in_tag_i     (blk_tag),
+      .pair_read_i  (area_re),
+      .pair_groups_i(pair_groups),
+      .pair_shift_i (pair_shift),
+      .pair_i       (area_pair),
+      .next_valid_o (next_valid),
+      .next_tag_o   (next_tag),
+      .out_valid_o  (pix_valid),
+      .out_tag_o    (pix_tag),
+      .out_o        (pix)
   );
 
-  // Beats, SATD and results
+  // SATD, beats and results
   alr_fme_out u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .in_valid_i    (rows_valid),
-      .in_ready_o    (rows_ready),
-      .in_rows_i     (rows_real),
-      .in_i          (rows),
-      .in_tag_i      (rows_tag),
+      .take_i        (take),
+      .take_desc_i   (take_desc),
+      .take_mv_i     (take_mv),
+      .next_valid_i  (next_valid),
+      .next_tag_i    (next_tag),
+      .in_valid_i    (pix_valid),
+      .in_tag_i      (pix_tag),
+      .in_i          (pix),
+      .band_claim_i  (band_claim),
+      .bands_open_o  (bands_open),
       .src_rd_o      (src_block_rd),
       .src_row_o     (src_row),
       .src_col_o     (src_col),
@@ -171,15 +212,14 @@ module alr_fme
       .stat_o        (stat_o)
   );
 
-  `ALR_ASSERT(fme_queue_room, slot_valid |-> queue_push_ready)
-  // Data of requests made before a soft reset may still arrive and is dropped
-  `ALR_ASSERT(fme_ring_data_expected,
-              (slot_valid && slot_tag.kind != KindNull) |-> ringb_data_valid_i)
+  logic unused_busy;
+  assign unused_busy = load_busy ^ walk_busy;
+
   `ALR_ASSERT_KNOWN(fme_pred_valid_known, pred_valid_o)
   `ALR_ASSERT_KNOWN(fme_stat_valid_known, stat_valid_o)
   `ALR_ASSERT_KNOWN(fme_refine_valid_known, refine_valid_o)
   `ALR_ASSERT_KNOWN(fme_pred_known, pred_valid_o ? pred_o : '0)
-  `ALR_COVER(fme_cover_stall, rows_valid && !rows_ready)
-  `ALR_COVER(fme_cover_queue_full, 32'(queue_count) == QueueDepth)
+  `ALR_COVER(fme_cover_band_wait, blk_valid && (bands_open == 2'd2))
+  `ALR_COVER(fme_cover_all_slots, &slot_busy)
 
 endmodule

@@ -1,68 +1,125 @@
-// Separable interpolation filter of alr_fme. Each ring B segment is filtered
-// horizontally into four rows of sixteen intermediate values, which are kept
-// per strip for the next two segments, so that every segment after the first
-// two (one for chroma) completes four output rows of the vertical filter.
-// The whole pipeline stalls as one when its output is not taken.
+// Separable interpolation filter of alr_fme, one 8x8 block per cycle. The
+// block's 15x15 reference samples are cut from sixteen area rows, two pairs
+// of row groups held here, and go through the horizontal taps (fifteen rows
+// of eight) and the vertical taps in two stages each. The pipeline has no stall, because the walker only issues
+// blocks that the output can take.
 `include "alr_assert.svh"
 
 module alr_fme_filter
   import alr_pkg::*;
   import alr_fme_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       clear_i,
-    input  logic       in_valid_i,
-    output logic       in_ready_o,
-    input  ringb_seg_t in_i,
-    input  seg_tag_t   in_tag_i,
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output logic       out_rows_o,
-    output group_pix_t out_o,
-    output seg_tag_t   out_tag_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input logic           in_valid_i,
+    input blk_tag_t       in_tag_i,
+    input logic           pair_read_i,
+    input logic     [1:0] pair_groups_i,
+    input logic           pair_shift_i,
+    input pair_t          pair_i,
+
+    // Block entering the last stage, for the source read
+    output logic     next_valid_o,
+    output blk_tag_t next_tag_o,
+
+    output logic     out_valid_o,
+    output blk_tag_t out_tag_o,
+    output blk_pix_t out_o
 );
 
-  localparam int unsigned Depth = 4;
+  localparam int unsigned Depth = 6;
   localparam int unsigned PartW = 20;
   localparam int unsigned VertW = 26;
 
-  logic en;
   logic [Depth-1:0] valid_q;
-  seg_tag_t [Depth-1:0] tag_q;
-
-  assign en = !valid_q[Depth-1] || out_ready_i;
-  assign in_ready_o = en;
+  blk_tag_t [Depth-1:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else if (clear_i) begin
       valid_q <= '0;
-    end else if (en) begin
+    end else begin
       valid_q <= {valid_q[Depth-2:0], in_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (en) begin
-      tag_q <= {tag_q[Depth-2:0], in_tag_i};
+    tag_q <= {tag_q[Depth-2:0], in_tag_i};
+  end
+
+  // Pairs of area rows. The RAM's read data is only good in the cycle after
+  // the read, so the newer pair is taken from the RAM in that cycle and from
+  // its register after it. A group below the area was never written for this
+  // command and is read as zeros, so that no unknown value meets a zero tap.
+  pair_t older_q;
+  pair_t newer_q;
+  pair_t newer;
+  pair_t fresh_pair;
+  logic fresh_q;
+  logic [1:0] fresh_groups_q;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      fresh_pair[g] = fresh_groups_q[g] ? pair_i[g] : '0;
     end
   end
 
-  // Stage 1: horizontal taps in two halves
-  logic signed [GroupRows-1:0][StripW-1:0][1:0][PartW-1:0] hpart_q;
+  assign newer = fresh_q ? fresh_pair : newer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+      fresh_groups_q <= '0;
+    end else begin
+      fresh_q <= pair_read_i;
+      fresh_groups_q <= pair_groups_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (en && in_valid_i) begin
-      for (int r = 0; r < int'(GroupRows); r++) begin
-        for (int c = 0; c < int'(StripW); c++) begin
+    if (fresh_q) begin
+      newer_q <= fresh_pair;
+    end
+    if (pair_shift_i) begin
+      older_q <= newer;
+    end
+  end
+
+  // Stage 1: the block's reference samples
+  logic [SelSize-1:0][SelSize-1:0][PixW-1:0] sel_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      logic [WindowRows-1:0][SegW-1:0][PixW-1:0] window;
+      int row_base;
+      int col_base;
+      window   = {newer, older_q};
+      row_base = int'(tag_q[0].frac.oy);
+      col_base = 8 * int'(tag_q[0].bx[0]) + int'(tag_q[0].frac.ox);
+      for (int r = 0; r < int'(SelSize); r++) begin
+        for (int c = 0; c < int'(SelSize); c++) begin
+          sel_q[r][c] <= window[r+row_base][c+col_base];
+        end
+      end
+    end
+  end
+
+  // Stage 2: horizontal taps in two halves
+  logic signed [SelSize-1:0][BlkSize-1:0][1:0][PartW-1:0] hpart_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      for (int r = 0; r < int'(SelSize); r++) begin
+        for (int c = 0; c < int'(BlkSize); c++) begin
           for (int half = 0; half < 2; half++) begin
             logic signed [PartW-1:0] sum;
             sum = '0;
             for (int t = 4 * half; t < 4 * half + 4; t++) begin
-              sum = sum + PartW'(tap(in_tag_i.chroma, in_tag_i.frac_x, t)) *
-                  PartW'($signed({1'b0, in_i[r][c+t]}));
+              sum = sum + PartW'(tap(tag_q[1].chroma, tag_q[1].frac.fx, t)) *
+                  PartW'($signed({1'b0, sel_q[r][c+t]}));
             end
             hpart_q[r][c][half] <= sum;
           end
@@ -71,52 +128,34 @@ module alr_fme_filter
     end
   end
 
-  // Stage 2: intermediate values, shifted by bit depth minus 8
-  group_hori_t hori_q;
+  // Stage 3: intermediate values, shifted by bit depth minus 8
+  logic signed [SelSize-1:0][BlkSize-1:0][HoriW-1:0] hori_q;
 
   always_ff @(posedge clk_i) begin
-    if (en && valid_q[0]) begin
-      for (int r = 0; r < int'(GroupRows); r++) begin
-        for (int c = 0; c < int'(StripW); c++) begin
+    if (valid_q[2]) begin
+      for (int r = 0; r < int'(SelSize); r++) begin
+        for (int c = 0; c < int'(BlkSize); c++) begin
           logic signed [PartW-1:0] sum;
           sum = $signed(hpart_q[r][c][0]) + $signed(hpart_q[r][c][1]);
-          hori_q[r][c] <= HoriW'(sum >>> (tag_q[0].bit_depth - 4'd8));
+          hori_q[r][c] <= HoriW'(sum >>> (tag_q[2].bit_depth - 4'd8));
         end
       end
     end
   end
 
-  // Rows of the two previous segments of each strip
-  group_hori_t [1:0][1:0] history_q;
-  logic hori_move;
-
-  assign hori_move = en && valid_q[1] && (tag_q[1].kind != KindNull);
+  // Stage 4: vertical taps in two halves
+  logic signed [BlkSize-1:0][BlkSize-1:0][1:0][VertW-1:0] vpart_q;
 
   always_ff @(posedge clk_i) begin
-    if (hori_move) begin
-      history_q[tag_q[1].strip] <= {hori_q, history_q[tag_q[1].strip][1]};
-    end
-  end
-
-  // Stage 3: vertical taps in two halves
-  logic signed [GroupRows-1:0][StripW-1:0][1:0][VertW-1:0] vpart_q;
-
-  always_ff @(posedge clk_i) begin
-    if (en && valid_q[1]) begin
-      logic signed [11:0][StripW-1:0][HoriW-1:0] column;
-      column = {hori_q, history_q[tag_q[1].strip][1], history_q[tag_q[1].strip][0]};
-      for (int r = 0; r < int'(GroupRows); r++) begin
-        for (int c = 0; c < int'(StripW); c++) begin
+    if (valid_q[3]) begin
+      for (int r = 0; r < int'(BlkSize); r++) begin
+        for (int c = 0; c < int'(BlkSize); c++) begin
           for (int half = 0; half < 2; half++) begin
             logic signed [VertW-1:0] sum;
             sum = '0;
             for (int t = 4 * half; t < 4 * half + 4; t++) begin
-              int row;
-              // Chroma rows past the newest segment meet zero taps
-              row = (tag_q[1].lag_two ? 0 : 4) + r + t;
-              row = (row > 11) ? 11 : row;
-              sum = sum + VertW'(tap(tag_q[1].chroma, tag_q[1].frac_y, t)) *
-                  VertW'($signed(column[row][c]));
+              sum = sum + VertW'(tap(tag_q[3].chroma, tag_q[3].frac.fy, t)) *
+                  VertW'($signed(hori_q[r+t][c]));
             end
             vpart_q[r][c][half] <= sum;
           end
@@ -125,17 +164,17 @@ module alr_fme_filter
     end
   end
 
-  // Stage 4: 14-bit prediction, rounded to the sample depth and clipped
-  group_pix_t pix_q;
+  // Stage 5: 14-bit prediction, rounded to the sample depth and clipped
+  blk_pix_t pix_q;
 
   always_ff @(posedge clk_i) begin
-    if (en && valid_q[2]) begin
+    if (valid_q[4]) begin
       logic [3:0] shift;
       logic signed [VertW-1:0] max_value;
-      shift = 4'd14 - tag_q[2].bit_depth;
-      max_value = (VertW'(1) <<< tag_q[2].bit_depth) - 1;
-      for (int r = 0; r < int'(GroupRows); r++) begin
-        for (int c = 0; c < int'(StripW); c++) begin
+      shift = 4'd14 - tag_q[4].bit_depth;
+      max_value = (VertW'(1) <<< tag_q[4].bit_depth) - 1;
+      for (int r = 0; r < int'(BlkSize); r++) begin
+        for (int c = 0; c < int'(BlkSize); c++) begin
           logic signed [VertW-1:0] value;
           value = ($signed(vpart_q[r][c][0]) + $signed(vpart_q[r][c][1])) >>> 6;
           value = (value + (VertW'(1) <<< (shift - 4'd1))) >>> shift;
@@ -151,12 +190,13 @@ module alr_fme_filter
     end
   end
 
+  assign next_valid_o = valid_q[Depth-2];
+  assign next_tag_o = tag_q[Depth-2];
   assign out_valid_o = valid_q[Depth-1];
   assign out_tag_o = tag_q[Depth-1];
   assign out_o = pix_q;
-  assign out_rows_o = (tag_q[Depth-1].kind != KindNull)
-      && (tag_q[Depth-1].group >= (tag_q[Depth-1].lag_two ? 4'd2 : 4'd1));
 
   `ALR_ASSERT_KNOWN(filter_valid_known, in_valid_i)
+  `ALR_ASSERT_KNOWN(filter_shift_known, pair_shift_i)
 
 endmodule

@@ -1,10 +1,10 @@
-// Output side of alr_fme. Prediction rows are packed into beats of 32 samples
-// through an accumulator of 8-sample units, SATD rows are paired into 8x8
-// tiles (or taken as 4x4 tiles) for two SATD cores, and every command leaves
-// one result through a small reorder buffer, in command order. A refinement
-// collects its nine point results beside its entry and sends them one cycle
-// ahead of its result. Beats of a command wait until every earlier command
-// has sent its result.
+// Output side of alr_fme. SATD blocks are paired with their source block and
+// costed by one SATD core, whose results add up per point. Prediction blocks
+// fill a band register, and a full band leaves as beats of 32 samples in the
+// block's raster order, with two band registers so that the filters go on
+// while a band drains. Every command leaves one result through a small
+// reorder buffer, in command order, and a refinement sends its nine points
+// one cycle ahead of its result.
 `include "alr_assert.svh"
 
 module alr_fme_out
@@ -15,14 +15,24 @@ module alr_fme_out
     input logic rst_ni,
     input logic clear_i,
 
-    // Rows from the filter
-    input  logic       in_valid_i,
-    output logic       in_ready_o,
-    input  logic       in_rows_i,
-    input  group_pix_t in_i,
-    input  seg_tag_t   in_tag_i,
+    // Commands as the loader takes them, and blocks from the filters, of
+    // which only some fields matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      take_i,
+    input cmd_desc_t take_desc_i,
+    input mv_t       take_mv_i,
+    input logic      next_valid_i,
+    input blk_tag_t  next_tag_i,
+    input logic      in_valid_i,
+    input blk_tag_t  in_tag_i,
+    input blk_pix_t  in_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Source window for the SATD tiles, one cycle after the read
+    // Prediction bands claimed by the walker and not yet sent
+    input  logic       band_claim_i,
+    output logic [1:0] bands_open_o,
+
+    // Source block, one cycle after the read
     output logic                             src_rd_o,
     output logic [4:0]                       src_row_o,
     output logic [5:0]                       src_col_o,
@@ -37,50 +47,50 @@ module alr_fme_out
     output fme_stat_t   stat_o
 );
 
-  localparam int unsigned UnitCntW = 5;
+  localparam int unsigned NumWidths = 8;
+  localparam int unsigned MaxBeats = 8;
 
-  logic in_fire;
-  logic pred_group;
-  logic group_done;
-  logic [3:0] out_group;
-  logic [2:0] rows_valid;
+  function automatic int unsigned band_width(input int unsigned index);
+    unique case (index)
+      0: return 2;
+      1: return 4;
+      2: return 6;
+      3: return 8;
+      4: return 12;
+      5: return 16;
+      6: return 24;
+      default: return 32;
+    endcase
+  endfunction
 
-  assign in_fire = in_valid_i && in_ready_o;
-  assign pred_group = in_rows_i && (in_tag_i.kind == KindPred);
-  assign group_done = in_tag_i.strip == in_tag_i.strips_two;
-  assign out_group = in_tag_i.group - (in_tag_i.lag_two ? 4'd2 : 4'd1);
-
-  always_comb begin
-    logic [5:0] left;
-    left = in_tag_i.height - {out_group, 2'b00};
-    rows_valid = (left >= 6'd4) ? 3'd4 : left[2:0];
-  end
-
-  // Reorder buffer of results
-  localparam int unsigned SatdTagW = $bits(satd_tag_t);
-
-  satd_tag_t core_tag;
-  logic point_done;
-  logic [SatdW-1:0] satd_sum;
-  fme_stat_t [RobDepth-1:0] rob_q;
+  // Reorder buffer
   logic [RobDepth-1:0] rob_valid_q;
   logic [RobDepth-1:0] rob_refine_q;
-  logic [RobDepth-1:0][RefinePoints-1:0] rob_points_in_q;
-  logic [RobDepth-1:0][RefinePoints-1:0][SatdW-1:0] rob_points_satd_q;
+  logic [RobDepth-1:0][RefinePoints-1:0] rob_in_q;
+  mv_t [RobDepth-1:0] rob_mv_q;
+  logic [RobDepth-1:0][SatdW-1:0] rob_satd_q;
+  logic [RobDepth-1:0][RefinePoints-1:0][SatdW-1:0] rob_points_q;
   logic [SeqW-1:0] head_q;
   logic refine_sent_q;
   logic fill_pred, fill_null, fill_satd;
-  logic [SeqW-1:0] fill_pred_seq, fill_null_seq, fill_satd_seq;
-  logic [SatdW-1:0] fill_satd_value;
+  logic [SeqW-1:0] fill_pred_seq, fill_satd_seq;
+  logic [RefinePoints-1:0][SatdW-1:0] fill_points;
 
   assign refine_valid_o = rob_valid_q[head_q] && rob_refine_q[head_q] && !refine_sent_q;
   assign refine_o = '{
-          center: rob_q[head_q].mv,
-          in_window: rob_points_in_q[head_q],
-          satd: rob_points_satd_q[head_q]
+          center: rob_mv_q[head_q],
+          in_window: rob_in_q[head_q],
+          satd: rob_points_q[head_q]
       };
   assign stat_valid_o = rob_valid_q[head_q] && (!rob_refine_q[head_q] || refine_sent_q);
-  assign stat_o = rob_q[head_q];
+  assign stat_o = '{
+          in_window: rob_in_q[head_q][CenterPoint],
+          satd: rob_satd_q[head_q],
+          mv: rob_mv_q[head_q],
+          cost: '0
+      };
+
+  assign fill_null = in_valid_i && (in_tag_i.kind == KindNull);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,305 +108,244 @@ module alr_fme_out
         head_q <= head_q + 1'b1;
       end
       if (fill_pred) rob_valid_q[fill_pred_seq] <= 1'b1;
-      if (fill_null) rob_valid_q[fill_null_seq] <= 1'b1;
+      if (fill_null) rob_valid_q[in_tag_i.seq] <= 1'b1;
       if (fill_satd) rob_valid_q[fill_satd_seq] <= 1'b1;
     end
   end
 
-  // A command's entry takes its vector when its last segment arrives and
-  // becomes valid when its result is complete
   always_ff @(posedge clk_i) begin
-    if (in_fire && in_tag_i.last_of_cmd) begin
-      rob_q[in_tag_i.seq] <= '{
-          in_window: in_tag_i.refine ? in_tag_i.center_in : (in_tag_i.kind != KindNull),
-          satd: '0,
-          mv: in_tag_i.mv,
-          cost: '0
-      };
-      rob_refine_q[in_tag_i.seq] <= in_tag_i.refine;
+    if (take_i) begin
+      rob_refine_q[take_desc_i.seq] <= take_desc_i.refine;
+      rob_in_q[take_desc_i.seq] <= take_desc_i.in_mask;
+      rob_mv_q[take_desc_i.seq] <= take_mv_i;
+    end
+    if (fill_pred) begin
+      rob_satd_q[fill_pred_seq] <= '0;
+    end
+    if (fill_null) begin
+      rob_satd_q[in_tag_i.seq]   <= '0;
+      rob_points_q[in_tag_i.seq] <= '0;
     end
     if (fill_satd) begin
-      rob_q[fill_satd_seq].satd <= fill_satd_value;
-    end
-    if (point_done) begin
-      rob_points_in_q[core_tag.seq][core_tag.point]   <= core_tag.in_window;
-      rob_points_satd_q[core_tag.seq][core_tag.point] <= core_tag.in_window ? satd_sum : '0;
+      rob_satd_q[fill_satd_seq]   <= fill_points[CenterPoint];
+      rob_points_q[fill_satd_seq] <= fill_points;
     end
   end
 
-  // Points outside the window go through the SATD cores as empty tiles
-  assign fill_null = in_fire && (in_tag_i.kind == KindNull) && !in_tag_i.refine;
-  assign fill_null_seq = in_tag_i.seq;
+  // Source block of the next SATD block
+  assign src_rd_o  = next_valid_i && (next_tag_i.kind == KindSatd);
+  assign src_row_o = next_tag_i.blk_y + {next_tag_i.by, 3'b000};
+  assign src_col_o = 6'(next_tag_i.blk_x) + {1'b0, next_tag_i.bx, 3'b000};
 
-  // Prediction packer
-  logic [3:0][StripW-1:0][PixW-1:0] asm_q;
-  logic [AccUnits-1:0][UnitSamples-1:0][PixW-1:0] acc_q;
-  logic [UnitCntW-1:0] units_q;
-  logic flush_q;
-  logic cmd_end_q;
-  logic [SeqW-1:0] pack_seq_q;
-  logic emit;
-  logic emit_final;
-  logic append;
+  // SATD feed, with the samples outside the block equal and zero
+  localparam int unsigned SatdTagW = $bits(satd_tag_t);
 
-  assign append = in_fire && pred_group && group_done;
-  assign emit = (units_q != '0) && ((units_q >= UnitCntW'(4)) || flush_q) && (head_q == pack_seq_q);
-  assign emit_final = emit && flush_q && (units_q <= UnitCntW'(4));
-  assign in_ready_o = !(pred_group && group_done) || ((units_q < UnitCntW'(4)) && !flush_q);
+  logic feed_valid_q;
+  logic feed_4x4_q;
+  satd_tag_t feed_tag_q;
+  blk8_t feed_src_q, feed_pred_q;
+  logic satd_block;
 
-  // Raster samples of a complete group, as units of eight
-  logic [15:0][UnitSamples-1:0][PixW-1:0] linear;
-  logic [4:0] new_units;
-
-  always_comb begin
-    logic [3:0][31:0][PixW-1:0] group_rows;
-    logic [127:0][PixW-1:0] flat;
-    for (int r = 0; r < 4; r++) begin
-      group_rows[r] = in_tag_i.strip ? {in_i[r], asm_q[r]} : {{StripW * PixW{1'b0}}, in_i[r]};
-    end
-    flat = '0;
-    for (int w = 0; w < 8; w++) begin
-      int width;
-      width = (w == 0) ? 2 : (w == 1) ? 4 : (w == 2) ? 6 : (w == 3) ? 8 : (w == 4) ? 12
-            : (w == 5) ? 16 : (w == 6) ? 24 : 32;
-      if (int'(in_tag_i.width) == width) begin
-        for (int j = 0; j < 4 * width; j++) begin
-          flat[j] = group_rows[j/width][j%width];
-        end
-      end
-    end
-    linear = flat;
-    new_units = 5'((32'(rows_valid) * 32'(in_tag_i.width)) >> 3);
-  end
+  assign satd_block = in_valid_i && (in_tag_i.kind == KindSatd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      units_q    <= '0;
-      flush_q    <= 1'b0;
-      cmd_end_q  <= 1'b0;
-      pack_seq_q <= '0;
+      feed_valid_q <= 1'b0;
     end else if (clear_i) begin
-      units_q    <= '0;
-      flush_q    <= 1'b0;
-      cmd_end_q  <= 1'b0;
-      pack_seq_q <= '0;
+      feed_valid_q <= 1'b0;
     end else begin
-      logic [UnitCntW-1:0] unit_count;
-      unit_count = units_q;
-      if (emit) begin
-        unit_count = (units_q > UnitCntW'(4)) ? units_q - UnitCntW'(4) : '0;
-        if (emit_final) begin
-          flush_q   <= 1'b0;
-          cmd_end_q <= 1'b0;
-        end
-      end
-      if (append) begin
-        unit_count = unit_count + new_units;
-        pack_seq_q <= in_tag_i.seq;
-        if (in_tag_i.last_of_block) begin
-          flush_q   <= 1'b1;
-          cmd_end_q <= in_tag_i.last_of_cmd;
-        end
-      end
-      units_q <= unit_count;
+      feed_valid_q <= satd_block;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    logic [AccUnits-1:0][UnitSamples-1:0][PixW-1:0] next;
-    logic [UnitCntW-1:0] base;
-    next = acc_q;
-    base = units_q;
-    if (emit) begin
-      next = '0;
-      for (int u = 0; u + 4 < int'(AccUnits); u++) begin
-        next[u] = acc_q[u+4];
-      end
-      base = (units_q > UnitCntW'(4)) ? units_q - UnitCntW'(4) : '0;
-    end
-    if (append) begin
-      for (int u = 0; u < 16; u++) begin
-        if (5'(u) < new_units) begin
-          next[base+UnitCntW'(u)] = linear[u];
+    if (satd_block) begin
+      logic [5:0] rows_left, cols_left;
+      rows_left = in_tag_i.height - {in_tag_i.by, 3'b000};
+      cols_left = in_tag_i.width - {in_tag_i.bx, 3'b000};
+      feed_4x4_q <= !in_tag_i.tile8;
+      feed_tag_q <= '{point: in_tag_i.point, last_of_cmd: in_tag_i.last_of_cmd, seq: in_tag_i.seq};
+      for (int r = 0; r < int'(BlkSize); r++) begin
+        for (int c = 0; c < int'(BlkSize); c++) begin
+          if (6'(r) < rows_left && 6'(c) < cols_left) begin
+            feed_src_q[8*r+c]  <= src_block_i[r][c];
+            feed_pred_q[8*r+c] <= in_i[r][c];
+          end else begin
+            feed_src_q[8*r+c]  <= '0;
+            feed_pred_q[8*r+c] <= '0;
+          end
         end
-      end
-    end
-    acc_q <= next;
-    if (in_fire && pred_group && !group_done) begin
-      for (int r = 0; r < 4; r++) begin
-        asm_q[r] <= in_i[r];
       end
     end
   end
 
+  logic core_out;
+  logic core_valid;
+  logic [SatdLatency-1:0] core_live_q;
+  satd_tag_t core_tag;
+  logic [SatdW-1:0] core_satd;
+  logic [3:0][Satd4W-1:0] unused_core_satd4;
+
+  alr_fme_satd #(
+      .TagW(SatdTagW)
+  ) u_satd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (feed_valid_q),
+      .in_4x4_i   (feed_4x4_q),
+      .in_tag_i   (feed_tag_q),
+      .src_i      (feed_src_q),
+      .pred_i     (feed_pred_q),
+      .out_valid_o(core_out),
+      .out_tag_o  (core_tag),
+      .satd_o     (core_satd),
+      .satd4_o    (unused_core_satd4)
+  );
+
+  // The core has no clear, so blocks fed before a soft reset are dropped as
+  // they leave it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_live_q <= '0;
+    end else if (clear_i) begin
+      core_live_q <= '0;
+    end else begin
+      core_live_q <= {core_live_q[SatdLatency-2:0], feed_valid_q};
+    end
+  end
+
+  assign core_valid = core_out && core_live_q[SatdLatency-1];
+
+  // Point sums
+  logic [RefinePoints-1:0][SatdW-1:0] acc_q;
+
+  always_comb begin
+    fill_points = acc_q;
+    fill_points[core_tag.point] = acc_q[core_tag.point] + core_satd;
+  end
+
+  assign fill_satd = core_valid && core_tag.last_of_cmd;
+  assign fill_satd_seq = core_tag.seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+    end else if (clear_i) begin
+      acc_q <= '0;
+    end else if (core_valid) begin
+      acc_q <= core_tag.last_of_cmd ? '0 : fill_points;
+    end
+  end
+
+  // Band registers of the prediction
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [3:0]      rows;
+    logic [5:0]      width;
+    logic            last_of_cmd;
+  } band_t;
+
+  logic [1:0][BlkSize-1:0][CtuSize-1:0][PixW-1:0] band_q;
+  band_t [1:0] band_info_q;
+  logic [1:0] band_full_q;
+  logic write_band_q;
+  logic read_band_q;
+  logic [2:0] beat_q;
+  logic [1:0] bands_open_q;
+  logic pred_block;
+  logic emit;
+  logic emit_last;
+  band_t head_band;
+  logic [8:0] band_samples;
+  logic [3:0] band_beats;
+
+  assign pred_block = in_valid_i && (in_tag_i.kind == KindPred);
+  assign head_band = band_info_q[read_band_q];
+  assign band_samples = 9'(head_band.rows) * 9'(head_band.width);
+  assign band_beats = 4'((band_samples + 9'd31) >> 5);
+  assign emit = band_full_q[read_band_q] && (head_q == head_band.seq);
+  assign emit_last = emit && (4'(beat_q) == band_beats - 4'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      band_full_q  <= '0;
+      write_band_q <= 1'b0;
+      read_band_q  <= 1'b0;
+      beat_q       <= '0;
+      bands_open_q <= '0;
+    end else if (clear_i) begin
+      band_full_q  <= '0;
+      write_band_q <= 1'b0;
+      read_band_q  <= 1'b0;
+      beat_q       <= '0;
+      bands_open_q <= '0;
+    end else begin
+      bands_open_q <= bands_open_q + 2'(band_claim_i) - 2'(emit_last);
+      if (pred_block && in_tag_i.last_of_band) begin
+        band_full_q[write_band_q] <= 1'b1;
+        write_band_q <= !write_band_q;
+      end
+      if (emit_last) begin
+        band_full_q[read_band_q] <= 1'b0;
+        read_band_q <= !read_band_q;
+        beat_q <= '0;
+      end else if (emit) begin
+        beat_q <= beat_q + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pred_block) begin
+      for (int r = 0; r < int'(BlkSize); r++) begin
+        for (int c = 0; c < int'(BlkSize); c++) begin
+          band_q[write_band_q][r][{in_tag_i.bx, 3'(c)}] <= in_i[r][c];
+        end
+      end
+      if (in_tag_i.last_of_band) begin
+        logic [5:0] rows_left;
+        rows_left = in_tag_i.height - {in_tag_i.by, 3'b000};
+        band_info_q[write_band_q] <= '{
+            seq: in_tag_i.seq,
+            rows: (rows_left > 6'd8) ? 4'd8 : rows_left[3:0],
+            width: in_tag_i.width,
+            last_of_cmd: in_tag_i.last_of_cmd
+        };
+      end
+    end
+  end
+
+  // Beat b of a band holds its samples 32b to 32b + 31 in raster order
   always_comb begin
     pred_o = '0;
-    for (int u = 0; u < 4; u++) begin
-      if (UnitCntW'(u) < units_q) begin
-        pred_o[8*u+:8] = acc_q[u];
+    for (int w = 0; w < int'(NumWidths); w++) begin
+      if (32'(head_band.width) == band_width(w)) begin
+        for (int b = 0; b < int'(MaxBeats); b++) begin
+          if (32 * b < int'(BlkSize * band_width(w)) && 32'(beat_q) == b) begin
+            for (int l = 0; l < int'(CtuSize); l++) begin
+              if (32 * b + l < int'(BlkSize * band_width(w)) && 9'(32 * b + l) < band_samples) begin
+                pred_o[l] = band_q[read_band_q][(32*b+l)/band_width(w)][(32*b+l)%band_width(w)];
+              end
+            end
+          end
+        end
       end
     end
   end
 
   assign pred_valid_o = emit;
-  assign pred_last_o = emit_final && cmd_end_q;
-  assign fill_pred = emit_final && cmd_end_q;
-  assign fill_pred_seq = pack_seq_q;
-
-  // SATD tiles
-  group_pix_t [1:0] hold_q;
-  logic feed_valid_q;
-  logic feed_4x4_q;
-  satd_tag_t feed_tag_q;
-  blk8_t [1:0] feed_src_q, feed_pred_q;
-  logic satd_group;
-  logic null_point;
-  logic [3:0] tile_row;
-
-  assign satd_group = in_fire && in_rows_i && (in_tag_i.kind == KindSatd);
-  assign null_point = in_fire && (in_tag_i.kind == KindNull) && in_tag_i.refine;
-  assign tile_row   = (in_tag_i.tile8 ? out_group - 4'd1 : out_group);
-  assign src_row_o  = in_tag_i.blk_y + {tile_row[2:0], 2'b00};
-  assign src_col_o  = 6'(in_tag_i.blk_x) + (in_tag_i.strip ? 6'd16 : 6'd0);
-
-  assign src_rd_o   = satd_group;
-
-  // Tiles wait one cycle for their source rows
-  logic pend_valid_q;
-  logic pend_null_q;
-  logic pend_tile8_q;
-  logic [4:0] pend_width_q;
-  satd_tag_t pend_tag_q;
-  logic [7:0][StripW-1:0][PixW-1:0] pend_pred_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q <= 1'b0;
-      feed_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      pend_valid_q <= 1'b0;
-      feed_valid_q <= 1'b0;
-    end else begin
-      pend_valid_q <= (satd_group && (!in_tag_i.tile8 || out_group[0])) || null_point;
-      feed_valid_q <= pend_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (satd_group && in_tag_i.tile8 && !out_group[0]) begin
-      hold_q[in_tag_i.strip] <= in_i;
-    end
-    if (satd_group || null_point) begin
-      pend_null_q <= null_point;
-      pend_tile8_q <= in_tag_i.tile8;
-      pend_width_q <= in_tag_i.strip_width;
-      pend_tag_q <= '{
-          refine: in_tag_i.refine,
-          point: in_tag_i.point,
-          in_window: !null_point,
-          last_of_point: in_tag_i.last_of_point,
-          last_of_cmd: in_tag_i.last_of_cmd,
-          seq: in_tag_i.seq
-      };
-      pend_pred_q <= in_tag_i.tile8 ? {in_i, hold_q[in_tag_i.strip]} : {group_pix_t'(0), in_i};
-    end
-    if (pend_valid_q) begin
-      feed_4x4_q  <= !pend_tile8_q;
-      feed_tag_q  <= pend_tag_q;
-      feed_src_q  <= '0;
-      feed_pred_q <= '0;
-      if (pend_null_q) begin
-        // Empty tile, SATD 0
-      end else if (pend_tile8_q) begin
-        // Two 8x8 tiles side by side, upper rows from the held group
-        for (int core = 0; core < 2; core++) begin
-          for (int r = 0; r < 8; r++) begin
-            for (int c = 0; c < 8; c++) begin
-              int col;
-              col = 8 * core + c;
-              if (col < int'(pend_width_q)) begin
-                feed_src_q[core][8*r+c]  <= src_block_i[r][col];
-                feed_pred_q[core][8*r+c] <= pend_pred_q[r][col];
-              end
-            end
-          end
-        end
-      end else begin
-        // Four 4x4 tiles of one group, its column quarters into the quadrants
-        for (int q = 0; q < 4; q++) begin
-          for (int r = 0; r < 4; r++) begin
-            for (int c = 0; c < 4; c++) begin
-              int col;
-              int slot;
-              col  = 4 * q + c;
-              slot = 8 * (4 * (q / 2) + r) + 4 * (q % 2) + c;
-              if (col < int'(pend_width_q)) begin
-                feed_src_q[0][slot]  <= src_block_i[r][col];
-                feed_pred_q[0][slot] <= pend_pred_q[r][col];
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  logic [1:0] core_valid;
-  logic [1:0][SatdTagW-1:0] core_tags;
-  logic [1:0][SatdW-1:0] core_satd;
-  logic [1:0][3:0][Satd4W-1:0] unused_core_satd4;
-
-  for (genvar core = 0; core < 2; core++) begin : g_core
-    alr_fme_satd #(
-        .TagW(SatdTagW)
-    ) u_satd (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (feed_valid_q),
-        .in_4x4_i   (feed_4x4_q),
-        .in_tag_i   (feed_tag_q),
-        .src_i      (feed_src_q[core]),
-        .pred_i     (feed_pred_q[core]),
-        .out_valid_o(core_valid[core]),
-        .out_tag_o  (core_tags[core]),
-        .satd_o     (core_satd[core]),
-        .satd4_o    (unused_core_satd4[core])
-    );
-  end
-
-  // Tag fields used by the filters only, and what the second core repeats
-  logic unused_out;
-  assign unused_out = ^{in_tag_i.chroma, in_tag_i.second, in_tag_i.frac_x, in_tag_i.frac_y,
-                        in_tag_i.bit_depth, tile_row[3], core_tags[1]};
-
-  logic [SatdW-1:0] satd_acc_q;
-
-  assign core_tag = core_tags[0];
-  assign satd_sum = satd_acc_q + core_satd[0] + core_satd[1];
-  assign point_done = core_valid[0] && core_tag.refine && core_tag.last_of_point;
-  assign fill_satd = core_valid[0] && core_tag.last_of_cmd;
-  assign fill_satd_seq = core_tag.seq;
-  // A refinement reports the SATD of its centre, which left the cores earlier
-  assign fill_satd_value = core_tag.refine ? rob_points_satd_q[core_tag.seq][4] : satd_sum;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      satd_acc_q <= '0;
-    end else if (clear_i) begin
-      satd_acc_q <= '0;
-    end else if (core_valid[0]) begin
-      satd_acc_q <= core_tag.last_of_point ? '0 : satd_sum;
-    end
-  end
+  assign pred_last_o = emit_last && head_band.last_of_cmd;
+  assign fill_pred = pred_last_o;
+  assign fill_pred_seq = head_band.seq;
+  assign bands_open_o = bands_open_q;
 
   `ALR_ASSERT(out_rob_free_pred, fill_pred |-> !rob_valid_q[fill_pred_seq])
-  `ALR_ASSERT(out_rob_free_null, fill_null |-> !rob_valid_q[fill_null_seq])
+  `ALR_ASSERT(out_rob_free_null, fill_null |-> !rob_valid_q[in_tag_i.seq])
   `ALR_ASSERT(out_rob_free_satd, fill_satd |-> !rob_valid_q[fill_satd_seq])
-  `ALR_ASSERT(out_acc_bounded, units_q <= UnitCntW'(AccUnits))
-  `ALR_ASSERT(out_cores_aligned, core_valid[0] == core_valid[1])
+  `ALR_ASSERT(out_band_free, pred_block && in_tag_i.last_of_band |-> !band_full_q[write_band_q])
+  `ALR_ASSERT(out_bands_bounded, bands_open_q <= 2'd2)
   `ALR_ASSERT(out_refine_before_stat, refine_valid_o |-> !stat_valid_o)
-  `ALR_ASSERT(out_refine_last_point, fill_satd && core_tag.refine |-> core_tag.point == 4'd8)
-  `ALR_ASSERT(out_point_range, point_done |-> core_tag.point < 4'(RefinePoints))
+  `ALR_ASSERT(out_point_range, core_valid |-> core_tag.point < PointW'(RefinePoints))
   `ALR_ASSERT_KNOWN(out_pred_valid_known, pred_valid_o)
   `ALR_ASSERT_KNOWN(out_stat_valid_known, stat_valid_o)
 

@@ -14,18 +14,29 @@ package alr_fme_pkg;
 
   typedef logic [63:0][PixW-1:0] blk8_t;
 
-  // Interpolator: one ring B segment gives four rows of sixteen outputs
-  localparam int unsigned StripW = 16;
+  // Reference areas: ring B segments of four rows, stored in pairs so that
+  // one read gives eight rows
   localparam int unsigned GroupRows = 4;
   localparam int unsigned SegW = RingBSegWidth;
+  localparam int unsigned WindowRows = 16;
+  localparam int unsigned SelSize = 15;
+  localparam int unsigned BlkSize = 8;
+  localparam int unsigned StripW = 16;
   localparam int unsigned HoriW = 16;
-  localparam int unsigned SeqW = 2;
-  localparam int unsigned RobDepth = 4;
-  localparam int unsigned UnitSamples = 8;
-  localparam int unsigned AccUnits = 20;
+  localparam int unsigned SeqW = 3;
+  localparam int unsigned RobDepth = 8;
+  localparam int unsigned PairW = 3;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned AreaAddrW = SlotW + 1 + PairW;
+  localparam int unsigned AreaDepth = 1 << AreaAddrW;
+  localparam int unsigned LoadCntW = 5;
+  localparam int unsigned PointW = 4;
+  localparam int unsigned CenterPoint = 4;
 
-  typedef logic [GroupRows-1:0][StripW-1:0][PixW-1:0] group_pix_t;
-  typedef logic signed [GroupRows-1:0][StripW-1:0][HoriW-1:0] group_hori_t;
+  typedef logic [GroupRows-1:0][SegW-1:0][PixW-1:0] group_t;
+  typedef logic [1:0][GroupRows-1:0][SegW-1:0][PixW-1:0] pair_t;
+  typedef logic [BlkSize-1:0][BlkSize-1:0][PixW-1:0] blk_pix_t;
 
   typedef enum logic [1:0] {
     KindPred,
@@ -33,43 +44,59 @@ package alr_fme_pkg;
     KindNull
   } kind_e;
 
-  // Sideband of one ring B segment on its way through the filters
+  // Fractions of one point and its whole-sample offset inside the area
   typedef struct packed {
-    logic [SeqW-1:0] seq;
-    kind_e           kind;
-    logic            chroma;
-    logic            second;
-    logic            strip;
-    logic            strips_two;
-    logic [3:0]      group;
-    logic            lag_two;
-    logic [4:0]      strip_width;
-    logic [5:0]      width;
-    logic [5:0]      height;
-    logic [2:0]      frac_x;
-    logic [2:0]      frac_y;
-    logic [3:0]      bit_depth;
-    logic [4:0]      blk_x;
-    logic [4:0]      blk_y;
-    logic            tile8;
-    logic            last_of_block;
-    logic            last_of_cmd;
-    logic            refine;
-    logic [3:0]      point;
-    logic            last_of_point;
-    logic            center_in;
-    mv_t             mv;
-  } seg_tag_t;
+    logic [2:0] fx;
+    logic [2:0] fy;
+    logic       ox;
+    logic       oy;
+  } point_t;
 
-  // Tag of a SATD tile pair; a refinement point outside the window is one
-  // empty tile, so that every point leaves the cores in order
+  // A decoded command. Luma areas are one or two 24-column segment columns
+  // wide, chroma areas one column per plane. Sizes are in the plane's samples.
   typedef struct packed {
-    logic            refine;
-    logic [3:0]      point;
-    logic            in_window;
-    logic            last_of_point;
-    logic            last_of_cmd;
-    logic [SeqW-1:0] seq;
+    logic [SeqW-1:0]           seq;
+    kind_e                     kind;
+    logic                      refine;
+    logic                      chroma;
+    logic                      two_cols;
+    logic [3:0]                groups;
+    logic [WinCoordW-1:0]      origin_x;
+    logic [WinCoordW-1:0]      origin_y;
+    logic [4:0]                blk_x;
+    logic [4:0]                blk_y;
+    logic [5:0]                width;
+    logic [5:0]                height;
+    logic                      tile8;
+    logic [3:0]                bit_depth;
+    logic [RefinePoints-1:0]   in_mask;
+    point_t [RefinePoints-1:0] points;
+  } cmd_desc_t;
+
+  // One 8x8 block on its way through the filters
+  typedef struct packed {
+    logic [SeqW-1:0]   seq;
+    kind_e             kind;
+    logic              chroma;
+    logic [PointW-1:0] point;
+    point_t            frac;
+    logic [3:0]        bit_depth;
+    logic [1:0]        bx;
+    logic [1:0]        by;
+    logic [4:0]        blk_x;
+    logic [4:0]        blk_y;
+    logic [5:0]        width;
+    logic [5:0]        height;
+    logic              tile8;
+    logic              last_of_band;
+    logic              last_of_cmd;
+  } blk_tag_t;
+
+  // Tag of a block in the SATD core
+  typedef struct packed {
+    logic [PointW-1:0] point;
+    logic              last_of_cmd;
+    logic [SeqW-1:0]   seq;
   } satd_tag_t;
 
   // Filter taps of a fraction; chroma taps sit in positions 0 to 3

@@ -382,6 +382,58 @@ module tb_fme;
     if (rst_n && stat_valid) stat_cycles.push_back(cycle);
   end
 
+  // Cycle figures of the Interpolation and SATD page: a refinement step costs
+  // nine points of ceil(w/8)·ceil(h/8) blocks plus one fill per area column,
+  // and starts once four row groups of each column are in
+  function automatic int area_cols(int w);
+    return (w > 16) ? 2 : 1;
+  endfunction
+
+  function automatic int refine_interval(int w, int h);
+    return 9 * ((w + 7) / 8) * ((h + 7) / 8) + area_cols(w);
+  endfunction
+
+  function automatic int refine_latency(int w, int h);
+    int groups;
+    groups = (h + 8) / 4;
+    return 5 + area_cols(w) * ((groups < 4) ? groups : 4) + refine_interval(w, h) + 12;
+  endfunction
+
+  // A SATD command of an S×S block, from the page's schedule: segment k of
+  // the area is counted in 6 + k cycles after the command, a band needs its
+  // lower pair of row groups, and a result leaves 14 cycles after its last
+  // block
+  function automatic int satd_reads(int size);
+    return (size + 8) / 4 * area_cols(size);
+  endfunction
+
+  function automatic int satd_latency(int size);
+    int cols, groups, cycle, bands, blocks_per_band;
+    cols = area_cols(size);
+    groups = (size + 8) / 4;
+    bands = size / 8;
+    blocks_per_band = (size / 8 + cols - 1) / cols;
+    cycle = 0;
+    for (int col = 0; col < cols; col++) begin
+      for (int band = 0; band < bands; band++) begin
+        int need;
+        int ready;
+        if (band == 0) begin
+          // Fill with the upper pair first
+          need  = (((2 * band + 1) < groups - 1) ? 2 * band + 1 : groups - 1) + 1;
+          ready = 6 + need * cols - 1;
+          cycle = (cycle > ready) ? cycle : ready;
+          cycle++;
+        end
+        need  = (((2 * band + 3) < groups - 1) ? 2 * band + 3 : groups - 1) + 1;
+        ready = 6 + need * cols - 1;
+        cycle = (cycle > ready) ? cycle : ready;
+        cycle += blocks_per_band;
+      end
+    end
+    return cycle - 1 + 14;
+  endfunction
+
   task automatic measure_refine();
     setup_phase(8, 1, 1, 0);
     foreach (refine_shapes[i]) begin
@@ -412,11 +464,6 @@ module tb_fme;
       drive_cmds();
       wait_done();
       interval = refine_cycles[3] - refine_cycles[2];
-      if (accept_cycles[3] - accept_cycles[2] != interval) begin
-        $display("refine %0dx%0d: accepted every %0d cycles, results every %0d", c.w, c.h,
-                 accept_cycles[3] - accept_cycles[2], interval);
-        errors++;
-      end
 
       // One command into an idle engine, its source already copied
       cmds_q.delete();
@@ -433,6 +480,69 @@ module tb_fme;
       $display(
           "refine %0dx%0d: %0d cycles per command, result %0d and stat %0d cycles after the command",
           c.w, c.h, interval, alone_latency, alone_stat);
+      if (interval != refine_interval(
+              c.w, c.h
+          ) || alone_latency != refine_latency(
+              c.w, c.h
+          ) || alone_stat != alone_latency + 1) begin
+        $display("refine %0dx%0d: want %0d cycles per command and result %0d cycles after it", c.w,
+                 c.h, refine_interval(c.w, c.h), refine_latency(c.w, c.h));
+        errors++;
+      end
+    end
+  endtask
+
+  // The skip check: one SATD command of a CU alone, then five back to back
+  task automatic measure_skip();
+    int sizes[3] = '{8, 16, 32};
+    setup_phase(8, 1, 1, 0);
+    foreach (sizes[i]) begin
+      int alone;
+      int burst;
+      fme_cmd_t c;
+      c = '0;
+      c.op = FmeOpSatdLuma;
+      c.w = 6'(sizes[i]);
+      c.h = 6'(sizes[i]);
+      c.mv.x = 16'(4 * pmv_x + 1);
+      c.mv.y = 16'(4 * pmv_y + 2);
+      c.bit_depth = 4'(depth);
+
+      cmds_q.delete();
+      cmds_q.push_back(c);
+      add_expected(c);
+      stats_total += 1;
+      accept_cycles.delete();
+      stat_cycles.delete();
+      drive_cmds();
+      wait_done();
+      alone = stat_cycles[0] - accept_cycles[0];
+
+      cmds_q.delete();
+      for (int n = 0; n < 5; n++) begin
+        c.mv.x = 16'(4 * pmv_x + n);
+        cmds_q.push_back(c);
+        add_expected(c);
+      end
+      stats_total += 5;
+      accept_cycles.delete();
+      stat_cycles.delete();
+      drive_cmds();
+      wait_done();
+      burst = stat_cycles[4] - accept_cycles[0];
+      $display("skip check %0dx%0d: one candidate %0d cycles, five back to back %0d cycles", c.w,
+               c.h, alone, burst);
+      if (alone != satd_latency(
+              sizes[i]
+          ) || burst != satd_latency(
+              sizes[i]
+          ) + 4 * satd_reads(
+              sizes[i]
+          )) begin
+        $display("skip check %0dx%0d: want %0d and %0d", c.w, c.h, satd_latency(sizes[i]),
+                 satd_latency(sizes[i]) + 4 * satd_reads(sizes[i]));
+        errors++;
+      end
     end
   endtask
 
@@ -659,6 +769,7 @@ module tb_fme;
     stall_percent = 0;
     run_phase(10, 3, 1, 0);
     measure_refine();
+    measure_skip();
     stall_percent = 20;
 
     // Soft reset in mid-traffic, then new commands from the first cycle after it
