@@ -135,7 +135,6 @@ module alr_fme
   logic [1:0] bands_open;
   logic band_claim;
   logic pair_shift;
-  logic [1:0] pair_groups;
   logic blk_valid;
   blk_tag_t blk_tag;
   logic walk_busy;
@@ -154,7 +153,6 @@ module alr_fme
       .area_re_o     (area_re),
       .area_raddr_o  (area_raddr),
       .pair_shift_o  (pair_shift),
-      .pair_groups_o (pair_groups),
       .blk_valid_o   (blk_valid),
       .blk_tag_o     (blk_tag),
       .busy_o        (walk_busy)
@@ -168,20 +166,19 @@ module alr_fme
   blk_pix_t pix;
 
   alr_fme_filter u_filter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .in_valid_i   (blk_valid),
-      .in_tag_i     (blk_tag),
-      .pair_read_i  (area_re),
-      .pair_groups_i(pair_groups),
-      .pair_shift_i (pair_shift),
-      .pair_i       (area_pair),
-      .next_valid_o (next_valid),
-      .next_tag_o   (next_tag),
-      .out_valid_o  (pix_valid),
-      .out_tag_o    (pix_tag),
-      .out_o        (pix)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .in_valid_i  (blk_valid),
+      .in_tag_i    (blk_tag),
+      .pair_read_i (area_re),
+      .pair_shift_i(pair_shift),
+      .pair_i      (area_pair),
+      .next_valid_o(next_valid),
+      .next_tag_o  (next_tag),
+      .out_valid_o (pix_valid),
+      .out_tag_o   (pix_tag),
+      .out_o       (pix)
   );
 
   // SATD, beats and results

@@ -13,12 +13,11 @@ module alr_fme_filter
     input logic rst_ni,
     input logic clear_i,
 
-    input logic           in_valid_i,
-    input blk_tag_t       in_tag_i,
-    input logic           pair_read_i,
-    input logic     [1:0] pair_groups_i,
-    input logic           pair_shift_i,
-    input pair_t          pair_i,
+    input logic     in_valid_i,
+    input blk_tag_t in_tag_i,
+    input logic     pair_read_i,
+    input logic     pair_shift_i,
+    input pair_t    pair_i,
 
     // Block entering the last stage, for the source read
     output logic     next_valid_o,
@@ -52,36 +51,25 @@ module alr_fme_filter
 
   // Pairs of area rows. The RAM's read data is only good in the cycle after
   // the read, so the newer pair is taken from the RAM in that cycle and from
-  // its register after it. A group below the area was never written for this
-  // command and is read as zeros, so that no unknown value meets a zero tap.
+  // its register after it.
   pair_t older_q;
   pair_t newer_q;
   pair_t newer;
-  pair_t fresh_pair;
-  logic fresh_q;
-  logic [1:0] fresh_groups_q;
+  logic  fresh_q;
 
-  always_comb begin
-    for (int g = 0; g < 2; g++) begin
-      fresh_pair[g] = fresh_groups_q[g] ? pair_i[g] : '0;
-    end
-  end
-
-  assign newer = fresh_q ? fresh_pair : newer_q;
+  assign newer = fresh_q ? pair_i : newer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= 1'b0;
-      fresh_groups_q <= '0;
     end else begin
       fresh_q <= pair_read_i;
-      fresh_groups_q <= pair_groups_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fresh_q) begin
-      newer_q <= fresh_pair;
+      newer_q <= pair_i;
     end
     if (pair_shift_i) begin
       older_q <= newer;
@@ -99,9 +87,17 @@ module alr_fme_filter
       window   = {newer, older_q};
       row_base = int'(tag_q[0].frac.oy);
       col_base = 8 * int'(tag_q[0].bx[0]) + int'(tag_q[0].frac.ox);
+      // Samples past the area are zero. They meet only zero taps or outputs
+      // outside the block, and the rows past the last group were never written.
       for (int r = 0; r < int'(SelSize); r++) begin
         for (int c = 0; c < int'(SelSize); c++) begin
-          sel_q[r][c] <= window[r+row_base][c+col_base];
+          if (6'({tag_q[0].by, 3'b000}) + 6'(row_base + r) < tag_q[0].area_h
+              && 6'({tag_q[0].bx, 3'b000}) + 6'(col_base - 8 * int'(tag_q[0].bx[0]) + c)
+              < tag_q[0].area_w) begin
+            sel_q[r][c] <= window[r+row_base][c+col_base];
+          end else begin
+            sel_q[r][c] <= '0;
+          end
         end
       end
     end

@@ -216,6 +216,8 @@ module alr_fme_issue
     decoded.bit_depth = b_cmd_q.bit_depth;
     decoded.tile8 = (b_cmd_q.w[2:0] == '0) && (b_cmd_q.h[2:0] == '0);
     decoded.two_cols = !chroma && (b_cmd_q.w > 6'd16);
+    decoded.area_w = chroma ? width[5:0] + 6'd3 : width[5:0] + (decoded.refine ? 6'd8 : 6'd7);
+    decoded.area_h = chroma ? height[5:0] + 6'd3 : height[5:0] + (decoded.refine ? 6'd8 : 6'd7);
     decoded.groups = chroma ? 4'((height + CoordW'(6)) >>> 2) : 4'((height + CoordW'(8)) >>> 2);
     if (chroma) begin
       decoded.origin_x = WinCoordW'(b_rel_x_q[1] - CoordW'(1));

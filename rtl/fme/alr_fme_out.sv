@@ -221,7 +221,11 @@ module alr_fme_out
 
   always_comb begin
     fill_points = acc_q;
-    fill_points[core_tag.point] = acc_q[core_tag.point] + core_satd;
+    for (int k = 0; k < int'(RefinePoints); k++) begin
+      if (core_tag.point == PointW'(k)) begin
+        fill_points[k] = acc_q[k] + core_satd;
+      end
+    end
   end
 
   assign fill_satd = core_valid && core_tag.last_of_cmd;

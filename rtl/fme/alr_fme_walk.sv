@@ -28,7 +28,6 @@ module alr_fme_walk
     output logic                 area_re_o,
     output logic [AreaAddrW-1:0] area_raddr_o,
     output logic                 pair_shift_o,
-    output logic [          1:0] pair_groups_o,
 
     output logic     blk_valid_o,
     output blk_tag_t blk_tag_o,
@@ -224,7 +223,6 @@ module alr_fme_walk
   assign area_re_o = fill || (issue && first_q);
   assign area_raddr_o = {slot_q, desc.chroma ? plane_q : col_q, PairW'(read_pair)};
   assign pair_shift_o = issue && first_q;
-  assign pair_groups_o = {{read_pair, 1'b1} < 4'(desc.groups), {read_pair, 1'b0} < 4'(desc.groups)};
 
   assign band_claim_o = issue && first_q && band_major && !col_q;
 
@@ -235,7 +233,11 @@ module alr_fme_walk
     blk_tag_o.kind = desc.kind;
     blk_tag_o.chroma = desc.chroma;
     blk_tag_o.point = point_q;
-    blk_tag_o.frac = desc.points[point_q];
+    for (int k = 0; k < int'(RefinePoints); k++) begin
+      if (point_q == PointW'(k)) begin
+        blk_tag_o.frac = desc.points[k];
+      end
+    end
     blk_tag_o.bit_depth = desc.bit_depth;
     blk_tag_o.bx = bx_q;
     blk_tag_o.by = by_q;
@@ -243,6 +245,8 @@ module alr_fme_walk
     blk_tag_o.blk_y = desc.blk_y;
     blk_tag_o.width = desc.width;
     blk_tag_o.height = desc.height;
+    blk_tag_o.area_w = desc.area_w;
+    blk_tag_o.area_h = desc.area_h;
     blk_tag_o.tile8 = desc.tile8;
     blk_tag_o.last_of_band = last_in_step && (!desc.two_cols || col_q || !band_major);
     blk_tag_o.last_of_cmd = cmd_end;
