@@ -167,10 +167,6 @@ Features not built yet
   guard codes the last seven CUs of an I CTU of sixteen N×N CUs as 2N×2N
   (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU run at
   level 6 with no refinement, intra check or merge residual.
-- alr_fme costs the nine points of a refinement step one after another, each
-  with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
-  for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
-  it into the half- or quarter-sample grid is not built.
 - In P pictures, intra is evaluated as 2N×2N only.
 - A CTU whose CUs are all forced by the frame-bit guard is coded with the
   split that S1 chose, not as one 32×32 skip CU.
@@ -472,8 +468,8 @@ Weaknesses found by probes or by reasoning
   store's, which a compare beside it bounds (Verification, Array indexes),
   but the netlist gives any value past the end and an equivalence proof
   against it may fail there. The same warning on reads in alr_intra_pred,
-  alr_fme_filter, alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide,
-  alr_lf_sao_apply and the flop RAM was not analysed.
+  alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide, alr_lf_sao_apply and the
+  flop RAM was not analysed.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
 - At cycle guard level 6 the choice is made without costs, and the sequencer

@@ -491,8 +491,11 @@ this fixed order:
 
 A drop that does not apply to a CU leaves it unchanged, so an inter-allowed
 CU runs the same at levels 0 and 1, and an intra-only CU the same at levels
-2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2) the ring B
-reads of a w×h block (Interpolation and SATD page):
+2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2), which
+counted the ring B reads of one refinement point while alr_fme read each
+point on its own. A refinement step takes far fewer cycles now
+(Interpolation and SATD, Cycles), so its charge Ref below is an upper bound
+with a wide margin:
 
 .. list-table::
    :header-rows: 1

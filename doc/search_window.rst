@@ -365,9 +365,9 @@ reader always wins. Each slot bank has its own write queue (4 entries in
 ring A, 16 in ring B), which writes its oldest entry in any cycle when the
 reader leaves that bank alone. Consecutive groups of a row go to different
 slot banks, so even a reader that reads every cycle only delays the fill a
-little (see the budget in the alr_fetch page). Ring B's queues are deeper
-because alr_fme refines one PU at a time and can hold the same four to seven
-slot banks for hundreds of cycles. With 4 entries the fill then stopped on the
+little (see the budget in the alr_fetch page). Ring B's queues were made deeper
+while alr_fme read every refinement point on its own and could hold the same
+four to seven slot banks for hundreds of cycles. With 4 entries the fill then stopped on the
 first group for such a bank, for up to 323 cycles of a slot. In ring A a
 write also goes through while the reader uses the other RAM of its slot bank
 (Architecture, RAM macros).

@@ -844,9 +844,7 @@ the array and the index. In most of them the range holds by construction:
   neighbour flags only while ``nb_index_q`` is not 3, alr_mrg writes its
   merge list only below five entries, the pointers of alr_fifo wrap at the
   depth, and the SAO bit string of alr_cabac_bin takes at most four bits.
-* The index is a loop variable plus a constant, unrolled as above, or adds
-  a count to it that an assertion bounds (``out_acc_bounded`` for the
-  prediction accumulator of alr_fme_out).
+* The index is a loop variable plus a constant, unrolled as above.
 
 Where the range rests on a value from elsewhere, an assertion now states it
 next to the write:
@@ -881,8 +879,9 @@ past the five entries, and alr_md_seq asserts the index where it is used
 bank of alr_md_sres (``sres_rd_bank_range``) are covered by assertions. The
 read of the line above in alr_md_store stays as it is, because the sample is
 used only where ``nb_x_i + i`` is below 64, so the index is at most 64. The
-same warning remains on reads in alr_intra, alr_fme_filter, alr_mrg, alr_lf
-and the flop RAM, outside this search.
+same warning remains on reads in alr_intra, alr_mrg, alr_lf and the flop
+RAM, outside this search. alr_fme reads its point tables through a compare
+per entry, and its synthesis gives no such warning.
 
 Coverage
 --------

@@ -48,7 +48,8 @@ What the RTL does today:
   quantization, distortion and PZB statistics, transpose buffers in
   register-file macros and a release handshake for the inverse path (alr_tq).
 - 8-tap luma and 4-tap chroma interpolation, the 8×8 SATD engine and the
-  nine-point refinement command (alr_fme); merge and AMVP lists with the
+  nine-point refinement command, which reads each reference area from ring B
+  once and costs the points one 8×8 block per cycle (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
   inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
@@ -73,9 +74,8 @@ model is written from the same specification, including the S2 cycle guard,
 the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
-tests fail today, and what is not built yet (the speculative 4×4 intra loop,
-a shared reference fetch for the refinement, the layout of six units), is in
-the Known issues document.
+tests fail today, and what is not built yet (the speculative 4×4 intra loop
+and the layout of six units), is in the Known issues document.
 
 ## Measured results
 
