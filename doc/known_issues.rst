@@ -279,12 +279,16 @@ Targets and budgets
   probably mend it, at the cost of a cycle per reconstruction beat that the
   cycle guard's charges would have to absorb. Synthesized alone with 500 ps
   input and output delays (``make synth SYN_TOP=NAME``), alr_md meets by
-  17 ps, alr_tq by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps, so the miss
-  comes from the two units together.
+  17 ps, alr_tq by 37 ps, alr_fme by 1 ps and alr_mrg by 5 ps, so the miss
+  comes from the two units together. alr_fme's margin is what synthesis
+  left after its area recovery on the one-read refinement (70 ps before),
+  on a path from a block's fraction into the horizontal taps, and synthesis
+  estimates about 620 ps to spare in a build for speed.
 - Registers: 326,086 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the third attempt at the figure. The largest holders are alr_md (78,116),
-  alr_tq (52,894), alr_fme (43,585), alr_lf (43,063), alr_intra (35,531),
+  alr_tq (52,894), alr_fme (43,585, and 42,590 alone with the one-read
+  refinement), alr_lf (43,063), alr_intra (35,531),
   alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
   queues). alr_md's syntax banks and level FIFO are now in register files.
 - Full-size runs. Neither full-size run has reached its end on the design as

@@ -158,7 +158,7 @@ similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
 |---|---|---|---|---|---|
 | alr_md | 546,320 | 78,744 | 43 | 98,339 | 17 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
-| alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
+| alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
 
 ## Building and testing
