@@ -231,6 +231,16 @@ Targets and budgets
   registers and 58 macros and meets the clock by 30 ps, but the whole-design
   figures and the register figure of alr_fetch in the Architecture document
   predate both.
+- The worst CTU of ``make test-top-s2_inter_8x8_64x64`` takes 2,657 cycles
+  in S2, 96 more than before alr_fme read each reference area once, within
+  its charge of 2,838 and the budget of 2,850. A command with one vector
+  (the skip check, the predictions) now takes a few cycles longer from its
+  acceptance to its result, because it spends two cycles being decoded
+  before its first read and its first band needs four row groups, and the
+  chain of such commands in each CU adds up. The refinement steps, which
+  got much faster, rarely run here: 103 of the test's 180 CUs are at guard
+  levels 4 to 6 (its decision trace), which drop both steps, because the
+  guard's charges have not changed. A shorter decode was not tried.
 - S2 stays within its cycle guard charge on every CTU of the top-level
   tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
   ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
@@ -448,8 +458,22 @@ Layout and gate-level runs
   reset synchronizer and the glue between units) are therefore run as RTL
   there, and only ``make gate-reset`` runs them as gates.
 
+- alr_fme keeps its two prediction band registers (5,120 bits) in flops,
+  for the reason on the Interpolation and SATD page, and its copy of the
+  source CTU's luma (10,240 bits) as eight row banks of 1,280 bits, each
+  under the RAM wrapper's threshold, so also in flops. A register-file
+  layout of the source copy was not tried.
+
 Weaknesses found by probes or by reasoning
 ------------------------------------------
+
+- The line and branch coverage of alr_fme in the Verification document was
+  measured before each reference area was read once. The new walker, area
+  loader and band registers were run by ``make test-unit-fme`` and the
+  top-level tests main_nv12_64x64, pan_quarter_128x64, pan_whole_128x64,
+  s2_amp_128x64, s2_inter_8x8_64x64, s2_intra_nxn_64x64, tmvp_halves_96x64
+  and random_14, but their coverage was not measured, and the other
+  top-level tests were not run on them.
 
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows

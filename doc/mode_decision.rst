@@ -854,7 +854,7 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - 1,837
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,561
+     - 2,657
      - 2,838
    * - ``make test-top-s2_intra_nxn_64x64``
      - 2,432
@@ -883,11 +883,13 @@ margins (main10_p010_64x64, edge_72x40, random_6, random_19,
 pan_whole_128x64 and rc_cbr_static_20m with ``+md_cycles``) and the CUs that
 end at the AZB test were not measured again after that change.
 
-Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
-``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
+Most of an 8×8 CU at level 6 is serial engine latency. Before alr_fme read
+each reference area once, the worst P CTU of ``s2_inter_8x8_64x64`` took
+2,561 cycles, and there (run with ``+md_states``) a CU spent about 45
 cycles in the skip check, 17 predicting the searched vectors, 16 predicting
 the chroma of the final pass and 42 in the final pass's transform and
-reconstruction, which the next CU waits for. The unit test's engine models
+reconstruction, which the next CU waited for. These per-state figures were
+not measured again. The unit test's engine models
 are faster, mostly in the skip check, whose five alr_fme commands take
 about 43 cycles per CU at the top level against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles in
 the candidate comparison and in the transform and reconstruction of each
