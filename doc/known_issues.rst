@@ -91,7 +91,8 @@ Failing tests
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment. The mutant and the unchanged module synthesize to
        byte-identical netlists (alr_fme_filter, and alr_tq_stage for each of
-       its four parameter sets). A run of the equivalence checker on the mutated alr_fme_filter
+       its four parameter sets). For M06 this was repeated on the filter of
+       the one-read refinement, whose line is the same. A run of the equivalence checker on the mutated alr_fme_filter
        against its RTL was stopped after 8 minutes for lack of memory on the
        shared machine and was not run again.
    * - mutant-M27
