@@ -268,8 +268,8 @@ these steps overlap its reads, and the next command's first read follows the
 last read of the command before.
 
 A refinement step of a w×h PU issues 9·⌈w/8⌉·⌈h/8⌉ blocks. Its first block
-needs four row groups of each of its C segment columns (three when h = 4,
-where G = 3), so it is issued in cycle 5 + C·min(4, G). Later bands never
+needs four row groups of each of its C segment columns (C is 1 for
+w ≤ 16 and 2 otherwise, and three groups when h = 4, where G = 3), so it is issued in cycle 5 + C·min(4, G). Later bands never
 wait for the loader, because a band takes at least nine cycles and needs
 two more groups per column. The second segment column adds a fill. The
 walker is busy for 9·⌈w/8⌉·⌈h/8⌉ + C cycles per step, which is the interval
