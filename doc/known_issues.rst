@@ -234,7 +234,9 @@ Targets and budgets
   predate both.
 - The worst CTU of ``make test-top-s2_inter_8x8_64x64`` takes 2,657 cycles
   in S2, 96 more than before alr_fme read each reference area once, within
-  its charge of 2,838 and the budget of 2,850. A command with one vector
+  its charge of 2,838 and the budget of 2,850, and the worst of
+  ``make test-top-bins_noise_p010_64x64`` 2,680 (2,555 before, charge
+  2,828). A command with one vector
   (the skip check, the predictions) now takes a few cycles longer from its
   acceptance to its result, because it spends two cycles being decoded
   before its first read and its first band needs four row groups, and the

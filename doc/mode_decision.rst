@@ -860,7 +860,7 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - 2,432
      - 2,832
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,555
+     - 2,680
      - 2,828
    * - ``make test-top-s2_amp_128x64``
      - 2,432
