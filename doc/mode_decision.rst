@@ -878,7 +878,10 @@ statistics, which every evaluation waits for. Per CU, the closest margins in
 the four top-level runs above (all run with ``+md_cycles``) are 8×8 two-PU
 CUs at level 5 (205 cycles against 210), 8×8 2N×2N CUs at level 5 (198
 against 204) and level 6 (139 against 146), and N×N CUs (216 against 228).
-No CU in them took more than its charge. The other runs that once measured
+No CU in them took more than its charge. These margins were measured
+before alr_fme read each reference area once and were not measured again.
+With the current engine the four runs pass, so every CTU in them stays
+within its charge (``seq_cycles_within_charge``). The other runs that once measured
 margins (main10_p010_64x64, edge_72x40, random_6, random_19,
 pan_whole_128x64 and rc_cbr_static_20m with ``+md_cycles``) and the CUs that
 end at the AZB test were not measured again after that change.
