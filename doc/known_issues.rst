@@ -108,7 +108,8 @@ Failing tests
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment. The mutant and the unchanged module synthesize to
        byte-identical netlists (alr_fme_filter, and alr_tq_stage for each of
-       its four parameter sets). A run of the equivalence checker on the mutated alr_fme_filter
+       its four parameter sets). For M06 this was repeated on the filter of
+       the one-read refinement, whose line is the same. A run of the equivalence checker on the mutated alr_fme_filter
        against its RTL was stopped after 8 minutes for lack of memory on the
        shared machine and was not run again.
    * - mutant-M27
@@ -207,10 +208,6 @@ Features not built yet
   alr_tq's short path back to back while their SATDs are compared, keep
   decided per TU, design review RR-1 and RR-3) is not built. It needs the
   same per-TU keep order as the overlap above.
-- alr_fme costs the nine points of a refinement step one after another, each
-  with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
-  for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
-  it into the half- or quarter-sample grid is not built.
 - In P pictures, intra is evaluated as 2N×2N only.
 - A CTU whose CUs are all forced by the frame-bit guard is coded with the
   split that S1 chose, not as one 32×32 skip CU.
@@ -401,6 +398,18 @@ Targets and budgets
   In every run the trace, and with it each CU's level, equals the model's.
   The figures were taken with the top-level runner on copies of the tests
   with ``report_s2`` set.
+- Before the registers of alr_md were added, the worst CTU of ``make test-top-s2_inter_8x8_64x64`` takes 2,657 cycles
+  in S2, 96 more than before alr_fme read each reference area once, within
+  its charge of 2,838 and the budget of 2,850, and the worst of
+  ``make test-top-bins_noise_p010_64x64`` 2,680 (2,555 before, charge
+  2,828). A command with one vector
+  (the skip check, the predictions) now takes a few cycles longer from its
+  acceptance to its result, because it spends two cycles being decoded
+  before its first read and its first band needs four row groups, and the
+  chain of such commands in each CU adds up. The refinement steps, which
+  got much faster, rarely run here: 103 of the test's 180 CUs are at guard
+  levels 4 to 6 (its decision trace), which drop both steps, because the
+  guard's charges have not changed. A shorter decode was not tried.
 - S4 stays within 2,850 cycles in every run measured (at most 1,628 in
   ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and
@@ -443,12 +452,15 @@ Targets and budgets
   first two runs, which differed only by the allowance register, yet it missed
   by at most 18 ps in one and by 108 ps in the other, so the estimate of
   a path can move by about 90 ps between small changes elsewhere, and 7 ps
-  is no margin. alr_fme (70 ps) and alr_mrg (5 ps) were
-  not synthesized again.
+  is no margin. alr_mrg (5 ps) was not
+  synthesized again. alr_fme meets by 1 ps after the one-read refinement
+  (70 ps before), on a path from a block's fraction into the horizontal
+  taps, which is what synthesis left after its area recovery.
 - Registers: 326,086 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the third attempt at the figure. The largest holders are alr_md (78,116),
-  alr_tq (52,894), alr_fme (43,585), alr_lf (43,063), alr_intra (35,531),
+  alr_tq (52,894), alr_fme (43,585, and 42,590 alone with the one-read
+  refinement), alr_lf (43,063), alr_intra (35,531),
   alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
   queues). alr_md's syntax banks and level FIFO are now in register files.
 - Full-size runs. Neither full-size run has reached its end on the design as
@@ -616,6 +628,12 @@ Layout and gate-level runs
   reset synchronizer and the glue between units) are therefore run as RTL
   there, and only ``make gate-reset`` runs them as gates.
 
+- alr_fme keeps its two prediction band registers (5,120 bits) in flops,
+  for the reason on the Interpolation and SATD page, and its copy of the
+  source CTU's luma (10,240 bits) as eight row banks of 1,280 bits, each
+  under the RAM wrapper's threshold, so also in flops. A register-file
+  layout of the source copy was not tried.
+
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
@@ -637,6 +655,13 @@ Weaknesses found by probes or by reasoning
   (376% of 1.25 times the budget, the buffer at 361% of a frame), with the
   RTL's stream and trace equal to the model's. The guard then held
   intra-only CUs to estimates, not bounds.
+- The line and branch coverage of alr_fme in the Verification document was
+  measured before each reference area was read once. The new walker, area
+  loader and band registers were run by ``make test-unit-fme`` and the
+  top-level tests main_nv12_64x64, pan_quarter_128x64, pan_whole_128x64,
+  s2_amp_128x64, s2_inter_8x8_64x64, s2_intra_nxn_64x64, tmvp_halves_96x64
+  and random_14, but their coverage was not measured, and the other
+  top-level tests were not run on them.
 
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows
@@ -659,8 +684,8 @@ Weaknesses found by probes or by reasoning
   store's, which a compare beside it bounds (Verification, Array indexes),
   but the netlist gives any value past the end and an equivalence proof
   against it may fail there. The same warning on reads in alr_intra_pred,
-  alr_fme_filter, alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide,
-  alr_lf_sao_apply and the flop RAM was not analysed.
+  alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide, alr_lf_sao_apply and the
+  flop RAM was not analysed.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
 - At cycle guard level 6 the choice is made without costs, and the sequencer

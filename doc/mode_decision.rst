@@ -491,8 +491,11 @@ this fixed order:
 
 A drop that does not apply to a CU leaves it unchanged, so an inter-allowed
 CU runs the same at levels 0 and 1, and an intra-only CU the same at levels
-2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2) the ring B
-reads of a w×h block (Interpolation and SATD page):
+2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2), which
+counted the ring B reads of one refinement point while alr_fme read each
+point on its own. A refinement step takes far fewer cycles now
+(Interpolation and SATD, Cycles), so its charge Ref below is an upper bound
+with a wide margin:
 
 .. list-table::
    :header-rows: 1
@@ -861,13 +864,13 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - 1,872
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,578
+     - 2,657
      - 2,838
    * - ``make test-top-s2_intra_nxn_64x64``
      - 2,475
      - 2,832
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,573
+     - 2,680
      - 2,828
    * - ``make test-top-s2_amp_128x64``
      - 2,475
@@ -892,13 +895,28 @@ random_19, run through the top-level runner with ``report_s2`` set
 cycles against a charge of 2,850 (roi_nv12_96x64). The other top-level tests
 have not been run with the per-CU assertion.
 
-Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
-``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
+These margins and the figures of the first two top-level rows above were
+measured on alr_md with the registers above and alr_fme as it was before it
+read each reference area once. With that change alone (without the registers)
+``s2_inter_8x8_64x64`` took 2,657 cycles and ``bins_noise_p010_64x64`` 2,680,
+because single-vector commands of alr_fme take a few cycles longer, and the
+per-CU margins were not measured on the two changes together.
+
+Most of an 8×8 CU at level 6 is serial engine latency. Before alr_fme read
+each reference area once, the worst P CTU of ``s2_inter_8x8_64x64`` took
+2,561 cycles, and there (run with ``+md_states``) a CU spent about 45
 cycles in the skip check, 17 predicting the searched vectors, 16 predicting
 the chroma of the final pass and 42 in the final pass's transform and
 reconstruction, which the next CU waits for. These figures were taken before
 the register for alr_tq's residual beats, which adds a cycle to the last
 one. The unit test's engine models
+
+These margins and the figures of the first two top-level rows above were
+measured on alr_md with the registers above and alr_fme as it was before it
+read each reference area once. With that change alone (without the registers)
+``s2_inter_8x8_64x64`` took 2,657 cycles and ``bins_noise_p010_64x64`` 2,680,
+because single-vector commands of alr_fme take a few cycles longer, and the
+per-CU margins were not measured on the two changes together.
 are faster, mostly in the skip check, whose five alr_fme commands take
 about 43 cycles per CU at the top level against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles in
 the candidate comparison and in the transform and reconstruction of each

@@ -48,7 +48,8 @@ What the RTL does today:
   quantization, distortion and PZB statistics, transpose buffers in
   register-file macros and a release handshake for the inverse path (alr_tq).
 - 8-tap luma and 4-tap chroma interpolation, the 8×8 SATD engine and the
-  nine-point refinement command (alr_fme); merge and AMVP lists with the
+  nine-point refinement command, which reads each reference area from ring B
+  once and costs the points one 8×8 block per cycle (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
   inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
@@ -73,9 +74,8 @@ model is written from the same specification, including the S2 cycle guard,
 the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
-tests fail today, and what is not built yet (the speculative 4×4 intra loop,
-a shared reference fetch for the refinement, the layout of six units), is in
-the Known issues document.
+tests fail today, and what is not built yet (the speculative 4×4 intra loop
+and the layout of six units), is in the Known issues document.
 
 ## Measured results
 
@@ -89,7 +89,7 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,578 | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,657 (before the registers of alr_md) | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,320 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
@@ -159,7 +159,7 @@ similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
 |---|---|---|---|---|---|
 | alr_md | 557,217 | 79,373 | 43 | 99,392 | 7 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
-| alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
+| alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
 
 ## Building and testing
