@@ -25,8 +25,10 @@ Running the proofs
 and prints one line per proof, ``PASS formal-NAME`` or ``FAIL formal-NAME``.
 A proof passes only on the tool's own pass line, so a proof that fails,
 stays undecided, runs out of time or stops on a tool error prints ``FAIL``.
-Each proof is limited to 300 seconds (the variable ``FORMAL_TIME_LIMIT`` of
-``formal/run.sh``), and the logs and counterexample traces are kept under
+Each proof is limited to 900 seconds of wall clock (the variable
+``FORMAL_TIME_LIMIT`` of ``formal/run.sh``), because the proof of ring B's
+eviction took 292 seconds on a loaded machine, close to the earlier limit of
+300. The logs and counterexample traces are kept under
 ``$(BUILD)/formal/NAME``. The target exits non-zero when any proof failed.
 
 ``make ci`` runs each proof as a job of its own (``make formal-NAME``, the

@@ -29,8 +29,9 @@ outdir=$(cd "$1" && pwd)
 shift
 [ $# -gt 0 ] && proofs=("$@")
 jobs=${JOBS:-$(nproc)}
-# A proof that runs past this many seconds counts as failed
-limit=${FORMAL_TIME_LIMIT:-300}
+# A proof that runs past this many seconds counts as failed. The ring proof of ring B takes
+# about 290 s when the machine is loaded as in make ci, so the limit leaves room for that.
+limit=${FORMAL_TIME_LIMIT:-900}
 
 # A proof passes only on the tool's own pass line. A fail, an undecided proof, the time
 # limit or a tool error all leave it out, and a name without a task fails too.
