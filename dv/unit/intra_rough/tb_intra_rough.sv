@@ -11,6 +11,7 @@ module tb_intra_rough;
   logic clk = 1'b0;
   logic rst_n;
   int unsigned errors = 0;
+  int unsigned checks = 0;
   int unsigned seed = 1;
 
   always #1 clk = ~clk;
@@ -91,6 +92,7 @@ module tb_intra_rough;
   // Checks, PUs of the record in z-order
   task automatic check(string name);
     for (int c = 0; c < 3; c++) begin
+      checks += 1 + 4 + 16 + 64;
       if (int'(res.cand32[c]) != cand_m[0][0][c]) begin
         $display("%s: cand32[%0d] got %0d expected %0d", name, c, res.cand32[c], cand_m[0][0][c]);
         errors++;
@@ -125,6 +127,7 @@ module tb_intra_rough;
         end
       end
     end
+    checks += 1 + 4 + 16;
     if (res.split32 !== 1'(split32_m)) begin
       $display("%s: split32 got %0d expected %0d", name, res.split32, split32_m);
       errors++;
@@ -151,6 +154,7 @@ module tb_intra_rough;
 
   always @(posedge clk) begin
     if (res_valid) results++;
+    checks++;
     if (res_valid !== done) begin
       $error("res_valid and done differ");
       errors++;
@@ -197,12 +201,14 @@ module tb_intra_rough;
         end
       end
     join
+    checks++;
     if (cycles >= TimeoutCycles) begin
       $display("%s: time-out", name);
       errors++;
       return;
     end
     repeat (2) @(posedge clk);
+    checks++;
     if (results != 1) begin
       $display("%s: %0d results", name, results);
       errors++;
@@ -227,6 +233,7 @@ module tb_intra_rough;
     slot_start <= 1'b0;
     repeat (100) begin
       @(posedge clk);
+      checks++;
       if (done) begin
         $display("bubble slot: the unit answered");
         errors++;
@@ -264,6 +271,7 @@ module tb_intra_rough;
     join
     results = 0;
     repeat (1000) @(posedge clk);
+    checks++;
     if (results != 0) begin
       $display("clear at %0d: a result came after the soft reset", clear_at);
       errors++;
@@ -351,6 +359,7 @@ module tb_intra_rough;
     end
     edge_next = 1'b0;
     $display("%0d candidates removed in band-edge CTUs", edge_hits);
+    checks++;
     if (edge_hits == 0) begin
       $display("no band-edge candidate was removed");
       errors++;
@@ -364,10 +373,12 @@ module tb_intra_rough;
     for (int x = 2; x < 7; x++) run_slot(x, 33, 1088);
 
     $display("Rough intra worst case %0d cycles per CTU (budget %0d)", max_cycles, Budget);
+    checks++;
     if (max_cycles > Budget) begin
       $display("budget exceeded");
       errors++;
     end
+    $display("%0d checks", checks);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
