@@ -66,6 +66,7 @@ module tb_lf;
   );
 
   int errors = 0;
+  int unsigned checks = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -831,6 +832,7 @@ module tb_lf;
   function automatic void check_rec_reads(input string name, input int idx);
     for (int comp = 0; comp < 3; comp++) begin
       for (int row = 0; row < ((comp == 0) ? 32 : 16); row++) begin
+        checks++;
         if (rec_rd_count[comp][row] != 1) begin
           fail($sformatf(
                "%s: CTU %0d read component %0d row %0d %0d times",
@@ -993,6 +995,7 @@ module tb_lf;
         int got;
         a   = y_base + y * stride + x * bps;
         got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
+        checks++;
         if (!writes.exists(a) || got != out_y[y][x]) begin
           mism++;
           if (mism < 10)
@@ -1020,6 +1023,7 @@ module tb_lf;
           a   = c_base + y * stride + (2 * x + c) * bps;
           got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
           exp = c ? out_cr[y][x] : out_cb[y][x];
+          checks++;
           if (!writes.exists(a) || got != exp) begin
             mism++;
             if (mism < 10)
@@ -1030,6 +1034,7 @@ module tb_lf;
         end
       end
     end
+    checks += writes.num() + 1;
     foreach (writes[a]) begin
       if (writes[a] != 1) fail($sformatf("%s: byte 0x%0h written %0d times", name, a, writes[a]));
     end
@@ -1134,6 +1139,7 @@ module tb_lf;
         end
         if (cyc - begin_cyc > max_ctu_cycles) max_ctu_cycles = cyc - begin_cyc;
         check_rec_reads(name, idx);
+        checks++;
         if (sao_param[idx%2] !== model_sao[idx]) begin
           fail($sformatf(
                "%s: CTU %0d SAO parameters %h, expected %h",
@@ -1182,6 +1188,7 @@ module tb_lf;
     $display("lf: SAO components off %0d band %0d edge %0d, CTUs merged left %0d up %0d of %0d",
              sao_type_stat[0], sao_type_stat[1], sao_type_stat[2], sao_merge_stat[1],
              sao_merge_stat[2], sao_merge_stat[0]);
+    checks += 4;
     if (max_ctu_cycles > BudgetCycles) fail("CTU budget exceeded");
     if (page_end_bursts == 0) fail("no burst ended at a 4 KB boundary");
     if (strong_or_weak_stat[2] == 0 || strong_or_weak_stat[1] == 0) fail("filters not exercised");
@@ -1189,6 +1196,7 @@ module tb_lf;
         sao_merge_stat[2] == 0) begin
       fail("SAO types or merges not exercised");
     end
+    $display("lf: %0d checks", checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
