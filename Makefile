@@ -257,8 +257,23 @@ top-build:
 	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,top-build)
 
-# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
-$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%: top-build
+# The long runs' own testbench, without coverage and on LONG_THREADS threads
+LONG_THREADS ?= 3
+.PHONY: top-build-long
+top-build-long:
+	@mkdir -p $(BUILD)/top
+	@$(JOB_START); \
+	if ! TB_LONG=1 TB_THREADS=$(LONG_THREADS) JOBS=$(JOBS) bash dv/run_top.sh --build $(BUILD)/top; then \
+	  echo "FAIL top-build-long" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,top-build-long)
+
+# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner. The long
+# runs take the build above.
+$(addprefix test-top-,$(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))): test-top-%: top-build
+$(addprefix test-top-,$(LONG_TESTS)): test-top-%: top-build-long
+$(addprefix test-top-,$(LONG_TESTS)): export TB_LONG := 1
+$(addprefix test-top-,$(LONG_TESTS)): export TB_THREADS := $(LONG_THREADS)
+$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%:
 	@mkdir -p $(BUILD)/top/$*
 	@$(JOB_START); \
 	if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \

@@ -11,10 +11,21 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${JOBS:-$(nproc)}
 
 # The Verilator build is shared by every test folder under one parent. Extra Verilator
-# options (waveform tracing, for example) get a build folder of their own. A build happens only when
-# a source is newer than the binary, one at a time.
+# options (waveform tracing, for example) get a build folder of their own, and so do the long
+# runs (TB_LONG=1). A build happens only when a source is newer than the binary, one at a time.
 build_testbench() {
   local build_dir=$1/tb-verilator log=$2 stale=yes
+  local -a profile
+  # CI builds carry line and branch coverage and the cover points, so the runs of make test
+  # also serve make coverage. The full-size runs need none of it and take most of their time
+  # in the design's own evaluation, so they build without coverage, at -O3, on TB_THREADS
+  # threads.
+  if [ "${TB_LONG:-0}" = 1 ]; then
+    build_dir=$build_dir-long-t${TB_THREADS:-3}
+    profile=(--threads "${TB_THREADS:-3}" -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O3")
+  else
+    profile=(--coverage-line --coverage-user)
+  fi
   [ -n "${TB_VERILATOR_FLAGS:-}" ] && build_dir=$build_dir-$(echo "$TB_VERILATOR_FLAGS" | md5sum | cut -c1-8)
   mkdir -p "$build_dir"
   testbench=$build_dir/Vtb_top
@@ -26,12 +37,10 @@ build_testbench() {
   fi
   # Built from the top of the tree with relative names, no output groups and small C++ files,
   # so a mutant copy elsewhere produces the same C++ for every unchanged module, and the
-  # compiler cache recompiles only the small file that holds the changed line. Line and
-  # branch coverage and the cover points are always on, so the runs of make test also serve
-  # make coverage.
+  # compiler cache recompiles only the small file that holds the changed line.
   if [ $stale = yes ] && ! (cd "$root" && verilator --binary --timing --assert -j "$jobs" \
     --output-groups 0 --output-split 4000 --output-split-cfuncs 4000 \
-    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --coverage-line --coverage-user \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique "${profile[@]}" \
     ${TB_VERILATOR_FLAGS:-} -F dv/tb/tb.f --top-module tb_top \
     -Mdir "$build_dir") > "$log" 2>&1; then
     flock -u 9
@@ -45,7 +54,11 @@ build_testbench() {
 if [ "$name" = --build ]; then
   mkdir -p "$2"
   parent=$(cd "$2" && pwd)
-  build_testbench "$parent" "$parent/tb-build.log"
+  if [ "${TB_LONG:-0}" = 1 ]; then
+    build_testbench "$parent" "$parent/tb-build-long.log"
+  else
+    build_testbench "$parent" "$parent/tb-build.log"
+  fi
   exit
 fi
 test_file=$root/dv/tests/$name.test
