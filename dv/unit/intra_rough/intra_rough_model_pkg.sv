@@ -185,6 +185,7 @@ package intra_rough_model_pkg;
 
   task automatic model_search();
     int coarse[11] = '{0, 1, 2, 6, 10, 14, 18, 22, 26, 30, 34};
+    /* verilator unroll_disable */
     for (int level = 0; level < 4; level++) begin
       int n, log2n, slots;
       log2n = 5 - level;
@@ -204,6 +205,7 @@ package intra_rough_model_pkg;
         evaluated = 0;
         best_ang = 0;
         best_ang_cost = 32'h7fffffff;
+        /* verilator unroll_disable */
         for (int e = 0; e < 15; e++) begin
           int mode, sad;
           if (e < 11) begin

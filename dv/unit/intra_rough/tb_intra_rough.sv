@@ -91,6 +91,7 @@ module tb_intra_rough;
 
   // Checks, PUs of the record in z-order
   task automatic check(string name);
+    /* verilator unroll_disable */
     for (int c = 0; c < 3; c++) begin
       checks += 1 + 4 + 16 + 64;
       if (int'(res.cand32[c]) != cand_m[0][0][c]) begin
@@ -304,7 +305,41 @@ module tb_intra_rough;
     end
   endtask
 
+  // Steps of the run, read from a table of five hex words a step. Each task has one call
+  // site, because Verilator inlines every call, and a call per slot copied the model into
+  // the C++ once for every slot.
+  typedef enum int {
+    StepEnd       = 0,
+    StepPicture   = 1,
+    StepSlot      = 2,
+    StepBubble    = 3,
+    StepCleared   = 4,
+    StepEdgeCount = 5
+  } step_kind_e;
+
+  localparam int unsigned StepWords = 5;
+  localparam int unsigned MaxSteps = 64;
+
+  logic [15:0] steps[MaxSteps*StepWords];
+
+  // Table from the file, one step a line
+  function automatic bit load_steps();
+    string path;
+    int fd;
+    if (!$value$plusargs("steps=%s", path)) path = "dv/unit/intra_rough/steps.hex";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("cannot open the step table %s", path);
+      return 0;
+    end
+    $fclose(fd);
+    $readmemh(path, steps);
+    return 1;
+  endfunction
+
   initial begin
+    bit loaded;
+    bit ended;
     // Reset falls just after time zero, so the asynchronous reset of every
     // flop sees an edge even when the simulator starts it from a random value
     rst_n = 1'b1;
@@ -324,53 +359,42 @@ module tb_intra_rough;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // Row 0 across to the right edge of a 200-wide picture, 8-bit
-    bit_depth = 8;
-    fill_picture(255);
-    for (int x = 0; x < 7; x++) run_slot(x, 0, 64 + 16 * x);
-
-    run_bubble();
-
-    // Row 1 from column 0, 10-bit
-    bit_depth = 10;
-    fill_picture(1023);
-    for (int x = 0; x < 3; x++) run_slot(x, 1, 128);
-
-    // Soft reset in the source load, the search and the decision
-    run_cleared(3, 1, 10);
-    run_slot(4, 1, 128);
-    run_cleared(5, 1, 300);
-    run_slot(6, 1, 128);
-    run_cleared(0, 2, 1972);
-    run_slot(1, 2, 128);
-
-    // Last column of a refresh band, on diagonal stripes that favour the modes
-    // reading above-right samples, and on the usual picture
-    fill_diagonal(255);
-    bit_depth = 8;
-    for (int x = 0; x < 7; x++) begin
-      edge_next = (x == 2 || x == 5);
-      run_slot(x, 3, 64);
+    ended  = 1'b0;
+    loaded = load_steps();
+    for (int i = 0; i < MaxSteps && loaded && !ended; i++) begin
+      int word[StepWords];
+      for (int k = 0; k < StepWords; k++) word[k] = int'(steps[i*StepWords+k]);
+      case (word[0])
+        StepPicture: begin
+          bit_depth = word[3];
+          if (word[1] != 0) fill_diagonal(word[2]);
+          else fill_picture(word[2]);
+        end
+        StepSlot: begin
+          edge_next = word[4] != 0;
+          run_slot(word[1], word[2], word[3]);
+        end
+        StepBubble: run_bubble();
+        StepCleared: run_cleared(word[1], word[2], word[3]);
+        StepEdgeCount: begin
+          $display("%0d candidates removed in band-edge CTUs", edge_hits);
+          checks++;
+          if (edge_hits == 0) begin
+            $display("no band-edge candidate was removed");
+            errors++;
+          end
+        end
+        StepEnd: ended = 1'b1;
+        default: begin
+          $display("step %0d: unknown kind %0d", i, word[0]);
+          errors++;
+        end
+      endcase
     end
-    fill_picture(255);
-    for (int x = 0; x < 7; x++) begin
-      edge_next = (x == 1 || x == 4);
-      run_slot(x, 4, 96);
-    end
-    edge_next = 1'b0;
-    $display("%0d candidates removed in band-edge CTUs", edge_hits);
-    checks++;
-    if (edge_hits == 0) begin
-      $display("no band-edge candidate was removed");
+    if (!ended) begin
+      $display("the step table has no end");
       errors++;
     end
-    bit_depth = 10;
-    fill_picture(1023);
-
-    // Last row of a 1080-line picture, and the corner
-    run_slot(0, 33, 96);
-    run_slot(1, 33, 4);
-    for (int x = 2; x < 7; x++) run_slot(x, 33, 1088);
 
     $display("Rough intra worst case %0d cycles per CTU (budget %0d)", max_cycles, Budget);
     checks++;
