@@ -1159,25 +1159,37 @@ module tb_lf;
 
   initial begin
     int seed;
+    int fd;
+    int pictures;
+    string path;
+    string line;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pictures=%s", path)) path = "dv/unit/lf/pictures.txt";
+    pictures = 0;
     void'($urandom(seed));
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
     repeat (4) @(negedge clk_i);
 
-    run_picture("nv12_96x64", 96, 64, 0, 1, 1, 24, 45);
-    run_picture("p010_88x72", 88, 72, 1, 1, 1, -12, 51);
-    run_picture("nv12_72x40_off", 72, 40, 0, 0, 0, 20, 40);
-    run_picture("p010_72x48_sao_nodbk", 72, 48, 1, 0, 1, 20, 40);
-    backpressure = 60;
-    run_picture("nv12_136x104", 136, 104, 0, 1, 1, 30, 51);
-    run_picture("p010_abort", 96, 96, 1, 1, 1, 20, 51, 4);
-    backpressure = 10;
-    run_picture("p010_128x80", 128, 80, 1, 1, 1, 28, 51);
-    run_picture("nv12_40x56_nosao", 40, 56, 0, 1, 0, 22, 40);
-    backpressure = 30;
-    run_picture("nv12_1920x72", 1920, 72, 0, 1, 1, 22, 51);
-    run_picture("p010_96x1080", 96, 1080, 1, 1, 1, 22, 51);
+    // One call of run_picture for every picture of the table, because Verilator inlines each
+    // call, and a call per picture copied both models into the C++ once for every picture
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open the picture table %s", path));
+    while (fd != 0 && $fgets(line, fd) != 0) begin
+      string name;
+      int w, h, is_p010, dbk, sao, qp_lo, qp_hi, abort_after, pressure;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %d %d %d %d %d %d %d %d", name, w, h, is_p010, dbk, sao, qp_lo,
+                  qp_hi, abort_after, pressure) != 10) begin
+        fail($sformatf("picture table line not understood: %s", line));
+        continue;
+      end
+      backpressure = pressure;
+      run_picture(name, w, h, is_p010 != 0, dbk != 0, sao != 0, qp_lo, qp_hi, abort_after);
+      pictures++;
+    end
+    if (fd != 0) $fclose(fd);
+    if (pictures == 0) fail("no picture was run");
 
     $display(
         "lf: longest CTU %0d cycles (budget %0d), strong %0d weak %0d segments, chroma %0d lines",
