@@ -935,6 +935,7 @@ module tb_cabac;
       for (int sx = 0; sx < side; sx++) begin
         bit nz;
         nz = 0;
+        /* verilator unroll_disable */
         for (int i = 0; i < 16; i++) begin
           int x;
           int y;
@@ -1037,6 +1038,7 @@ module tb_cabac;
           bound += 2 + block_idle(0, x, y, log2);
           guard_blocks += guard_block(0, x, y, log2);
         end
+        /* verilator unroll_disable */
         for (int comp = 1; comp < 3; comp++) begin
           if (block_coded(comp, x / 2, y / 2, log2 - 1)) begin
             bound += 2 + block_idle(comp, x / 2, y / 2, log2 - 1);
@@ -1046,6 +1048,7 @@ module tb_cabac;
       end else begin
         int h;
         h = 1 << (log2 - 1);
+        /* verilator unroll_disable */
         for (int t = 0; t < 4; t++) begin
           int tx;
           int ty;
@@ -1058,6 +1061,7 @@ module tb_cabac;
           end
           if (log2 == 3) begin
             if (t == 3) begin
+              /* verilator unroll_disable */
               for (int comp = 1; comp < 3; comp++) begin
                 if (block_coded(comp, x / 2, y / 2, 2)) begin
                   bound += 2 + block_idle(comp, x / 2, y / 2, 2);
@@ -1067,6 +1071,7 @@ module tb_cabac;
             end
           end else begin
             bound += 2;
+            /* verilator unroll_disable */
             for (int comp = 1; comp < 3; comp++) begin
               if (block_coded(comp, tx / 2, ty / 2, log2 - 2)) begin
                 bound += 2 + block_idle(comp, tx / 2, ty / 2, log2 - 2);
