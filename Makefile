@@ -257,8 +257,12 @@ top-build:
 	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,top-build)
 
-# The long runs' own testbench, without coverage and on LONG_THREADS threads
-LONG_THREADS ?= 3
+# A testbench of its own for the long runs, without coverage, at -O3 and on LONG_THREADS
+# threads, taken with LONG_BUILD=1. On the shared machine it simulated no faster than the
+# suite's build, and its threads spun while waiting for each other, so the long runs take
+# the suite's build unless asked.
+LONG_BUILD ?= 0
+LONG_THREADS ?= 1
 .PHONY: top-build-long
 top-build-long:
 	@mkdir -p $(BUILD)/top
@@ -267,12 +271,15 @@ top-build-long:
 	  echo "FAIL top-build-long" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,top-build-long)
 
-# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner. The long
-# runs take the build above.
+# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
 $(addprefix test-top-,$(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))): test-top-%: top-build
+ifeq ($(LONG_BUILD),1)
 $(addprefix test-top-,$(LONG_TESTS)): test-top-%: top-build-long
 $(addprefix test-top-,$(LONG_TESTS)): export TB_LONG := 1
 $(addprefix test-top-,$(LONG_TESTS)): export TB_THREADS := $(LONG_THREADS)
+else
+$(addprefix test-top-,$(LONG_TESTS)): test-top-%: top-build
+endif
 $(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%:
 	@mkdir -p $(BUILD)/top/$*
 	@$(JOB_START); \

@@ -245,6 +245,25 @@ simulated at about 1,000 cycles a second. The suite has not yet been timed on a 
 ``long_*`` (the full-size runs and longer sequences) are left out of
 CI and run with ``make test-long``.
 
+The long runs can also take a Verilator build of their own (``make
+test-top-long_throughput_1080p LONG_BUILD=1``, built by ``make
+top-build-long`` into ``tb-verilator-long-tN`` beside the suite's build).
+It carries the same testbench, checks and assertions, but no coverage, and
+it is compiled at ``-O3`` on ``LONG_THREADS`` Verilator threads (one by
+default). On the shared machine it was no faster than the suite's build.
+Rows 0 to 1 of the full-size throughput run took 76 s of CPU time for
+146,043 cycles in it (1,920 cycles per CPU second), against 71 and 76 s for
+rows 0 to 1 and 1 to 2 in the suite's build (2,063 and 1,931). Its
+three-thread form spent nearly all its samples in Verilator's spinning waits
+for the other threads, because with a load average of about 40 on 8 cores a
+thread rarely finds its partners running, and it did not finish row 0 in 12
+minutes. A profile of the suite's build on the same run put nearly all of
+the time in the design's own clocked and combinational blocks and in
+Verilator's helpers for wide-word inserts and signed divides, and only a few
+percent in the testbench, so the testbench itself was left as it is. The
+runner takes the separate build when ``TB_LONG=1`` is set, which
+``LONG_BUILD=1`` does for every ``long_*`` test.
+
 File formats
 ------------
 
@@ -1266,6 +1285,21 @@ Verilator's ``-Os``. Their stimulus becomes a few very large functions (a
 dozen files of 3.8 MB in alr_ime's testbench), and one of them took 56
 seconds of CPU time at ``-Os`` against 22 at ``-O1``. The top-level
 testbench stays at ``-Os``, because its run time outweighs its build.
+
+Verilator inlines every call of a task or function, and it unrolls a loop
+with constant bounds, so a model task called once per case, or a model whose
+outer loop runs over the four block sizes, is copied into the C++ once per
+call and per iteration. The unit testbenches of alr_ime, alr_intra_rough and
+alr_lf therefore run their cases from a table through one call of each task.
+alr_ime's table is in the testbench, and alr_intra_rough's steps
+(``steps.hex``, read with ``$readmemh``) and alr_lf's pictures
+(``pictures.txt``) are files in the unit's folder that the testbench reads at
+run time. The expected values still come from the testbenches' own models
+at run time, as before. The outer loops of the rough intra model and of the
+CABAC testbench's cycle bounds carry ``/* verilator unroll_disable */``. The
+tables hold the same cases in the same order, so each test draws the same
+random values as before. The rough intra and loop filter testbenches print
+the number of their comparisons at the end of the run.
 
 The model is built once, under a lock, however many top-level tests ask for
 it.

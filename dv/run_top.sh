@@ -17,12 +17,11 @@ build_testbench() {
   local build_dir=$1/tb-verilator log=$2 stale=yes
   local -a profile
   # CI builds carry line and branch coverage and the cover points, so the runs of make test
-  # also serve make coverage. The full-size runs need none of it and take most of their time
-  # in the design's own evaluation, so they build without coverage, at -O3, on TB_THREADS
-  # threads.
+  # also serve make coverage. With TB_LONG=1 a long run takes a build without coverage, at
+  # -O3 and on TB_THREADS threads.
   if [ "${TB_LONG:-0}" = 1 ]; then
-    build_dir=$build_dir-long-t${TB_THREADS:-3}
-    profile=(--threads "${TB_THREADS:-3}" -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O3")
+    build_dir=$build_dir-long-t${TB_THREADS:-1}
+    profile=(--threads "${TB_THREADS:-1}" -O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_GLOBAL=-O3")
   else
     profile=(--coverage-line --coverage-user)
   fi
@@ -55,7 +54,7 @@ if [ "$name" = --build ]; then
   mkdir -p "$2"
   parent=$(cd "$2" && pwd)
   if [ "${TB_LONG:-0}" = 1 ]; then
-    build_testbench "$parent" "$parent/tb-build-long.log"
+    build_testbench "$parent" "$parent/tb-build-long-t${TB_THREADS:-1}.log"
   else
     build_testbench "$parent" "$parent/tb-build.log"
   fi
