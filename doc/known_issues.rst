@@ -292,32 +292,45 @@ Targets and budgets
   alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
   queues). alr_md's syntax banks and level FIFO are now in register files.
 - Full-size runs. Neither full-size run has reached its end on the design as
-  it stands, so neither has a verdict. On the shared machine the top-level
-  testbench ran at 500 to 1,600 cycles a second under Verilator (the Verilator
-  half of ``make test-top-wide_noise_1024x64`` took 494,000 cycles in 6
-  minutes, and the 576×1080 run below 2,968,046 cycles in 55 minutes), and the
-  throughput and latency runs need about 10.6 and 13.5 million cycles, which
-  is 2 to 7 hours each. A ten-second profile of the throughput run found its
-  time in the model's clocked blocks and in Verilator's helpers for wide-word
-  inserts (13%), signed compares (5%) and signed divides (4%). Which source
-  lines the helpers serve was not traced, so the share that testbench work
-  could save is not known, and the runs were not made faster. ``make
-  test-top-long_latency_1080p`` was stopped after rows 0 to 16 of the first
-  picture (3,480,368 cycles), each within 121,077 to 122,609 cycles of its
-  row-ready pulse against the bound of 217,600, with a longest slot of 2,358.
-  ``make test-top-long_throughput_1080p`` was stopped after rows 0 to 4 of the
-  first picture (723,795 cycles, longest slot 2,390), in a run of the same
-  test file through the runner with the watchdog lowered to 5.4 million
-  cycles. The earlier runs, on the design before the alr_mrg range check, the
+  it stands, so neither has a verdict. Both were started again on the
+  long-run build (``make test-top-long_throughput_1080p LONG_BUILD=1`` and
+  ``make test-top-long_latency_1080p LONG_BUILD=1``) and were still running
+  when these figures were taken. The throughput run had sent rows 0 to
+  10 of its first picture (1,612,921 cycles, longest slot
+  2,433). The latency run had sent rows 0 to 6 of its first
+  picture (1,504,082 cycles, longest slot 2,398), each between
+  121,138 and 121,917 cycles after its row-ready pulse against the bound
+  of (60 + 8) × 3,200 = 217,600. No error and no failed assertion had been
+  logged by either. The two runs need about 10.6 and 13.5 million cycles. On
+  the shared machine, with a load average of 40 to 50 on 8 cores, each
+  simulation got 15 to 30% of a core and ran at 300 to 600 cycles a second.
+  When the load fell to between 10 and 20 they ran at 1,300 to 3,300 cycles
+  a second, the most when a row of the throughput run had a core to itself
+  (146,021 cycles in 44 s of wall clock and of CPU time). At that rate the
+  two runs would take about 55 and 70 minutes. Per second of CPU time
+  neither the build without coverage at ``-O3`` nor three Verilator threads
+  made them faster (Verification document, The suite and the long runs). The earlier partial
+  runs on this design gave rows 0 to 16 of the latency run's first picture
+  within 121,077 to 122,609 cycles of their pulses, with a longest slot of
+  2,358, and rows 0 to 4 of the throughput run with a longest slot of 2,390.
+  The earlier full runs, on the design before the alr_mrg range check, the
   rough intra search's single engine, alr_md's working store in RAM and ring
   B's deeper write queues, kept every row of the latency run's first picture
-  within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse (worst
-  76,462) and rows 0 to 17 of its second picture within 137,427, and the
-  throughput run ran to its end with a longest slot of 2,554. The single
-  engine makes S1 of an I picture take about 1,981 cycles, so each row of the
-  first picture now leaves about 121,000 to 123,000 cycles after its pulse.
-  The second picture starts only when the first has drained, so its rows, the
-  closest to the bound before, have not been measured since.
+  within 76,462 cycles and rows 0 to 17 of its second picture within
+  137,427, and the throughput run ran to its end with a longest slot of
+  2,554. The second picture of the latency run, whose rows came closest to
+  the bound before, has not been measured on this design.
+- Simulation speed. A profile of the suite's build on the full-size
+  throughput run (``perf`` on the running testbench, 45 s) put 46% of the
+  samples in the design's clocked blocks, 22% in its combinational blocks,
+  9% in Verilator's helper for wide-word inserts, 10% in its signed divide
+  and modulo helpers and 4% in its assertion control, and only a few percent
+  in the testbench. The divides are divisions and remainders by constants
+  of loop variables and function arguments, which synthesis folds but
+  Verilator evaluates on every pass. By the names in the generated C++ they
+  sit in the butterfly function of alr_fme_satd (the SATD engines of alr_md
+  and alr_fme) and in the lane and row loops of alr_lf_sao_stat and
+  alr_lf_work. They cost only simulation time and were left as they are.
 - Full-width drift. The earlier throughput run found the design's
   reconstruction drifting from its own stream in the P picture. The stream
   left the model from about CTU 16 of row 0, and ffmpeg's decode of the stream
@@ -330,7 +343,8 @@ Targets and budgets
   row) pass every check, the first under both simulators and the other two in
   Verilator. Their streams and traces equal the model, and ffmpeg's decode
   equals the reconstruction in memory. Whether the full-size run still drifts
-  is not known, because it was not run as far as the P picture. One possible
+  is not known, because no run on the design as it stands has reached the P
+  picture yet (see Full-size runs). One possible
   cause is the out-of-range write of alr_mrg (Weaknesses). By our reading
   alr_mrg takes no request in an I picture, so under Verilator the write could
   go on for the whole first picture, and in the same run it corrupted the
@@ -362,6 +376,22 @@ Targets and budgets
   alr_fetch (19) and alr_cabac (17), whose stimulus is compiled as code
   too. alr_ime's unit build takes 2 minutes of CPU time with its stimulus
   in tables.
+- Unit testbench builds since that run. With its steps in a table read at
+  run time and its model's outer loops kept rolled, alr_intra_rough's unit
+  testbench is 13 MB of C++ instead of 188 MB and builds in 1.6 minutes of
+  CPU time (``make test-unit-intra_rough``). A build of the testbench as it
+  was, started for comparison on the loaded machine, had compiled 16 of its
+  67 C++ files after 90 minutes and was stopped, so the figure before is the
+  32 minutes of the ``make ci`` run above. alr_lf's unit build went from 48
+  to 22 MB of C++ and from 8.4 to 3.6 minutes of CPU time with its pictures
+  in a table (``make test-unit-lf``), and most of what is left is the unit
+  itself. alr_cabac's C++ went from 70 to 20 MB with the loops of its cycle
+  bounds kept rolled, a build of 3.5 minutes of CPU time
+  against 6.4 before (``make test-unit-cabac``). alr_fetch's unit testbench was not changed. Its C++
+  is 29 MB with no function over 9,000 lines, so its build time does not
+  come from a copied model, and where it goes was not traced.
+  ``make ci`` has not been run again, so its length with these changes is
+  not known.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the

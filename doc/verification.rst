@@ -257,7 +257,9 @@ rows 0 to 1 and 1 to 2 in the suite's build (2,063 and 1,931). Its
 three-thread form spent nearly all its samples in Verilator's spinning waits
 for the other threads, because with a load average of about 40 on 8 cores a
 thread rarely finds its partners running, and it did not finish row 0 in 12
-minutes. A profile of the suite's build on the same run put nearly all of
+minutes. Tried again when the load had fallen to about 12, it reached row 1
+in 4 minutes but not row 2, while the one-thread build sent a row every
+minute or so. A profile of the suite's build on the same run put nearly all of
 the time in the design's own clocked and combinational blocks and in
 Verilator's helpers for wide-word inserts and signed divides, and only a few
 percent in the testbench, so the testbench itself was left as it is. The
@@ -1200,7 +1202,8 @@ assertion ``decide_cu_started`` of ``dv/tb/alr_tb_md_rules.sv``, bound into
 alr_md's unit testbench. M23 is counted as shown equivalent.
 
 M18 is killed by the rough intra unit test since that test gained its
-band-edge rows (run alone against it with ``dv/mutants/run.py``).
+band-edge rows (run alone against it with ``dv/mutants/run.py``), and again
+with the test's steps in a table (``make mutant-M18``).
 
 Continuous integration
 ----------------------
@@ -1299,7 +1302,16 @@ at run time, as before. The outer loops of the rough intra model and of the
 CABAC testbench's cycle bounds carry ``/* verilator unroll_disable */``. The
 tables hold the same cases in the same order, so each test draws the same
 random values as before. The rough intra and loop filter testbenches print
-the number of their comparisons at the end of the run.
+the number of their comparisons at the end of the run. Built and run before
+and after the change with the same seed, alr_lf's testbench made 1,070,346
+comparisons in both simulators both times and printed the same log, the rough
+intra testbench printed the same log and 82,424 comparisons in the event
+simulator (the Verilator build of the old testbench was not finished), and
+the CABAC testbench printed the same log and wrote the same stream under
+Verilator and the same log in the event simulator. The mutants that these
+tests catch (M11 and M12 by the CABAC test, M18 by the rough intra test, M19
+and M32 by the loop filter test) were run again against the changed tests
+(``make mutant-ID``) and were all killed.
 
 The model is built once, under a lock, however many top-level tests ask for
 it.

@@ -96,8 +96,9 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,766 in the next longest, at most 2,576 in the others | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 122,609 in rows 0 to 16 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,390 in rows 0 to 4 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 121,917 in rows 0 to 6 of the first picture after 1,504,082 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p LONG_BUILD=1` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,433 in rows 0 to 10 of the first picture after 1,612,921 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p LONG_BUILD=1` |
+| Top-level simulation speed on the full-size throughput run, cycles per CPU second, suite build and long-run build | none | 1,931 to 2,063 and 1,920, side by side on the loaded shared machine; 300 to 600 cycles a second of wall clock at a load average of 40 to 50, up to 3,319 with a core free | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
@@ -106,13 +107,14 @@ otherwise. Misses are explained in the Known issues document.
 | Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target, wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
-| Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped | `make mutants` |
+| Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped, and killed by its unit test when run alone (`make mutant-M18`) | `make mutants` |
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (9,910 of 10,119), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,561 of 4,662), every unit at 96.3% or more | `make coverage` |
 | Cover points of the test plan hit | all | 274 of 314 (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops (missed by 150 ps in the previous run) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | about 50 min (missed), on a machine running a whole-design synthesis and a full-size simulation beside it; the run was stopped at 49 minutes with only mutant M18 unfinished; 258 min of CPU time in all, of which alr_intra_rough's unit build with coverage took 32 | `.ci/run` |
+| CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
@@ -183,7 +185,7 @@ on continuous integration describes the order in which the jobs start.
 
 Other targets: `make test-unit-NAME` (or `make test-unit-NAME-verilator` and
 `make test-unit-NAME-sim` for one simulator), `make test-top-NAME`, `make test-long`
-(full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
+(full-size runs, outside CI, with `LONG_BUILD=1` on a testbench build without coverage), `make test-random SEEDS="..."` (more seeds of the
 random top-level test, under both simulators), `make test-motion` and `make test-rate` (the motion and
 rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
 `make model`, `make model-check`, `make formal` (or `make formal-NAME` for one
