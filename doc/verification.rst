@@ -525,6 +525,9 @@ Generator         Content
 ``smptehdbars``   ffmpeg's lavfi colour bars, static
 ``pan``           A textured still picture moved by ``dx`` and ``dy``
                   quarter samples per frame (``pan:dx=8:dy=-3``)
+``pan_hevc``      The first picture of ``pan`` with the same keys, then
+                  each picture made from the one before with HEVC's luma
+                  and chroma filters at (``dx``, ``dy``)
 ``noise``         Uniform random samples, new every frame, from frame
                   ``cut`` on (default 0), ``testsrc2`` before it
 ``mosaic``        Black and white squares of ``size`` samples from frame
@@ -537,10 +540,18 @@ Generator         Content
                   ``blocks:size=32:split=quarter`` for 2N×nU
 ================  ===========================================================
 
-The pan picture is made at four times the size and box-filtered down, so
-every quarter-sample shift is a true sub-sample motion (the true vector of
-frame n against frame n − 1 is (``dx``, ``dy``) in quarter samples). Sources
-are made at test time and never committed.
+The ``pan`` picture is made at four times the size and box-filtered down,
+so the content of frame n is that of frame n − 1 moved by (``dx``, ``dy``)
+quarter samples. The texture is constant over aligned cells of four by four
+of the large samples, so the box filter turns a fractional move into
+bilinear interpolation between the samples of frame 0. HEVC predicts with
+its 8-tap filters instead, so even an uncoded reference at the true vector
+leaves a residual, and the true point wins there only by a margin that the
+coding noise of the reference can reverse (see Known issues, Targets and
+budgets). ``pan_hevc`` has no such residual. Frame n is HEVC's uni-prediction of frame n − 1 at (``dx``, ``dy``), made on
+a mirrored grid wider than the picture, so every sample away from the
+picture edge equals its prediction from the source at the true vector.
+Sources are made at test time and never committed.
 
 Random tests
 ~~~~~~~~~~~~
@@ -800,6 +811,10 @@ Test                                 What it covers
 ``pan_quarter_128x64``               Quarter-sample pan (5, −3), the same target
 ``pan_quarter_256x128``              The same pan over 256×128 and eight pictures,
                                      224 inter PUs
+``pan_hevc_quarter_128x64``          The first picture of pan_quarter_128x64, then
+                                     the same pan made with HEVC's filters, the
+                                     same target, S2 cycles against the charge
+``pan_hevc_quarter_256x128``         The same for pan_quarter_256x128
 ``s2_intra_nxn_64x64``               Two I pictures of noise at QP 12, where CUs are
                                      8×8 with N×N PUs, longest S2 reported
 ``s2_inter_8x8_64x64``               ``blocks`` source asking for 8×8 CUs with two
@@ -899,7 +914,7 @@ whole (Known issues).
 
 The CBR tests are run by ``make test-rate``, which prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
-virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the three
+virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the five
 pans and prints the share of inter PUs that carry the true vector, in the RTL
 and in the model. Both fail when a figure misses its target.
 

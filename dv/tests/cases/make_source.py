@@ -73,6 +73,62 @@ def pan(params, width, height, frames, p010, rng):
     return bytes(out)
 
 
+LUMA_TAPS = np.array([[0, 0, 0, 64, 0, 0, 0, 0], [-1, 4, -10, 58, 17, -5, 1, 0],
+                      [-1, 4, -11, 40, 40, -11, 4, -1], [0, 1, -5, 17, 58, -10, 4, -1]])
+CHROMA_TAPS = np.array([[0, 64, 0, 0], [-2, 58, 10, -2], [-4, 54, 16, -2], [-6, 46, 28, -4],
+                        [-4, 36, 36, -4], [-4, 28, 46, -6], [-2, 16, 54, -4], [-2, 10, 58, -2]])
+
+
+def hevc_shift(plane, vx, vy, taps, precision, bit_depth):
+    """HEVC's uni-prediction of a whole integer plane at vector (vx, vy), edges repeated."""
+    count = taps.shape[1]
+    half = count // 2 - 1
+    ix, fx = vx // precision, vx % precision
+    iy, fy = vy // precision, vy % precision
+    pad = count + max(abs(ix), abs(iy))
+    padded = np.pad(plane, pad, mode="edge")
+    rows, cols = plane.shape
+    top, left = pad + iy - half, pad + ix - half
+    horizontal = sum(int(taps[fx][t]) * padded[top:top + rows + count - 1, left + t:left + t + cols]
+                     for t in range(count)) >> (bit_depth - 8)
+    vertical = sum(int(taps[fy][t]) * horizontal[t:t + rows] for t in range(count)) >> 6
+    shift = 14 - bit_depth
+    return np.clip((vertical + (1 << (shift - 1))) >> shift, 0, (1 << bit_depth) - 1)
+
+
+def pan_hevc(params, width, height, frames, p010, rng):
+    """The first picture of pan with the same keys, then each picture predicted from the one
+    before at (dx, dy) with HEVC's luma and chroma filters, so the vector predicts it exactly."""
+    dx, dy = int(params.get("dx", 4)), int(params.get("dy", 0))
+    margin = 4 * (abs(dx) + abs(dy)) * frames // 4 + 64
+    if margin % 8:
+        raise SystemExit("pan_hevc needs a margin of whole chroma samples")
+    big_h, big_w = 4 * height + 2 * margin, 4 * width + 2 * margin
+    planes = [smooth_texture(rng, big_h, big_w, 4) for _ in range(3)]
+    bit_depth = 10 if p010 else 8
+    peak = (1 << bit_depth) - 1
+
+    # Sample grid, widened by mirroring so that the repeated edges never reach the picture
+    extra = 8 * frames
+    luma = planes[0].reshape(big_h // 4, 4, big_w // 4, 4).mean(axis=(1, 3))
+    chroma = [0.25 + 0.5 * plane.reshape(big_h // 8, 8, big_w // 8, 8).mean(axis=(1, 3))
+              for plane in planes[1:]]
+    luma = np.pad(np.clip(np.rint(luma * peak), 0, peak).astype(np.int64), extra, mode="reflect")
+    chroma = [np.pad(np.clip(np.rint(plane * peak), 0, peak).astype(np.int64), extra // 2,
+                     mode="reflect") for plane in chroma]
+
+    top, ctop = margin // 4 + extra, margin // 8 + extra // 2
+    out = bytearray()
+    for frame in range(frames):
+        if frame:
+            luma = hevc_shift(luma, dx, dy, LUMA_TAPS, 4, bit_depth)
+            chroma = [hevc_shift(plane, dx, dy, CHROMA_TAPS, 8, bit_depth) for plane in chroma]
+        crop = [luma[top:top + height, top:top + width]] + \
+            [plane[ctop:ctop + height // 2, ctop:ctop + width // 2] for plane in chroma]
+        out += pack(*(plane / peak for plane in crop), p010)
+    return bytes(out)
+
+
 def noise(params, width, height, frames, p010, rng):
     """Uniform noise, new every frame, from frame `cut` on; testsrc2 before it."""
     cut = int(params.get("cut", 0))
@@ -145,6 +201,8 @@ def main():
         data = lavfi(name, width, height, frames, p010)
     elif name == "pan":
         data = pan(params, width, height, frames, p010, rng)
+    elif name == "pan_hevc":
+        data = pan_hevc(params, width, height, frames, p010, rng)
     elif name == "noise":
         data = noise(params, width, height, frames, p010, rng)
     elif name == "blocks":

@@ -34,7 +34,7 @@ def fields(line):
 def pan_vector(keys):
     """The true vector of a pan source in quarter samples, or None for another source."""
     name, *rest = keys["source"].split(":")
-    if name != "pan":
+    if name not in ("pan", "pan_hevc"):
         return None
     params = dict(item.split("=", 1) for item in rest)
     return int(params.get("dx", 4)), int(params.get("dy", 0))
