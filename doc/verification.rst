@@ -540,18 +540,19 @@ Generator         Content
                   ``blocks:size=32:split=quarter`` for 2N×nU
 ================  ===========================================================
 
-The ``pan`` picture is made at four times the size and box-filtered down,
-so the content of frame n is that of frame n − 1 moved by (``dx``, ``dy``)
+The ``pan`` picture is made at four times the size and box-filtered down, so
+the content of frame n is that of frame n − 1 moved by (``dx``, ``dy``)
 quarter samples. The texture is constant over aligned cells of four by four
 of the large samples, so the box filter turns a fractional move into
 bilinear interpolation between the samples of frame 0. HEVC predicts with
 its 8-tap filters instead, so even an uncoded reference at the true vector
 leaves a residual, and the true point wins there only by a margin that the
 coding noise of the reference can reverse (see Known issues, Targets and
-budgets). ``pan_hevc`` has no such residual. Frame n is HEVC's uni-prediction of frame n − 1 at (``dx``, ``dy``), made on
-a mirrored grid wider than the picture, so every sample away from the
-picture edge equals its prediction from the source at the true vector.
-Sources are made at test time and never committed.
+budgets). ``pan_hevc`` has no such residual. Frame n is HEVC's
+uni-prediction of frame n − 1 at (``dx``, ``dy``), made on a mirrored grid
+wider than the picture, so every sample away from the picture edge equals
+its prediction from the source at the true vector. Sources are made at test
+time and never committed.
 
 Random tests
 ~~~~~~~~~~~~
