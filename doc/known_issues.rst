@@ -19,12 +19,22 @@ Failing tests
      - Reason
    * - top-pan_quarter_128x64
      - Motion target missed: 25 of 34 inter PUs (73.5%) carry the true
-       quarter-sample vector (5, −3) against 95%. The model gives the same
-       vectors (see Targets and budgets).
+       quarter-sample vector (5, −3) against 95%, in the model as in the
+       RTL. The source moves by bilinear interpolation rather than by HEVC's
+       filters, and most misses are quarter steps won by a neighbouring point
+       (see Targets and budgets).
    * - top-pan_quarter_256x128
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
        Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
+   * - top-pan_hevc_quarter_128x64
+     - Motion target missed: 31 of 33 inter PUs (93.9%) carry (5, −3), in
+       the RTL and the model. The two misses are the last two 8×8 CUs of
+       picture 1, at cycle guard levels 5 and 6, which keep their IME
+       vectors (4, −4) and (4, −64). The same two CUs take more cycles than
+       their charge, 214 against 204 at level 5 and 147 against 146 at
+       level 6, so ``seq_cu_within_charge`` fails twice. Stream, trace and
+       decode equal the model (``make test-top-pan_hevc_quarter_128x64``).
    * - top-random_33
      - Before the frame-bit guard became a bound, the rate target was missed
        in its drawn CBR configuration, under Verilator and the event
@@ -217,42 +227,133 @@ Features not built yet
 Targets and budgets
 -------------------
 
-- Motion target: pan_quarter_128x64 gives 25 of 34 inter PUs (73.5%) the
-  true vector (5, −3) against 95% (``make test-motion``), and
-  pan_quarter_256x128 gives 172 of 224 (76.8%) with the same measure after
-  ``make test-top-pan_quarter_256x128``. The model gives the same vectors.
-  pan_whole_128x64 gives 24 of 24. In pan_quarter_128x64, one miss comes from
-  residual that the bin guard dropped in the I picture and two from CUs at
-  cycle guard levels 5 and 6. Changing only the quarter step's SATD (below)
-  removes six misses of pan_quarter_128x64 and 51 of the 52 of
-  pan_quarter_256x128, so these are decided in the quarter step.
+- Motion target: ``make test-motion`` runs five pans and prints, for each,
+  the inter PUs that carry the true vector in the RTL and in the model. The
+  two ``pan_hevc`` tests start from the same first picture as the
+  ``pan`` tests of the same size, byte for byte, and differ only in how the
+  later pictures are moved.
 
-  In pan_quarter_256x128 (QP 27), 53 of 148 refinements end one quarter
-  sample away from the true vector, and 22 of these PUs are coded by AMVP.
-  The other 30 misses are merge PUs and skip CUs that take such a vector from
-  a neighbour. In 51 of the 53 refinements a neighbouring quarter point has a
-  lower SATD than the true point against the coded reference (0.1% to 12.2%
-  lower), while against the previous source picture the true point has the
-  lowest SATD in 52 of them. The winners lean to the half-sample phase (42 of
-  53 have a half-sample component), whose filter smooths the coding noise of
-  the reference. The rate term does not decide them. bitcost with
-  ``ime_lambda`` (about 16·sqrt(lambda_md)) differs by at most 34 between the
-  nine points against SATDs of 2,700 and more. In 46 of the 53 misses the
-  winner has the higher bitcost, two are lost on rate alone, and scaling
-  bitcost by 0, 0.5, 2 or 4 gives 67.9% to 73.7%. No exact tie was seen,
-  the half step always ends within reach of the true point, and the loop
-  filters help rather than hurt (67.3% with deblocking and SAO both off).
-  For this source the misses are the cheaper choice. With the change below,
-  the P pictures take 2.6% more bits at 0.2 dB lower luma PSNR.
+  .. list-table::
+     :header-rows: 1
 
-  Costing the quarter step (not the half step) against the previous source
-  picture instead of the reconstruction gives 223 of 224 (99.6%) and 31 of
-  34 (91.2%), and leaves pan_whole_128x64 at 24 of 24. It needs the previous
-  source picture kept in memory and fetched into a second window, which adds
-  to the S0 reads, so the rule stays as specified until the RTL takes it.
-  The figures of this analysis come from the model alone
-  (``build/model/alr_model`` on the tests' sources) and from a copy of it
-  with the probe and the changed rule, which is not kept.
+     * - Test
+       - Inter PUs with the true vector
+       - Target
+     * - pan_whole_128x64
+       - 24 of 24 (100%)
+       - met
+     * - pan_quarter_128x64
+       - 25 of 34 (73.5%)
+       - missed
+     * - pan_quarter_256x128
+       - 172 of 224 (76.8%)
+       - missed
+     * - pan_hevc_quarter_128x64
+       - 31 of 33 (93.9%)
+       - missed
+     * - pan_hevc_quarter_256x128
+       - 214 of 224 (95.5%)
+       - met
+
+  The model gives the same vectors as the RTL in all five. The RTL figures
+  of the two ``pan_hevc`` tests come from ``make
+  test-top-pan_hevc_quarter_128x64`` and ``make
+  test-top-pan_hevc_quarter_256x128``, the others from earlier runs of
+  ``make test-motion``. The model figures, and the breakdown below, were
+  measured with the model alone (``make model``, run on each test's source)
+  and with a copy of it that prints every refinement step, which is not
+  kept.
+
+  The quarter-sample ``pan`` source is the main cause. It builds each
+  picture at four times the size from a texture that is constant over
+  aligned cells of four by four samples, and box-filters it down, so a
+  fractional move is bilinear interpolation between the samples of the
+  first picture. In pan_quarter_128x64, away from the picture edge, picture
+  k equals picture 0 bilinearly interpolated at k·(5, −3) quarter samples
+  to within a mean absolute error of 0.15 (the rounding), while HEVC's 8-tap prediction of
+  picture 1 from the uncoded picture 0 at (5, −3) leaves a mean absolute
+  error of 1.83 per luma sample, and 1.24 to 1.83 from one picture to the
+  next. The true point still has the lowest SATD of its quarter step against
+  the previous source picture in 147 of the 148 quarter steps of
+  pan_quarter_256x128. Its mean SATD there is 1.78 per sample against the
+  source and 3.53 against the coded reference, so the coding noise decides
+  between it and its neighbours. In
+  ``pan_hevc`` every picture is HEVC's prediction of the one before at the
+  true vector, and the same encoder then meets the target on the larger pan.
+
+  .. list-table:: Misses by cause, model
+     :header-rows: 1
+
+     * - Cause
+       - pan_quarter 128×64
+       - pan_quarter 256×128
+       - pan_hevc_quarter 128×64
+       - pan_hevc_quarter 256×128
+     * - Quarter step won by a neighbouring point with a lower SATD
+       - 5
+       - 22
+       - 0
+       - 4
+     * - Half step left the true point out of the quarter step
+       - 1
+       - 0
+       - 0
+       - 0
+     * - Skip or merge CU with the vector of a merge candidate
+       - 1
+       - 30
+       - 0
+       - 6
+     * - CU at cycle guard level 5 or 6, not refined
+       - 2
+       - 0
+       - 2
+       - 0
+     * - All misses
+       - 9
+       - 52
+       - 2
+       - 10
+
+  In pan_quarter_256x128 the true point is within reach of every one of the
+  148 quarter steps and ends 95 of them. Of the other 53, 50 are lost on
+  SATD (the winner 0.6% to 12.2% lower against the coded reference) and
+  three on rate alone, and no cost was an exact tie. In 37 of the 53 the
+  winner costs more bits than the true point, so the rate term favours the
+  true vector. Scaling bitcost by 0 gives 138 of 225 and by 2 gives 146 of
+  225. Of the 30 skip and merge misses, 12 are CUs that ended as skip
+  before the searched vectors (AZB, or a merge residual with ``cbf`` clear
+  or ``pzb`` set), and 18 chose skip or merge over the searched vectors,
+  whose refinement had found the true vector in only two of them. These CUs
+  take the vector of a neighbour or of the co-located block, which an
+  earlier decision had already got wrong. The one half-step miss of
+  pan_quarter_128x64 is a 32×8 PU at (0, 32) of picture 1, whose IME vector
+  (4, 0) is three quarter samples off in y. Only a half step to y = −2
+  would have kept (5, −3) within reach, and it chose (6, 0).
+
+  The refinement cost of the Mode decision document is the SATD plus
+  sqrt(lambda) times the bits of the PU coded with the point, by merge index
+  when the point equals a merge candidate and otherwise by the difference
+  to the cheaper AMVP predictor, with bit counts that follow the
+  binarization of ``merge_idx`` and of the vector difference. That is the
+  usual practice of HEVC encoders, and the breakdown shows no miss that it
+  causes, so the rule is left as it is.
+
+  The I picture is not the cause either. pan_quarter_128x64 and
+  pan_hevc_quarter_128x64 code the same I picture, with 67 blocks dropped by
+  the bin guard, and the second loses no PU to it. A better I picture does
+  not help the ``pan`` source: at QP 22 it gives 24 of 32 and 163 of 227,
+  and with the bin guard off in the I picture 18 of 24 and 172 of 224. The
+  cycle guard levels in the model's trace of pan_quarter_128x64 are 123, 15,
+  24, 0, 0, 1 and 1 CUs at levels 0 to 6 over its four pictures, and the two
+  CUs at levels 5 and 6 are those of pan_hevc_quarter_128x64 above. In
+  pan_quarter_256x128 no CU goes above level 2.
+
+  Costing the quarter step against the previous source picture instead of
+  the reconstruction gives 223 of 224 and 31 of 34. It would need the
+  previous source picture in a second window, and with the ``pan_hevc``
+  results it is not needed to meet the target on a source that HEVC can
+  predict.
 - A whole window reload in P010 stays within the 2,400-cycle S0 budget only
   when the read channel delivers one beat per cycle (1,935 at most in
   ``make test-unit-fetch``, 2,045 in ``make
@@ -288,6 +389,13 @@ Targets and budgets
   CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
   CUs at levels 1 to 5) or a slower engine path could take more than their
   charge, which the per-CU assertion would then report.
+  pan_hevc_quarter_128x64 does exactly that (``make
+  test-top-pan_hevc_quarter_128x64``). In CTU 7 of picture 1 an 8×8 2N×2N CU
+  at level 5 that ends as merge takes 214 cycles against its charge of 204,
+  and the next one, at level 6, 147 against 146, so ``seq_cu_within_charge``
+  fails on both. The CTU as a whole takes 2,135 cycles against 2,848, and
+  stream and trace still equal the model. pan_hevc_quarter_256x128 stays
+  within every charge (``make test-top-pan_hevc_quarter_256x128``).
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
