@@ -30,11 +30,13 @@ Failing tests
    * - top-pan_hevc_quarter_128x64
      - Motion target missed: 31 of 33 inter PUs (93.9%) carry (5, −3), in
        the RTL and the model. The two misses are the last two 8×8 CUs of
-       picture 1, at cycle guard levels 5 and 6, which keep their IME
-       vectors (4, −4) and (4, −64). The same two CUs take more cycles than
-       their charge, 214 against 204 at level 5 and 147 against 146 at
-       level 6, so ``seq_cu_within_charge`` fails twice. Stream, trace and
-       decode equal the model (``make test-top-pan_hevc_quarter_128x64``).
+       picture 1, at cycle guard levels 5 and 6, which are not refined. The
+       first chooses merge with the vector (0, 0) over its IME vector
+       (4, −4), and the second keeps its IME vector (4, −64). The same two
+       CUs take more cycles than their charge, 214 against 204 at level 5
+       and 147 against 146 at level 6, so ``seq_cu_within_charge`` fails
+       twice. Stream, trace and decode equal the model (``make
+       test-top-pan_hevc_quarter_128x64``).
    * - top-random_33
      - Before the frame-bit guard became a bound, the rate target was missed
        in its drawn CBR configuration, under Verilator and the event
