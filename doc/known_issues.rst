@@ -319,19 +319,22 @@ Targets and budgets
 
   In pan_quarter_256x128 the true point is within reach of every one of the
   148 quarter steps and ends 95 of them. Of the other 53, 50 are lost on
-  SATD (the winner 0.6% to 12.2% lower against the coded reference) and
+  SATD (the winner 0.3% to 12.2% lower against the coded reference) and
   three on rate alone, and no cost was an exact tie. In 37 of the 53 the
-  winner costs more bits than the true point, so the rate term favours the
-  true vector. Scaling bitcost by 0 gives 138 of 225 and by 2 gives 146 of
-  225. Of the 30 skip and merge misses, 12 are CUs that ended as skip
-  before the searched vectors (AZB, or a merge residual with ``cbf`` clear
-  or ``pzb`` set), and 18 chose skip or merge over the searched vectors,
-  whose refinement had found the true vector in only two of them. These CUs
-  take the vector of a neighbour or of the co-located block, which an
-  earlier decision had already got wrong. The one half-step miss of
+  winner costs more bits than the true point, which in 31 of them is merge
+  candidate 0 at 2 bits. In 13 the winner is a merge candidate that costs
+  fewer bits than the true point, the vector of a neighbour or of the
+  co-located block that an earlier step got wrong, and the three losses on
+  rate alone are among them. Scaling bitcost by 0 gives 138 of 225 and by 2
+  gives 146 of 225. Of the 30 skip and merge misses, 12 are CUs that ended
+  as skip before the searched vectors (AZB, or a merge residual with ``cbf``
+  clear or ``pzb`` set), and 18 chose skip or merge over the searched
+  vectors, whose refinement had found the true vector in only two of them.
+  These CUs take the vector of a neighbour or of the co-located block, which
+  an earlier decision had already got wrong. The one half-step miss of
   pan_quarter_128x64 is a 32×8 PU at (0, 32) of picture 1, whose IME vector
-  (4, 0) is three quarter samples off in y. Only a half step to y = −2
-  would have kept (5, −3) within reach, and it chose (6, 0).
+  (4, 0) is three quarter samples off in y. Only a half step to y = −2 would
+  have kept (5, −3) within reach, and it chose (6, 0).
 
   The refinement cost of the Mode decision document is the SATD plus
   sqrt(lambda) times the bits of the PU coded with the point, by merge index
