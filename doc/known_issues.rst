@@ -268,20 +268,20 @@ Targets and budgets
 
   The quarter-sample ``pan`` source is the main cause. It builds each
   picture at four times the size from a texture that is constant over
-  aligned cells of four by four samples, and box-filters it down, so a
-  fractional move is bilinear interpolation between the samples of the
+  aligned cells of four by four of its samples, and box-filters it down, so
+  a fractional move is bilinear interpolation between the samples of the
   first picture. In pan_quarter_128x64, away from the picture edge, picture
-  k equals picture 0 bilinearly interpolated at k·(5, −3) quarter samples
-  to within a mean absolute error of 0.15 (the rounding), while HEVC's 8-tap prediction of
-  picture 1 from the uncoded picture 0 at (5, −3) leaves a mean absolute
-  error of 1.83 per luma sample, and 1.24 to 1.83 from one picture to the
-  next. The true point still has the lowest SATD of its quarter step against
-  the previous source picture in 147 of the 148 quarter steps of
-  pan_quarter_256x128. Its mean SATD there is 1.78 per sample against the
-  source and 3.53 against the coded reference, so the coding noise decides
-  between it and its neighbours. In
-  ``pan_hevc`` every picture is HEVC's prediction of the one before at the
-  true vector, and the same encoder then meets the target on the larger pan.
+  k equals picture 0 bilinearly interpolated at k·(5, −3) quarter samples to
+  within a mean absolute error of 0.15 (the rounding), while HEVC's 8-tap
+  prediction of picture 1 from the uncoded picture 0 at (5, −3) leaves a
+  mean absolute error of 1.83 per luma sample, and 1.24 to 1.83 from one
+  picture to the next. The true point still has the lowest SATD of its
+  quarter step against the previous source picture in 147 of the 148 quarter
+  steps of pan_quarter_256x128. Its mean SATD there is 1.78 per sample
+  against the source and 3.53 against the coded reference, so the coding
+  noise decides between it and its neighbours. In ``pan_hevc`` every picture
+  is HEVC's prediction of the one before at the true vector, and the same
+  encoder then meets the target on the larger pan.
 
   .. list-table:: Misses by cause, model
      :header-rows: 1
