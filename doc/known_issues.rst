@@ -257,11 +257,8 @@ Targets and budgets
        - 214 of 224 (95.5%)
        - met
 
-  The model gives the same vectors as the RTL in all five. The RTL figures
-  of the two ``pan_hevc`` tests come from ``make
-  test-top-pan_hevc_quarter_128x64`` and ``make
-  test-top-pan_hevc_quarter_256x128``, the others from earlier runs of
-  ``make test-motion``. The model figures, and the breakdown below, were
+  The figures are those of one ``make test-motion`` run, where the model
+  gave the same vectors as the RTL in all five. The breakdown below was
   measured with the model alone (``make model``, run on each test's source)
   and with a copy of it that prints every refinement step, which is not
   kept.

@@ -100,7 +100,7 @@ otherwise. Misses are explained in the Known issues document.
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,390 in rows 0 to 4 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 93.9% (31 of 33) in 128×64 (missed by two CUs at cycle guard levels 5 and 6), 95.5% (214 of 224) in 256×128 | `make test-top-pan_hevc_quarter_128x64`, `make test-top-pan_hevc_quarter_256x128` |
+| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 93.9% (31 of 33) in 128×64 (missed by two CUs at cycle guard levels 5 and 6), 95.5% (214 of 224) in 256×128 | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
