@@ -22,7 +22,9 @@ Failing tests
        quarter-sample vector (5, −3) against 95%, in the model as in the
        RTL. The source moves by bilinear interpolation rather than by HEVC's
        filters, and most misses are quarter steps won by a neighbouring point
-       (see Targets and budgets).
+       (see Targets and budgets). Two 8×8 CUs at cycle guard levels 5 and 6
+       take more cycles than their charge (206 against 204 and 147 against
+       146), so ``seq_cu_within_charge`` fails twice (``make test-motion``).
    * - top-pan_quarter_256x128
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
@@ -391,13 +393,16 @@ Targets and budgets
   CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
   CUs at levels 1 to 5) or a slower engine path could take more than their
   charge, which the per-CU assertion would then report.
-  pan_hevc_quarter_128x64 does exactly that (``make
-  test-top-pan_hevc_quarter_128x64``). In CTU 7 of picture 1 an 8×8 2N×2N CU
-  at level 5 that ends as merge takes 214 cycles against its charge of 204,
-  and the next one, at level 6, 147 against 146, so ``seq_cu_within_charge``
-  fails on both. The CTU as a whole takes 2,135 cycles against 2,848, and
-  stream and trace still equal the model. pan_hevc_quarter_256x128 stays
-  within every charge (``make test-top-pan_hevc_quarter_256x128``).
+  On the design as merged today this happens in pan_quarter_128x64 and
+  pan_hevc_quarter_128x64 (``make test-motion``), in the same two CUs of
+  CTU 7 of picture 1, so ``seq_cu_within_charge`` fails twice in each. An
+  8×8 2N×2N CU at level 5 takes 206 cycles (214 in the ``pan_hevc`` source)
+  against its charge of 204, and the next one, at level 6, 147 against 146.
+  The cycles come from a copy of pan_quarter_128x64 with ``report_s2`` set
+  and from pan_hevc_quarter_128x64, which sets it. The CTU as a whole stays
+  within its charge (2,135 against 2,848 in ``pan_hevc``), and stream and
+  trace still equal the model. The two 256×128 pans stay within every
+  charge.
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
