@@ -378,7 +378,7 @@ Targets and budgets
   the window masked it has 29,010 registers and the same macros and meets
   the clock by 34 ps. The whole-design figures and the register figure of
   alr_fetch in the Architecture document predate these changes.
-- S2 stays within its cycle guard charge on every CTU and every CU of the
+- S2 stayed within its cycle guard charge on every CTU and every CU of the
   top-level tests run after the inverse beat register (main_nv12_64x64,
   main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
   pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m,
@@ -387,7 +387,7 @@ Targets and budgets
   ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
   each CTU in simulation. The charges are the largest cycles measured per CU
   kind at the top level with a margin, not a derivation from the RTL. The
-  closest margins are now 3 cycles (8×8 N×2N CUs at level 5, 207 against
+  closest margins were then 3 cycles (8×8 N×2N CUs at level 5, 207 against
   210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
   2N×N at level 5). The other top-level tests were not run on this design.
   CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
