@@ -28,7 +28,8 @@ Failing tests
    * - top-pan_quarter_256x128
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
-       Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
+       Stream, trace and decode equal the model, and MAX_SLOT is 2,476
+       (``make test-motion``).
    * - top-pan_hevc_quarter_128x64
      - Motion target missed: 31 of 33 inter PUs (93.9%) carry (5, −3), in
        the RTL and the model. The two misses are the last two 8×8 CUs of
