@@ -100,7 +100,8 @@ otherwise. Misses are explained in the Known issues document.
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,433 in rows 0 to 10 of the first picture after 1,612,921 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p LONG_BUILD=1` |
 | Top-level simulation speed on the full-size throughput run, cycles per CPU second, suite build and long-run build | none | 1,931 to 2,063 and 1,920, side by side on the loaded shared machine; 300 to 600 cycles a second of wall clock at a load average of 40 to 50, up to 3,319 with a core free | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 93.9% (31 of 33) in 128×64 (missed by two CUs at cycle guard levels 5 and 6), 95.5% (214 of 224) in 256×128 | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
