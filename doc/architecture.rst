@@ -301,6 +301,12 @@ the share of the macro bits that the array uses.
      - 4 fakeram7_256x256
      - 84%
      - 4
+   * - alr_lf
+     - Luma work store (32 × 40 with one read and one write port, 16, of
+       which words 0 to 24 are used)
+     - 1 fakeregfile_32x46
+     - 68%
+     - 16
    * - alr_intra
      - Source CTU of the rough search (32 × 320 with one read and one write
        port, 1)
@@ -317,10 +323,10 @@ Unit        Macros
 alr_fetch   58
 alr_tq      128
 alr_md      43
-alr_lf      4
+alr_lf      20
 alr_rc      1
 alr_intra   5
-Total       239
+Total       255
 =========== ========
 
 The last complete whole-design ``make synth`` counted 226, before alr_md's
@@ -364,13 +370,6 @@ access pattern:
      - Eight 4×4 PUs finish their SAD in the same cycle and each compares it
        with its own three entries, and the split decision and the result
        record read every list at once.
-   * - Luma work array of alr_lf (38 × 38 samples, 14,440 bits)
-     - Each cycle of the edge phases reads and writes a segment of four rows
-       by eight columns (vertical edges) or eight rows by four columns
-       (horizontal edges), and the SAO statistics and write-back read three
-       whole rows at once. A register-file layout for this is described in
-       the Known issues document (Area) but not built yet. The two chroma
-       arrays hold 4,000 bits each.
    * - Reconstruction of alr_md's working store (20,480 bits)
      - In one cycle a beat of up to 32 samples is written (a prediction, or a
        residual added to the stored prediction) while a transform pass reads

@@ -378,23 +378,12 @@ Targets and budgets
 Area
 ----
 
-- alr_lf keeps its working CTU in 22,440 flops (a 38×38 luma and two 20×20
-  chroma arrays), so its 14,440-bit luma array breaks the rule that arrays
-  over 4,096 bits become macros. The edge filters read and write a segment
-  every cycle in both directions, and the statistics and write-back read
-  three whole rows. A layout that serves this from register files is worked
-  out but not built. Luma would be stored as words of four samples of one
-  row in 16 fakeregfile_32x46 banks, chosen by the row modulo 8 and by the
-  parity of the four-column group, so that a vertical segment (four rows of
-  two groups) and a horizontal one (eight rows of one group) each read one
-  word from eight different banks and write the same words back whole.
-  Columns would be addressed circularly (the physical group is the logical
-  group plus 8 per CTU, modulo 10), so the six left columns are never
-  moved. Every reader gets its data a cycle later, a 32-sample row takes
-  four cycles to load instead of one, and the statistics and write-back
-  would keep a window of three rows in flops and read one new row in five
-  cycles. We estimate the stage at about 1,550 cycles against its budget of
-  2,000, but this was not built or measured.
+- alr_lf keeps its luma work store in 16 register files (Loop filter
+  document, Work store), but its two chroma planes (20×20 samples, 4,000 bits
+  each) stay in flops. Each plane is below the 4,096-bit rule. Moving them
+  into register files as well would save about 8,000 flops, but it needs a
+  reordering of the horizontal chroma segments and a read-modify-write at
+  the load that were not built, for the reasons given there.
 - alr_md's working store keeps its reconstruction (20,480 bits) and a luma
   copy of the source for the intra candidates (10,240 bits) in flops, for
   the reasons in the Architecture document. Only the source copy that the

@@ -10,7 +10,7 @@ through the SAO bank of the token.
 Operation
 ---------
 
-For every CTU we build a work array that holds the CTU and the samples it
+For every CTU we build a work store that holds the CTU and the samples it
 needs from its neighbours. Luma covers CTU-relative rows and columns −6 to 31
 and chroma covers −4 to 15:
 
@@ -20,12 +20,17 @@ and chroma covers −4 to 15:
   covering the CTU width plus four luma columns (two chroma columns) to the
   left,
 * the six luma columns (four chroma columns) at the right of the previous CTU,
-  kept in the work array from the previous CTU, including their lines above.
+  kept in the work store from the previous CTU, including their lines above.
+
+Luma sits in register files and chroma in flops, as the section on the work
+store below describes.
 
 The CTU is then processed in six steps.
 
-1. Load. The 64 reconstruction rows (32 luma, 16 Cb, 16 Cr) are read one per
-   cycle, and five line-buffer words are read alongside.
+1. Load. The five line-buffer words are read first. The 64 reconstruction
+   rows (32 luma, 16 Cb, 16 Cr) follow. A luma row goes into the store as
+   four pairs of words, so luma rows are read four cycles apart, and the
+   chroma rows are read one per cycle after them.
 2. Vertical edges. Every vertical edge of the CTU on the 8×8 luma grid
    (x = 0, 8, 16, 24 relative to the CTU) is filtered for the 32 CTU lines, and
    the chroma edges at chroma x = 0 and 8 for the 16 chroma lines. The edge at
@@ -38,18 +43,92 @@ The CTU is then processed in six steps.
    last CTU of a row has no right neighbour and finishes its own columns. The
    edge at y = 0 reaches into the line-buffer lines.
 4. SAO statistics. The source rows of the CTU are read from the source bank
-   and compared with the deblocked work array, eight samples per cycle.
+   and compared with the deblocked work store, eight samples per cycle.
 5. SAO choice. The offsets, types and merge flags are chosen from the
    statistics and written to the SAO bank of the token.
-6. Write-back. SAO is applied to every sample whose deblocked neighbours are
-   all final, as the rows go out to memory, and the line buffer gets the CTU's
-   bottom lines and SAO parameters for the row below.
+6. Write-back. The line buffer gets the CTU's bottom lines and SAO
+   parameters for the row below, one word per cycle. Then SAO is applied to
+   every sample whose deblocked neighbours are all final, as the rows go out
+   to memory.
 
 A luma edge segment (four lines) or a chroma segment (two lines) enters a
 filter pipeline every cycle, and the vertical phase drains before the
 horizontal phase starts, because horizontal decisions read vertically filtered
 samples. Edges of one direction never share a sample that either of them
 modifies, so segments in flight do not interfere.
+
+Work store
+----------
+
+Luma is kept in 16 register-file banks of 32 words of 40 bits, each one
+fakeregfile_32x46 macro behind the RAM wrapper. A word holds four samples of
+one row. We number the store rows r = y + 6 for CTU-relative rows y = −6 to
+31, and the four-column groups g = 0 to 9 from column −8, so group g holds
+columns 4g − 8 to 4g − 5. Columns −8 and −7 are kept but never used.
+
+=========  ===========================================================
+Item       Rule
+=========  ===========================================================
+Bank       2·(r mod 8) + (g mod 2)
+Address    5·⌊r / 8⌋ + ⌊p / 2⌋ with the physical group p = (g + base) mod 10
+base       0 after reset, and 8 groups further (base − 2 mod 10) at the
+           start of every CTU's load
+=========  ===========================================================
+
+Moving the column origin by eight groups makes groups 0 and 1 of a CTU the
+same words as groups 8 and 9 of the CTU before, so the columns kept from the
+left CTU are never copied. base is always even, so the bank of a group does
+not depend on it. Every access reads or writes whole words:
+
+=========================  ==================================  ========
+Access                     Words                               Banks
+=========================  ==================================  ========
+Vertical luma segment      groups 2e + 1 and 2e + 2 of rows    8
+(x = 8e, lines 4s to       4s to 4s + 3
+4s + 3)
+Horizontal luma segment    group t + 1 of rows 8e − 4 to       8
+(y = 8e, columns 4t − 4    8e + 3
+to 4t − 1)
+Reconstruction row,        groups 2k + 2 and 2k + 3, k = 0     2
+per cycle                  to 3
+Line-buffer word k         groups 2k + 1 and 2k + 2 of rows    12
+(load)                     −6 to −1
+Line-buffer word k         groups 2k + 1 and 2k + 2 of rows    12
+(write)                    26 to 31
+Window row, per cycle      groups 2k and 2k + 1, k = 0 to 4    2
+=========================  ==================================  ========
+
+Group 10 of line-buffer word 4 lies right of the store and is skipped. The
+four or eight rows of a segment fall in different row classes, so a segment
+reads its eight words from eight banks in one cycle, and the filter writes
+the same eight words back whole seven cycles later. Writing back samples that
+the filter did not change is safe because no two segments of one direction
+share a word: vertical edges eight columns apart use different groups, and
+horizontal edges eight rows apart use different rows. The phases use the
+store one after another (line-buffer words in load cycles 1 to 5, then the
+reconstruction rows, the edge phases, the statistics, the line-buffer words
+and the write-back), so no word is read in the cycle it is written. alr_lf_work
+asserts that no bank port takes two requests in one cycle, and the RAM
+wrapper asserts that no word is read while it is written.
+
+Every luma read returns its data a cycle after the request. The segments,
+their bS and their QpY enter the filters a cycle after their words are read,
+so a luma segment comes back seven cycles after it was issued, inside the
+eight-cycle drain of its phase.
+
+The statistics and the write-back see three luma rows around their current
+row through a window (alr_lf_window) of three rows of 40 samples in flops and
+a fill buffer. A row takes five cycles to read. The next row starts to fill
+in the cycle the window moves down, and a reader waits at the start of a row
+until the window holds its three rows. Rows below row 31 read as zero.
+
+Each chroma plane (20×20 samples, 4,000 bits) stays in flops and is read in
+the same cycle. A register-file layout of chroma would take eight more macros
+for 8,000 bits. It would also need two changes to the filter order and the
+load: a horizontal chroma segment covers two columns, so two segments share a
+word and would have to be kept apart in time, and a chroma line-buffer word
+starts two columns into a group, so the group above and left of the CTU
+would need a read-modify-write with the columns kept from the left CTU.
 
 Deblocking rules
 ----------------
@@ -349,28 +428,32 @@ after its SAO choice, plus word 4n + 4 at the end of a row. Word 4n + 4 still
 holds the row above when the next CTU reads it as its own word 4(n + 1),
 which is how the above-left corner of that CTU is kept before it is
 overwritten. Columns 32n − 6 and 32n − 5 of the lines above come with the
-previous CTU's columns in the work array.
+previous CTU's columns in the work store.
 
 Soft reset
 ----------
 
 ``clear_i`` stops the CTU in progress, withdraws a pending write request or
 beat and forgets outstanding responses, which the memory port absorbs. The
-work array and line buffer keep stale data that the next picture does not use,
+work store and line buffer keep stale data that the next picture does not use,
 because its first row and column have no edges and no merge candidates to
 their left and top.
 
 Budget
 ------
 
-The stage budget is 2,000 cycles per CTU. The load takes 67 cycles and each
-edge phase about 45. The statistics take four cycles per step of one luma row
-or one pair of chroma rows, so 160 cycles for 27 luma and 13 chroma steps
-(192 in the last CTU row). The choice takes OffsetMax + 35 cycles per
-component plus 8, which is 134 cycles in Main and 206 in Main 10. The
-write-back takes one cycle per beat and request, one cycle of SAO per row and
-the handshake with the memory port. ``make test-unit-lf`` measured at most
-1,219 cycles from the slot pulse to done under the simulator and 1,257 under
-Verilator (seed 1), with
-SAO on in all but two of its pictures, 10 to 60% random backpressure on the
-write requests and beats and response delays of up to 120 cycles.
+The stage budget is 2,000 cycles per CTU. The load takes about 165 cycles:
+the reconstruction reads start in cycle 4, the 32 luma rows are read four
+cycles apart and the 32 chroma rows follow one per cycle. Each edge phase
+takes about 45 cycles. A statistics step of one pair of chroma rows takes
+four cycles, and a step of one luma row waits for its window, about six
+cycles, after 18 cycles for the first three rows. The choice takes
+OffsetMax + 35 cycles per component plus 8, which is 134 cycles in Main and
+206 in Main 10. The line-buffer words take five or six cycles. The
+write-back takes one cycle per beat and request, one cycle of SAO per row,
+the handshake with the memory port, and a wait for the window where a luma
+row goes out in fewer cycles than the next one takes to read.
+``make test-unit-lf`` measured at most 1,432 cycles from the slot pulse to
+done under the simulator and 1,376 under Verilator (seed 1), with SAO on in
+all but two of its pictures, 10 to 60% random backpressure on the write
+requests and beats and response delays of up to 120 cycles.

@@ -1,4 +1,4 @@
-// Loop filter, stage 3. Each CTU is loaded into a work array together with
+// Loop filter, stage 3. Each CTU is loaded into a work store together with
 // the six luma (four chroma) lines above it from the line buffer and the six
 // luma (four chroma) columns kept from the CTU to its left. All vertical edges
 // are filtered, then all horizontal edges. SAO statistics are then collected
@@ -46,13 +46,14 @@ module alr_lf
     input  logic         rec_wr_resp_err_i
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     LfIdle,
     LfLoad,
     LfVert,
     LfHorz,
     LfStat,
     LfDecide,
+    LfLine,
     LfWrite,
     LfFlush
   } lf_state_e;
@@ -71,7 +72,7 @@ module alr_lf
 
   assign edge_data = dbk_edge_i[tok_q.rec_bank];
 
-  // Work array ports
+  // Work store ports
   pix_t       [ LumaLines-1:0][            7:0]      lb_luma;
   pix_t       [           1:0][ChromaLines-1:0][3:0] lb_chroma;
   logic                                              work_row_chroma;
@@ -87,6 +88,9 @@ module alr_lf
   pix_t       [ChromaSpan-1:0]                       wb_row_cr;
   logic                                              stat_row_chroma;
   logic       [           5:0]                       stat_row_idx;
+  logic                                              stat_row_ready;
+  logic                                              stat_row_advance;
+  logic                                              wb_row_ready;
 
   // SAO parameters: this CTU, its left, up and up-left neighbours, and the
   // banks read by alr_cabac
@@ -114,13 +118,20 @@ module alr_lf
   logic       [           3:0]                       drain_q;
   logic                                              issue_done_q;
   logic                                              wb_started_q;
+  logic       [           1:0]                       load_gap_q;
+  logic                                              line_wr_q;
+  logic       [           2:0]                       line_word_q;
 
-  // Reconstruction reads, data two cycles later
-  logic                                              rd_pend_q       [2];
-  logic       [           6:0]                       rd_idx_q        [2];
+  // Reconstruction reads, data two cycles later. They start once the
+  // line-buffer words are in, and a luma row takes four cycles to store, so
+  // luma reads are four cycles apart.
+  logic                                              rd_pend_q        [2];
+  logic       [           6:0]                       rd_idx_q         [2];
   logic                                              rd_issue;
+  logic                                              load_done;
 
-  assign rd_issue = (state_q == LfLoad) && (load_cnt_q < 7'(LoadReads));
+  assign rd_issue = (state_q == LfLoad) && (load_cnt_q < 7'(LoadReads)) &&
+      (lb_cnt_q >= 3'(WordsPerCtu - 1)) && (load_gap_q == '0 || load_cnt_q >= 7'd32);
   assign rec_rd_valid_o = rd_issue;
   always_comb begin
     rec_rd_o.bank = tok_q.rec_bank;
@@ -153,6 +164,46 @@ module alr_lf
     end
   end
 
+  // Luma row held while its four word pairs go into the store
+  pix_row_t       luma_hold_q;
+  logic     [4:0] luma_hold_row_q;
+  logic     [1:0] luma_hold_pair_q;
+  logic           luma_hold_busy_q;
+  pix_t     [7:0] luma_hold_words;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      luma_hold_busy_q <= 1'b0;
+      luma_hold_row_q  <= '0;
+      luma_hold_pair_q <= '0;
+    end else if (clear_i) begin
+      luma_hold_busy_q <= 1'b0;
+    end else if (rd_pend_q[1] && rd_idx_q[1] < 7'd32) begin
+      luma_hold_busy_q <= 1'b1;
+      luma_hold_row_q  <= rd_idx_q[1][4:0];
+      luma_hold_pair_q <= '0;
+    end else if (luma_hold_busy_q) begin
+      luma_hold_pair_q <= luma_hold_pair_q + 2'd1;
+      if (luma_hold_pair_q == 2'd3) begin
+        luma_hold_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_pend_q[1] && rd_idx_q[1] < 7'd32) begin
+      luma_hold_q <= rec_rd_data_i;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      luma_hold_words[i] = luma_hold_q[8*luma_hold_pair_q+i];
+    end
+  end
+
+  assign load_done = (load_cnt_q == 7'(LoadReads)) && !rd_pend_q[0] && !rd_pend_q[1] &&
+      !luma_hold_busy_q;
   // Line buffer
   logic             lb_wr_issue;
   logic             lb_rd_valid;
@@ -164,10 +215,10 @@ module alr_lf
       .rst_ni    (rst_ni),
       .clear_i   (clear_i),
       .load_i    (state_q == LfLoad),
-      .write_i   (state_q == LfWrite),
+      .write_i   (line_wr_q),
       .ctu_x_i   (tok_q.ctu_x),
       .row_last_i(tok_q.row_last),
-      .word_i    (lb_cnt_q),
+      .word_i    ((state_q == LfLoad) ? lb_cnt_q : line_word_q),
       .luma_i    (lb_luma),
       .chroma_i  (lb_chroma),
       .sao_i     (own_sao_q),
@@ -199,6 +250,36 @@ module alr_lf
   edge_op_t          chroma_op;
 
   assign op_valid = ((state_q == LfVert) || (state_q == LfHorz)) && !issue_done_q;
+
+  // Segments enter the filters a cycle after their words are read
+  logic           op_valid_q;
+  edge_op_t       op_q;
+  logic     [1:0] luma_bs_q;
+  qp_t            luma_qp_p_q;
+  qp_t            luma_qp_q_q;
+  edge_op_t       chroma_op_q;
+  logic     [1:0] chroma_bs_q;
+  qp_t            chroma_qp_p_q;
+  qp_t            chroma_qp_q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else begin
+      op_valid_q <= op_valid && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_q          <= op;
+    luma_bs_q     <= luma_bs;
+    luma_qp_p_q   <= luma_qp_p;
+    luma_qp_q_q   <= luma_qp_q;
+    chroma_op_q   <= chroma_op;
+    chroma_bs_q   <= chroma_bs;
+    chroma_qp_p_q <= chroma_qp_p;
+    chroma_qp_q_q <= chroma_qp_q;
+  end
 
   alr_lf_edge u_edge (
       .dbk_en_i     (cfg_i.dbk_en),
@@ -237,12 +318,12 @@ module alr_lf
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .ten_bit_i  (ten_bit_q),
-      .in_valid_i (op_valid),
-      .in_op_i    (op),
+      .in_valid_i (op_valid_q),
+      .in_op_i    (op_q),
       .in_blk_i   (luma_blk),
-      .in_bs_i    (luma_bs),
-      .in_qp_p_i  (luma_qp_p),
-      .in_qp_q_i  (luma_qp_q),
+      .in_bs_i    (luma_bs_q),
+      .in_qp_p_i  (luma_qp_p_q),
+      .in_qp_q_i  (luma_qp_q_q),
       .out_valid_o(luma_out_valid),
       .out_op_o   (luma_out_op),
       .out_blk_o  (luma_out_blk)
@@ -253,21 +334,32 @@ module alr_lf
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .ten_bit_i  (ten_bit_q),
-      .in_valid_i (op_valid),
-      .in_op_i    (chroma_op),
+      .in_valid_i (op_valid_q),
+      .in_op_i    (chroma_op_q),
       .in_blk_i   (chroma_blk),
-      .in_bs_i    (chroma_bs),
-      .in_qp_p_i  (chroma_qp_p),
-      .in_qp_q_i  (chroma_qp_q),
+      .in_bs_i    (chroma_bs_q),
+      .in_qp_p_i  (chroma_qp_p_q),
+      .in_qp_q_i  (chroma_qp_q_q),
       .out_valid_o(chroma_out_valid),
       .out_op_o   (chroma_out_op),
       .out_blk_o  (chroma_out_blk)
   );
 
-  // Work array
-  logic load_start;
+  // Work store and the luma window of the statistics and the write-back
+  logic       load_start;
+  logic       win_start;
+  logic [5:0] win_first;
+  logic       win_advance;
+  logic       win_ready;
+  logic [5:0] win_center;
+  logic       win_rd;
+  logic [5:0] win_rd_row;
+  logic [2:0] win_rd_pair;
+  pix_t [7:0] win_rd_data;
+  logic       wb_start;
+  logic       stat_start;
 
-  assign load_start = (state_q == LfLoad) && (load_cnt_q == '0);
+  assign load_start = (state_q == LfLoad) && (load_cnt_q == '0) && (lb_cnt_q == '0);
 
   assign work_row_chroma = (state_q == LfStat) ? stat_row_chroma : wb_row_chroma;
   assign work_row_idx = (state_q == LfStat) ? stat_row_idx : wb_row_idx;
@@ -276,15 +368,20 @@ module alr_lf
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .load_start_i    (load_start),
+      .rec_luma_valid_i(luma_hold_busy_q),
+      .rec_luma_row_i  (luma_hold_row_q),
+      .rec_luma_pair_i (luma_hold_pair_q),
+      .rec_luma_data_i (luma_hold_words),
       .rec_valid_i     (rd_pend_q[1]),
       .rec_idx_i       (rd_idx_q[1]),
       .rec_data_i      (rec_rd_data_i),
       .line_valid_i    (lb_rd_valid),
       .line_word_idx_i (lb_rd_word),
       .line_word_i     (lb_rdata),
+      .luma_rd_i       (op_valid),
       .luma_op_i       (op),
       .luma_blk_o      (luma_blk),
-      .chroma_op_i     (chroma_op),
+      .chroma_op_i     (chroma_op_q),
       .chroma_blk_o    (chroma_blk),
       .luma_valid_i    (luma_out_valid),
       .luma_out_op_i   (luma_out_op),
@@ -292,18 +389,43 @@ module alr_lf
       .chroma_valid_i  (chroma_out_valid),
       .chroma_out_op_i (chroma_out_op),
       .chroma_out_blk_i(chroma_out_blk),
+      .row_rd_i        (win_rd),
+      .row_rd_row_i    (win_rd_row),
+      .row_rd_pair_i   (win_rd_pair),
+      .row_rd_data_o   (win_rd_data),
       .row_chroma_i    (work_row_chroma),
       .row_idx_i       (work_row_idx),
-      .rows_luma_o     (work_rows_luma),
       .rows_cb_o       (work_rows_cb),
       .rows_cr_o       (work_rows_cr),
+      .line_rd_i       (state_q == LfLine && lb_cnt_q < (tok_q.row_last ? 3'd5 : 3'd4)),
       .line_sel_i      (lb_cnt_q),
       .line_luma_o     (lb_luma),
       .line_chroma_o   (lb_chroma)
   );
 
+  assign win_start = stat_start || wb_start;
+  assign win_first = (stat_start || tok_q.ctu_y == '0) ? 6'(LumaMargin) : 6'd1;
+  assign win_advance = (state_q == LfStat) ? stat_row_advance : (wb_row_capture && !wb_row_chroma);
+  assign stat_row_ready = stat_row_chroma || win_ready;
+  assign wb_row_ready = wb_row_chroma || win_ready;
+
+  alr_lf_window u_window (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .start_i  (win_start),
+      .first_i  (win_first),
+      .advance_i(win_advance),
+      .ready_o  (win_ready),
+      .center_o (win_center),
+      .rows_o   (work_rows_luma),
+      .rd_o     (win_rd),
+      .rd_row_o (win_rd_row),
+      .rd_pair_o(win_rd_pair),
+      .rd_data_i(win_rd_data)
+  );
+
   // SAO statistics
-  logic                 stat_start;
   logic                 stat_done;
   sao_comp_stat_t [2:0] sao_stat;
 
@@ -329,6 +451,8 @@ module alr_lf
       .src_data_i      (src_data_i),
       .row_chroma_o    (stat_row_chroma),
       .row_idx_o       (stat_row_idx),
+      .row_ready_i     (stat_row_ready),
+      .row_advance_o   (stat_row_advance),
       .rows_luma_i     (work_rows_luma),
       .rows_cb_i       (work_rows_cb),
       .rows_cr_i       (work_rows_cr),
@@ -401,7 +525,6 @@ module alr_lf
   assign wb_row_cr   = sao_row_cr;
 
   // Write-back
-  logic       wb_start;
   logic       wb_busy;
   logic [7:0] wb_outstanding;
 
@@ -427,6 +550,7 @@ module alr_lf
       .busy_o       (wb_busy),
       .row_chroma_o (wb_row_chroma),
       .row_idx_o    (wb_row_idx),
+      .row_ready_i  (wb_row_ready),
       .row_capture_o(wb_row_capture),
       .row_luma_i   (wb_row_luma),
       .row_cb_i     (wb_row_cb),
@@ -461,6 +585,9 @@ module alr_lf
       drain_q <= '0;
       issue_done_q <= 1'b0;
       wb_started_q <= 1'b0;
+      load_gap_q <= '0;
+      line_wr_q <= 1'b0;
+      line_word_q <= '0;
       done_q <= 1'b0;
       prev_bs_h7_q <= '0;
       prev_bs_h6_q <= '0;
@@ -472,10 +599,12 @@ module alr_lf
       up_left_sao_q <= '0;
       sao_bank_q <= '0;
     end else if (clear_i) begin
-      state_q <= LfIdle;
-      done_q  <= 1'b0;
+      state_q   <= LfIdle;
+      done_q    <= 1'b0;
+      line_wr_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
+      line_wr_q <= 1'b0;
       unique case (state_q)
         LfIdle: begin
           if (start_ctu) begin
@@ -484,14 +613,18 @@ module alr_lf
             ten_bit_q <= (cfg_i.bit_depth == 4'd10);
             load_cnt_q <= '0;
             lb_cnt_q <= '0;
+            load_gap_q <= '0;
             state_q <= LfLoad;
           end
         end
 
         // Reconstruction rows and line-buffer words
         LfLoad: begin
-          if (load_cnt_q != 7'(LoadReads + 2)) begin
+          if (rd_issue) begin
             load_cnt_q <= load_cnt_q + 1'b1;
+            load_gap_q <= 2'd3;
+          end else if (load_gap_q != '0) begin
+            load_gap_q <= load_gap_q - 2'd1;
           end
           if (lb_cnt_q != 3'(WordsPerCtu)) begin
             lb_cnt_q <= lb_cnt_q + 1'b1;
@@ -503,7 +636,7 @@ module alr_lf
             up_sao_q <= lb_rdata.sao;
             up_left_sao_q <= up_sao_q.comp;
           end
-          if (load_cnt_q == 7'(LoadReads + 2)) begin
+          if (load_done) begin
             op_cnt_q <= '0;
             issue_done_q <= 1'b0;
             drain_q <= '0;
@@ -554,16 +687,24 @@ module alr_lf
             sao_bank_q[tok_q.sao_bank] <= decide_param;
             wb_started_q <= 1'b0;
             lb_cnt_q <= '0;
+            state_q <= LfLine;
+          end
+        end
+
+        // Bottom lines to the line buffer, each word a cycle after its read
+        LfLine: begin
+          if (lb_cnt_q < (tok_q.row_last ? 3'd5 : 3'd4)) begin
+            line_wr_q   <= 1'b1;
+            line_word_q <= lb_cnt_q;
+            lb_cnt_q    <= lb_cnt_q + 1'b1;
+          end else if (!line_wr_q) begin
             state_q <= LfWrite;
           end
         end
 
         LfWrite: begin
           wb_started_q <= 1'b1;
-          if (lb_wr_issue) begin
-            lb_cnt_q <= lb_cnt_q + 1'b1;
-          end
-          if (wb_started_q && !wb_busy && !lb_wr_issue) begin
+          if (wb_started_q && !wb_busy) begin
             for (int e = 0; e < 4; e++) begin
               prev_bs_h7_q[e] <= edge_data.bs_h[e][7];
               prev_qp_q[e] <= qp_at(edge_data.qp_y, 2'(e), 2'd3);
@@ -603,6 +744,9 @@ module alr_lf
   assign unused_inputs = ^{rec_wr_resp_err_i, cfg_i, tokens_i, tok_q, luma_out_op, edge_data};
 
   `ALR_ASSERT(lf_start_when_idle, start_ctu |-> state_q == LfIdle)
+  `ALR_ASSERT(lf_line_written_once, lb_wr_issue |-> state_q == LfLine)
+  `ALR_ASSERT(lf_stat_window_row, stat_row_advance |-> win_center == stat_row_idx)
+  `ALR_ASSERT(lf_wb_window_row, win_advance && state_q == LfWrite |-> win_center == wb_row_idx)
   `ALR_ASSERT(lf_outputs_in_phase, luma_out_valid |-> state_q inside {LfVert, LfHorz})
   `ALR_ASSERT(lf_phase_order,
               chroma_out_valid |-> luma_out_valid || state_q inside {LfVert, LfHorz})

@@ -1,6 +1,7 @@
 // SAO statistics of the CTU in S3. A step reads one source row (a luma row,
 // or a Cb and a Cr row) and the deblocked rows around it, and spends four
 // cycles on it, eight samples per cycle, while the next step's rows are read.
+// A luma step starts only once the luma window holds its rows.
 // Each sample adds its difference to the source to its band and to one
 // category of each edge class in a two-stage pipeline.
 `include "alr_assert.svh"
@@ -31,9 +32,11 @@ module alr_lf_sao_stat
     input  logic     src_data_valid_i,
     input  pix_row_t src_data_i,
 
-    // Work-array rows
+    // Work-store rows
     output logic                       row_chroma_o,
     output logic [5:0]                 row_idx_o,
+    input  logic                       row_ready_i,
+    output logic                       row_advance_o,
     input  pix_t [2:0][  LumaSpan-1:0] rows_luma_i,
     input  pix_t [2:0][ChromaSpan-1:0] rows_cb_i,
     input  pix_t [2:0][ChromaSpan-1:0] rows_cr_i,
@@ -80,7 +83,13 @@ module alr_lf_sao_stat
   assign step_row = step_chroma ? 5'(step_q - luma_steps) : 5'(step_q);
   assign fetching = busy_q && (step_q < total_steps);
 
-  assign src_rd_valid_o = fetching && (phase_q == 2'd0 || (phase_q == 2'd1 && step_chroma));
+  // Hold a step at its first phase until its rows are there
+  logic wait_row;
+
+  assign wait_row = fetching && (phase_q == 2'd0) && !row_ready_i;
+
+  assign src_rd_valid_o = fetching && !wait_row &&
+      (phase_q == 2'd0 || (phase_q == 2'd1 && step_chroma));
   always_comb begin
     src_rd_o.bank = src_bank_i;
     src_rd_o.row  = step_row;
@@ -94,6 +103,7 @@ module alr_lf_sao_stat
   end
 
   assign row_chroma_o = step_chroma;
+  assign row_advance_o = fetching && (phase_q == 2'd3) && !step_chroma;
   assign row_idx_o = step_chroma ? 6'(step_row) + 6'(ChromaMargin) : 6'(step_row) + 6'(LumaMargin);
 
   // Captured rows: source lanes 0 to 31 hold a luma row or Cb in 0 to 15 and
@@ -139,7 +149,7 @@ module alr_lf_sao_stat
   logic       chunk_valid;
   logic [1:0] chunk_idx;
 
-  assign chunk_valid = busy_q && cap_valid_q;
+  assign chunk_valid = busy_q && cap_valid_q && !wait_row;
   assign chunk_idx   = phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,7 +168,7 @@ module alr_lf_sao_stat
       step_q <= '0;
       phase_q <= '0;
       cap_valid_q <= 1'b0;
-    end else if (busy_q) begin
+    end else if (busy_q && !wait_row) begin
       phase_q <= phase_q + 1'b1;
       if (phase_q == 2'(Phases - 1)) begin
         step_q <= step_q + 1'b1;
@@ -302,8 +312,9 @@ module alr_lf_sao_stat
         if (int'(s2_comp_q) == comp) begin
           for (int cat = 0; cat < SaoCats; cat++) begin
             stat_q[comp][cat].count <= stat_q[comp][cat].count + SaoCountW'(s2_count_q[cat]);
-            stat_q[comp][cat].total <= stat_q[comp][cat].total +
-                $signed({{(SaoSumW - PixW - 4){s2_sum_q[cat][PixW+3]}}, s2_sum_q[cat]});
+            stat_q[comp][cat].total <= stat_q[comp][cat].total + $signed(
+                {{(SaoSumW - PixW - 4) {s2_sum_q[cat][PixW+3]}}, s2_sum_q[cat]}
+            );
           end
         end
       end

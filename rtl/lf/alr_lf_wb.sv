@@ -1,8 +1,9 @@
 // Reconstruction write-back of alr_lf. For each CTU it writes the samples whose
 // SAO output is final: luma rows first, then chroma rows, each row one INCR
 // burst of 16-byte beats split at 4 KB boundaries, with byte strobes for the
-// row ends. A row is selected in the work array, goes through SAO in the next
-// cycle and is copied out before its beats go out.
+// row ends. A row is selected in the work store once its luma window is
+// there, goes through SAO in the next cycle and is copied out before its
+// beats go out.
 `include "alr_assert.svh"
 
 module alr_lf_wb
@@ -29,9 +30,10 @@ module alr_lf_wb
     input  logic [        15:0] stride_i,
     output logic                busy_o,
 
-    // Row of the work array, after SAO
+    // Row of the work store, after SAO
     output logic                  row_chroma_o,
     output logic [           5:0] row_idx_o,
+    input  logic                  row_ready_i,
     output logic                  row_capture_o,
     input  pix_t [  LumaSpan-1:0] row_luma_i,
     input  pix_t [ChromaSpan-1:0] row_cb_i,
@@ -241,12 +243,14 @@ module alr_lf_wb
 
         // Set up the bursts while the row goes through SAO, then copy it
         WbRow: begin
-          beat_addr_q <= row_addr + AxiAddrW'({first_beat, 4'd0});
-          byte_lo_q <= byte_lo;
-          byte_hi_q <= byte_hi;
-          beat_off_q <= {first_beat, 4'd0};
-          beats_left_q <= 8'(end_beat - first_beat);
-          state_q <= WbSao;
+          if (row_ready_i) begin
+            beat_addr_q <= row_addr + AxiAddrW'({first_beat, 4'd0});
+            byte_lo_q <= byte_lo;
+            byte_hi_q <= byte_hi;
+            beat_off_q <= {first_beat, 4'd0};
+            beats_left_q <= 8'(end_beat - first_beat);
+            state_q <= WbSao;
+          end
         end
 
         WbSao: begin
@@ -370,7 +374,7 @@ module alr_lf_wb
   assign busy_o = (state_q != WbIdle);
   assign row_chroma_o = chroma_q;
   assign row_idx_o = row_q;
-  assign row_capture_o = (state_q == WbRow);
+  assign row_capture_o = (state_q == WbRow) && row_ready_i;
   assign req_valid_o = (state_q == WbReq);
   assign req_o.addr = beat_addr_q;
   assign req_o.len = 4'(burst_beats - 1'b1);

@@ -91,7 +91,7 @@ otherwise. Misses are explained in the Known issues document.
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,561 | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,279 | `make test-unit-md` |
-| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
+| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,376 under Verilator, 1,432 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,766 in the next longest, at most 2,576 in the others | `make test` |
