@@ -204,6 +204,7 @@ module alr_lf
 
   assign load_done = (load_cnt_q == 7'(LoadReads)) && !rd_pend_q[0] && !rd_pend_q[1] &&
       !luma_hold_busy_q;
+
   // Line buffer
   logic             lb_wr_issue;
   logic             lb_rd_valid;
@@ -462,6 +463,8 @@ module alr_lf
   // SAO choice with the mode-decision lambda of the CTU's first 8x8 block
   logic              decide_done;
   sao_param_t        decide_param;
+  logic       [ 5:0] lambda_idx;
+  logic       [ 5:0] lambda_idx_q;
   logic       [23:0] sao_lambda;
 
   always_comb begin
@@ -472,8 +475,22 @@ module alr_lf
     end else if (q > 8'sd63) begin
       q = 8'sd63;
     end
-    sao_lambda = MdLambdaTable[q[5:0]];
+    lambda_idx = q[5:0];
   end
+
+  // The table index is taken during the statistics and held for the choice.
+  // We register the index rather than the lambda so that synthesis can fold
+  // the multiples of the lambda in the choice's costs into the table, which
+  // keeps those paths within the clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lambda_idx_q <= '0;
+    end else if (state_q == LfStat) begin
+      lambda_idx_q <= lambda_idx;
+    end
+  end
+
+  assign sao_lambda = MdLambdaTable[lambda_idx_q];
 
   alr_lf_sao_decide u_sao_decide (
       .clk_i       (clk_i),
