@@ -80,23 +80,31 @@ same words as groups 8 and 9 of the CTU before, so the columns kept from the
 left CTU are never copied. base is always even, so the bank of a group does
 not depend on it. Every access reads or writes whole words:
 
-=========================  ==================================  ========
-Access                     Words                               Banks
-=========================  ==================================  ========
-Vertical luma segment      groups 2e + 1 and 2e + 2 of rows    8
-(x = 8e, lines 4s to       4s to 4s + 3
-4s + 3)
-Horizontal luma segment    group t + 1 of rows 8e − 4 to       8
-(y = 8e, columns 4t − 4    8e + 3
-to 4t − 1)
-Reconstruction row,        groups 2k + 2 and 2k + 3, k = 0     2
-per cycle                  to 3
-Line-buffer word k         groups 2k + 1 and 2k + 2 of rows    12
-(load)                     −6 to −1
-Line-buffer word k         groups 2k + 1 and 2k + 2 of rows    12
-(write)                    26 to 31
-Window row, per cycle      groups 2k and 2k + 1, k = 0 to 4    2
-=========================  ==================================  ========
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Access
+     - Words
+     - Banks
+   * - Vertical luma segment (x = 8e, lines 4s to 4s + 3)
+     - groups 2e + 1 and 2e + 2 of rows 4s to 4s + 3
+     - 8
+   * - Horizontal luma segment (y = 8e, columns 4t − 4 to 4t − 1)
+     - group t + 1 of rows 8e − 4 to 8e + 3
+     - 8
+   * - Reconstruction row, per cycle
+     - groups 2k + 2 and 2k + 3, k = 0 to 3
+     - 2
+   * - Line-buffer word k at the load
+     - groups 2k + 1 and 2k + 2 of rows −6 to −1
+     - 12
+   * - Line-buffer word k for the row below
+     - groups 2k + 1 and 2k + 2 of rows 26 to 31
+     - 12
+   * - Window row, per cycle
+     - groups 2k and 2k + 1, k = 0 to 4
+     - 2
 
 Group 10 of line-buffer word 4 lies right of the store and is skipped. The
 four or eight rows of a segment fall in different row classes, so a segment
@@ -104,11 +112,12 @@ reads its eight words from eight banks in one cycle, and the filter writes
 the same eight words back whole seven cycles later. Writing back samples that
 the filter did not change is safe because no two segments of one direction
 share a word: vertical edges eight columns apart use different groups, and
-horizontal edges eight rows apart use different rows. The phases use the
-store one after another (line-buffer words in load cycles 1 to 5, then the
-reconstruction rows, the edge phases, the statistics, the line-buffer words
-and the write-back), so no word is read in the cycle it is written. alr_lf_work
-asserts that no bank port takes two requests in one cycle, and the RAM
+horizontal edges eight rows apart use different rows. Within an edge phase
+a segment is read in the cycle an earlier one is written, always in other
+words, and the phases use the store one after another (line-buffer words in
+load cycles 1 to 5, then the reconstruction rows, the edge phases, the
+statistics, the line-buffer words and the write-back). So no word is read in
+the cycle it is written. alr_lf_work asserts that no bank port takes two requests in one cycle, and the RAM
 wrapper asserts that no word is read while it is written.
 
 Every luma read returns its data a cycle after the request. The segments,
@@ -120,7 +129,7 @@ The statistics and the write-back see three luma rows around their current
 row through a window (alr_lf_window) of three rows of 40 samples in flops and
 a fill buffer. A row takes five cycles to read. The next row starts to fill
 in the cycle the window moves down, and a reader waits at the start of a row
-until the window holds its three rows. Rows below row 31 read as zero.
+until the window holds its three rows. Rows below CTU row 31 read as zero.
 
 Each chroma plane (20×20 samples, 4,000 bits) stays in flops and is read in
 the same cycle. A register-file layout of chroma would take eight more macros
@@ -447,7 +456,7 @@ the reconstruction reads start in cycle 4, the 32 luma rows are read four
 cycles apart and the 32 chroma rows follow one per cycle. Each edge phase
 takes about 45 cycles. A statistics step of one pair of chroma rows takes
 four cycles, and a step of one luma row waits for its window, about six
-cycles, after 18 cycles for the first three rows. The choice takes
+cycles, after about 20 cycles for the first three rows. The choice takes
 OffsetMax + 35 cycles per component plus 8, which is 134 cycles in Main and
 206 in Main 10. The line-buffer words take five or six cycles. The
 write-back takes one cycle per beat and request, one cycle of SAO per row,

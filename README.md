@@ -147,12 +147,14 @@ and its rings became circular in rows (alr_fetch), before alr_md's syntax
 banks and level FIFO moved into register files, and before the statistics
 split in alr_tq and the NAL path in alr_cabac widened.
 
-The units of S2 were synthesized alone on the current design with
-`make synth SYN_TOP=NAME`, which takes the input and output delays of the
-unit as 500 ps. Every one meets the clock, by the margins below that
+The units of S2 and alr_lf were synthesized alone on the current design
+with `make synth SYN_TOP=NAME`, which takes the input and output delays of
+the unit as 500 ps. Every one meets the clock, by the margins below that
 synthesis leaves after its area recovery. The other units met it alone by
-similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
-17 ps, alr_fetch 10 ps).
+similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
+10 ps). Before its luma work store moved into register files, alr_lf alone
+had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
+98 ps.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
@@ -160,6 +162,7 @@ similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
+| alr_lf | 188,994 | 30,589 | 20 | 39,177 | 15 ps |
 
 ## Building and testing
 
