@@ -131,13 +131,14 @@ a fill buffer. A row takes five cycles to read. The next row starts to fill
 in the cycle the window moves down, and a reader waits at the start of a row
 until the window holds its three rows. Rows below CTU row 31 read as zero.
 
-Each chroma plane (20×20 samples, 4,000 bits) stays in flops and is read in
-the same cycle. A register-file layout of chroma would take eight more macros
-for 8,000 bits. It would also need two changes to the filter order and the
-load: a horizontal chroma segment covers two columns, so two segments share a
-word and would have to be kept apart in time, and a chroma line-buffer word
-starts two columns into a group, so the group above and left of the CTU
-would need a read-modify-write with the columns kept from the left CTU.
+Each chroma plane (20×20 samples, 4,000 bits) stays in flops, below the
+4,096-bit rule, and is read in the same cycle. Words of four samples of one
+component would not suit chroma. A horizontal chroma segment covers two
+columns, so two segments would share a word, and a chroma line-buffer word
+starts two columns into a four-column group, so the group above and left of
+the CTU would need a read-modify-write with the columns kept from the left
+CTU. A layout with words of two Cb and two Cr samples avoids both, and the
+Known issues document (Area) describes it. It is not built.
 
 Deblocking rules
 ----------------
