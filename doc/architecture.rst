@@ -302,11 +302,11 @@ the share of the macro bits that the array uses.
      - 84%
      - 4
    * - alr_lf
-     - Luma work store (32 × 40 with one read and one write port, 16, of
-       which words 0 to 24 are used)
+     - Work store (32 × 40 with one read and one write port, 24, of which
+       words 0 to 24 are used)
      - 1 fakeregfile_32x46
      - 68%
-     - 16
+     - 24
    * - alr_intra
      - Source CTU of the rough search (32 × 320 with one read and one write
        port, 1)
@@ -323,10 +323,10 @@ Unit        Macros
 alr_fetch   58
 alr_tq      128
 alr_md      43
-alr_lf      20
+alr_lf      28
 alr_rc      1
 alr_intra   5
-Total       255
+Total       263
 =========== ========
 
 The last complete whole-design ``make synth`` counted 226, before alr_md's

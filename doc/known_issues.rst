@@ -291,8 +291,8 @@ Targets and budgets
   alr_tq (52,894), alr_fme (43,585), alr_lf (43,063), alr_intra (35,531),
   alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
   queues). alr_md's syntax banks and level FIFO are now in register files.
-  Since that run alr_lf's luma work store has moved into register files,
-  and alr_lf alone went from 43,087 to 30,589 registers
+  Since that run alr_lf's work store has moved into register files, and
+  alr_lf alone went from 43,087 to 23,188 registers
   (``make synth SYN_TOP=alr_lf``). The whole design has not been
   synthesized again since.
 - Full-size runs. Neither full-size run has reached its end on the design as
@@ -382,22 +382,6 @@ Targets and budgets
 Area
 ----
 
-- alr_lf keeps its luma work store in 16 register files (Loop filter
-  document, Work store), but its two chroma planes (20×20 samples, 4,000 bits
-  each) stay in flops. Each plane is below the 4,096-bit rule, but together
-  they are 8,000 flops. A layout for eight more fakeregfile_32x46 banks was
-  worked out but not built. A word would hold two Cb and the two Cr samples
-  at the same place of one row, in a bank chosen by the row modulo 4 and the
-  parity of the two-column word, with the column origin of luma (ten words
-  a row, eight more per CTU). A vertical chroma segment (two rows of two
-  words) and a horizontal one (four rows of one word) would each take one
-  word from four banks, and every line-buffer word would cover whole words.
-  The filter would write back the other component's samples as it read
-  them, which is safe because a Cb segment and the Cr segment at the same
-  place are issued at least 16 cycles apart. The reconstruction would have
-  to be read a Cb row and the Cr row of the same line together, and the
-  statistics and the write-back would read chroma through the window, five
-  cycles a row.
 - alr_md's working store keeps its reconstruction (20,480 bits) and a luma
   copy of the source for the intra candidates (10,240 bits) in flops, for
   the reasons in the Architecture document. Only the source copy that the

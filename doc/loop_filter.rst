@@ -22,15 +22,14 @@ and chroma covers −4 to 15:
 * the six luma columns (four chroma columns) at the right of the previous CTU,
   kept in the work store from the previous CTU, including their lines above.
 
-Luma sits in register files and chroma in flops, as the section on the work
-store below describes.
+The work store is made of register files, as its section below describes.
 
 The CTU is then processed in six steps.
 
 1. Load. The five line-buffer words are read first. The 64 reconstruction
-   rows (32 luma, 16 Cb, 16 Cr) follow. A luma row goes into the store as
-   four pairs of words, so luma rows are read four cycles apart, and the
-   chroma rows are read one per cycle after them.
+   rows (32 luma, 16 Cb, 16 Cr) follow. A luma row, or a Cb row with the Cr
+   row of its line, goes into the store as four pairs of words, so these
+   reads are four cycles apart.
 2. Vertical edges. Every vertical edge of the CTU on the 8×8 luma grid
    (x = 0, 8, 16, 24 relative to the CTU) is filtered for the 32 CTU lines, and
    the chroma edges at chroma x = 0 and 8 for the 16 chroma lines. The edge at
@@ -60,25 +59,33 @@ modifies, so segments in flight do not interfere.
 Work store
 ----------
 
-Luma is kept in 16 register-file banks of 32 words of 40 bits, each one
-fakeregfile_32x46 macro behind the RAM wrapper. A word holds four samples of
-one row. We number the store rows r = y + 6 for CTU-relative rows y = −6 to
-31, and the four-column groups g = 0 to 9 from column −8, so group g holds
-columns 4g − 8 to 4g − 5. Columns −8 and −7 are kept but never used.
+The work store is 24 register-file banks of 32 words of 40 bits, each one
+fakeregfile_32x46 macro behind the RAM wrapper: 16 banks for luma and 8 for
+chroma. A luma word holds four samples of one row. A chroma word holds two
+Cb samples of one row and the two Cr samples at the same place, in the order
+Cb, Cb, Cr, Cr. Both kinds of row are ten words wide. We number the store
+rows r = y + 6 for CTU-relative luma rows y = −6 to 31 and r = y + 4 for
+chroma rows y = −4 to 15. Luma word w holds columns 4w − 8 to 4w − 5 (luma
+columns −8 and −7 are kept but never used), and chroma word w holds columns
+2w − 4 and 2w − 3.
 
-=========  ===========================================================
-Item       Rule
-=========  ===========================================================
-Bank       2·(r mod 8) + (g mod 2)
-Address    5·⌊r / 8⌋ + ⌊p / 2⌋ with the physical group p = (g + base) mod 10
-base       0 after reset, and 8 groups further (base − 2 mod 10) at the
-           start of every CTU's load
-=========  ===========================================================
+=============  ===========================================================
+Item           Rule
+=============  ===========================================================
+Luma bank      2·(r mod 8) + (w mod 2)
+Chroma bank    16 + 2·(r mod 4) + (w mod 2)
+Luma address   5·⌊r / 8⌋ + ⌊p / 2⌋ with the physical word p = (w + base) mod 10
+Chroma         5·⌊r / 4⌋ + ⌊p / 2⌋
+address
+base           0 after reset, and 8 words further (base − 2 mod 10) at the
+               start of every CTU's load
+=============  ===========================================================
 
-Moving the column origin by eight groups makes groups 0 and 1 of a CTU the
-same words as groups 8 and 9 of the CTU before, so the columns kept from the
-left CTU are never copied. base is always even, so the bank of a group does
-not depend on it. Every access reads or writes whole words:
+A CTU covers eight words of a row in both kinds, so moving the column origin
+by eight words makes words 0 and 1 of a CTU the same words as words 8 and 9
+of the CTU before, and the columns kept from the left CTU are never copied.
+base is always even, so the bank of a word does not depend on it. Every
+access reads or writes whole words:
 
 .. list-table::
    :header-rows: 1
@@ -88,57 +95,67 @@ not depend on it. Every access reads or writes whole words:
      - Words
      - Banks
    * - Vertical luma segment (x = 8e, lines 4s to 4s + 3)
-     - groups 2e + 1 and 2e + 2 of rows 4s to 4s + 3
+     - luma words 2e + 1 and 2e + 2 of rows 4s to 4s + 3
      - 8
    * - Horizontal luma segment (y = 8e, columns 4t − 4 to 4t − 1)
-     - group t + 1 of rows 8e − 4 to 8e + 3
+     - luma word t + 1 of rows 8e − 4 to 8e + 3
      - 8
+   * - Vertical chroma segment (x = 8e, lines 2m and 2m + 1)
+     - chroma words 4e + 1 and 4e + 2 of rows 2m and 2m + 1
+     - 4
+   * - Horizontal chroma segment (y = 8e, columns 2t − 2 and 2t − 1)
+     - chroma word t + 1 of rows 8e − 2 to 8e + 1
+     - 4
    * - Reconstruction row, per cycle
-     - groups 2k + 2 and 2k + 3, k = 0 to 3
+     - words 2k + 2 and 2k + 3, k = 0 to 3
      - 2
    * - Line-buffer word k at the load
-     - groups 2k + 1 and 2k + 2 of rows −6 to −1
-     - 12
+     - luma words 2k + 1 and 2k + 2 of rows −6 to −1, chroma words 2k + 1
+       and 2k + 2 of rows −4 to −1
+     - 20
    * - Line-buffer word k for the row below
-     - groups 2k + 1 and 2k + 2 of rows 26 to 31
-     - 12
+     - luma words 2k + 1 and 2k + 2 of rows 26 to 31, chroma words 2k + 1
+       and 2k + 2 of rows 12 to 15
+     - 20
    * - Window row, per cycle
-     - groups 2k and 2k + 1, k = 0 to 4
+     - words 2k and 2k + 1, k = 0 to 4
      - 2
 
-Group 10 of line-buffer word 4 lies right of the store and is skipped. The
-four or eight rows of a segment fall in different row classes, so a segment
-reads its eight words from eight banks in one cycle, and the filter writes
-the same eight words back whole seven cycles later. Writing back samples that
-the filter did not change is safe because no two segments of one direction
-share a word: vertical edges eight columns apart use different groups, and
-horizontal edges eight rows apart use different rows. Within an edge phase
-a segment is read in the cycle an earlier one is written, always in other
-words, and the phases use the store one after another (line-buffer words in
-load cycles 1 to 5, then the reconstruction rows, the edge phases, the
-statistics, the line-buffer words and the write-back). So no word is read in
-the cycle it is written. alr_lf_work asserts that no bank port takes two requests in one cycle, and the RAM
+Word 10 of line-buffer word 4 lies right of the store and is skipped. The
+rows of a segment fall in different row classes, so a segment reads its
+words from different banks in one cycle, and the filter writes the same
+words back whole (five cycles after the read for chroma, seven for luma).
+Writing back samples that the filter did not change is safe because no two
+segments of one direction and component share a word: luma and chroma edges
+are eight samples apart, and the two-column horizontal chroma segments fall
+on their own words. A chroma segment changes one component, and the samples
+of the other component go back as they were read, carried beside the chroma
+filter. That is safe because the Cb and Cr segments at one place are issued
+at least 16 cycles apart (all Cb segments of a phase come before the Cr
+segments).
+
+Within an edge phase a segment is read in the cycle an earlier one is
+written, always in other words, and the phases use the store one after
+another (line-buffer words in load cycles 1 to 5, then the reconstruction
+rows, the edge phases, the statistics, the line-buffer words and the
+write-back). So no word is read in the cycle it is written. alr_lf_work
+asserts that no bank port takes two requests in one cycle, and the RAM
 wrapper asserts that no word is read while it is written.
 
-Every luma read returns its data a cycle after the request. The segments,
-their bS and their QpY enter the filters a cycle after their words are read,
-so a luma segment comes back seven cycles after it was issued, inside the
-eight-cycle drain of its phase.
+Every read returns its data a cycle after the request. The segments, their
+bS and their QpY enter the filters a cycle after their words are read, so a
+luma segment comes back seven cycles after it was issued, inside the
+eight-cycle drain of its phase. A chroma word needs the Cb and the Cr row of
+its line, so the load reads a Cb row and then the Cr row of the same line,
+and writes both in four cycles.
 
-The statistics and the write-back see three luma rows around their current
-row through a window (alr_lf_window) of three rows of 40 samples in flops and
-a fill buffer. A row takes five cycles to read. The next row starts to fill
-in the cycle the window moves down, and a reader waits at the start of a row
-until the window holds its three rows. Rows below CTU row 31 read as zero.
-
-Each chroma plane (20×20 samples, 4,000 bits) stays in flops, below the
-4,096-bit rule, and is read in the same cycle. Words of four samples of one
-component would not suit chroma. A horizontal chroma segment covers two
-columns, so two segments would share a word, and a chroma line-buffer word
-starts two columns into a four-column group, so the group above and left of
-the CTU would need a read-modify-write with the columns kept from the left
-CTU. A layout with words of two Cb and two Cr samples avoids both, and the
-Known issues document (Area) describes it. It is not built.
+The statistics and the write-back see three rows around their current row,
+luma or chroma, through a window (alr_lf_window) of three rows of 40 samples
+in flops and a fill buffer. A row takes five cycles to read. The next row
+starts to fill in the cycle the window moves down, and a reader waits at the
+start of a row until the window holds its three rows. When a reader goes
+from luma to chroma the window starts again with the first chroma rows.
+Rows below the bottom of the store read as zero.
 
 Deblocking rules
 ----------------
@@ -452,18 +469,18 @@ their left and top.
 Budget
 ------
 
-The stage budget is 2,000 cycles per CTU. The load takes about 165 cycles:
-the reconstruction reads start in cycle 4, the 32 luma rows are read four
-cycles apart and the 32 chroma rows follow one per cycle. Each edge phase
-takes about 45 cycles. A statistics step of one pair of chroma rows takes
-four cycles, and a step of one luma row waits for its window, about six
-cycles, after about 20 cycles for the first three rows. The choice takes
+The stage budget is 2,000 cycles per CTU. The load takes about 200 cycles:
+the reconstruction reads start in cycle 4, and the 32 luma rows and the 16
+lines of chroma are read four cycles apart. Each edge phase takes about 45
+cycles. A statistics step (one luma row, or a Cb and a Cr row) waits for its
+window, about six cycles, after about 20 cycles for the first three rows of
+luma and again of chroma. The choice takes
 OffsetMax + 35 cycles per component plus 8, which is 134 cycles in Main and
 206 in Main 10. The line-buffer words take five or six cycles. The
 write-back takes one cycle per beat and request, one cycle of SAO per row,
-the handshake with the memory port, and a wait for the window where a luma
-row goes out in fewer cycles than the next one takes to read.
-``make test-unit-lf`` measured at most 1,432 cycles from the slot pulse to
-done under the simulator and 1,376 under Verilator (seed 1), with SAO on in
+the handshake with the memory port, and a wait for the window where a row
+goes out in fewer cycles than the next one takes to read.
+``make test-unit-lf`` measured at most 1,542 cycles from the slot pulse to
+done under the simulator and 1,580 under Verilator (seed 1), with SAO on in
 all but two of its pictures, 10 to 60% random backpressure on the write
 requests and beats and response delays of up to 120 cycles.

@@ -3,7 +3,6 @@ alr_lf_luma.sv
 alr_lf_chroma.sv
 alr_lf_edge.sv
 alr_lf_line.sv
-alr_lf_work_chroma.sv
 alr_lf_work.sv
 alr_lf_window.sv
 alr_lf_sao_stat.sv

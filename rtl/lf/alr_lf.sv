@@ -75,8 +75,6 @@ module alr_lf
   // Work store ports
   pix_t       [ LumaLines-1:0][            7:0]      lb_luma;
   pix_t       [           1:0][ChromaLines-1:0][3:0] lb_chroma;
-  logic                                              work_row_chroma;
-  logic       [           5:0]                       work_row_idx;
   pix_t       [           2:0][   LumaSpan-1:0]      work_rows_luma;
   pix_t       [           2:0][ ChromaSpan-1:0]      work_rows_cb;
   pix_t       [           2:0][ ChromaSpan-1:0]      work_rows_cr;
@@ -91,6 +89,8 @@ module alr_lf
   logic                                              stat_row_ready;
   logic                                              stat_row_advance;
   logic                                              wb_row_ready;
+  logic                                              stat_row_restart;
+  logic                                              wb_row_restart;
 
   // SAO parameters: this CTU, its left, up and up-left neighbours, and the
   // banks read by alr_cabac
@@ -123,15 +123,32 @@ module alr_lf
   logic       [           2:0]                       line_word_q;
 
   // Reconstruction reads, data two cycles later. They start once the
-  // line-buffer words are in, and a luma row takes four cycles to store, so
-  // luma reads are four cycles apart.
+  // line-buffer words are in. A luma row, or a Cb row with the Cr row of the
+  // same line, takes four cycles to store, so these reads are four cycles
+  // apart. The read index goes through the luma rows, then alternates
+  // between Cb and Cr.
   logic                                              rd_pend_q        [2];
   logic       [           6:0]                       rd_idx_q         [2];
   logic                                              rd_issue;
   logic                                              load_done;
 
+  logic                                              rd_cr;
+  logic       [           6:0]                       rd_next;
+
+  assign rd_cr = (load_cnt_q >= 7'd48);
   assign rd_issue = (state_q == LfLoad) && (load_cnt_q < 7'(LoadReads)) &&
-      (lb_cnt_q >= 3'(WordsPerCtu - 1)) && (load_gap_q == '0 || load_cnt_q >= 7'd32);
+      (lb_cnt_q >= 3'(WordsPerCtu - 1)) && (load_gap_q == '0 || rd_cr);
+  always_comb begin
+    if (load_cnt_q < 7'd32) begin
+      rd_next = load_cnt_q + 7'd1;
+    end else if (!rd_cr) begin
+      rd_next = load_cnt_q + 7'd16;
+    end else if (load_cnt_q == 7'(LoadReads - 1)) begin
+      rd_next = 7'(LoadReads);
+    end else begin
+      rd_next = load_cnt_q - 7'd15;
+    end
+  end
   assign rec_rd_valid_o = rd_issue;
   always_comb begin
     rec_rd_o.bank = tok_q.rec_bank;
@@ -164,46 +181,68 @@ module alr_lf
     end
   end
 
-  // Luma row held while its four word pairs go into the store
-  pix_row_t       luma_hold_q;
-  logic     [4:0] luma_hold_row_q;
-  logic     [1:0] luma_hold_pair_q;
-  logic           luma_hold_busy_q;
-  pix_t     [7:0] luma_hold_words;
+  // Row held while its four word pairs go into the store. A Cb row waits
+  // for the Cr row of its line, and the pair is held as one row with Cb in
+  // lanes 0 to 15.
+  pix_row_t                 hold_q;
+  pix_t     [CtuSize/2-1:0] cb_first_q;
+  logic                     hold_chroma_q;
+  logic     [          4:0] hold_row_q;
+  logic     [          1:0] hold_pair_q;
+  logic                     hold_busy_q;
+  pix_t     [          7:0] hold_words;
+  logic                     hold_take;
+
+  assign hold_take = rd_pend_q[1] && (rd_idx_q[1] < 7'd32 || rd_idx_q[1] >= 7'd48);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      luma_hold_busy_q <= 1'b0;
-      luma_hold_row_q  <= '0;
-      luma_hold_pair_q <= '0;
+      hold_busy_q   <= 1'b0;
+      hold_chroma_q <= 1'b0;
+      hold_row_q    <= '0;
+      hold_pair_q   <= '0;
     end else if (clear_i) begin
-      luma_hold_busy_q <= 1'b0;
-    end else if (rd_pend_q[1] && rd_idx_q[1] < 7'd32) begin
-      luma_hold_busy_q <= 1'b1;
-      luma_hold_row_q  <= rd_idx_q[1][4:0];
-      luma_hold_pair_q <= '0;
-    end else if (luma_hold_busy_q) begin
-      luma_hold_pair_q <= luma_hold_pair_q + 2'd1;
-      if (luma_hold_pair_q == 2'd3) begin
-        luma_hold_busy_q <= 1'b0;
+      hold_busy_q <= 1'b0;
+    end else if (hold_take) begin
+      hold_busy_q   <= 1'b1;
+      hold_chroma_q <= (rd_idx_q[1] >= 7'd32);
+      hold_row_q    <= (rd_idx_q[1] < 7'd32) ? rd_idx_q[1][4:0] : {1'b0, rd_idx_q[1][3:0]};
+      hold_pair_q   <= '0;
+    end else if (hold_busy_q) begin
+      hold_pair_q <= hold_pair_q + 2'd1;
+      if (hold_pair_q == 2'd3) begin
+        hold_busy_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_pend_q[1] && rd_idx_q[1] < 7'd32) begin
-      luma_hold_q <= rec_rd_data_i;
+    if (rd_pend_q[1] && rd_idx_q[1] >= 7'd32 && rd_idx_q[1] < 7'd48) begin
+      cb_first_q <= rec_rd_data_i[CtuSize/2-1:0];
+    end
+    if (hold_take) begin
+      if (rd_idx_q[1] < 7'd32) begin
+        hold_q <= rec_rd_data_i;
+      end else begin
+        hold_q <= {rec_rd_data_i[CtuSize/2-1:0], cb_first_q};
+      end
     end
   end
 
+  // Luma words take eight samples in a row, chroma words four of Cb and the
+  // four of Cr at the same place
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      luma_hold_words[i] = luma_hold_q[8*luma_hold_pair_q+i];
+      if (hold_chroma_q) begin
+        hold_words[i] = hold_q[16*(i/4)+4*int'(hold_pair_q)+i%4];
+      end else begin
+        hold_words[i] = hold_q[8*hold_pair_q+i];
+      end
     end
   end
 
   assign load_done = (load_cnt_q == 7'(LoadReads)) && !rd_pend_q[0] && !rd_pend_q[1] &&
-      !luma_hold_busy_q;
+      !hold_busy_q;
 
   // Line buffer
   logic             lb_wr_issue;
@@ -349,11 +388,13 @@ module alr_lf
   // Work store and the luma window of the statistics and the write-back
   logic       load_start;
   logic       win_start;
+  logic       win_chroma;
   logic [5:0] win_first;
   logic       win_advance;
   logic       win_ready;
   logic [5:0] win_center;
   logic       win_rd;
+  logic       win_rd_chroma;
   logic [5:0] win_rd_row;
   logic [2:0] win_rd_pair;
   pix_t [7:0] win_rd_data;
@@ -362,27 +403,23 @@ module alr_lf
 
   assign load_start = (state_q == LfLoad) && (load_cnt_q == '0) && (lb_cnt_q == '0);
 
-  assign work_row_chroma = (state_q == LfStat) ? stat_row_chroma : wb_row_chroma;
-  assign work_row_idx = (state_q == LfStat) ? stat_row_idx : wb_row_idx;
 
   alr_lf_work u_work (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .load_start_i    (load_start),
-      .rec_luma_valid_i(luma_hold_busy_q),
-      .rec_luma_row_i  (luma_hold_row_q),
-      .rec_luma_pair_i (luma_hold_pair_q),
-      .rec_luma_data_i (luma_hold_words),
-      .rec_valid_i     (rd_pend_q[1]),
-      .rec_idx_i       (rd_idx_q[1]),
-      .rec_data_i      (rec_rd_data_i),
+      .rec_valid_i     (hold_busy_q),
+      .rec_chroma_i    (hold_chroma_q),
+      .rec_row_i       (hold_row_q),
+      .rec_pair_i      (hold_pair_q),
+      .rec_data_i      (hold_words),
       .line_valid_i    (lb_rd_valid),
       .line_word_idx_i (lb_rd_word),
       .line_word_i     (lb_rdata),
-      .luma_rd_i       (op_valid),
+      .seg_rd_i        (op_valid),
       .luma_op_i       (op),
       .luma_blk_o      (luma_blk),
-      .chroma_op_i     (chroma_op_q),
+      .chroma_op_i     (chroma_op),
       .chroma_blk_o    (chroma_blk),
       .luma_valid_i    (luma_out_valid),
       .luma_out_op_i   (luma_out_op),
@@ -391,39 +428,59 @@ module alr_lf
       .chroma_out_op_i (chroma_out_op),
       .chroma_out_blk_i(chroma_out_blk),
       .row_rd_i        (win_rd),
+      .row_chroma_i    (win_rd_chroma),
       .row_rd_row_i    (win_rd_row),
       .row_rd_pair_i   (win_rd_pair),
       .row_rd_data_o   (win_rd_data),
-      .row_chroma_i    (work_row_chroma),
-      .row_idx_i       (work_row_idx),
-      .rows_cb_o       (work_rows_cb),
-      .rows_cr_o       (work_rows_cr),
       .line_rd_i       (state_q == LfLine && lb_cnt_q < (tok_q.row_last ? 3'd5 : 3'd4)),
       .line_sel_i      (lb_cnt_q),
       .line_luma_o     (lb_luma),
       .line_chroma_o   (lb_chroma)
   );
 
-  assign win_start = stat_start || wb_start;
-  assign win_first = (stat_start || tok_q.ctu_y == '0) ? 6'(LumaMargin) : 6'd1;
-  assign win_advance = (state_q == LfStat) ? stat_row_advance : (wb_row_capture && !wb_row_chroma);
-  assign stat_row_ready = stat_row_chroma || win_ready;
-  assign wb_row_ready = wb_row_chroma || win_ready;
+  // Luma rows from the first one read, then chroma rows
+  always_comb begin
+    win_start  = 1'b0;
+    win_chroma = 1'b0;
+    win_first  = 6'(LumaMargin);
+    if (stat_start) begin
+      win_start = 1'b1;
+    end else if (stat_row_restart) begin
+      win_start  = 1'b1;
+      win_chroma = 1'b1;
+      win_first  = 6'(ChromaMargin);
+    end else if (wb_start) begin
+      win_start = 1'b1;
+      win_first = (tok_q.ctu_y == '0) ? 6'(LumaMargin) : 6'd1;
+    end else if (wb_row_restart) begin
+      win_start  = 1'b1;
+      win_chroma = 1'b1;
+      win_first  = (tok_q.ctu_y == '0) ? 6'(ChromaMargin) : 6'd1;
+    end
+  end
+
+  assign win_advance = (state_q == LfStat) ? stat_row_advance : wb_row_capture;
+  assign stat_row_ready = win_ready;
+  assign wb_row_ready = win_ready;
 
   alr_lf_window u_window (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .start_i  (win_start),
-      .first_i  (win_first),
-      .advance_i(win_advance),
-      .ready_o  (win_ready),
-      .center_o (win_center),
-      .rows_o   (work_rows_luma),
-      .rd_o     (win_rd),
-      .rd_row_o (win_rd_row),
-      .rd_pair_o(win_rd_pair),
-      .rd_data_i(win_rd_data)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .start_i    (win_start),
+      .chroma_i   (win_chroma),
+      .first_i    (win_first),
+      .advance_i  (win_advance),
+      .ready_o    (win_ready),
+      .center_o   (win_center),
+      .rows_luma_o(work_rows_luma),
+      .rows_cb_o  (work_rows_cb),
+      .rows_cr_o  (work_rows_cr),
+      .rd_o       (win_rd),
+      .rd_chroma_o(win_rd_chroma),
+      .rd_row_o   (win_rd_row),
+      .rd_pair_o  (win_rd_pair),
+      .rd_data_i  (win_rd_data)
   );
 
   // SAO statistics
@@ -454,6 +511,7 @@ module alr_lf
       .row_idx_o       (stat_row_idx),
       .row_ready_i     (stat_row_ready),
       .row_advance_o   (stat_row_advance),
+      .row_restart_o   (stat_row_restart),
       .rows_luma_i     (work_rows_luma),
       .rows_cb_i       (work_rows_cb),
       .rows_cr_i       (work_rows_cr),
@@ -569,6 +627,7 @@ module alr_lf
       .row_idx_o    (wb_row_idx),
       .row_ready_i  (wb_row_ready),
       .row_capture_o(wb_row_capture),
+      .row_restart_o(wb_row_restart),
       .row_luma_i   (wb_row_luma),
       .row_cb_i     (wb_row_cb),
       .row_cr_i     (wb_row_cr),
@@ -638,7 +697,9 @@ module alr_lf
         // Reconstruction rows and line-buffer words
         LfLoad: begin
           if (rd_issue) begin
-            load_cnt_q <= load_cnt_q + 1'b1;
+            load_cnt_q <= rd_next;
+          end
+          if (rd_issue && !rd_cr) begin
             load_gap_q <= 2'd3;
           end else if (load_gap_q != '0) begin
             load_gap_q <= load_gap_q - 2'd1;
@@ -758,7 +819,8 @@ module alr_lf
   // Error responses are counted by alr_fetch, and only part of the configuration,
   // the tokens and the operation tags is needed here
   logic unused_inputs;
-  assign unused_inputs = ^{rec_wr_resp_err_i, cfg_i, tokens_i, tok_q, luma_out_op, edge_data};
+  assign unused_inputs = ^{rec_wr_resp_err_i, cfg_i, tokens_i, tok_q, luma_out_op, edge_data,
+                           stat_row_chroma};
 
   `ALR_ASSERT(lf_start_when_idle, start_ctu |-> state_q == LfIdle)
   `ALR_ASSERT(lf_line_written_once, lb_wr_issue |-> state_q == LfLine)

@@ -23,36 +23,31 @@ package alr_lf_pkg;
 
   typedef logic [PixW-1:0] pix_t;
 
-  // Luma work store: words of four samples of one row in register-file
-  // banks chosen by the row modulo 8 and the parity of the four-column group.
-  // Groups count from column -8, and a CTU moves the column origin by eight
-  // groups, so the physical group is the logical one plus a base modulo 10.
-  localparam int unsigned LumaGroups = LumaSpan / 4 + 1;
+  // Work store: words of four luma samples of one row, or of two Cb and two
+  // Cr samples at one place, ten words a row. Luma words count from column -8
+  // and chroma words from column -4. A CTU moves the column origin by eight
+  // words, so the physical word is the logical one plus a base modulo 10.
+  localparam int unsigned RowWords = 10;
+  localparam int unsigned WordIdxW = $clog2(RowWords);
+  localparam int unsigned RowPairs = RowWords / 2;
   localparam int unsigned LumaBanks = 16;
-  localparam int unsigned LumaBankDepth = 32;
-  localparam int unsigned LumaBankAddrW = $clog2(LumaBankDepth);
-  localparam int unsigned LumaGroupW = $clog2(LumaGroups);
-  localparam int unsigned LumaPairs = LumaGroups / 2;
+  localparam int unsigned ChromaBanks = 8;
+  localparam int unsigned StoreDepth = 32;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
 
-  typedef pix_t [3:0] luma_word_t;
+  typedef pix_t [3:0] store_word_t;
 
-  function automatic logic [3:0] luma_bank(input logic [2:0] row_low, input logic parity);
-    return {row_low, parity};
-  endfunction
-
-  // Word address in the bank: five groups of one parity for each band of
-  // eight rows
-  function automatic logic [LumaBankAddrW-1:0] luma_addr(input logic [2:0] band,
-                                                         input logic [LumaGroupW-1:0] group,
-                                                         input logic [LumaGroupW-1:0] base);
-    logic [  LumaGroupW:0] physical;
-    logic [LumaGroupW-1:0] pair;
-    physical = {1'b0, group} + {1'b0, base};
-    if (physical >= (LumaGroupW + 1)'(LumaGroups)) begin
-      physical = physical - (LumaGroupW + 1)'(LumaGroups);
+  // Word address in its bank: five words of one parity for each band of rows
+  function automatic logic [StoreAddrW-1:0] word_addr(
+      input logic [2:0] band, input logic [WordIdxW-1:0] word, input logic [WordIdxW-1:0] base);
+    logic [  WordIdxW:0] physical;
+    logic [WordIdxW-1:0] pair;
+    physical = {1'b0, word} + {1'b0, base};
+    if (physical >= (WordIdxW + 1)'(RowWords)) begin
+      physical = physical - (WordIdxW + 1)'(RowWords);
     end
-    pair = LumaGroupW'(physical >> 1);
-    return LumaBankAddrW'({band, 2'b00}) + LumaBankAddrW'(band) + LumaBankAddrW'(pair);
+    pair = WordIdxW'(physical >> 1);
+    return StoreAddrW'({band, 2'b00}) + StoreAddrW'(band) + StoreAddrW'(pair);
   endfunction
 
   typedef struct packed {

@@ -1,7 +1,7 @@
 // SAO statistics of the CTU in S3. A step reads one source row (a luma row,
 // or a Cb and a Cr row) and the deblocked rows around it, and spends four
 // cycles on it, eight samples per cycle, while the next step's rows are read.
-// A luma step starts only once the luma window holds its rows.
+// A step starts only once the window holds its rows.
 // Each sample adds its difference to the source to its band and to one
 // category of each edge class in a two-stage pipeline.
 `include "alr_assert.svh"
@@ -37,6 +37,7 @@ module alr_lf_sao_stat
     output logic [5:0]                 row_idx_o,
     input  logic                       row_ready_i,
     output logic                       row_advance_o,
+    output logic                       row_restart_o,
     input  pix_t [2:0][  LumaSpan-1:0] rows_luma_i,
     input  pix_t [2:0][ChromaSpan-1:0] rows_cb_i,
     input  pix_t [2:0][ChromaSpan-1:0] rows_cr_i,
@@ -103,7 +104,8 @@ module alr_lf_sao_stat
   end
 
   assign row_chroma_o = step_chroma;
-  assign row_advance_o = fetching && (phase_q == 2'd3) && !step_chroma;
+  assign row_restart_o = fetching && (phase_q == 2'd3) && (step_q == luma_steps - 6'd1);
+  assign row_advance_o = fetching && (phase_q == 2'd3) && !row_restart_o;
   assign row_idx_o = step_chroma ? 6'(step_row) + 6'(ChromaMargin) : 6'(step_row) + 6'(LumaMargin);
 
   // Captured rows: source lanes 0 to 31 hold a luma row or Cb in 0 to 15 and

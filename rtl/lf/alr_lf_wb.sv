@@ -35,6 +35,7 @@ module alr_lf_wb
     output logic [           5:0] row_idx_o,
     input  logic                  row_ready_i,
     output logic                  row_capture_o,
+    output logic                  row_restart_o,
     input  pix_t [  LumaSpan-1:0] row_luma_i,
     input  pix_t [ChromaSpan-1:0] row_cb_i,
     input  pix_t [ChromaSpan-1:0] row_cr_i,
@@ -375,6 +376,8 @@ module alr_lf_wb
   assign row_chroma_o = chroma_q;
   assign row_idx_o = row_q;
   assign row_capture_o = (state_q == WbRow) && row_ready_i;
+  assign row_restart_o = (state_q == WbBeat) && beat_take && (burst_left_q == 5'd1) &&
+      (beats_left_q == 8'd1) && rows_left && next_chroma && !chroma_q;
   assign req_valid_o = (state_q == WbReq);
   assign req_o.addr = beat_addr_q;
   assign req_o.len = 4'(burst_beats - 1'b1);

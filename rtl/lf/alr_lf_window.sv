@@ -1,8 +1,8 @@
-// Window of three luma rows of the work store for the SAO statistics and the
-// write-back. A row takes five cycles to read, two words a cycle, into a fill
-// buffer while the reader works on the window. When the reader advances, the
-// window moves down by one row and the next row starts to fill. Rows past the
-// bottom of the store read as zero.
+// Window of three rows of the work store for the SAO statistics and the
+// write-back, luma rows or rows of Cb and Cr. A row takes five cycles to read,
+// two words a cycle, into a fill buffer while the reader works on the window.
+// When the reader advances, the window moves down by one row and the next row
+// starts to fill. Rows past the bottom of the store read as zero.
 `include "alr_assert.svh"
 
 module alr_lf_window
@@ -14,21 +14,25 @@ module alr_lf_window
     input logic clear_i,
 
     // Reader
-    input  logic                     start_i,
-    input  logic [5:0]               first_i,
-    input  logic                     advance_i,
-    output logic                     ready_o,
-    output logic [5:0]               center_o,
-    output pix_t [2:0][LumaSpan-1:0] rows_o,
+    input  logic                       start_i,
+    input  logic                       chroma_i,
+    input  logic [5:0]                 first_i,
+    input  logic                       advance_i,
+    output logic                       ready_o,
+    output logic [5:0]                 center_o,
+    output pix_t [2:0][  LumaSpan-1:0] rows_luma_o,
+    output pix_t [2:0][ChromaSpan-1:0] rows_cb_o,
+    output pix_t [2:0][ChromaSpan-1:0] rows_cr_o,
 
     // Work store words, a cycle after the request
     output logic       rd_o,
+    output logic       rd_chroma_o,
     output logic [5:0] rd_row_o,
     output logic [2:0] rd_pair_o,
     input  pix_t [7:0] rd_data_i
 );
 
-  localparam int unsigned Lanes = 4 * LumaGroups;
+  localparam int unsigned Lanes = 4 * RowWords;
 
   pix_t [      2:0][Lanes-1:0] win_q;
   pix_t [Lanes-1:0]            fill_q;
@@ -36,6 +40,8 @@ module alr_lf_window
   logic                        fill_valid_q;
   logic                        consumed_q;
   logic [      5:0]            center_q;
+  logic                        chroma_q;
+  logic [      5:0]            span;
 
   // Fetch of the row in the fill buffer
   logic [      5:0]            fetch_row_q;
@@ -57,7 +63,9 @@ module alr_lf_window
   assign issue_row = fetch_busy_q ? fetch_row_q : fetch_row_q + 6'd1;
   assign issue_pair = fetch_busy_q ? fetch_pair_q : 3'd0;
 
-  assign rd_o = issue && !start_i && (issue_row < 6'(LumaSpan));
+  assign span = chroma_q ? 6'(ChromaSpan) : 6'(LumaSpan);
+  assign rd_o = issue && !start_i && (issue_row < span);
+  assign rd_chroma_o = chroma_q;
   assign rd_row_o = issue_row;
   assign rd_pair_o = issue_pair;
 
@@ -67,6 +75,7 @@ module alr_lf_window
       fill_valid_q  <= 1'b0;
       consumed_q    <= 1'b0;
       center_q      <= '0;
+      chroma_q      <= 1'b0;
       fetch_row_q   <= '0;
       fetch_pair_q  <= '0;
       fetch_busy_q  <= 1'b0;
@@ -84,6 +93,7 @@ module alr_lf_window
       fill_valid_q <= 1'b0;
       consumed_q   <= 1'b0;
       center_q     <= first_i - 6'd3;
+      chroma_q     <= chroma_i;
       fetch_row_q  <= first_i - 6'd1;
       fetch_pair_q <= '0;
       fetch_busy_q <= 1'b1;
@@ -93,16 +103,16 @@ module alr_lf_window
         consumed_q <= 1'b1;
       end
 
-      // Fetch, five pairs of groups per row
+      // Fetch, five pairs of words per row
       arrive_q      <= issue;
       arrive_pair_q <= issue_pair;
-      arrive_zero_q <= (issue_row >= 6'(LumaSpan));
+      arrive_zero_q <= (issue_row >= span);
       if (issue) begin
         fetch_row_q  <= issue_row;
         fetch_pair_q <= issue_pair + 3'd1;
-        fetch_busy_q <= (issue_pair != 3'(LumaPairs - 1));
+        fetch_busy_q <= (issue_pair != 3'(RowPairs - 1));
       end
-      if (arrive_q && arrive_pair_q == 3'(LumaPairs - 1)) begin
+      if (arrive_q && arrive_pair_q == 3'(RowPairs - 1)) begin
         fill_valid_q <= 1'b1;
       end
 
@@ -133,10 +143,15 @@ module alr_lf_window
   assign ready_o  = (count_q == 2'd3) && !consumed_q;
   assign center_o = center_q;
 
+  // A chroma word holds two Cb samples and then the two Cr samples
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       for (int c = 0; c < LumaSpan; c++) begin
-        rows_o[i][c] = win_q[i][c+Lanes-LumaSpan];
+        rows_luma_o[i][c] = win_q[i][c+Lanes-LumaSpan];
+      end
+      for (int c = 0; c < ChromaSpan; c++) begin
+        rows_cb_o[i][c] = win_q[i][4*(c/2)+c%2];
+        rows_cr_o[i][c] = win_q[i][4*(c/2)+2+c%2];
       end
     end
   end

@@ -91,7 +91,7 @@ otherwise. Misses are explained in the Known issues document.
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,561 | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,279 | `make test-unit-md` |
-| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,376 under Verilator, 1,432 in the simulator | `make test-unit-lf` |
+| S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,766 in the next longest, at most 2,576 in the others | `make test` |
@@ -152,7 +152,7 @@ with `make synth SYN_TOP=NAME`, which takes the input and output delays of
 the unit as 500 ps. Every one meets the clock, by the margins below that
 synthesis leaves after its area recovery. The other units met it alone by
 similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
-10 ps). Before its luma work store moved into register files, alr_lf alone
+10 ps). Before its work store moved into register files, alr_lf alone
 had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
 98 ps.
 
@@ -162,7 +162,7 @@ had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
-| alr_lf | 188,994 | 30,589 | 20 | 39,177 | 15 ps |
+| alr_lf | 141,932 | 23,188 | 28 | 33,337 | 61 ps |
 
 ## Building and testing
 
