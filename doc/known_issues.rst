@@ -460,10 +460,7 @@ Weaknesses found by probes or by reasoning
   but the netlist gives any value past the end and an equivalence proof
   against it may fail there. The same warning on reads in alr_intra_pred,
   alr_fme_filter, alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide,
-  alr_lf_sao_apply and the flop RAM was not analysed. alr_lf_work reads the
-  data of its 24 banks by a five-bit bank number, which synthesis warns can
-  pass the end. The number comes from the bank rules of the Loop filter
-  document (Work store), so it is below 24, but no assertion checks it.
+  alr_lf_sao_apply and the flop RAM was not analysed.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
 - At cycle guard level 6 the choice is made without costs, and the sequencer

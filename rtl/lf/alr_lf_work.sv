@@ -424,6 +424,11 @@ module alr_lf_work
     end
   end
 
+  // Bank numbers are five bits wide, so the read data is padded to 32 banks
+  store_word_t [31:0] read_data;
+
+  assign read_data = {{(32 - Banks) {store_word_t'(0)}}, bank_rdata};
+
   always_comb begin
     luma_blk_o    = '0;
     chroma_blk_o  = '0;
@@ -433,16 +438,16 @@ module alr_lf_work
     for (int j = 0; j < LumaSegWords; j++) begin
       for (int i = 0; i < 4; i++) begin
         if (luma_horizontal_q) begin
-          luma_blk_o[i][j] = bank_rdata[ly_bank_q[j]][i];
+          luma_blk_o[i][j] = read_data[ly_bank_q[j]][i];
         end else begin
-          luma_blk_o[j/2][4*(j%2)+i] = bank_rdata[ly_bank_q[j]][i];
+          luma_blk_o[j/2][4*(j%2)+i] = read_data[ly_bank_q[j]][i];
         end
       end
     end
     for (int j = 0; j < ChromaSegWords; j++) begin
       for (int s = 0; s < 2; s++) begin
         pix_t value;
-        value = bank_rdata[lc_bank_q[j]][2*int'(chroma_cr_q)+s];
+        value = read_data[lc_bank_q[j]][2*int'(chroma_cr_q)+s];
         if (chroma_horizontal_q) begin
           chroma_blk_o[s][j] = value;
         end else begin
@@ -452,14 +457,14 @@ module alr_lf_work
     end
     for (int h = 0; h < 2; h++) begin
       for (int i = 0; i < 4; i++) begin
-        row_rd_data_o[4*h+i] = bank_rdata[row_bank_q[h]][i];
+        row_rd_data_o[4*h+i] = read_data[row_bank_q[h]][i];
       end
     end
     for (int l = 0; l < LumaLines; l++) begin
       for (int h = 0; h < 2; h++) begin
         for (int i = 0; i < 4; i++) begin
           if (!(line_last_q && h == 1)) begin
-            line_luma_o[l][4*h+i] = bank_rdata[ll_bank_q[2*l+h]][i];
+            line_luma_o[l][4*h+i] = read_data[ll_bank_q[2*l+h]][i];
           end
         end
       end
@@ -468,7 +473,7 @@ module alr_lf_work
       for (int h = 0; h < 2; h++) begin
         for (int i = 0; i < 4; i++) begin
           if (!(line_last_q && h == 1)) begin
-            line_chroma_o[i/2][l][2*h+i%2] = bank_rdata[cl_bank_q[2*l+h]][i];
+            line_chroma_o[i/2][l][2*h+i%2] = read_data[cl_bank_q[2*l+h]][i];
           end
         end
       end
@@ -479,7 +484,7 @@ module alr_lf_work
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < ChromaSegWords; j++) begin
       for (int s = 0; s < 2; s++) begin
-        other_q[0][j][s] <= bank_rdata[lc_bank_q[j]][2*int'(!chroma_cr_q)+s];
+        other_q[0][j][s] <= read_data[lc_bank_q[j]][2*int'(!chroma_cr_q)+s];
       end
     end
     for (int d = 1; d < ChromaDelay; d++) begin

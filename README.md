@@ -162,7 +162,7 @@ had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
-| alr_lf | 141,932 | 23,188 | 28 | 33,337 | 61 ps |
+| alr_lf | 142,446 | 23,188 | 28 | 33,367 | 36 ps |
 
 ## Building and testing
 
