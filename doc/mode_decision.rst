@@ -491,8 +491,11 @@ this fixed order:
 
 A drop that does not apply to a CU leaves it unchanged, so an inter-allowed
 CU runs the same at levels 0 and 1, and an intra-only CU the same at levels
-2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2) the ring B
-reads of a w×h block (Interpolation and SATD page):
+2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2), which
+counted the ring B reads of one refinement point while alr_fme read each
+point on its own. A refinement step takes far fewer cycles now
+(Interpolation and SATD, Cycles), so its charge Ref below is an upper bound
+with a wide margin:
 
 .. list-table::
    :header-rows: 1
@@ -586,8 +589,10 @@ The charges are not derived from the engines' latencies stage by stage.
 They are the largest cycles measured per CU kind and level at the top level
 and in the unit test (see Cycle budget), rounded up with some margin, and
 split into the parts above. A CU kind or an engine timing that no test has
-measured could exceed them, so every simulation asserts that a CTU's cycles
-in S2 stay within its final U (``seq_cycles_within_charge``).
+measured could exceed them, so every simulation asserts that each CU's
+cycles, from its first state to its last, stay within the charge the guard
+added for it (``seq_cu_within_charge``), and that a CTU's cycles in S2 stay
+within its final U (``seq_cycles_within_charge``).
 
 The level of each CU goes into its syntax record as ``guard_level`` and into
 the decision trace, whose CU line ends with ``guard L``. The hardware must
@@ -703,6 +708,14 @@ the decision is in, and asserts that every release is taken in its cycle
 (``md_release_taken``) and that the decision is there before the first
 residual beat (``tu_keep_before_residual``).
 
+Every residual beat from alr_tq is registered on alr_md's side before the
+store adds it to the prediction. Without that register the path from
+alr_tq's inverse row valid through the store's add and clip into the
+reconstruction flops was too long for the 2,500 ps clock. A TU's
+reconstruction is therefore complete one cycle after alr_tq's last residual
+beat, and the next 4×4 PU of an N×N CU starts its candidates a cycle later
+than it would without the register.
+
 FME and intra prediction beats share the write port of the working store.
 FME beats take the port, and an intra beat that meets one waits in a
 four-entry buffer, because neither engine can be stalled. The sequencer does
@@ -724,7 +737,7 @@ other block of the sequencer decodes. The state machine owns the CU's choice
 and the counters that pace the engine commands and transform jobs. The
 other blocks keep the data of their own step and follow the state.
 
-===================  ==============================================
+===================  =====================================================
 Block                Work
 ===================  =====================================================
 ``alr_md_fsm``       CU walk, state machine, choice, final-pass counters
@@ -845,46 +858,65 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - Measured
      - Charged
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,279
+     - 2,320
      - 2,832
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
-     - 1,837
+     - 1,872
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,561
+     - 2,657
      - 2,838
    * - ``make test-top-s2_intra_nxn_64x64``
-     - 2,432
+     - 2,475
      - 2,832
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,555
+     - 2,680
      - 2,828
    * - ``make test-top-s2_amp_128x64``
-     - 2,432
+     - 2,475
      - 2,832
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
-figures are lower than the top level's for the same kind of CTU. The event
-simulator gives 2,291 for picture 3 of the unit test. When registers were
-added to alr_md's decision unit, Verilator's figures moved by a few cycles
-per CTU while the event simulator's stayed the same for every CTU. We take
-this to be Verilator's random start values and the testbench's random stalls
-drawing from one stream, which was not checked further. The top-level figures
-include the cycle that the split sum of squares added to alr_tq's
-statistics, which every evaluation waits for. Per CU, the closest margins in
-the four top-level runs above (all run with ``+md_cycles``) are 8×8 two-PU
-CUs at level 5 (205 cycles against 210), 8×8 2N×2N CUs at level 5 (198
-against 204) and level 6 (139 against 146), and N×N CUs (216 against 228).
-No CU in them took more than its charge. The other runs that once measured
-margins (main10_p010_64x64, edge_72x40, random_6, random_19,
-pan_whole_128x64 and rc_cbr_static_20m with ``+md_cycles``) and the CUs that
-end at the AZB test were not measured again after that change.
+figures are lower than the top level's for the same kind of CTU. The unit
+test's figures come from its Verilator run with ``+md_cycles`` added. The
+figures include the register for alr_tq's residual beats, one cycle per
+reconstructed TU, and the cycle that the split sum of the cost unit added to
+each cost, both of which the CUs wait for. Per CU, the closest margins in
+the four top-level runs above (all run with ``+md_cycles``) are 8×8 N×2N
+CUs at level 5 (207 cycles against 210), 8×8 2N×2N CUs at level 5 (200
+against 204) and level 6 (140 against 146), 8×8 2N×N CUs at level 5 (205
+against 210) and N×N CUs (220 against 228). No CU in them took more than its
+charge, and ``seq_cu_within_charge`` checked every CU. The same holds for
+main_nv12_64x64, main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64,
+pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m and
+random_19, run through the top-level runner with ``report_s2`` set
+(which adds ``+md_cycles``), where the closest margin of another kind is a
+16×16 nL×2N CU at level 5 (292 against 299) and the longest CTU takes 2,592
+cycles against a charge of 2,850 (roi_nv12_96x64). The other top-level tests
+have not been run with the per-CU assertion.
 
-Most of an 8×8 CU at level 6 is serial engine latency. In the worst P CTU of
-``s2_inter_8x8_64x64`` (run with ``+md_states``) a CU spends about 45
+These margins and the figures of the first two top-level rows above were
+measured on alr_md with the registers above and alr_fme as it was before it
+read each reference area once. With that change alone (without the registers)
+``s2_inter_8x8_64x64`` took 2,657 cycles and ``bins_noise_p010_64x64`` 2,680,
+because single-vector commands of alr_fme take a few cycles longer, and the
+per-CU margins were not measured on the two changes together.
+
+Most of an 8×8 CU at level 6 is serial engine latency. Before alr_fme read
+each reference area once, the worst P CTU of ``s2_inter_8x8_64x64`` took
+2,561 cycles, and there (run with ``+md_states``) a CU spent about 45
 cycles in the skip check, 17 predicting the searched vectors, 16 predicting
 the chroma of the final pass and 42 in the final pass's transform and
-reconstruction, which the next CU waits for. The unit test's engine models
+reconstruction, which the next CU waits for. These figures were taken before
+the register for alr_tq's residual beats, which adds a cycle to the last
+one. The unit test's engine models
+
+These margins and the figures of the first two top-level rows above were
+measured on alr_md with the registers above and alr_fme as it was before it
+read each reference area once. With that change alone (without the registers)
+``s2_inter_8x8_64x64`` took 2,657 cycles and ``bins_noise_p010_64x64`` 2,680,
+because single-vector commands of alr_fme take a few cycles longer, and the
+per-CU margins were not measured on the two changes together.
 are faster, mostly in the skip check, whose five alr_fme commands take
 about 43 cycles per CU at the top level against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles in
 the candidate comparison and in the transform and reconstruction of each

@@ -200,6 +200,23 @@ Check                     Passes when
 ``rate``                  no picture after the first is over 1.25 times
                           ``rc_frame_bits`` and the virtual buffer never
                           exceeds ``rc_frame_bits`` (only in CBR)
+``guard_reserve``         in some picture after the first the model's
+                          frame-bit guard forced a CTU as a whole, so it was
+                          coded in the forced form held in reserve for it
+                          (only with ``guard_reserve = 1``)
+``forced_refresh``        ``rtl.trace`` holds CUs forced by the frame-bit
+                          guard in refresh band CTUs and in the refreshed
+                          column next to the band (only with
+                          ``forced_refresh = 1``)
+``bin_drops``             the bin guard dropped a block in the model's
+                          stream (only with ``bin_drops = 1``)
+``nxn_cus``               some CTU's CU list holds at least ``nxn_cus``
+                          8×8 CUs with N×N chosen by the rough intra
+                          search, whatever the cycle guard then drops
+``s2_charge``             every CTU's S2 cycles, as alr_md prints them, are
+                          at most its final cycle guard charge in the
+                          model, one CTU against the next in coding order
+                          (only with ``s2_charge = 1`` and ``report_s2 = 1``)
 ========================  ===================================================
 
 For the ``rate`` check a picture's size is its bytes on the stream, and the
@@ -221,6 +238,22 @@ closest 0 columns from it`` in ``refresh_pan_p010_200x96``. The model ends
 its log with the longest run of outstanding bits it released and the longest
 that a carry resolved, which ``carry_run`` reads. The RTL's stream equals
 the model's byte for byte, so the RTL coded the same carry.
+
+The model's log also gives, for every CTU, its final cycle guard charge and
+the number of N×N CUs in its CU list (``ctu 3 charge 2832 nxn 16``), and for
+every picture the CTUs that the frame-bit guard ended forced, the CTUs that
+its start check forced as a whole (``reserve``) and the blocks that the bin
+guard dropped, for example ``picture 1 p bits 336 stream_bytes 42 buffer 0
+forced 1 reserve 0 bin_drops 0``. The checks
+``guard_reserve``, ``bin_drops``, ``nxn_cus`` and ``s2_charge`` read these
+lines. Like ``carry_run``, they rest on the stream and trace checks to show
+that the RTL made the same decisions.
+
+``make test`` writes one result line per top-level test, and the line also
+carries the number of CUs of ``rtl.trace`` at each cycle guard level, 0 to
+6, for example ``PASS top-s2_intra_nxn_ctu_32x32 guard 18 6 8 0 0 0 0``.
+``dv/summary.py`` adds these up over the tests of the run and prints the
+totals with their shares.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -244,6 +277,27 @@ run in a few minutes of Verilator time. On a busy machine,
 simulated at about 1,000 cycles a second. The suite has not yet been timed on a quiet machine. Tests named
 ``long_*`` (the full-size runs and longer sequences) are left out of
 CI and run with ``make test-long``.
+
+The long runs can also take a Verilator build of their own (``make
+test-top-long_throughput_1080p LONG_BUILD=1``, built by ``make
+top-build-long`` into ``tb-verilator-long-tN`` beside the suite's build).
+It carries the same testbench, checks and assertions, but no coverage, and
+it is compiled at ``-O3`` on ``LONG_THREADS`` Verilator threads (one by
+default). On the shared machine it was no faster than the suite's build.
+Rows 0 to 1 of the full-size throughput run took 76 s of CPU time for
+146,043 cycles in it (1,920 cycles per CPU second), against 71 and 76 s for
+rows 0 to 1 and 1 to 2 in the suite's build (2,063 and 1,931). Its
+three-thread form spent nearly all its samples in Verilator's spinning waits
+for the other threads, because with a load average of about 40 on 8 cores a
+thread rarely finds its partners running, and it did not finish row 0 in 12
+minutes. Tried again when the load had fallen to about 12, it reached row 1
+in 4 minutes but not row 2, while the one-thread build sent a row every
+minute or so. A profile of the suite's build on the same run put nearly all of
+the time in the design's own clocked and combinational blocks and in
+Verilator's helpers for wide-word inserts and signed divides, and only a few
+percent in the testbench, so the testbench itself was left as it is. The
+runner takes the separate build when ``TB_LONG=1`` is set, which
+``LONG_BUILD=1`` does for every ``long_*`` test.
 
 File formats
 ------------
@@ -391,7 +445,8 @@ Key                    Default     Meaning
 ``soft_reset``         (none)      ``FRAME:CYCLES``, a soft reset that many
                                    cycles after the frame's doorbell
 ``hard_reset``         (none)      ``FRAME:CYCLES``, the same with ``rst_ni``,
-                                   which also resets the memory model
+                                   which also resets the memory model (see
+                                   also ``reset_when``)
 ``sim``                verilator   ``verilator``, ``simulator`` or ``both``
 ``max_cycles``         2000000     Watchdog for the whole run
 ``progress``           0           1 prints a note as each slice segment leaves,
@@ -425,6 +480,17 @@ Key                    Default     Meaning
 ``carry_run``          0           Outstanding bits that the longest run
                                    carried in the model's coder must reach,
                                    0 for no check
+``reset_when``         (none)      Traffic that a reset waits for once its
+                                   delay has passed, any of ``reads``,
+                                   ``writes`` and ``packet`` joined by ``+``
+``guard_reserve``      0           1 requires a CTU forced as a whole
+``forced_refresh``     0           1 requires frame-bit guard forcing in and
+                                   next to the refresh band
+``bin_drops``          0           1 requires a block dropped by the bin guard
+``nxn_cus``            0           N×N CUs that one CTU's CU list must hold,
+                                   0 for no check
+``s2_charge``          0           1 checks the S2 cycles of every CTU against
+                                   its cycle guard charge
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -452,6 +518,19 @@ A frame cut by a reset is re-encoded from the same source frame, and its
 partial stream, NAL units and trace lines are dropped before the comparison.
 A test with a reset uses the stream port only, because both resets return the
 ring pointers to 0.
+
+With ``reset_when`` the reset waits, once its delay has passed, for a falling
+clock edge at which all of the named traffic is in flight at the ports: a
+read burst whose last beat has not been taken, a write burst whose response
+has not been taken, or a NAL unit on the stream port without its ``tlast``.
+A hard reset then takes the register port, which the main sequence needs to
+see the end of the frame, and falls at the next falling edge if the traffic
+is still there, or goes back to waiting. A soft reset starts its ``CMD`` write
+at that edge, so the traffic must still be in flight a few cycles later, when
+the write takes effect. The test fails when the frame ends before the traffic
+comes. For example, ``hard_reset = 1:3000`` with ``reset_when = reads+writes``
+resets the block at the first falling edge from cycle 3,000 of frame 1 at
+which reads and writes are both open.
 
 Sources
 ~~~~~~~
@@ -689,108 +768,157 @@ The four refresh tests are:
 
 The suite holds these tests:
 
-============================  ================================================
-Test                          What it covers
-============================  ================================================
-``main_nv12_64x64``           IDR and three P pictures, Main, fixed QP, also run
-                              in the event simulator
-``main10_p010_64x64``         The same in Main 10 from P010
-``pan_96x64``                 Quarter-sample pan over three CTU columns, slower
-                              memory
-``edge_72x40``                Width and height not multiples of 32, conformance
-                              window cropping both
-``tall_64x1080``              1080 lines, a 24-line last CTU row
-``tall_32x1088_p010``         1088 lines cropped to 1080, one CTU column, P010
-``wide_noise_1024x64``        Noise at QP 4 over 32 CTU columns and two rows,
-                              an IDR and two P pictures, so columns from
-                              sample 512 on need ten bits, also run in the
-                              event simulator
-``soft_reset``                Soft reset 3,000 cycles into frame 1 with reads
-                              outstanding, then an IDR from the next source
-                              frame
-``soft_reset_stream``         Soft reset 30,000 cycles into frame 1 of a
-                              64×256 picture with 30% backpressure, meant to
-                              cut a slice segment on the stream
-``hard_reset``                Block reset with the memory model in frame 2,
-                              reset values, reprogramming and an IDR
-``read_error``                ``SLVERR`` on luma source reads of frame 1, the
-                              stream stays decodable and frame 2 is IDR
-``ring_wrap``                 Stream port and a 2 KB ring together, ring wraps
-                              and fills, 20% backpressure
-``latency_64x256``            Row pacing, 150-cycle reads, 20% backpressure,
-                              latency bound
-``bottom_64x80``              A last CTU row of 16 lines
-``bottom_96x48``              A last CTU row of 16 lines under flat bars, IDR
-                              every other picture (for mutant M18)
-``sao_nv12_40x1080``          SAO and deblocking, 1080 lines, a width that is
-                              not a multiple of 32, Main
-``sao_p010_40x1080``          The same in Main 10
-``sao_no_dbk_64x64``          SAO with deblocking disabled
-``dbk_no_sao_64x64``          Deblocking with SAO disabled, Main 10
-``pan_whole_128x64``          Whole-sample pan, 95% of inter PUs with the true
-                              vector
-``pan_quarter_128x64``        Quarter-sample pan (5, −3), the same target
-``pan_quarter_256x128``       The same pan over 256×128 and eight pictures,
-                              224 inter PUs
-``s2_intra_nxn_64x64``        Two I pictures of noise at QP 12, where CUs are
-                              8×8 with N×N PUs, longest S2 reported
-``s2_inter_8x8_64x64``        ``blocks`` source asking for 8×8 CUs with two
-                              inter PUs, longest S2 reported
-``s2_amp_128x64``             ``blocks`` source asking for 2N×nU, longest S2
-                              reported
-``tmvp_halves_96x64``         ``blocks`` source whose 16-row halves of every
-                              32×32 block move apart, so the two motion-field
-                              rows of a CTU differ and the temporal
-                              candidates of the next picture read both, also
-                              run in the event simulator
-``bins_noise_p010_64x64``     Noise at QP −12 in Main 10, the most bins per CTU
-``rc_cbr_static_20m``         CBR on a static picture at the per-CTU rate of
-                              20 Mbit/s at 1080p60 (163 bits a CTU)
-``rc_cbr_pan_10m``            CBR on a pan at the rate of 10 Mbit/s (82 bits)
-``rc_cbr_noise_cut_4m``       CBR at the rate of 4 Mbit/s (33 bits), cut to
-                              noise at frame 3
-``rc_cbr_mosaic_cut_4m``      CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
-``rc_cbr_mosaic_cut_10m``     The same cut at 10 Mbit/s
-``aq_nv12_64x64``             Adaptive quantization with 8×8 quantization
-                              groups at QP 50 (offsets clamped at 51), Main
-``aq_p010_64x64``             Adaptive quantization with 16×16 groups at
-                              QP −10 (offsets clamped at −12), Main 10
-``roi_nv12_96x64``            ROI offsets of −128 to 127 (clamped to ±51) with
-                              AQ, Main
-``roi_p010_96x64``            ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
-                              groups, Main 10
-``roi_read_error``            ``DECERR`` on the ROI read of frame 1, frame 2
-                              IDR
-``read_slverr_clients``       ``SLVERR`` on the reference luma and chroma, the
-                              co-located motion and the ROI reads of frame 1
-                              (both buffers of each, whichever is read)
-``read_decerr_clients``       ``DECERR`` on the same reads and on the source
-                              luma and chroma of frame 1, Main 10
-``unaligned_64x64``           Every base and stride register written with bits
-                              3:0 set, P010, ring and ROI read on
-``rows_down_nv12_256x96``     Columns moving two rows more than the column to
-                              their left, so search windows step down from
-                              CTU to CTU and reuse rows, 150-cycle reads, S0
-                              within 2,400 cycles
-``rows_up_p010_192x96``       The same one row up with a horizontal pan, Main
-                              10
-``reload_jump_p010_192x96``   Columns 28 rows apart, so windows are fetched
-                              whole, with the read channel at 3 beats in 5
-                              cycles (the limit of the Search window page)
-``random_*``                  The eight drawn configurations of Random tests,
-                              also run in the event simulator
-``long_latency_1080p``        Full-size latency run at camera pacing (outside
-                              CI)
-``long_throughput_1080p``     Full-size run of two pictures of noise at QP 4
-                              with every row ready, for the longest slot
-                              (outside CI)
-``long_pan_p010_256x128``     Eight Main 10 pictures of a pan (outside CI)
-============================  ================================================
+===================================  ================================================
+Test                                 What it covers
+===================================  ================================================
+``main_nv12_64x64``                  IDR and three P pictures, Main, fixed QP, also run
+                                     in the event simulator
+``main10_p010_64x64``                The same in Main 10 from P010
+``pan_96x64``                        Quarter-sample pan over three CTU columns, slower
+                                     memory
+``edge_72x40``                       Width and height not multiples of 32, conformance
+                                     window cropping both
+``tall_64x1080``                     1080 lines, a 24-line last CTU row
+``tall_32x1088_p010``                1088 lines cropped to 1080, one CTU column, P010
+``wide_noise_1024x64``               Noise at QP 4 over 32 CTU columns and two rows,
+                                     an IDR and two P pictures, so columns from
+                                     sample 512 on need ten bits, also run in the
+                                     event simulator
+``pan_rows_p010_1024x64``           Main 10 over 32 CTU columns, a pan across with
+                                     columns moving two rows up and down in turn, so
+                                     windows of the second CTU row step by a few rows
+                                     and reuse groups and rows while the rings wrap,
+                                     also run in the event simulator
+``soft_reset``                       Soft reset from 3,000 cycles into frame 1, once
+                                     reads and writes are both in flight, then an
+                                     IDR from the next source frame
+``soft_reset_stream``                Soft reset from 30,000 cycles into frame 1 of a
+                                     64×256 picture with 30% backpressure, once a
+                                     NAL unit is on the stream, so it is cut
+``hard_reset``                       Block reset with the memory model in frame 2,
+                                     once writes and a NAL unit are in flight
+                                     (30% backpressure), reset values,
+                                     reprogramming and an IDR
+``hard_reset_reads``                 The same in frame 1, once reads and writes
+                                     are in flight
+``read_error``                       ``SLVERR`` on luma source reads of frame 1, the
+                                     stream stays decodable and frame 2 is IDR
+``ring_wrap``                        Stream port and a 256-byte ring together, so the
+                                     1,771 bytes of the stream wrap the ring and
+                                     fill it between two polls, 20% backpressure
+``latency_64x256``                   Row pacing, 150-cycle reads, 20% backpressure,
+                                     latency bound
+``bottom_64x80``                     A last CTU row of 16 lines
+``bottom_96x48``                     A last CTU row of 16 lines under flat bars, IDR
+                                     every other picture (for mutant M18)
+``sao_nv12_40x1080``                 SAO and deblocking, 1080 lines, a width that is
+                                     not a multiple of 32, Main
+``sao_p010_40x1080``                 The same in Main 10
+``sao_no_dbk_64x64``                 SAO with deblocking disabled
+``dbk_no_sao_64x64``                 Deblocking with SAO disabled, Main 10
+``pan_whole_128x64``                 Whole-sample pan, 95% of inter PUs with the true
+                                     vector
+``pan_quarter_128x64``               Quarter-sample pan (5, −3), the same target
+``pan_quarter_256x128``              The same pan over 256×128 and eight pictures,
+                                     224 inter PUs
+``s2_intra_nxn_64x64``               Two I pictures of noise at QP 12, where CUs are
+                                     8×8 with N×N PUs, longest S2 reported
+``s2_inter_8x8_64x64``               ``blocks`` source asking for 8×8 CUs with two
+                                     inter PUs, longest S2 reported
+``s2_amp_128x64``                    ``blocks`` source asking for 2N×nU, longest S2
+                                     reported
+``s2_intra_nxn_p010_qpmin_64x64``    Two I pictures of noise at QP −12 in Main 10,
+                                     where the CU lists hold sixteen N×N CUs and the
+                                     bin guard drops blocks (``bin_drops``,
+                                     ``nxn_cus``), under a watchdog of 120,000
+                                     cycles, four times the run
+``s2_intra_nxn_ctu_32x32``           One I CTU of noise at QP 12 whose CU list holds
+                                     sixteen 8×8 N×N CUs, in two pictures, with each
+                                     CTU's S2 cycles against its cycle guard charge
+                                     (``s2_charge``) and the guard levels in the
+                                     result line
+``tmvp_halves_96x64``                ``blocks`` source whose 16-row halves of every
+                                     32×32 block move apart, so the two motion-field
+                                     rows of a CTU differ and the temporal
+                                     candidates of the next picture read both, also
+                                     run in the event simulator
+``bins_noise_p010_64x64``            Noise at QP −12 in Main 10, the most bins per CTU
+``rc_cbr_static_20m``                CBR on a static picture at the per-CTU rate of
+                                     20 Mbit/s at 1080p60 (163 bits a CTU)
+``rc_cbr_pan_10m``                   CBR on a pan at the rate of 10 Mbit/s (82 bits)
+``rc_cbr_noise_cut_4m``              CBR at the rate of 4 Mbit/s (33 bits), cut to
+                                     noise at frame 3
+``rc_cbr_mosaic_cut_4m``             CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
+``rc_cbr_mosaic_cut_10m``            The same cut at 10 Mbit/s
+``rc_cbr_error_idr_4m``              CBR at 4 Mbit/s with ``SLVERR`` on the luma
+                                     source of frame 1, so frame 2 is an IDR
+                                     picture that the frame-bit guard must hold to
+                                     its cap
+``rc_cbr_sao_p010_cut_256x72``       CBR at 4 Mbit/s in Main 10 with SAO on 72
+                                     lines, so the last CTU row has 8, cut to the
+                                     8×8 mosaic at frame 3, which drives the
+                                     frame-bit guard onto its reserve
+                                     (``guard_reserve``)
+``rc_cbr_refresh_pan_4m``            Refresh band of two columns on a pan at CBR
+                                     4 Mbit/s, with CUs forced in band CTUs and in
+                                     the refreshed column next to the band
+                                     (``forced_refresh``) and the recovery check
+``aq_nv12_64x64``                    Adaptive quantization with 8×8 quantization
+                                     groups at QP 50 (offsets clamped at 51), Main
+``aq_p010_64x64``                    Adaptive quantization with 16×16 groups at
+                                     QP −10 (offsets clamped at −12), Main 10
+``roi_nv12_96x64``                   ROI offsets of −128 to 127 (clamped to ±51) with
+                                     AQ, Main
+``roi_p010_96x64``                   ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
+                                     groups, Main 10
+``roi_read_error``                   ``DECERR`` on the ROI read of frame 1, frame 2
+                                     IDR
+``read_slverr_clients``              ``SLVERR`` on the reference luma and chroma, the
+                                     co-located motion and the ROI reads of frame 1
+                                     (both buffers of each, whichever is read)
+``read_decerr_clients``              ``DECERR`` on the same reads and on the source
+                                     luma and chroma of frame 1, Main 10
+``write_error_clients``              ``SLVERR`` on the reconstruction luma and the
+                                     motion-field writes of frame 0, ``DECERR``
+                                     on the reconstruction luma and chroma writes
+                                     of frame 2 and ``SLVERR`` on the ring lines
+                                     of frame 4, the first two followed by an IDR
+                                     picture
+``unaligned_64x64``                  Every base and stride register written with bits
+                                     3:0 set, P010, ring and ROI read on
+``rows_down_nv12_256x96``            Columns moving two rows more than the column to
+                                     their left, so search windows step down from
+                                     CTU to CTU and reuse rows, 150-cycle reads, S0
+                                     within 2,400 cycles
+``rows_up_p010_192x96``              The same one row up with a horizontal pan, Main
+                                     10
+``reload_jump_p010_192x96``          Columns 28 rows apart, so windows are fetched
+                                     whole, with the read channel at 3 beats in 5
+                                     cycles (the limit of the Search window page)
+``random_*``                         The eight drawn configurations of Random tests,
+                                     also run in the event simulator
+``long_latency_1080p``               Full-size latency run at camera pacing (outside
+                                     CI)
+``long_throughput_1080p``            Full-size run of two pictures of noise at QP 4
+                                     with every row ready, for the longest slot
+                                     (outside CI)
+``long_pan_p010_256x128``            Eight Main 10 pictures of a pan (outside CI)
+===================================  ================================================
 
 The CBR tests code 256×64 pictures (16 CTUs), six of them, and give each CTU
 the bits that a 1920×1080 picture gets per CTU at the named rate and 60
 frames/s. The slice segment header of each row therefore weighs more than at
-full size. ``make test-rate`` runs them and prints, per test, the largest
+full size. ``rc_cbr_refresh_pan_4m`` codes nine such pictures, and
+``rc_cbr_sao_p010_cut_256x72`` five pictures of 256×72 with the targets of the
+Register settings for CBR (Rate control document), ``F`` = 833 and ``C`` = 34.
+Under the frame-bit guard as first specified, the cut picture gave 8 of its 24
+CTUs no more than their reserve and took 1,040 bits against a cap of 1,041,
+in the model and the RTL alike (``make test-top-rc_cbr_sao_p010_cut_256x72``).
+With the guard as a bound, the forced forms of a 4 Mbit/s picture add up to
+more than its cap, and the model forces all 24 CTUs of every P picture as a
+whole (Known issues).
+
+The CBR tests are run by ``make test-rate``, which prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
 virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the three
 pans and prints the share of inter PUs that carry the true vector, in the RTL
@@ -803,6 +931,15 @@ budget at the fixed QP of 32 as well (208 bits against a cap of 3,260 in the
 model's stream). The model's own decisions cap the residual of noise at low QP
 through the S4 bin guard, so no test reaches a residual in every CU. In the
 model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
+
+The two directed I-picture tests of N×N CUs passed every check
+(``make test-top-NAME``). ``s2_intra_nxn_ctu_32x32`` measured 2,432 S2 cycles
+in each of its two CTUs against a final charge of 2,832. Each CTU codes its
+first nine CUs at cycle guard level 0 and the last seven at levels 1 and 2,
+so N×N is still dropped from them (Design review, RR-3).
+``s2_intra_nxn_p010_qpmin_64x64`` ended in 30,512 cycles, with 523 blocks
+dropped by the bin guard in the model's stream, CU lists of up to sixteen
+N×N CUs and a longest slot of 2,433 cycles.
 
 These tests are still to be written, each when its feature exists:
 
@@ -844,9 +981,7 @@ the array and the index. In most of them the range holds by construction:
   neighbour flags only while ``nb_index_q`` is not 3, alr_mrg writes its
   merge list only below five entries, the pointers of alr_fifo wrap at the
   depth, and the SAO bit string of alr_cabac_bin takes at most four bits.
-* The index is a loop variable plus a constant, unrolled as above, or adds
-  a count to it that an assertion bounds (``out_acc_bounded`` for the
-  prediction accumulator of alr_fme_out).
+* The index is a loop variable plus a constant, unrolled as above.
 
 Where the range rests on a value from elsewhere, an assertion now states it
 next to the write:
@@ -881,8 +1016,9 @@ past the five entries, and alr_md_seq asserts the index where it is used
 bank of alr_md_sres (``sres_rd_bank_range``) are covered by assertions. The
 read of the line above in alr_md_store stays as it is, because the sample is
 used only where ``nb_x_i + i`` is below 64, so the index is at most 64. The
-same warning remains on reads in alr_intra, alr_fme_filter, alr_mrg, alr_lf
-and the flop RAM, outside this search.
+same warning remains on reads in alr_intra, alr_mrg, alr_lf and the flop
+RAM, outside this search. alr_fme reads its point tables through a compare
+per entry, and its synthesis gives no such warning.
 
 Coverage
 --------
@@ -1033,12 +1169,33 @@ whole suite:
   SAO band positions 29 to 31 (luma 30 was hit). No test aims at them, and
   the rough intra search rarely keeps a large PU on the test sources.
 * The write error responses on the reconstruction, motion field and ring
-  writes, for which no test injects write errors on those clients.
+  writes. Of the eight, the random seeds give three (``DECERR`` on the
+  motion field in ``random_14``, ``SLVERR`` on chroma reconstruction in
+  ``random_153`` and ``DECERR`` on the ring in ``random_69``), and no test
+  gave the other five, which ``write_error_clients`` now gives.
 * The port points for a packet, reads and writes in flight at a hard or
   soft reset, and ``ring_wrap`` and ``ring_full_stall``, although
   ``hard_reset``, ``soft_reset``, ``soft_reset_stream`` and ``ring_wrap``
-  are meant to reach them. Whether the tests or the cover properties miss
-  their case was not analysed.
+  are meant to reach them. There were three causes. The ``hard_reset_*``
+  properties read counters that ``rst_ni`` clears asynchronously, so at the
+  first clock edge of the reset nothing was ever in flight. They now read
+  what was in flight after the last edge before it, kept in flops without
+  reset. The reset tests reset at a fixed cycle, so what was in flight was
+  chance, and in ``hard_reset`` the reset fell between two pictures' NAL
+  units (0 bytes of the cut frame dropped). The resets now wait for their
+  traffic (``reset_when``). ``ring_wrap`` made 1,771 bytes in three
+  pictures, which never filled or wrapped its 2 KB ring, and now uses 256
+  bytes.
+
+After these changes, single runs (``make test-top-NAME``) hit every one of
+these points, each test passing all its checks: ``ring_wrap`` (``ring_wrap``
+6 times, ``ring_full_stall`` in 1,308 cycles), ``write_error_clients`` (the
+five write points it aims at), ``hard_reset`` (``hard_reset_writes`` and
+``hard_reset_packet``), ``hard_reset_reads`` (``hard_reset_reads`` and
+``hard_reset_writes``), ``soft_reset`` (``soft_reset_reads`` and
+``soft_reset_writes``) and ``soft_reset_stream`` (``soft_reset_reads`` and
+``soft_reset_packet``). The random seeds' three write points and the rest of
+the suite were not run again.
 * ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl.
 
 Whether each of these is hit by the whole suite is not known until
@@ -1181,7 +1338,8 @@ assertion ``decide_cu_started`` of ``dv/tb/alr_tb_md_rules.sv``, bound into
 alr_md's unit testbench. M23 is counted as shown equivalent.
 
 M18 is killed by the rough intra unit test since that test gained its
-band-edge rows (run alone against it with ``dv/mutants/run.py``).
+band-edge rows (run alone against it with ``dv/mutants/run.py``), and again
+with the test's steps in a table (``make mutant-M18``).
 
 Continuous integration
 ----------------------
@@ -1266,6 +1424,30 @@ Verilator's ``-Os``. Their stimulus becomes a few very large functions (a
 dozen files of 3.8 MB in alr_ime's testbench), and one of them took 56
 seconds of CPU time at ``-Os`` against 22 at ``-O1``. The top-level
 testbench stays at ``-Os``, because its run time outweighs its build.
+
+Verilator inlines every call of a task or function, and it unrolls a loop
+with constant bounds, so a model task called once per case, or a model whose
+outer loop runs over the four block sizes, is copied into the C++ once per
+call and per iteration. The unit testbenches of alr_ime, alr_intra_rough and
+alr_lf therefore run their cases from a table through one call of each task.
+alr_ime's table is in the testbench, and alr_intra_rough's steps
+(``steps.hex``, read with ``$readmemh``) and alr_lf's pictures
+(``pictures.txt``) are files in the unit's folder that the testbench reads at
+run time. The expected values still come from the testbenches' own models
+at run time, as before. The outer loops of the rough intra model and of the
+CABAC testbench's cycle bounds carry ``/* verilator unroll_disable */``. The
+tables hold the same cases in the same order, so each test draws the same
+random values as before. The rough intra and loop filter testbenches print
+the number of their comparisons at the end of the run. Built and run before
+and after the change with the same seed, alr_lf's testbench made 1,070,346
+comparisons in both simulators both times and printed the same log, the rough
+intra testbench printed the same log and 82,424 comparisons in the event
+simulator (the Verilator build of the old testbench was not finished), and
+the CABAC testbench printed the same log and wrote the same stream under
+Verilator and the same log in the event simulator. The mutants that these
+tests catch (M11 and M12 by the CABAC test, M18 by the rough intra test, M19
+and M32 by the loop filter test) were run again against the changed tests
+(``make mutant-ID``) and were all killed.
 
 The model is built once, under a lock, however many top-level tests ask for
 it.

@@ -161,8 +161,10 @@ typedef struct {
   long long qf, v0, v0_next, v1;
   int have_previous, detect, changed, cut, q_prev;
   int forced_ctus; /* CTUs that the frame-bit guard ended forced */
+  int reserve_ctus; /* CTUs forced as a whole, coded in their reserved forced form */
   long m32[MAX_CTUS];
   long long bits[MAX_CTUS], allow[MAX_CTUS];
+  long long bound[MAX_CTUS]; /* frame-bit bound that each CTU left at its end in S2 */
 } rc_state_t;
 
 typedef struct {
@@ -206,9 +208,13 @@ typedef struct {
   mv_t *ctu_mv;   /* 32x32 vectors of this picture, by coding index */
   int *roi_map;   /* ROI offsets by coding index, NULL when ROI is off */
   int bin_used;
-  long long bit_estimate; /* frame-bit guard of the CTU */
+  int bin_drops;  /* blocks the bin guard dropped in the picture */
+  int s2_charge;  /* final cycle guard charge of the CTU */
+  int nxn_cus;    /* 8x8 intra-only CUs of the CTU with NxN in the CU list */
+  long long bit_flight, bit_base, bit_used; /* frame-bit guard of the CTU */
   int bit_forced;
-  int cu_checked, cu_no_residual;
+  int cu_no_residual;
+  int cu_kept; /* a block of the CU has kept its residual */
 } enc_t;
 
 /* transform.c */
@@ -243,6 +249,15 @@ void code_ctu(enc_t *e);
 void rc_frame_start(enc_t *e);
 void rc_frame_close(enc_t *e);
 void rc_ctu(enc_t *e);
+int guard_sao_max(const enc_t *e);
+int guard_sao_off(const enc_t *e);
+int guard_split(void);
+int guard_intra_cbf(void);
+int guard_res_extra(void);
+int guard_forced_cu(const enc_t *e, int size);
+int guard_end(const enc_t *e, int n);
+int guard_header(const enc_t *e, int n);
+long long guard_forced_ctu(const enc_t *e, int n);
 int md_lambda_of(int q);
 
 /* search.c */

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Checks of a top-level run: model and RTL streams, traces, decoding and status."""
 import os
+import re
 import subprocess
 import sys
 
@@ -157,6 +158,23 @@ def compare_traces(rtl, model):
     seen = rtl[at] if at < len(rtl) else "(end)"
     expected = model[at] if at < len(model) else "(end)"
     return False, f"mismatch at line {at + 1}: RTL '{seen}', model '{expected}'"
+
+
+def forced_near_band(lines, keys):
+    """CUs that the frame-bit guard forced in refresh band CTUs and in the refreshed column
+    next to the band, over the P pictures with refresh active."""
+    band = edge = 0
+    width = int(keys["refresh_width"])
+    for (_, column), ctus in zip(vectors.picture_plan(keys), vectors.pictures(lines)):
+        if column is None:
+            continue
+        for ctu_x, _, cus in ctus:
+            forced = sum(cu["frame"][0] for cu in cus)
+            if column <= ctu_x < column + width:
+                band += forced
+            elif ctu_x == column - 1:
+                edge += forced
+    return band, edge
 
 
 def read_status(path):
@@ -326,6 +344,46 @@ def main():
                        f"longest outstanding run {run[0]} bits, longest carried {run[1]} bits, "
                        f"at least {target} required" if run
                        else "no cabac line in model.log")
+    if int(keys["guard_reserve"]):
+        pictures = measure.picture_field(path("model.log"), "reserve")
+        reached = [(frame, count) for frame, count in pictures or [] if frame > 0 and count]
+        checks.verdict("guard_reserve", bool(reached),
+                       ", ".join(f"frame {frame} {count} CTUs" for frame, count in reached)
+                       + " coded in their reserved forced form" if reached
+                       else "no CTU after the first picture was forced as a whole"
+                       if pictures else "no picture line in model.log")
+    if int(keys["forced_refresh"]):
+        band, edge = forced_near_band(rtl_trace, keys) if rtl_trace else (0, 0)
+        checks.verdict("forced_refresh", band > 0 and edge > 0,
+                       f"{band} forced CUs in band CTUs and {edge} in the refreshed column "
+                       f"next to the band" if rtl_trace else "no RTL trace")
+    if int(keys["bin_drops"]):
+        pictures = measure.picture_field(path("model.log"), "bin_drops")
+        drops = sum(count for _, count in pictures or [])
+        checks.verdict("bin_drops", drops > 0,
+                       f"the bin guard dropped {drops} blocks in the model's stream"
+                       if pictures else "no picture line in model.log")
+    charges = measure.ctu_charges(path("model.log")) or []
+    target = int(keys["nxn_cus"])
+    if target:
+        most = max((nxn for _, nxn in charges), default=-1)
+        checks.verdict("nxn_cus", most >= target,
+                       f"at most {most} CUs with NxN in the CU list of one CTU, at least "
+                       f"{target} required" if charges else "no CTU line in model.log")
+    if int(keys["s2_charge"]):
+        measured = [int(cycles) for cycles in re.findall(r"md_cycles ctu \d+ cycles (\d+)", log)]
+        over = [(index, cycles, charge) for index, (cycles, (charge, _)) in
+                enumerate(zip(measured, charges)) if cycles > charge]
+        ok = bool(measured) and len(measured) == len(charges) and not over
+        if not measured or not charges:
+            detail = "no md_cycles lines in rtl.log" if not measured else "no CTU line in model.log"
+        else:
+            detail = ", ".join(f"CTU {index} {cycles} of {charge} cycles" for index, (cycles, (
+                charge, _)) in enumerate(zip(measured, charges)))
+            detail = f"S2 measured against the charge: {detail}"
+            if len(measured) != len(charges):
+                detail += f"; {len(measured)} CTUs measured, {len(charges)} in the model"
+        checks.verdict("s2_charge", ok, detail)
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")

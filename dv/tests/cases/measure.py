@@ -3,6 +3,8 @@
 
 Run as a script, it prints the figures of finished runs:
 measure.py motion|rate OUTDIR TEST_FILE [OUTDIR TEST_FILE ...]
+or the cycle guard levels of one run, as the result line of make test carries them:
+measure.py guard OUTDIR
 """
 import os
 import re
@@ -101,6 +103,36 @@ def carry_run(log_path):
     return (int(match.group(1)), int(match.group(2))) if match else None
 
 
+GUARD_LEVELS = 7
+
+
+def guard_levels(trace_lines):
+    """CUs at each cycle guard level 0 to 6 in a decision trace."""
+    counts = [0] * GUARD_LEVELS
+    for line in trace_lines:
+        if line.startswith("cu ") and not line.startswith("cu missing"):
+            counts[fields(line)["guard"][0]] += 1
+    return counts
+
+
+def picture_field(log_path, name):
+    """(frame, value of field `name`) of every picture line of the model's log, or None without
+    a log."""
+    if not os.path.exists(log_path):
+        return None
+    return [(int(m.group(1)), int(m.group(2))) for m in re.finditer(
+        rf"^picture (\d+) \S+ .* {name} (\d+)\b", open(log_path).read(), re.M)]
+
+
+def ctu_charges(log_path):
+    """(cycle guard charge, NxN CUs in the CU list) of every CTU in coding order, from the
+    model's log, or None without a log."""
+    if not os.path.exists(log_path):
+        return None
+    return [(int(m.group(1)), int(m.group(2))) for m in re.finditer(
+        r"^ctu \d+ charge (\d+) nxn (\d+)$", open(log_path).read(), re.M)]
+
+
 def frames_done(log_text):
     """(frame, coded bits from LAST_FRAME_BITS, stream bytes) of every picture done."""
     return [(int(m.group(1)), int(m.group(2)), int(m.group(3))) for m in re.finditer(
@@ -190,6 +222,14 @@ def report(kind, outdir, test_path):
 
 def main():
     kind, pairs = sys.argv[1], sys.argv[2:]
+    if kind == "guard":
+        path = os.path.join(pairs[0], "rtl.trace")
+        if not os.path.exists(path):
+            print("guard missing")
+            return
+        counts = guard_levels(open(path).read().splitlines())
+        print("guard " + " ".join(str(count) for count in counts))
+        return
     ok = True
     for index in range(0, len(pairs), 2):
         ok &= bool(report(kind, pairs[index], pairs[index + 1]))

@@ -48,7 +48,8 @@ What the RTL does today:
   quantization, distortion and PZB statistics, transpose buffers in
   register-file macros and a release handshake for the inverse path (alr_tq).
 - 8-tap luma and 4-tap chroma interpolation, the 8×8 SATD engine and the
-  nine-point refinement command (alr_fme); merge and AMVP lists with the
+  nine-point refinement command, which reads each reference area from ring B
+  once and costs the points one 8×8 block per cycle (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
   inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
@@ -73,9 +74,8 @@ model is written from the same specification, including the S2 cycle guard,
 the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
-tests fail today, and what is not built yet (the speculative 4×4 intra loop,
-a shared reference fetch for the refinement, the layout of six units), is in
-the Known issues document.
+tests fail today, and what is not built yet (the speculative 4×4 intra loop
+and the layout of six units), is in the Known issues document.
 
 ## Measured results
 
@@ -89,15 +89,16 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,561 | `make test-top-s2_inter_8x8_64x64` |
-| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,279 | `make test-unit-md` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,657 (before the registers of alr_md) | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,320 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,766 in the next longest, at most 2,576 in the others | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 122,609 in rows 0 to 16 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,390 in rows 0 to 4 of the first picture, where the run was stopped (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 121,917 in rows 0 to 6 of the first picture after 1,504,082 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p LONG_BUILD=1` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,433 in rows 0 to 10 of the first picture after 1,612,921 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p LONG_BUILD=1` |
+| Top-level simulation speed on the full-size throughput run, cycles per CPU second, suite build and long-run build | none | 1,931 to 2,063 and 1,920, side by side on the loaded shared machine; 300 to 600 cycles a second of wall clock at a load average of 40 to 50, up to 3,319 with a core free | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
@@ -106,13 +107,14 @@ otherwise. Misses are explained in the Known issues document.
 | Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target, wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
-| Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped | `make mutants` |
+| Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped, and killed by its unit test when run alone (`make mutant-M18`) | `make mutants` |
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (9,910 of 10,119), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,561 of 4,662), every unit at 96.3% or more | `make coverage` |
 | Cover points of the test plan hit | all | 274 of 314 (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops (missed by 150 ps in the previous run) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops, before alr_md registered the inverse beats; not run since (see Known issues) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | about 50 min (missed), on a machine running a whole-design synthesis and a full-size simulation beside it; the run was stopped at 49 minutes with only mutant M18 unfinished; 258 min of CPU time in all, of which alr_intra_rough's unit build with coverage took 32 | `.ci/run` |
+| CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
@@ -123,8 +125,9 @@ synthesis's own layout estimate, on a path from the row valid register of
 alr_tq's inverse transform (`u_tq/u_inv.u_inv_rows.valid_q`) to the
 reconstruction flops of alr_md's working store (`u_md/u_store.rec_q`). The
 sum of squares in alr_tq's statistics, the latest path of the previous run
-(150 ps late), now takes two stages. The miss is listed in the Known issues
-document.
+(150 ps late), now takes two stages. alr_md now registers those beats
+before its store adds them, and the whole design has not been synthesized
+since. The miss is listed in the Known issues document.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
@@ -158,9 +161,9 @@ had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 546,320 | 78,744 | 43 | 98,339 | 17 ps |
+| alr_md | 557,217 | 79,373 | 43 | 99,392 | 7 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
-| alr_fme | 325,473 | 43,612 | 0 | 46,253 | 70 ps |
+| alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
 | alr_lf | 142,446 | 23,188 | 28 | 33,367 | 36 ps |
 
@@ -186,7 +189,7 @@ on continuous integration describes the order in which the jobs start.
 
 Other targets: `make test-unit-NAME` (or `make test-unit-NAME-verilator` and
 `make test-unit-NAME-sim` for one simulator), `make test-top-NAME`, `make test-long`
-(full-size runs, outside CI), `make test-random SEEDS="..."` (more seeds of the
+(full-size runs, outside CI, with `LONG_BUILD=1` on a testbench build without coverage), `make test-random SEEDS="..."` (more seeds of the
 random top-level test, under both simulators), `make test-motion` and `make test-rate` (the motion and
 rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
 `make model`, `make model-check`, `make formal` (or `make formal-NAME` for one
