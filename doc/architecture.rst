@@ -393,6 +393,13 @@ access pattern:
        Three units of S1 write their parts of a record at different times,
        so a RAM would need a word per part and bank, three words deep, and
        the bank that S2 reads would still need a copy in flops.
+   * - SAO statistics of alr_lf_sao_stat (3 components × 48 categories ×
+       33 bits, 4,752 bits)
+     - Every cycle of the statistics pass adds a chunk's counts and sums
+       into all 48 categories of one component, and the SAO decision reads
+       all 48 of one component in every cycle of its offset walk. A RAM
+       would hold three words of 1,584 bits, which is 35 register files
+       filled to 9%.
    * - Strip queue of alr_md_coef (4 × 2,064 bits)
      - The head strip is read a column pair per cycle while it drains into
        the coefficient RAMs. With alr_fifo_ram its two head entries would

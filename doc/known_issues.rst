@@ -602,6 +602,9 @@ Area
   (alr_md_icand, 5,120 bits) and search results (alr_md_sres, 9,558 bits)
   are flop arrays over 4,096 bits, for the reasons in the Architecture
   document. The syntax banks and the level FIFO are in register files.
+- alr_lf's SAO statistics (alr_lf_sao_stat, 4,752 bits) are its only flop
+  array over 4,096 bits, for the reason in the Architecture document. Its
+  work store is in register files.
 
 Layout and gate-level runs
 --------------------------
