@@ -288,6 +288,19 @@ Targets and budgets
   CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
   CUs at levels 1 to 5) or a slower engine path could take more than their
   charge, which the per-CU assertion would then report.
+- Five top-level tests that exercise deblocking and SAO fail on an
+  assertion of alr_md, under both simulators, while their stream, trace and
+  ffmpeg's decode equal the model and the two simulators give the same
+  outputs. ``seq_cu_within_charge`` fails in main_nv12_64x64 (first at
+  cycle 86,589), aq_p010_64x64 (41,907), sao_nv12_40x1080 (287,117) and
+  wide_noise_1024x64 (337,651), so some CU of S2 takes longer than its
+  charge, although main_nv12_64x64 and aq_p010_64x64 stayed within it in
+  the runs above. ``decide_inter_settled`` fails in tall_32x1088_p010
+  (152,865). The cycles are those of Verilator (``make
+  test-top-NAME``). The same assertions fail in main_nv12_64x64,
+  aq_p010_64x64, sao_nv12_40x1080 and tall_32x1088_p010 with alr_lf's work
+  store still in flops, a few hundred to a thousand cycles earlier, so the
+  cause lies in S2. Which CU and which charge was not analysed.
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
