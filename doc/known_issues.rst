@@ -297,10 +297,10 @@ Targets and budgets
   charge, although main_nv12_64x64 and aq_p010_64x64 stayed within it in
   the runs above. ``decide_inter_settled`` fails in tall_32x1088_p010
   (152,865). The cycles are those of Verilator (``make
-  test-top-NAME``). The same assertions fail in main_nv12_64x64,
-  aq_p010_64x64, sao_nv12_40x1080 and tall_32x1088_p010 with alr_lf's work
-  store still in flops, a few hundred to a thousand cycles earlier, so the
-  cause lies in S2. Which CU and which charge was not analysed.
+  test-top-NAME``). The same assertions fail in all five with alr_lf's work
+  store still in flops (Verilator only), in wide_noise_1024x64 at the same
+  cycle and in the others a few hundred to a thousand cycles earlier, so
+  the cause lies in S2. Which CU and which charge was not analysed.
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
