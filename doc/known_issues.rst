@@ -404,6 +404,19 @@ Targets and budgets
   within its charge (2,135 against 2,848 in ``pan_hevc``), and stream and
   trace still equal the model. The two 256×128 pans stay within every
   charge.
+- Five top-level tests that exercise deblocking and SAO fail on an
+  assertion of alr_md, under both simulators, while their stream, trace and
+  ffmpeg's decode equal the model and the two simulators give the same
+  outputs. ``seq_cu_within_charge`` fails in main_nv12_64x64 (first at
+  cycle 86,589), aq_p010_64x64 (41,907), sao_nv12_40x1080 (287,117) and
+  wide_noise_1024x64 (337,651), so some CU of S2 takes longer than its
+  charge, although main_nv12_64x64 and aq_p010_64x64 stayed within it in
+  the runs above. ``decide_inter_settled`` fails in tall_32x1088_p010
+  (152,865). The cycles are those of Verilator (``make
+  test-top-NAME``). The same assertions fail in all five with alr_lf's work
+  store still in flops (Verilator only), in wide_noise_1024x64 at the same
+  cycle and in the others a few hundred to a thousand cycles earlier, so
+  the cause lies in S2. Which CU and which charge was not analysed.
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
@@ -579,6 +592,10 @@ Targets and budgets
   refinement), alr_lf (43,063), alr_intra (35,531),
   alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
   queues). alr_md's syntax banks and level FIFO are now in register files.
+  Since that run alr_lf's work store has moved into register files, and
+  alr_lf alone went from 43,087 to 23,188 registers
+  (``make synth SYN_TOP=alr_lf``). The whole design has not been
+  synthesized again since.
 - Full-size runs. Neither full-size run has reached its end on the design as
   it stands, so neither has a verdict. Both were started again on the
   long-run build (``make test-top-long_throughput_1080p LONG_BUILD=1`` and
@@ -704,23 +721,6 @@ Targets and budgets
 Area
 ----
 
-- alr_lf keeps its working CTU in 22,440 flops (a 38×38 luma and two 20×20
-  chroma arrays), so its 14,440-bit luma array breaks the rule that arrays
-  over 4,096 bits become macros. The edge filters read and write a segment
-  every cycle in both directions, and the statistics and write-back read
-  three whole rows. A layout that serves this from register files is worked
-  out but not built. Luma would be stored as words of four samples of one
-  row in 16 fakeregfile_32x46 banks, chosen by the row modulo 8 and by the
-  parity of the four-column group, so that a vertical segment (four rows of
-  two groups) and a horizontal one (eight rows of one group) each read one
-  word from eight different banks and write the same words back whole.
-  Columns would be addressed circularly (the physical group is the logical
-  group plus 8 per CTU, modulo 10), so the six left columns are never
-  moved. Every reader gets its data a cycle later, a 32-sample row takes
-  four cycles to load instead of one, and the statistics and write-back
-  would keep a window of three rows in flops and read one new row in five
-  cycles. We estimate the stage at about 1,550 cycles against its budget of
-  2,000, but this was not built or measured.
 - alr_md's working store keeps its reconstruction (20,480 bits) and a luma
   copy of the source for the intra candidates (10,240 bits) in flops, for
   the reasons in the Architecture document. Only the source copy that the
@@ -731,6 +731,9 @@ Area
   (alr_md_icand, 5,120 bits) and search results (alr_md_sres, 9,558 bits)
   are flop arrays over 4,096 bits, for the reasons in the Architecture
   document. The syntax banks and the level FIFO are in register files.
+- alr_lf's SAO statistics (alr_lf_sao_stat, 4,752 bits) are its only flop
+  array over 4,096 bits, for the reason in the Architecture document. Its
+  work store is in register files.
 
 Layout and gate-level runs
 --------------------------

@@ -23,6 +23,33 @@ package alr_lf_pkg;
 
   typedef logic [PixW-1:0] pix_t;
 
+  // Work store: words of four luma samples of one row, or of two Cb and two
+  // Cr samples at one place, ten words a row. Luma words count from column -8
+  // and chroma words from column -4. A CTU moves the column origin by eight
+  // words, so the physical word is the logical one plus a base modulo 10.
+  localparam int unsigned RowWords = 10;
+  localparam int unsigned WordIdxW = $clog2(RowWords);
+  localparam int unsigned RowPairs = RowWords / 2;
+  localparam int unsigned LumaBanks = 16;
+  localparam int unsigned ChromaBanks = 8;
+  localparam int unsigned StoreDepth = 32;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
+
+  typedef pix_t [3:0] store_word_t;
+
+  // Word address in its bank: five words of one parity for each band of rows
+  function automatic logic [StoreAddrW-1:0] word_addr(
+      input logic [2:0] band, input logic [WordIdxW-1:0] word, input logic [WordIdxW-1:0] base);
+    logic [  WordIdxW:0] physical;
+    logic [WordIdxW-1:0] pair;
+    physical = {1'b0, word} + {1'b0, base};
+    if (physical >= (WordIdxW + 1)'(RowWords)) begin
+      physical = physical - (WordIdxW + 1)'(RowWords);
+    end
+    pair = WordIdxW'(physical >> 1);
+    return StoreAddrW'({band, 2'b00}) + StoreAddrW'(band) + StoreAddrW'(pair);
+  endfunction
+
   typedef struct packed {
     sao_param_t                       sao;
     qp_t                              qp_right;
