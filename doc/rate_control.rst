@@ -287,145 +287,360 @@ overrun then stays in the buffer and raises ``Qf`` for the pictures after it.
 Frame-bit guard
 ---------------
 
-CBR has no hard bit limit, so the 1.25× frame cap cannot be guaranteed by the
-virtual buffer alone. At 4 Mbit/s and 60 frames/s a random mosaic of black and
-white 8×8 squares needs about 196,000 bits per frame at QP 51, against a cap
-of 83,333. alr_rc therefore gives every CTU an allowance, and alr_md keeps the
-CTU within it by coding CUs as skip, without residual, once the allowance is
-used up.
+CBR has no hard bit limit, so the virtual buffer alone cannot keep a picture
+within 1.25 times its budget. At 4 Mbit/s and 60 frames/s a random mosaic of
+black and white 8×8 squares needs about 196,000 bits per frame at QP 51,
+against a cap of 83,333. The guard is therefore an upper bound, not an
+estimate. Before alr_md lets a CU or a transform block spend bits, it adds up
+an upper bound of every bit the picture can still produce if everything after
+that point is coded in its cheapest form, the *forced form*, and it forces the
+CU (or drops the block's residual) when that sum passes the cap. Because the
+forced form of every later CTU is always held in reserve, a picture that
+passes its first check can never end above its cap.
 
-Allowance
-~~~~~~~~~
+The guard works in bits as alr_cabac reports them (Entropy coding document,
+CTU bits), that is renormalization shifts plus eight bits per header byte.
+A regular bin shifts at most 6 times, because the smallest ``rangeTabLps``
+entry is 6 and the range is at least 256 before the bin. A bypass bin shifts
+exactly once and a terminating bin equal to 0 at most once. Every bound below
+is built from bin counts at 6 bits a regular bin and 1 bit a bypass bin.
+Emulation prevention bytes are not in the reported bits and not in the bound
+(see Known issues).
 
-In fixed-QP mode, and in the first picture after a reset (hard or soft),
-``bit_allow`` is all ones and the guard never acts. The rate requirement
-leaves that picture free, and it is the IDR picture that every later picture
-predicts from, so it is coded in full. Every later CBR or VBR picture has a
-cap::
+The guard acts in every CBR and capped VBR picture except the first picture
+after a reset (hard or soft). That picture, and every fixed-QP picture, gets
+``bit_allow`` all ones, which no check can exceed. IDR pictures later in the
+stream, including those forced by an error, are guarded like P pictures.
+
+Cap and allowance
+~~~~~~~~~~~~~~~~~
+
+The cap of a picture is::
 
     cap = min(F + (F >> 2), F + C * N - V0)     in CBR
     cap = P                                      in capped VBR
 
 The second term in CBR is the room left in the virtual buffer. A picture of
 B bits leaves ``V1`` = ``V0`` + B − C·N, so B ≤ F + C·N − ``V0`` keeps ``V1``
-at or below ``F`` and the buffer cannot overflow. With ``a(m)`` the
-``bit_allow`` given to CTU m of the same picture (0 for m < 0), first(n) = 1
-when CTU n is the first of its CTU row and 0 otherwise, and rows(n) the number
-of CTU rows whose first CTU is n or later::
+at or below ``F``.
 
-    R(n)     = 8 * (N - n) + 80 * rows(n)
-    free(n)  = cap - sum of bits(m) for m = 0 .. n-4 - (a(n-1) + a(n-2) + a(n-3)) - R(n)
-    a(n)     = min(8 + 80 * first(n) + (max(0, free(n)) >> 2), 2^32 - 1)
+alr_rc gives CTU n the cap less what it already knows in S1, the bits that
+alr_cabac reported for CTUs 0 to n − 4, and less the forced form of every CTU
+after n::
 
-``R(n)`` keeps 8 bits for this CTU and each later one and 80 bits for the
-slice segment header of this row, if CTU n starts it, and of each later row.
-Each CTU gets back its own share of that reserve and a quarter of what is
-free after the CTUs whose bits are not yet known have been given their full
-allowance. For example, the first CTU of a P picture of 16 CTUs in two rows,
-with a cap of 660 bits, gets 8 + 80 + (660 − 128 − 160) / 4 = 181 bits.
+    allow(n)  = cap - sum of bits(m) for m = 0 .. n-4 - sum of Fctu(m) for m = n+1 .. N-1
+    bit_allow = clip(allow(n), 0, 2^32 - 1)
 
-If every CTU spends at most its allowance, ``free`` never goes negative and
-the picture stays within the cap. The guard in alr_md holds a CTU to its
-allowance only as far as its estimate below is right, and two costs are
-typical values rather than bounds:
+The checks below compare their sums with this clipped value, so a negative
+allowance fails every check. ``Fctu`` is given under
+Forced form.
 
-* A CTU whose CUs are all forced still codes a skip flag and a merge index
-  per CU, its split flags, its SAO syntax and the end of its slice segment.
-  For one 32×32 skip CU with index 0 that is three context-coded bins, which
-  normally cost a few bits, so 8 bits cover it. A CTU that S1 split into
-  sixteen 8×8 CUs codes 37 such bins, and the guard estimates it at 32 bits
-  (2 per CU, see below), more than its 8-bit reserve.
-* A dependent slice segment header with its start code and NAL unit header
-  takes about 64 bits, but the independent segment of row 0 takes more when
-  the slice header is long.
+Fixed terms
+~~~~~~~~~~~
 
-Estimate in alr_md
-~~~~~~~~~~~~~~~~~~
+All values are in bits. ``OffsetMax`` is 7 in Main and 31 in Main 10.
 
-alr_md keeps a running estimate ``e`` of the bits of its CTU and a flag
-``forced``. Both are set when the CTU starts: ``e`` to 80 × first(n), which
-stands for the slice segment header of a row, and ``forced`` clear. The rates
-are those of the Rate estimates table on the Mode decision page, and
-``after`` is the number of CUs of the CTU after the current one. Each CU
-reserves 2 bits for every later CU, the rate of a skip CU with index 0.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
 
-An inter-allowed CU is checked once its choice is fixed: skip at the AZB
-test (step 2), skip after the merge residual (step 3), or the RD choice of
-step 6. With R the rate of that choice as the decision formed it (1 + index
-bits of m* for skip, and for merge, inter and intra the full R with
-``R_coef`` of its luma TUs), the CU is *forced* when::
+   * - Term
+     - Value
+     - Bins it bounds
+   * - ``SaoMax``
+     - 137 (Main), 425 (Main 10), 0 with ``sao_en`` clear
+     - The largest SAO syntax of a CTU: both merge flags and the first bins
+       of the luma and chroma type indices (4 regular), and band offsets on
+       all three components (the second type bins, 4 magnitudes of up to
+       ``OffsetMax`` bins, 4 signs and 5 band position bins per component,
+       29 + 12·``OffsetMax`` bypass)
+   * - ``SaoOff``
+     - 24, 0 with ``sao_en`` clear
+     - SAO off: both merge flags and both type indices, 4 regular
+   * - ``Split``
+     - 30
+     - The split flags of S1's split, at most five ``split_cu_flag``
+   * - ``End(n)``
+     - 1, or 16 when n is the last CTU of its row
+     - ``end_of_slice_segment_flag`` equal to 0, or equal to 1 with its 7
+       shifts, the 2 flush bits and up to 7 alignment bits
+   * - ``Hdr(n)``
+     - 0, or when n is the first CTU of a row: 64 for rows 1 and up, 96 for
+       row 0 of a P picture, 800 for row 0 of an IDR picture
+     - Start code, NAL unit header and slice segment header of the row, and
+       for an IDR picture the VPS, SPS and PPS before it
+   * - ``CuExtra``
+     - 124, 0 for a skip CU
+     - The cbf flags of a CU (at most 14 regular, for a split inter
+       transform tree) and ``cu_qp_delta_abs`` with its sign (5 regular and
+       10 bypass at ``|CuQpDeltaVal|`` up to 32)
+   * - ``Fc(s)``
+     - P picture: 47, 53 for s = 8. I picture: 35, 41 for s = 8
+     - A forced CU of size s, the larger of its two forms (below). DC intra
+       codes ``prev_intra_luma_pred_flag``, the chroma mode bin and three cbf
+       flags (5 regular), ``part_mode`` at 8×8 (1 regular) and at most 5
+       bypass bins for the luma mode, and in a P picture also
+       ``cu_skip_flag`` and ``pred_mode_flag`` (2 regular). Skip with index m
+       codes ``cu_skip_flag`` and the index (2 regular and at most 3 bypass,
+       15 bits), which is never more
+   * - ``Fc8``
+     - ``Fc(8)``
+     - The charge of every forced CU inside a CTU coded with S1's split
 
-    forced  or  e + R + 2 * after > bit_allow
+The first three header values are bounds of the headers of the Entropy
+coding document. A dependent slice segment header is at most 2 bytes for
+N ≤ 2,048, the independent one of a P picture at most 6 bytes, and the
+parameter sets with an IDR slice segment header stay below 90 bytes.
 
-A CU that is not forced adds R to ``e`` and is coded as chosen. A forced CU
-sets ``forced``, adds nothing, and is coded:
+Forced form
+~~~~~~~~~~~
 
-* as skip with the best usable candidate m* of the skip check, when the skip
-  check found one;
-* otherwise as intra 2N×2N with the mode that step 5 chose and no residual
-  (every TU with cbf clear).
+A forced CU carries no residual and its CTU codes SAO off. In a P picture, a
+forced CU of a CTU outside the refresh band is skip with the lowest merge
+index whose candidate is usable, that is whose reference block with its
+interpolation taps lies inside the window and, in the refreshed area, inside
+the refresh limit (Merge page, Search window page). Every other forced CU is
+intra DC: in I pictures, in refresh-band CTUs, and where no candidate of the
+list is usable. Its syntax is, in order:
 
-At cycle guard levels 5 and 6 (Mode decision page, Cycle guard) the decision
-forms less, and R is what it did form. A CU decided at level 6 without costs
-as inter has R = 3 + the PartMode bits + the rates of its PUs, with no
-``R_coef``. A CU that falls back to intra 2N×2N with candidate 0 has R = 2 +
-[S = 8] + the mode bits of candidate 0 + 1, with no ``R_coef``. The luma TUs
-of both are treated like those of any unforced inter-allowed CU below, so
-they add their D only.
+* in a P picture ``cu_skip_flag`` 0 and ``pred_mode_flag`` 1,
+* ``part_mode`` 2N×2N when the CU is 8×8,
+* ``prev_intra_luma_pred_flag`` 1 with the ``mpm_idx`` of DC when DC is in
+  the candidate list, otherwise 0 with the ``rem_intra_luma_pred_mode`` of
+  DC,
+* ``intra_chroma_pred_mode`` 4, so chroma is DC too,
+* ``cbf_cb`` 0, ``cbf_cr`` 0 and ``cbf_luma`` 0, so there is no
+  ``cu_qp_delta_abs``.
 
-In an inter-allowed CU forcing changes the choice only at step 6, because the
-AZB and merge-residual exits are skip already. Those CUs are still checked,
-so a skip CU can set ``forced`` and a skip CU after it carries the flag.
+The prediction is HEVC's DC prediction from the reconstructed neighbours,
+with the usual substitution and the DC edge filter of luma blocks below
+32×32, and the reconstruction is the prediction.
 
-An intra-only CU is checked when it starts. It counts I = 10, or 28 when its
-``nxn`` bit is set in the CU list (2 + PartMode bits + 6 per PU + 1, whatever
-the cycle guard later drops), and is forced when::
+A CTU that the guard forces as a whole, at its start (below), does not use
+S1's split. It is coded as one 32×32 CU, or at the right and bottom picture
+edges with exactly the split that HEVC infers: every node that crosses the
+edge splits without a flag, nodes wholly outside are dropped, and every node
+wholly inside is one CU with ``split_cu_flag`` 0 when it is larger than 8×8.
+With w and h the width and height of the CTU inside the picture, the form
+has f split flags and k32, k16 and k8 CUs of each size, and its bound is::
 
-    forced  or  e + I + 2 * after > bit_allow
+    Fctu(n) = 6 * f + k32 * Fc(32) + k16 * Fc(16) + k8 * Fc(8) + SaoOff + End(n) + Hdr(n)
 
-A forced intra-only CU sets ``forced`` and is coded as the intra
-refinement decides (N×N and candidates as the cycle guard allows), with every
-TU's cbf clear. Otherwise it adds I to ``e``.
+.. list-table::
+   :header-rows: 1
 
-Residual that R did not count goes through a check of its own: the chroma TUs
-of every CU and all TUs of intra-only CUs. In the order of the final pass,
-each such TU with ``cbf`` set, of log2 size L (2 to 5), counts::
+   * - w × h
+     - f
+     - k32
+     - k16
+     - k8
+     - bins part, P
+     - bins part, I
+   * - 32 × 32
+     - 1
+     - 1
+     - 0
+     - 0
+     - 53
+     - 41
+   * - 16 × 16
+     - 1
+     - 0
+     - 1
+     - 0
+     - 53
+     - 41
+   * - 8 × 8
+     - 0
+     - 0
+     - 0
+     - 1
+     - 53
+     - 41
+   * - 16 × 8, 8 × 16
+     - 0
+     - 0
+     - 0
+     - 2
+     - 106
+     - 82
+   * - 32 × 16, 16 × 32
+     - 2
+     - 0
+     - 2
+     - 0
+     - 106
+     - 82
+   * - 24 × 8, 8 × 24
+     - 0
+     - 0
+     - 0
+     - 3
+     - 159
+     - 123
+   * - 24 × 16, 16 × 24
+     - 1
+     - 0
+     - 1
+     - 2
+     - 159
+     - 123
+   * - 32 × 8, 8 × 32
+     - 0
+     - 0
+     - 0
+     - 4
+     - 212
+     - 164
+   * - 24 × 24
+     - 1
+     - 0
+     - 1
+     - 5
+     - 318
+     - 246
+   * - 32 × 24, 24 × 32
+     - 2
+     - 0
+     - 2
+     - 4
+     - 318
+     - 246
 
-    D = 8 * min(4^(L - 2), num_nz)
-    T = 5 + 2 * num_nz + abs_sum + D
+The "bins part" is ``Fctu`` without ``SaoOff``, ``End`` and ``Hdr``. For
+example, the last CTU row of a 1080-line P picture has h = 24, so each of its
+CTUs reserves 318 + 24 + 1 = 343 bits with SAO on, against 53 + 24 + 1 = 78
+for a CTU inside the picture.
 
-D stands for the coded sub-block flags and the significance flags of the
-zero positions, which the rate estimate of the decision leaves out and which
-make most of the cost of a sparse large TU (about 8 bits for each sub-block
-that holds a level, and at most min(4^(L − 2), num_nz) sub-blocks do). A
-TU keeps its residual only when::
+alr_rc forms the sum over the CTUs after n by classes. With W = ``ctu_cols``,
+H = ``ctu_rows``, CTU n at column x and row y, wr and hb the width of the
+last column and the height of the last row inside the picture, and
+G(w, h) the bins part of the table for the picture type::
 
-    not forced  and  e + T + 2 * after <= bit_allow
+    later  = N - 1 - n
+    bottom = (y < H-1) ? W : W - 1 - x                 CTUs of the last row after n
+    corner = (y < H-1 or x < W-1) ? 1 : 0
+    right  = (x < W-1) ? max(H - 1 - y, 0) : max(H - 2 - y, 0)
+                                                       last-column CTUs after n, last row excluded
+    inner  = later - bottom - right
+    ends   = (x < W-1) ? H - y : H - 1 - y             rows ending after n
+    starts = H - 1 - y                                 rows starting after n
 
-and the bin guard keeps it too. It then adds T to ``e``. A TU that fails the
-check is coded with cbf clear and sets ``forced``, so the later TUs of the
-CU and every later CU are forced. A TU that the bin guard drops adds nothing.
-A TU of a forced CU is coded with cbf clear, and the bin guard does not count
-it in ``used``. The luma TUs of an inter-allowed CU that was not forced are
-never dropped by this guard, because R counted them, but each one with
-``cbf`` set that the bin guard keeps adds its D to ``e``.
+    sum of Fctu(m), m = n+1 .. N-1 =
+          inner * G(32, 32) + right * G(wr, 32) + (bottom - corner) * G(32, hb)
+        + corner * G(wr, hb) + later * (SaoOff + 1) + 15 * ends + 64 * starts
 
-``cu_syn.frame_guard`` is set on every forced CU, and the decision trace
-prints it as ``frame 1``. A CU whose chroma TU fails the check is not forced
-itself and keeps the flag clear.
+A picture whose cap is below the sum of ``Fctu`` over all its CTUs cannot
+be held to it: every CTU is then forced, and the bound of the picture is
+that sum.
 
-SAO syntax is not in the estimate, and band offsets on three components can
-take more than 100 bits in one CTU of Main, which is more than a whole CTU's
-share at low rates. A CTU that ends with ``forced`` set therefore gets no SAO:
-alr_md passes the flag to alr_lf as ``sao_off`` in the CTU's edge data, and
-alr_lf gives the CTU all-zero SAO parameters (Loop filter page, SAO), which
-code in about four context-coded bins.
+Checks in alr_md
+~~~~~~~~~~~~~~~~
 
-For example, take a CTU in the middle of a row with ``bit_allow`` 50 and four
-16×16 CUs. CU 0 chooses inter with R = 30: 0 + 30 + 6 ≤ 50, so ``e`` = 30. Its
-8×8 Cb TU (L = 3) has N = 3 and A = 5, so D = 24 and T = 40, and
-30 + 40 + 6 > 50, so the Cb TU is coded with cbf clear and ``forced`` is set.
-CUs 1 to 3 are coded as skip, each with ``frame_guard`` set.
+alr_md keeps, for its CTU n:
+
+* ``flight``, the sum of ``B(m)`` of CTUs n − 1, n − 2 and n − 3 of the same
+  picture (a CTU before 0 counts 0). ``B(m)`` is the bound that CTU m left
+  at its end in S2 (below). These CTUs are in S3, in S4 or just reported,
+  and alr_rc has not yet counted their bits in ``bit_allow``.
+* ``used``, the bound of what CTU n has committed so far, 0 at its start.
+* ``forced``, clear at the start of the CTU and set by the first check that
+  fails. It never clears within the CTU.
+* ``whole``, set when the CTU is forced as a whole at its start.
+
+With ``after`` the number of CUs of S1's split after the current one, and
+``base`` = ``SaoMax`` + ``Split`` + ``End(n)`` + ``Hdr(n)``, the checks are,
+in this order:
+
+1. **CTU start.** The CTU is forced as a whole, ``whole`` and ``forced``
+   set, when::
+
+       flight + SaoOff + Split + End(n) + Hdr(n) + num_cu * Fc8 > bit_allow
+
+   where ``num_cu`` is the number of CUs of S1's split. This asks whether
+   S1's split still fits with every CU forced. When it does not, the CTU is
+   coded in the forced form, which the check of an earlier CTU reserved.
+   Every CU of a whole CTU is forced, and no further check is made in it.
+2. **CU.** An intra-only CU (I picture or refresh band) is checked when it
+   starts, an inter-allowed CU when its choice is fixed (skip at the AZB
+   test, skip after the merge residual, or the choice of step 6). Its bound
+   X is::
+
+       inter-allowed:  X = 6 * R + CuExtra
+       intra-only:     X = 6 * (nxn ? 28 : 10) + CuExtra
+
+   R is the rate of the choice as the decision formed it (Mode decision
+   page, Rate estimates), its ``R_coef`` included. Without ``R_coef`` the
+   rate is exactly the bin count of the CU's prediction syntax, so 6·R is a
+   bound of those bits. For intra-only CUs 10 and 28 count ``cu_skip_flag``,
+   ``pred_mode_flag``, ``part_mode``, six bins per PU and the chroma mode.
+   The CU is forced when::
+
+       forced  or  flight + base + used + X + after * Fc8 > bit_allow
+
+   An unforced CU adds X to ``used``. A forced CU sets ``forced``, adds
+   ``Fc8`` and is coded in the forced form at its own size (it keeps its
+   place in S1's split).
+3. **Transform block.** Every TU with ``cbf`` set, luma and chroma, of every
+   CU that is not forced, is checked in the order of the final pass. For a
+   TU of log2 size L with N = ``num_nz`` and A = ``abs_sum``, with NSB, P,
+   G, Lg, S and R as in the Bin guard of the Mode decision page::
+
+       regular = 2(2L - 1) + max(NSB - 2, 0) + 16P + min(N, 8G) + G
+       bypass  = 2(L - 2) + N + 8R + 2S
+       T       = 6 * regular + bypass
+
+   The bypass term counts the last-position suffixes, the signs and the
+   ``coeff_abs_level_remaining`` strings. A string for a level of b bits has
+   at most 8 + 2b bins whatever its Rice parameter, and the bits of the
+   levels sum to at most S. The TU keeps its residual when::
+
+       not forced  and  flight + base + used + T + after * Fc8 <= bit_allow
+
+   and the bin guard keeps it too, and it then adds T to ``used``. A TU that
+   fails the check is coded with cbf clear and sets ``forced``, so the later
+   TUs of its CU and every later CU are forced, while its own CU keeps its
+   choice. A TU that the bin guard drops adds nothing. A TU of a forced CU
+   is coded with cbf clear and is not checked.
+
+When the CTU ends, it leaves::
+
+    B(n) = Fctu(n)                                              when whole
+    B(n) = used + Split + End(n) + Hdr(n) + (forced ? SaoOff : SaoMax)   otherwise
+
+The luma residual of an inter-allowed CU is counted twice, once in 6·R and
+once in T, because the decision's rate is not split into its two parts. This
+costs headroom but keeps every sum a bound. Note that a CTU can pass its start
+check and still force every CU from the first on. It then keeps S1's split,
+which the start check has found room for.
+
+A CTU that ends with ``forced`` set gets no SAO: alr_md passes the flag to
+alr_lf as ``sao_off`` in the CTU's edge data, and alr_lf gives the CTU
+all-zero SAO parameters (Loop filter page, SAO). ``cu_syn.frame_guard`` is
+set on every forced CU, and the decision trace prints it as ``frame 1``. A
+CU whose TU fails its check is not forced itself and keeps the flag clear.
+
+Checks happen strictly in coding order. The check of CU i + 1 is made after
+every TU check of CU i, and the checks of CTU n after every check of CTU
+n − 1, so ``used`` and ``forced`` are the same whatever the timing.
+
+For example, take the second CTU of a P picture in Main with SAO on and
+``bit_allow`` 1,000, four 16×16 CUs and ``flight`` 400 (CTU 0 only). The
+start check needs 400 + 24 + 30 + 1 + 4 × 53 = 667, so the CTU keeps S1's
+split, and ``base`` is 137 + 30 + 1 = 168. CU 0 is skip with index 1, R = 3,
+so X = 18 and 400 + 168 + 0 + 18 + 3 × 53 = 745 passes and ``used`` becomes
+18. CU 1 chooses inter with R = 40, so X = 364, and 400 + 168 + 18 + 364 +
+2 × 53 = 1,056 fails: CU 1 is forced and ``used`` becomes 71. CUs 2 and 3
+are forced as well, the CTU ends with ``forced`` set, SAO off, and
+B = 71 + 53 + 53 + 30 + 1 + 24 = 232.
+
+Widths
+~~~~~~
+
+``bit_allow`` is 32 bits unsigned. In alr_rc the sums are 48-bit signed. In
+alr_md ``flight``, ``used``, every ``B`` and the left-hand sides of the
+checks are 36-bit unsigned, wider than any value they can take, so every
+sum on this page is exact. R is the 24-bit rate of the decision.
 
 Lambdas
 -------
@@ -654,19 +869,15 @@ to the overrun (cycle 1), the overrun is compared with its thresholds
 (cycle 2), the target and the step window are formed (cycle 3), then
 ``Q(n)`` (cycle 4), ROI and the clamps give ``ctu_qp`` (cycle 5), and the
 lambda tables are read (cycle 6, ``res_valid``). ``bit_allow`` is ready in
-cycle 4. The activity of each 8×8 block is summed as the luma rows stream
+cycle 6. The activity of each 8×8 block is summed as the luma rows stream
 past, and the means, the AQ offsets and the scene-cut test follow the last
 luma row. The close of a picture takes six cycles after its last
 ``ctu_bits`` report, and the next picture cannot reach S1 in that time.
 
-In alr_md the guard registers the rate of the RD choice and the room left
-(``bit_allow`` − ``e`` − 2·``after``) every cycle and compares them in the
-next, because both are stable from the last cost step of a CU to its final
-pass. The check of a TU is formed in one register stage and compared in the
-next, like the bin guard's. Synthesized alone at the slow corner
-(``make synth SYN_TOP=alr_md_fguard``) the guard has 1,125 cells and meets
-the 2,500 ps clock with 6 ps of slack by the synthesis estimate, its latest
-path running from ``e`` to the TU verdict.
+In alr_md the CTU start check is made in the cycles between the CTU start
+and the walk of its CU list, which waits for the verdict. The CU and TU
+checks each register their sums in one stage and compare in the next, in
+the same way as the bin guard.
 
 The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4
 reads them. alr_cabac reports CTU m after CTU m + 3 has entered S1 at the
