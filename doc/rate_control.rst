@@ -369,11 +369,16 @@ All values are in bits. ``OffsetMax`` is 7 in Main and 31 in Main 10.
        row 0 of a P picture, 800 for row 0 of an IDR picture
      - Start code, NAL unit header and slice segment header of the row, and
        for an IDR picture the VPS, SPS and PPS before it
-   * - ``CuExtra``
-     - 124, 0 for a skip CU
-     - The cbf flags of a CU (at most 14 regular, for a split inter
-       transform tree) and ``cu_qp_delta_abs`` with its sign (5 regular and
-       10 bypass at ``|CuQpDeltaVal|`` up to 32)
+   * - ``IntraCbf``
+     - 36
+     - The cbf flags that an intra CU codes even without residual,
+       ``cbf_cb``, ``cbf_cr`` and up to four ``cbf_luma`` (6 regular)
+   * - ``ResExtra``
+     - 124
+     - What a CU codes once it has residual: its cbf flags (at most 14
+       regular, for a split inter transform tree) and ``cu_qp_delta_abs``
+       with its sign (5 regular and 10 bypass at ``|CuQpDeltaVal|`` up to
+       32)
    * - ``Fc(s)``
      - P picture: 47, 53 for s = 8. I picture: 35, 41 for s = 8
      - A forced CU of size s, the larger of its two forms (below). DC intra
@@ -566,14 +571,17 @@ in this order:
    test, skip after the merge residual, or the choice of step 6). Its bound
    X is::
 
-       inter-allowed:  X = 6 * R + CuExtra
-       intra-only:     X = 6 * (nxn ? 28 : 10) + CuExtra
+       inter-allowed:  X = 6 * R + (intra ? IntraCbf : 0)
+       intra-only:     X = 6 * (nxn ? 28 : 10) + IntraCbf
 
    R is the rate of the choice as the decision formed it (Mode decision
-   page, Rate estimates), its ``R_coef`` included. Without ``R_coef`` the
-   rate is exactly the bin count of the CU's prediction syntax, so 6·R is a
-   bound of those bits. For intra-only CUs 10 and 28 count ``cu_skip_flag``,
-   ``pred_mode_flag``, ``part_mode``, six bins per PU and the chroma mode.
+   page, Rate estimates), its ``R_coef`` included, and *intra* is set when
+   that choice is intra (the CU's final pass is the intra one). Without
+   ``R_coef`` the rate is exactly the bin count of the CU's prediction
+   syntax, ``rqt_root_cbf`` included, so 6·R is a bound of those bits. An
+   inter CU without residual codes ``rqt_root_cbf`` 0 and no cbf flag. For
+   intra-only CUs 10 and 28 count ``cu_skip_flag``, ``pred_mode_flag``,
+   ``part_mode``, six bins per PU and the chroma mode.
    The CU is forced when::
 
        forced  or  flight + base + used + X + after * Fc8 > bit_allow
@@ -588,12 +596,14 @@ in this order:
 
        regular = 2(2L - 1) + max(NSB - 2, 0) + 16P + min(N, 8G) + G
        bypass  = 2(L - 2) + N + 8R + 2S
-       T       = 6 * regular + bypass
+       T       = 6 * regular + bypass + (first ? ResExtra : 0)
 
    The bypass term counts the last-position suffixes, the signs and the
    ``coeff_abs_level_remaining`` strings. A string for a level of b bits has
    at most 8 + 2b bins whatever its Rice parameter, and the bits of the
-   levels sum to at most S. The TU keeps its residual when::
+   levels sum to at most S. *first* is set when no earlier TU of the same
+   CU has kept its residual, so the CU's cbf flags and QP delta are counted
+   with its first kept TU. The TU keeps its residual when::
 
        not forced  and  flight + base + used + T + after * Fc8 <= bit_allow
 
@@ -629,8 +639,8 @@ For example, take the second CTU of a P picture in Main with SAO on and
 start check needs 400 + 24 + 30 + 1 + 4 × 53 = 667, so the CTU keeps S1's
 split, and ``base`` is 137 + 30 + 1 = 168. CU 0 is skip with index 1, R = 3,
 so X = 18 and 400 + 168 + 0 + 18 + 3 × 53 = 745 passes and ``used`` becomes
-18. CU 1 chooses inter with R = 40, so X = 364, and 400 + 168 + 18 + 364 +
-2 × 53 = 1,056 fails: CU 1 is forced and ``used`` becomes 71. CUs 2 and 3
+18. CU 1 chooses inter with R = 60, so X = 360, and 400 + 168 + 18 + 360 +
+2 × 53 = 1,052 fails: CU 1 is forced and ``used`` becomes 71. CUs 2 and 3
 are forced as well, the CTU ends with ``forced`` set, SAO off, and
 B = 71 + 53 + 53 + 30 + 1 + 24 = 232.
 
