@@ -339,6 +339,17 @@ package alr_pkg;
     logic [NumPu4-1:0][2:0][5:0]      cand4;
   } intra_res_t;
 
+  // Fixed terms of the frame-bit bound of one CTU, in bits
+  localparam int unsigned GuardTermW = 12;
+
+  typedef struct packed {
+    logic [GuardTermW-1:0] forced_ctu;
+    logic [GuardTermW-1:0] fixed;
+    logic [GuardTermW-1:0] sao_max;
+    logic [GuardTermW-1:0] sao_off;
+    logic [GuardTermW-1:0] forced_cu;
+  } guard_terms_t;
+
   // Quantizer targets and lambdas set by alr_rc in S1
   typedef struct packed {
     logic signed [6:0]                ctu_qp;
@@ -346,6 +357,7 @@ package alr_pkg;
     logic [15:0]                      ime_lambda;
     logic [23:0]                      md_lambda;
     logic [31:0]                      bit_allow;
+    guard_terms_t                     bit_terms;
   } rc_res_t;
 
   // Transform and quantization engine, 32 samples a beat in raster order of the block
