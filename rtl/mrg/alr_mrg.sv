@@ -246,6 +246,8 @@ module alr_mrg
   logic [31:0] best_cost_q;
   logic [23:0] best_satd_q;
   logic        skip_last_q;
+  logic        have_first_q;
+  logic [ 2:0] first_idx_q;
   logic [31:0] cand_cost;
   logic [ 2:0] index_bits;
 
@@ -262,6 +264,8 @@ module alr_mrg
       best_cost_q  <= '0;
       best_satd_q  <= '0;
       skip_last_q  <= 1'b0;
+      have_first_q <= 1'b0;
+      first_idx_q  <= '0;
     end else if (clear_i || skip_start_i) begin
       skip_block_q <= (skip_start_i && !clear_i) ? 8'(res_o.merge_block) : '0;
       stat_idx_q   <= '0;
@@ -270,6 +274,8 @@ module alr_mrg
       best_cost_q  <= '0;
       best_satd_q  <= '0;
       skip_last_q  <= 1'b0;
+      have_first_q <= 1'b0;
+      first_idx_q  <= '0;
     end else begin
       skip_last_q <= 1'b0;
       if (skip_stat_valid_i) begin
@@ -282,6 +288,12 @@ module alr_mrg
           best_cost_q <= cand_cost;
           best_satd_q <= skip_stat_i.satd;
         end
+
+        // Lowest usable index, the frame-bit guard's forced skip
+        if (skip_stat_i.in_window && !skip_block_q[stat_idx_q] && !have_first_q) begin
+          have_first_q <= 1'b1;
+          first_idx_q  <= stat_idx_q;
+        end
       end
     end
   end
@@ -289,6 +301,7 @@ module alr_mrg
   assign skip_done_o = skip_last_q;
   assign skip_res_o.usable = have_best_q;
   assign skip_res_o.best = best_idx_q;
+  assign skip_res_o.first = first_idx_q;
   assign skip_res_o.azb = have_best_q && (best_satd_q < skip_cfg_i.azb_limit);
 
   logic unused_inputs;

@@ -53,6 +53,7 @@ package alr_mrg_pkg;
   typedef struct packed {
     logic       usable;
     logic [2:0] best;
+    logic [2:0] first;
     logic       azb;
   } skip_res_t;
 
