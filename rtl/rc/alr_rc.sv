@@ -450,21 +450,25 @@ module alr_rc
 
   // Frame-bit allowance
   logic [31:0] allow;
+  guard_terms_t terms;
+  logic guard_busy;
 
   alr_rc_guard u_guard (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .cfg_i      (cfg_i),
-      .start_i    (start),
-      .first_i    (first),
-      .row_first_i(s1.ctu_x == '0),
-      .fill_i     (start_fill_new),
-      .ctu_idx_i  (s1.ctu_idx),
-      .ctu_y_i    (s1.ctu_y),
-      .use_bits_i (use_bits),
-      .bits_i     (old_bits),
-      .allow_o    (allow)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .cfg_i     (cfg_i),
+      .start_i   (start),
+      .first_i   (first),
+      .fill_i    (start_fill_new),
+      .ctu_idx_i (s1.ctu_idx),
+      .ctu_x_i   (s1.ctu_x),
+      .ctu_y_i   (s1.ctu_y),
+      .use_bits_i(use_bits),
+      .bits_i    (old_bits),
+      .busy_o    (guard_busy),
+      .allow_o   (allow),
+      .terms_o   (terms)
   );
 
   // Group QPs once the activity is in
@@ -490,16 +494,19 @@ module alr_rc
 
   qp_t [NumQg-1:0] out_qg_qp_q;
   logic [31:0] out_allow_q;
+  guard_terms_t out_terms_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_qg_qp_q <= '0;
       out_allow_q <= '0;
+      out_terms_q <= '0;
     end else if (aq_valid_q) begin
       for (int g = 0; g < NumQg; g++) begin
         out_qg_qp_q[g] <= 7'(legal(rc_qp_q + roi_q + aq_q[g], min_qp, max_qp, bd_offset));
       end
       out_allow_q <= allow;
+      out_terms_q <= terms;
     end
   end
 
@@ -527,6 +534,7 @@ module alr_rc
     res_o.md_lambda = out_md_lambda_q;
     res_o.ime_lambda = out_ime_lambda_q;
     res_o.bit_allow = out_allow_q;
+    res_o.bit_terms = out_terms_q;
   end
   assign res_valid_o = stage_q[6];
   assign qg_valid_o = qg_valid_q;
@@ -540,6 +548,7 @@ module alr_rc
   `ALR_ASSERT(rc_closed_before_start, start && first && !restart |-> closed_q && !(|close_q))
   `ALR_ASSERT(rc_activity_after_qp, act_valid |-> !(|stage_q[4:1]) && !start)
   `ALR_ASSERT(rc_group_after_record, qg_valid_o |-> !(|stage_q))
+  `ALR_ASSERT(rc_allow_before_record, aq_valid_q |-> !guard_busy)
   `ALR_ASSERT_KNOWN(rc_valid_known, res_valid_o)
   `ALR_ASSERT_KNOWN(rc_qg_valid_known, qg_valid_o)
 

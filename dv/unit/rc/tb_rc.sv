@@ -81,6 +81,7 @@ module tb_rc;
     int       bits_permille;
     int       clear_at;
     bit       exact_bits;
+    bit       sao_en;
   } pic_t;
 
   pic_t   pics                   [   $];
@@ -119,7 +120,6 @@ module tb_rc;
   bit     ref_active;
   bit     ref_cut;
   int     ref_count;
-  longint ref_allow              [   3];
   int     ref_forced_ctus;
   bit     ref_fresh;
 
@@ -127,6 +127,54 @@ module tb_rc;
   int     exp_ctu_qp;
   int     exp_qg_qp              [  16];
   longint exp_allow;
+  guard_terms_t exp_terms;
+
+  // Forced form of a CTU, from the table of the Frame-bit guard section
+  function automatic longint ref_forced_bins(input int w, input int h, input bit intra);
+    int short_side;
+    int long_side;
+    int p_bits;
+    short_side = (w < h) ? w : h;
+    long_side = (w < h) ? h : w;
+    case (short_side * 100 + long_side)
+      3232, 1616, 808: p_bits = 53;
+      816, 1632: p_bits = 106;
+      824, 1624: p_bits = 159;
+      832: p_bits = 212;
+      2424, 2432: p_bits = 318;
+      default: p_bits = -1;
+    endcase
+    if (p_bits < 0) fail($sformatf("reference: no forced form for %0dx%0d", w, h));
+    // The I-picture column of the table
+    return intra ? ((p_bits == 53) ? 41 : (p_bits == 106) ? 82 : (p_bits == 159) ? 123 :
+                    (p_bits == 212) ? 164 : 246) : p_bits;
+  endfunction
+
+  function automatic longint ref_end(input pic_t p, input int n);
+    int cols;
+    cols = (p.width + 31) / 32;
+    return (n % cols == cols - 1) ? 16 : 1;
+  endfunction
+
+  function automatic longint ref_header(input pic_t p, input int n);
+    int cols;
+    cols = (p.width + 31) / 32;
+    if (n % cols != 0) return 0;
+    if (n != 0) return 64;
+    return p.idr ? 800 : 96;
+  endfunction
+
+  function automatic longint ref_forced_ctu(input pic_t p, input int n);
+    int cols;
+    int rows;
+    int w;
+    int h;
+    cols = (p.width + 31) / 32;
+    rows = (p.height + 31) / 32;
+    w = (n % cols == cols - 1) ? p.width - 32 * (cols - 1) : 32;
+    h = (n / cols == rows - 1) ? p.height - 32 * (rows - 1) : 32;
+    return ref_forced_bins(w, h, p.idr) + (p.sao_en ? 24 : 0) + ref_end(p, n) + ref_header(p, n);
+  endfunction
 
   function automatic int clip(input int x, input int lo, input int hi);
     int y;
@@ -290,7 +338,6 @@ module tb_rc;
       ref_prev_rows = rows;
       ref_cut = 0;
       ref_count = 0;
-      ref_allow = '{0, 0, 0};
     end
 
     // Buffer
@@ -362,16 +409,17 @@ module tb_rc;
         cap = room;
         seen_room_cap++;
       end
-      reserve = 8 * (big_n - n) + 80 * (rows - 1 - row + (row_first ? 1 : 0));
-      free_bits = cap - spent - (ref_allow[0] + ref_allow[1] + ref_allow[2]) - reserve;
-      a = 8 + (row_first ? 80 : 0) + ((free_bits > 0) ? (free_bits >> 2) : 0);
-      if (a > 64'hFFFF_FFFF) a = 64'hFFFF_FFFF;
+      reserve = 0;
+      for (int m = n + 1; m < big_n; m++) reserve += ref_forced_ctu(p, m);
+      free_bits = cap - spent - reserve;
       if (free_bits < 0) seen_clamped_allow++;
-      exp_allow = a;
+      exp_allow = (free_bits < 0) ? 0 : (free_bits > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : free_bits;
     end
-    ref_allow[2] = ref_allow[1];
-    ref_allow[1] = ref_allow[0];
-    ref_allow[0] = exp_allow;
+    exp_terms.forced_ctu = GuardTermW'(ref_forced_ctu(p, n));
+    exp_terms.fixed = GuardTermW'(ref_end(p, n) + ref_header(p, n));
+    exp_terms.sao_max = GuardTermW'(!p.sao_en ? 0 : p.p010 ? 425 : 137);
+    exp_terms.sao_off = GuardTermW'(p.sao_en ? 24 : 0);
+    exp_terms.forced_cu = GuardTermW'(p.idr ? 41 : 53);
 
     // Scene table
     begin
@@ -425,6 +473,7 @@ module tb_rc;
     c.rc_frame_bits = 32'(p.frame_bits);
     c.rc_ctu_bits = 24'(p.ctu_bits);
     c.rc_peak_bits = 32'(p.peak_bits);
+    c.sao_en = p.sao_en;
     return c;
   endfunction
 
@@ -624,6 +673,11 @@ module tb_rc;
                res.bit_allow,
                exp_allow
                ));
+        if (res.bit_terms != exp_terms)
+          fail($sformatf(
+               "picture %0d CTU %0d bit_terms %p, expected %p", s1_pic, s1_ctu, res.bit_terms,
+               exp_terms
+               ));
         checked_ctus++;
       end
 
@@ -722,6 +776,7 @@ module tb_rc;
     p.bits_permille = bits_permille;
     p.clear_at = -1;
     p.exact_bits = 0;
+    p.sao_en = (scene % 2) == 1;
     n = ((width + 31) / 32) * ((height + 31) / 32);
     p.ctu_bits = 40 + int'($urandom_range(0, 400));
     p.frame_bits = p.ctu_bits * n + int'($urandom_range(0, 31));
@@ -790,6 +845,20 @@ module tb_rc;
     p = pic(RcCbr, 160, 96, 1, 0, 7, 1000);
     pics.push_back(p);
     p = pic(RcCbr, 96, 64, 1, 0, 3, 900);
+    pics.push_back(p);
+
+    // Edge CTUs of every width and height class, SAO on, then a lean IDR in Main
+    for (int i = 0; i < 4; i++) begin
+      p = pic(RcCbr, 200 - 8 * i, 88 - 8 * i, 1, i == 0, 3, 1000);
+      p.sao_en = 1;
+      pics.push_back(p);
+    end
+    p = pic(RcCbr, 72, 40, 0, 1, 3, 1000);
+    p.sao_en = 1;
+    p.frame_bits = 400;
+    p.ctu_bits = 40;
+    pics.push_back(p);
+    p = pic(RcCbr, 72, 40, 0, 0, 3, 1000);
     pics.push_back(p);
 
     // Soft reset in mid-picture, then CBR again from an IDR
