@@ -1,8 +1,10 @@
-// Frame-bit guard: holds the CTU to the bit allowance that alr_rc gives it.
-// A running estimate of the CTU's bits grows with the rate of every CU as the
-// decision formed it and with the residual that rate did not count. Once a CU
-// would take the estimate past the allowance, that CU and every later one are
-// forced to skip, or to intra without residual, and their TUs lose their cbf.
+// Frame-bit guard: holds the picture to its cap with an upper bound on every
+// bit it can still produce. alr_rc's allowance already holds back the forced
+// form of every later CTU; here we subtract the bounds of the three CTUs still
+// in flight and of this CTU so far, then let a CU or a transform block spend
+// bits only if the rest of the CTU still fits in its forced form. A CTU whose
+// S1 split cannot fit even fully forced is forced whole and walked again in
+// the split that the picture edges infer.
 `include "alr_assert.svh"
 
 module alr_md_fguard
@@ -13,9 +15,15 @@ module alr_md_fguard
     input logic rst_ni,
     input logic clear_i,
 
-    input logic        ctu_start_i,
-    input logic        row_first_i,
-    input logic [31:0] allow_i,
+    input  logic                         ctu_start_i,
+    input  logic                         frame_first_i,
+    input  logic                  [31:0] allow_i,
+    input  alr_pkg::guard_terms_t        terms_i,
+    input  logic                  [ 4:0] num_cu_i,
+    output logic                         ready_o,
+    output logic                         rewalk_o,
+    output logic                         whole_o,
+    input  logic                         ctu_end_i,
 
     input logic       cu_start_i,
     input logic       intra_only_i,
@@ -24,166 +32,314 @@ module alr_md_fguard
 
     input  logic             final_i,
     input  logic [RateW-1:0] rate_i,
+    input  logic             intra_i,
     output logic             force_o,
     output logic             cu_forced_o,
     output logic             ctu_forced_o,
 
     input  logic           tu_valid_i,
-    input  logic           tu_chroma_i,
     input  logic     [2:0] tu_log2_i,
     input  tq_stat_t       tu_stat_i,
     input  logic           bin_fit_i,
     output logic           fit_o
 );
 
-  localparam int unsigned EstW = 34;
-  localparam int unsigned RowBits = 80;
-  localparam int unsigned LaterCuBits = 2;
-  localparam int unsigned IntraBits = 10;
-  localparam int unsigned IntraNxnBits = 28;
+  localparam int unsigned BoundW = 36;
+  localparam int unsigned RoomW = BoundW + 2;
+  localparam int unsigned StartStages = 6;
 
-  typedef logic [EstW-1:0] est_t;
+  // Bits of the bound
+  localparam int unsigned RegularBits = 6;
+  localparam int unsigned SplitBits = 30;
+  localparam int unsigned IntraCbfBits = 36;
+  localparam int unsigned ResExtraBits = 124;
+  localparam int unsigned IntraBins = 10;
+  localparam int unsigned IntraNxnBins = 28;
 
-  est_t estimate_q;
-  logic forced_q;
-  logic cu_forced_q;
-  logic intra_cu_q;
-  logic decided_q;
-  est_t later;
+  typedef logic [BoundW-1:0] bound_t;
+  typedef logic signed [RoomW-1:0] room_t;
 
-  assign later = est_t'(cus_after_i) * est_t'(LaterCuBits);
-
-  // Check of a CU against the allowance. The rate of the RD choice is taken
-  // one cycle late, off the path through the cost comparisons. It is stable
-  // from the last cost step to the end of the CU, and the decision of the
-  // skip exits is committed a cycle into the final pass for the same reason.
-  est_t rate_q;
-  est_t intra_rate;
-  logic intra_force;
-  logic first_final;
-  logic decide_q;
-  logic intra_check;
-
-  // Room left for the CU, also a cycle late: the estimate, the allowance and
-  // the count of later CUs do not change in the cycle before a decision
-  typedef logic signed [EstW:0] room_t;
-
-  room_t room_q;
+  // Start pipeline
+  logic [StartStages-1:0] start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_q <= '0;
-      room_q <= '0;
+      start_q <= '0;
+    end else if (clear_i) begin
+      start_q <= '0;
     end else begin
-      rate_q <= est_t'(rate_i);
-      room_q <= room_t'(allow_i) - room_t'(estimate_q) - room_t'(later);
+      start_q <= {start_q[StartStages-2:0], ctu_start_i};
     end
   end
 
-  assign force_o = forced_q || (room_t'(rate_q) > room_q);
+  // Fixed terms of the CTU
+  bound_t close_on_q;
+  bound_t close_off_q;
+  bound_t start_fixed_q;
+  bound_t forced_ctu_q;
+  bound_t cu_bits_q;
 
-  // Intra-only CUs are checked when they start, with a fixed rate
-  assign intra_rate = nxn_i ? est_t'(IntraNxnBits) : est_t'(IntraBits);
-  assign intra_force = forced_q || ((estimate_q + intra_rate + later) > est_t'(allow_i));
-  assign first_final = final_i && !decided_q && !intra_cu_q;
-  assign intra_check = cu_start_i && intra_only_i;
+  always_ff @(posedge clk_i) begin
+    if (ctu_start_i) begin
+      close_on_q <= bound_t'(SplitBits) + bound_t'(terms_i.fixed) + bound_t'(terms_i.sao_max);
+      close_off_q <= bound_t'(SplitBits) + bound_t'(terms_i.fixed) + bound_t'(terms_i.sao_off);
+      forced_ctu_q <= bound_t'(terms_i.forced_ctu);
+      cu_bits_q <= bound_t'(terms_i.forced_cu);
+    end
+    if (start_q[0]) begin
+      start_fixed_q <= close_off_q + bound_t'(num_cu_i) * cu_bits_q;
+    end
+  end
 
-  // Residual the decision did not count: chroma, and every TU of intra-only CUs
-  logic stage1_q;
-  logic charged_q;
-  logic cbf_q;
-  est_t tu_bits_q;
-  est_t tu_need_q;
-  est_t tu_blocks_q;
-  logic tu_over;
+  // Bounds of the three CTUs before this one, newest first
+  logic [2:0][BoundW-1:0] history_q;
+  bound_t pair_q;
+  bound_t oldest_q;
+  bound_t flight_q;
+  bound_t used_q;
+  logic forced_q;
+  logic whole_q;
+  bound_t ctu_bound;
 
-  // Sub-blocks that can hold a level, eight bits each
-  est_t nsb;
-  est_t blocks;
-  est_t tu_bits;
-
-  assign nsb = est_t'(1) << (2 * (tu_log2_i - 3'd2));
-  assign blocks = ((est_t'(tu_stat_i.num_nz) < nsb) ? est_t'(tu_stat_i.num_nz) : nsb) << 3;
-  assign tu_bits = est_t'(5) + (est_t'(tu_stat_i.num_nz) << 1) + est_t'(tu_stat_i.abs_sum) + blocks;
+  assign ctu_bound = whole_q ? forced_ctu_q : used_q + (forced_q ? close_off_q : close_on_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage1_q    <= 1'b0;
-      charged_q   <= 1'b0;
-      cbf_q       <= 1'b0;
-      tu_bits_q   <= '0;
-      tu_need_q   <= '0;
-      tu_blocks_q <= '0;
+      history_q <= '0;
+    end else if (clear_i || (ctu_start_i && frame_first_i)) begin
+      history_q <= '0;
+    end else if (ctu_end_i) begin
+      history_q <= {history_q[1:0], ctu_bound};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pair_q   <= history_q[0] + history_q[1];
+    oldest_q <= history_q[2];
+    flight_q <= pair_q + oldest_q;
+  end
+
+  // Start check, and what is left of the allowance for this CTU
+  room_t  avail_q;
+  bound_t start_need_q;
+  logic   ready_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_q[2]) begin
+      avail_q <= room_t'(allow_i) - room_t'(flight_q);
+      start_need_q <= flight_q + start_fixed_q;
+    end
+    if (start_q[3]) begin
+      avail_q <= avail_q - room_t'(close_on_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else if (clear_i || ctu_start_i) begin
+      whole_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else begin
+      if (start_q[3]) begin
+        whole_q <= (start_need_q > bound_t'(allow_i));
+      end
+      if (start_q[5]) begin
+        ready_q <= 1'b1;
+      end
+    end
+  end
+
+  assign rewalk_o = start_q[4] && whole_q;
+  assign ready_o  = ready_q;
+  assign whole_o  = whole_q;
+
+  // Room for the current CU and its TUs, less the later CUs at their forced charge
+  room_t later_q;
+  room_t base_q;
+  room_t room_q;
+  room_t left_q;
+
+  always_ff @(posedge clk_i) begin
+    later_q <= room_t'(cus_after_i) * room_t'(cu_bits_q);
+    base_q  <= avail_q - later_q;
+    room_q  <= base_q - room_t'(used_q);
+    left_q  <= avail_q - room_t'(used_q);
+  end
+
+  // CU check of an inter-allowed CU, on the rate taken one cycle late, off the
+  // path through the cost comparisons. The decision of the skip exits is
+  // committed a cycle into the final pass for the same reason.
+  logic [RateW-1:0] rate_q;
+  logic intra_q;
+  room_t cu_need;
+  logic decided_q;
+  logic decide_q;
+  logic intra_cu_q;
+  logic first_final;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q  <= '0;
+      intra_q <= 1'b0;
+    end else begin
+      rate_q  <= rate_i;
+      intra_q <= intra_i;
+    end
+  end
+
+  assign cu_need = (room_t'(rate_q) << 2) + (room_t'(rate_q) << 1) +
+      (intra_q ? room_t'(IntraCbfBits) : '0);
+  assign force_o = forced_q || (cu_need > room_q);
+  assign first_final = final_i && !decided_q && !intra_cu_q;
+
+  // Intra-only CUs are checked when they start, with a fixed bound
+  bound_t intra_bits;
+  room_t  intra_need;
+  logic   intra_check;
+  logic   intra_force;
+
+  assign intra_bits = nxn_i ? bound_t'(RegularBits * IntraNxnBins) + bound_t'(IntraCbfBits) :
+      bound_t'(RegularBits * IntraBins) + bound_t'(IntraCbfBits);
+  assign intra_need = room_t'(intra_bits) + room_t'(cus_after_i) * room_t'(cu_bits_q);
+  assign intra_check = cu_start_i && intra_only_i;
+  assign intra_force = forced_q || (intra_need > left_q);
+
+  // Transform block bound, formed in one register stage
+  logic [10:0] num_nz;
+  logic [19:0] abs_sum;
+  bound_t nsb;
+  bound_t coded_sb;
+  bound_t processed_sb;
+  bound_t greater1;
+  bound_t strings;
+  bound_t level_bits;
+  bound_t regular;
+  bound_t bypass;
+  bound_t tu_bits;
+
+  assign num_nz  = tu_stat_i.num_nz;
+  assign abs_sum = tu_stat_i.abs_sum;
+
+  always_comb begin
+    logic [4:0] abs_width;
+    bound_t above_one;
+    bound_t past_eighth;
+    bound_t spread;
+    abs_width = '0;
+    for (int b = 0; b < 20; b++) begin
+      if (abs_sum[b]) begin
+        abs_width = 5'(b + 1);
+      end
+    end
+    nsb = bound_t'(1) << (2 * (tu_log2_i - 3'd2));
+    coded_sb = (bound_t'(num_nz) < nsb) ? bound_t'(num_nz) : nsb;
+    processed_sb = (bound_t'(num_nz) + bound_t'(1) < nsb) ? bound_t'(num_nz) + bound_t'(1) : nsb;
+    greater1 = (bound_t'(num_nz) < (coded_sb << 3)) ? bound_t'(num_nz) : (coded_sb << 3);
+    above_one = (bound_t'(abs_sum) > bound_t'(num_nz)) ? bound_t'(abs_sum) - bound_t'(num_nz) : '0;
+    past_eighth = (num_nz > 11'd8) ? bound_t'(num_nz) - bound_t'(8) : '0;
+    strings = (above_one + past_eighth < bound_t'(num_nz)) ? above_one + past_eighth :
+        bound_t'(num_nz);
+    spread = bound_t'(num_nz) * bound_t'(abs_width);
+    level_bits = (bound_t'(abs_sum) < spread) ? bound_t'(abs_sum) : spread;
+
+    // Last-position prefixes, coded sub-block flags, significance, greater-1, greater-2
+    regular = bound_t'(4 * 32'(tu_log2_i) - 2) + ((nsb > bound_t'(2)) ? nsb - bound_t'(2) : '0) +
+        (processed_sb << 4) + greater1 + coded_sb;
+
+    // Last-position suffixes, signs and the coeff_abs_level_remaining strings
+    bypass = ((bound_t'(tu_log2_i) - bound_t'(2)) << 1) + bound_t'(num_nz) + (strings << 3) +
+        (level_bits << 1);
+
+    tu_bits = (regular << 2) + (regular << 1) + bypass;
+  end
+
+  logic   stage1_q;
+  logic   cbf_q;
+  bound_t tu_need_q;
+  bound_t tu_need_first_q;
+  logic   res_first_q;
+  logic   cu_forced_q;
+  logic   tu_over;
+  bound_t tu_need;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_q <= 1'b0;
+      cbf_q <= 1'b0;
+      tu_need_q <= '0;
+      tu_need_first_q <= '0;
     end else if (clear_i) begin
       stage1_q <= 1'b0;
     end else begin
       stage1_q <= tu_valid_i;
       if (tu_valid_i) begin
-        charged_q <= tu_chroma_i || intra_cu_q;
         cbf_q <= tu_stat_i.cbf;
-        tu_bits_q <= tu_bits;
-        tu_need_q <= tu_bits + later;
-        tu_blocks_q <= blocks;
+        tu_need_q <= tu_bits;
+        tu_need_first_q <= tu_bits + bound_t'(ResExtraBits);
       end
     end
   end
 
-  assign tu_over = forced_q || ((estimate_q + tu_need_q) > est_t'(allow_i));
-  assign fit_o   = !cu_forced_q && !(charged_q && tu_over);
+  // Checked against the allowance directly, since a keep in the cycle before
+  // moves the used count that the registered room has not seen yet
+  assign tu_need = res_first_q ? tu_need_first_q : tu_need_q;
+  assign tu_over = forced_q || (room_t'(used_q) + room_t'(tu_need) > base_q);
+  assign fit_o   = !cu_forced_q && !tu_over;
 
-  // Estimate and flags
+  // Used bound and flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      estimate_q <= '0;
+      used_q <= '0;
       forced_q <= 1'b0;
       cu_forced_q <= 1'b0;
       intra_cu_q <= 1'b0;
       decided_q <= 1'b0;
       decide_q <= 1'b0;
+      res_first_q <= 1'b0;
     end else if (clear_i || ctu_start_i) begin
-      estimate_q <= row_first_i ? est_t'(RowBits) : '0;
+      used_q <= '0;
       forced_q <= 1'b0;
       cu_forced_q <= 1'b0;
       intra_cu_q <= 1'b0;
       decided_q <= 1'b0;
       decide_q <= 1'b0;
+      res_first_q <= 1'b0;
     end else begin
       decide_q <= first_final;
       if (first_final) begin
         decided_q <= 1'b1;
       end
 
+      if (start_q[3] && (start_need_q > bound_t'(allow_i))) begin
+        forced_q <= 1'b1;
+      end
+
       if (cu_start_i) begin
         intra_cu_q  <= intra_only_i;
         decided_q   <= 1'b0;
+        res_first_q <= 1'b1;
         cu_forced_q <= intra_check && intra_force;
         if (intra_check) begin
           forced_q <= intra_force;
-          if (!intra_force) begin
-            estimate_q <= estimate_q + intra_rate;
-          end
+          used_q   <= used_q + (intra_force ? cu_bits_q : intra_bits);
         end
       end
 
       if (decide_q) begin
         cu_forced_q <= force_o;
         forced_q    <= force_o;
-        if (!force_o) begin
-          estimate_q <= estimate_q + rate_q;
-        end
+        used_q      <= used_q + (force_o ? cu_bits_q : bound_t'(cu_need));
       end
 
-      if (stage1_q && charged_q && cbf_q) begin
-        if (tu_over || cu_forced_q) begin
+      if (stage1_q && cbf_q && !cu_forced_q) begin
+        if (tu_over) begin
           forced_q <= 1'b1;
         end else if (bin_fit_i) begin
-          estimate_q <= estimate_q + tu_bits_q;
+          used_q <= used_q + tu_need;
+          res_first_q <= 1'b0;
         end
-      end
-
-      // Luma the decision counted, all but its sub-blocks
-      if (stage1_q && !charged_q && cbf_q && !cu_forced_q && bin_fit_i) begin
-        estimate_q <= estimate_q + tu_blocks_q;
       end
     end
   end
@@ -197,7 +353,17 @@ module alr_md_fguard
   `ALR_ASSERT(fguard_no_tu_at_cu_start, !(cu_start_i && stage1_q))
   `ALR_ASSERT(fguard_no_tu_at_decision, !(decide_q && stage1_q))
   `ALR_ASSERT(fguard_no_cu_at_decision, !(decide_q && cu_start_i))
-  `ALR_ASSERT(fguard_room_settled, decide_q |-> $stable(estimate_q) && $stable(cus_after_i))
+  `ALR_ASSERT(fguard_start_settled, cu_start_i || tu_valid_i || final_i |-> ready_q)
+  `ALR_ASSERT(fguard_end_settled, ctu_end_i |-> ready_q && !stage1_q && !decide_q)
+  // The registered rooms lag the used bound by one cycle and the count of later
+  // CUs by three, so both must be settled when a decision reads them
+  `ALR_ASSERT(fguard_room_settled, decide_q |-> $stable(used_q) && $past($stable(used_q))
+                                   && $stable(cus_after_i) && $past($stable(cus_after_i)) && $past
+                                   ($stable(cus_after_i), 2) && $past($stable(cus_after_i), 3))
+  `ALR_ASSERT(fguard_intra_settled, intra_check |-> $stable(used_q))
+  `ALR_ASSERT(fguard_tu_settled, stage1_q |-> $past(!cu_start_i) && $past(!cu_start_i, 2) && $past
+                                 (!cu_start_i, 3))
   `ALR_ASSERT(fguard_forced_sticks, forced_q && !ctu_start_i && !clear_i |=> forced_q)
+  `ALR_ASSERT(fguard_whole_forced, whole_q && ready_q |-> forced_q)
 
 endmodule
