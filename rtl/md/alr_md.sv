@@ -254,6 +254,10 @@ module alr_md
   logic                                                                        fg_final;
   logic               [                    RateW-1:0]                          fg_rate;
   logic                                                                        fg_force;
+  logic                                                                        fg_intra;
+  logic                                                                        fg_ready;
+  logic                                                                        fg_rewalk;
+  logic                                                                        fg_whole;
   logic                                                                        fg_cu_forced;
   logic                                                                        fg_ctu_forced;
   logic                                                                        ctu_syn_wr;
@@ -407,7 +411,11 @@ module alr_md
       .guard_bound_i    (guard_bound),
       .fg_final_o       (fg_final),
       .fg_rate_o        (fg_rate),
+      .fg_intra_o       (fg_intra),
       .fg_force_i       (fg_force),
+      .fg_ready_i       (fg_ready),
+      .fg_cu_forced_i   (fg_cu_forced),
+      .fg_rewalk_i      (fg_rewalk),
       .syn_wr_o         (syn_wr),
       .syn_idx_o        (syn_idx),
       .syn_o            (syn_seq),
@@ -431,12 +439,12 @@ module alr_md
       .pic_y_i        (pic_y),
       .width_i        (cfg_i.width),
       .height_i       (cfg_i.height),
-      .ime_split32_i  (ime.split32),
-      .ime_split16_i  (ime.split16),
-      .ime_part_i     (ime.part),
-      .intra_split32_i(intra.split32),
-      .intra_split16_i(intra.split16),
-      .intra_nxn_i    (intra.nxn),
+      .ime_split32_i  (ime.split32 && !fg_whole),
+      .ime_split16_i  (fg_whole ? '0 : ime.split16),
+      .ime_part_i     (fg_whole ? '0 : ime.part),
+      .intra_split32_i(intra.split32 && !fg_whole),
+      .intra_split16_i(fg_whole ? '0 : intra.split16),
+      .intra_nxn_i    (fg_whole ? '0 : intra.nxn),
       .cu_o           (cu_list),
       .num_cu_o       (num_cu),
       .split32_o      (split32),
@@ -809,28 +817,35 @@ module alr_md
       .bound_o        (guard_bound)
   );
 
+  // A CTU forced whole is walked again with no split but the one the edges infer
   alr_md_fguard u_fguard (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .ctu_start_i (guard_ctu_start),
-      .row_first_i (pic_x == '0),
-      .allow_i     (rc.bit_allow),
-      .cu_start_i  (guard_cu_start),
-      .intra_only_i(intra_only),
-      .nxn_i       (cu_list[4'(num_cu-cus_after-5'd1)].nxn),
-      .cus_after_i (cus_after),
-      .final_i     (fg_final),
-      .rate_i      (fg_rate),
-      .force_o     (fg_force),
-      .cu_forced_o (fg_cu_forced),
-      .ctu_forced_o(fg_ctu_forced),
-      .tu_valid_i  (guard_valid),
-      .tu_chroma_i (stat_job.place.comp != CompY),
-      .tu_log2_i   (guard_log2),
-      .tu_stat_i   (guard_stat),
-      .bin_fit_i   (bin_fit),
-      .fit_o       (bits_fit)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .ctu_start_i  (guard_ctu_start),
+      .frame_first_i(tokens_i[2].frame_first),
+      .allow_i      (rc.bit_allow),
+      .terms_i      (rc.bit_terms),
+      .num_cu_i     (num_cu),
+      .ready_o      (fg_ready),
+      .rewalk_o     (fg_rewalk),
+      .whole_o      (fg_whole),
+      .ctu_end_i    (ctu_end),
+      .cu_start_i   (guard_cu_start),
+      .intra_only_i (intra_only),
+      .nxn_i        (cu_list[4'(num_cu-cus_after-5'd1)].nxn),
+      .cus_after_i  (cus_after),
+      .final_i      (fg_final),
+      .rate_i       (fg_rate),
+      .intra_i      (fg_intra),
+      .force_o      (fg_force),
+      .cu_forced_o  (fg_cu_forced),
+      .ctu_forced_o (fg_ctu_forced),
+      .tu_valid_i   (guard_valid),
+      .tu_log2_i    (guard_log2),
+      .tu_stat_i    (guard_stat),
+      .bin_fit_i    (bin_fit),
+      .fit_o        (bits_fit)
   );
 
   // The record carries the frame-bit guard's verdict on the CU

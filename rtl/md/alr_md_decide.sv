@@ -24,6 +24,7 @@ module alr_md_decide
     // Skip check
     input  logic            skip_done_i,
     input  skip_res_t       skip_res_i,
+    input  logic            fg_force_i,
     output logic            skip_ok_o,
     output logic      [2:0] skip_idx_o,
     output logic            azb_o,
@@ -55,7 +56,8 @@ module alr_md_decide
     output logic             decide_merge_o,
     output logic             decide_inter_o,
     output logic             fg_final_o,
-    output logic [RateW-1:0] fg_rate_o
+    output logic [RateW-1:0] fg_rate_o,
+    output logic             fg_intra_o
 );
   // Decision state of the CU
   logic             skip_ok_q;
@@ -338,8 +340,30 @@ module alr_md_decide
   end
 
   assign fg_final_o = (state_i == SFinPred) || (state_i == SFinIpNbr);
+  assign fg_intra_o = !decide_skip_o && !decide_merge_o && !decide_inter_o;
+  // A CU that the frame-bit guard forces at the decision is skip with the
+  // lowest usable index; the rate above stays that of m*
+  logic [2:0] skip_first_q;
+  logic       forced_skip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_first_q  <= '0;
+      forced_skip_q <= 1'b0;
+    end else if (clear_i || state_i == SCuStart) begin
+      forced_skip_q <= 1'b0;
+    end else begin
+      if (state_i == SSkipWait && skip_done_i) begin
+        skip_first_q <= skip_res_i.first;
+      end
+      if (state_i == SDecide && fg_force_i) begin
+        forced_skip_q <= 1'b1;
+      end
+    end
+  end
+
   assign skip_ok_o = skip_ok_q;
-  assign skip_idx_o = skip_idx_q;
+  assign skip_idx_o = forced_skip_q ? skip_first_q : skip_idx_q;
   assign azb_o = azb_q;
 
   logic unused_stat;

@@ -20,6 +20,7 @@ module alr_md_ipu
     input logic       [2:0] intra_pu_log2_i,
     input logic       [2:0] chroma_tu_log2_i,
     input logic             one_cand_i,
+    input logic             force_dc_i,
     input logic             no_intra_check_i,
     input logic       [5:0] luma_rows_i,
 
@@ -164,7 +165,7 @@ module alr_md_ipu
     ip_bx = ip_chroma ? (cu_i.x >> 1) : ip_x_o;
     ip_by = ip_chroma ? (cu_i.y >> 1) : ip_y_o;
     ip_log2 = ip_chroma ? chroma_tu_log2_i : intra_pu_log2_i;
-    ip_mode = ip_chroma ? best_mode_q[0] : best_mode_q[ipu_i];
+    ip_mode = force_dc_i ? ModeDc : ip_chroma ? best_mode_q[0] : best_mode_q[ipu_i];
   end
 
   assign nb_comp_o = ip_comp;
@@ -195,7 +196,7 @@ module alr_md_ipu
   logic [5:0] cand_mode;
 
   assign cand_taken_o = (state_i == SCandRun) && (cand_done_i || one_cand_i);
-  assign cand_mode = one_cand_i ? intra_cands[0] : cand_best_i;
+  assign cand_mode = force_dc_i ? ModeDc : one_cand_i ? intra_cands[0] : cand_best_i;
 
   // Rate of the intra choice before its residual: the CU's mode without the
   // intra check, else the mode of PU 0 as its prediction starts
@@ -267,10 +268,25 @@ module alr_md_ipu
     end
   end
 
-  assign best_mode_o = best_mode_q;
-  assign prev_flag_o = prev_flag_q;
-  assign mpm_idx_o = mpm_idx_q;
-  assign rem_o = rem_q;
+  // A CU forced by the frame-bit guard is DC 2Nx2N, whatever its PU 0 chose
+  logic       dc_in_mpm;
+  logic [1:0] dc_mpm_idx;
+
+  assign dc_in_mpm  = (mpm_q[0] == ModeDc) || (mpm_q[1] == ModeDc) || (mpm_q[2] == ModeDc);
+  assign dc_mpm_idx = (mpm_q[0] == ModeDc) ? 2'd0 : (mpm_q[1] == ModeDc) ? 2'd1 : 2'd2;
+
+  always_comb begin
+    best_mode_o = best_mode_q;
+    prev_flag_o = prev_flag_q;
+    mpm_idx_o = mpm_idx_q;
+    rem_o = rem_q;
+    if (force_dc_i) begin
+      best_mode_o = {4{ModeDc}};
+      prev_flag_o[0] = dc_in_mpm;
+      mpm_idx_o[0] = dc_mpm_idx;
+      rem_o[0] = rem_mode(ModeDc, mpm_q);
+    end
+  end
 
   logic unused_intra;
   assign unused_intra = ^{intra_i, cu_i.part};

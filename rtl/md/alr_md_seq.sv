@@ -145,7 +145,11 @@ module alr_md_seq
     input  logic        [GuardW-1:0] guard_bound_i,
     output logic                     fg_final_o,
     output logic        [ RateW-1:0] fg_rate_o,
+    output logic                     fg_intra_o,
     input  logic                     fg_force_i,
+    input  logic                     fg_ready_i,
+    input  logic                     fg_cu_forced_i,
+    input  logic                     fg_rewalk_i,
 
     // Syntax, neighbour facts and the end of the CTU
     output logic             syn_wr_o,
@@ -189,26 +193,29 @@ module alr_md_seq
   assign qpc_prime = 8'(chroma_qp(qp_cu_i)) + 8'(qbd);
 
   // Choice and final pass state of the CU
-  pred_e       choice;
-  logic        choice_merge;
-  logic  [1:0] ipu;
-  logic  [2:0] fin_cmd;
-  logic  [3:0] fin_issued;
-  logic  [1:0] fin_comp;
-  logic  [3:0] fin_keep;
-  logic  [3:0] fin_cb;
-  logic  [3:0] fin_cr;
+  pred_e          choice;
+  logic           choice_merge;
+  logic     [1:0] ipu;
+  logic     [2:0] fin_cmd;
+  logic     [3:0] fin_issued;
+  logic     [1:0] fin_comp;
+  logic     [3:0] fin_keep;
+  logic     [3:0] fin_cb;
+  logic     [3:0] fin_cr;
 
   // Cycle guard level and what it drops
-  logic        cg_ready;
-  logic        cg_level_valid;
-  logic  [2:0] cg_level;
-  logic        one_cand;
-  logic        no_intra_check;
-  logic        no_merge_res;
-  logic        ref_half_en;
-  logic        ref_quarter_en;
-  logic        azb;
+  logic           cg_ready;
+  logic           cg_level_valid;
+  logic     [2:0] cg_level;
+  logic           one_cand;
+  logic           one_cand_level;
+  cu_desc_t       cu_level;
+  logic           force_dc;
+  logic           no_intra_check;
+  logic           no_merge_res;
+  logic           ref_half_en;
+  logic           ref_quarter_en;
+  logic           azb;
 
   alr_md_budget u_budget (
       .clk_i           (clk_i),
@@ -225,11 +232,11 @@ module alr_md_seq
       .choice_i        (choice),
       .ctu_idx_i       (token_i.ctu_idx),
       .done_i          (done_o),
-      .cu_o            (cu),
+      .cu_o            (cu_level),
       .ready_o         (cg_ready),
       .level_valid_o   (cg_level_valid),
       .level_o         (cg_level),
-      .one_cand_o      (one_cand),
+      .one_cand_o      (one_cand_level),
       .no_intra_check_o(no_intra_check),
       .no_merge_res_o  (no_merge_res),
       .ref_half_en_o   (ref_half_en),
@@ -368,6 +375,7 @@ module alr_md_seq
       .intra_pu_log2_i  (intra_pu_log2),
       .chroma_tu_log2_i (chroma_tu_log2),
       .one_cand_i       (one_cand),
+      .force_dc_i       (force_dc),
       .no_intra_check_i (no_intra_check),
       .luma_rows_i      (luma_rows_i),
       .ip_x_o           (ip_x_o),
@@ -435,6 +443,7 @@ module alr_md_seq
       .num_luma_tus_i   (num_luma_tus),
       .skip_done_i      (skip_done_i),
       .skip_res_i       (skip_res_i),
+      .fg_force_i       (fg_force_i),
       .skip_ok_o        (skip_ok),
       .skip_idx_o       (skip_idx),
       .azb_o            (azb),
@@ -458,8 +467,33 @@ module alr_md_seq
       .decide_merge_o   (decide_merge),
       .decide_inter_o   (decide_inter),
       .fg_final_o       (fg_final_o),
-      .fg_rate_o        (fg_rate_o)
+      .fg_rate_o        (fg_rate_o),
+      .fg_intra_o       (fg_intra_o)
   );
+
+  // A CU that the frame-bit guard forces and that has no usable skip is DC
+  // intra 2Nx2N with that one candidate; intra-only CUs know it from their start
+  logic forced_intra_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forced_intra_q <= 1'b0;
+    end else if (clear_i || state_q == SCuStart) begin
+      forced_intra_q <= 1'b0;
+    end else if (state_q == SDecide && fg_force_i && !skip_ok) begin
+      forced_intra_q <= 1'b1;
+    end
+  end
+
+  assign force_dc = forced_intra_q || (cu_level.intra_only && fg_cu_forced_i);
+  assign one_cand = one_cand_level || force_dc;
+
+  always_comb begin
+    cu = cu_level;
+    if (force_dc) begin
+      cu.nxn = 1'b0;
+    end
+  end
 
   // CU state machine
   alr_md_fsm u_fsm (
@@ -482,7 +516,7 @@ module alr_md_seq
       .line_done_i      (line_done_i),
       .copy_busy_i      (copy_busy_i),
       .end_busy_i       (end_busy_i),
-      .guard_ready_i    (cg_ready),
+      .guard_ready_i    (cg_ready && fg_ready_i),
       .level_valid_i    (cg_level_valid),
       .one_cand_i       (one_cand),
       .no_intra_check_i (no_intra_check),
@@ -608,7 +642,7 @@ module alr_md_seq
 
   // CTU start and end
   assign load_start_o = (state_q == SPrep);
-  assign walk_start_o = (state_q == SPrep);
+  assign walk_start_o = (state_q == SPrep) || fg_rewalk_i;
   assign pic_x_o = pic_x;
   assign pic_y_o = pic_y;
   assign left_avail_o = (pic_x != '0);
