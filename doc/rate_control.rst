@@ -421,6 +421,16 @@ The prediction is HEVC's DC prediction from the reconstructed neighbours,
 with the usual substitution and the DC edge filter of luma blocks below
 32×32, and the reconstruction is the prediction.
 
+A CU is forced either when it starts (intra-only CUs, and every CU once the
+CTU is forced) or at its decision (inter-allowed CUs). An intra-only CU
+forced at its start is evaluated with DC as its one candidate and without
+N×N, and its cycle guard level and charge stay as the Mode decision page
+gives them. An inter-allowed CU runs its evaluation as usual. When its
+evaluation ends as skip at the AZB test or after the merge residual, it
+stays skip with index m* even if it is forced, because that form is within
+the bound too. Otherwise a forced CU is skip with the lowest usable index,
+or DC intra when no candidate is usable.
+
 A CTU that the guard forces as a whole, at its start (below), does not use
 S1's split. It is coded as one 32×32 CU, or at the right and bottom picture
 edges with exactly the split that HEVC infers: every node that crosses the
@@ -574,6 +584,8 @@ in this order:
        inter-allowed:  X = 6 * R + (intra ? IntraCbf : 0)
        intra-only:     X = 6 * (nxn ? 28 : 10) + IntraCbf
 
+   where nxn is the CU's bit in the CU list, whatever the cycle guard drops
+   later.
    R is the rate of the choice as the decision formed it (Mode decision
    page, Rate estimates), its ``R_coef`` included, and *intra* is set when
    that choice is intra (the CU's final pass is the intra one). Without
