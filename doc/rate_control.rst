@@ -436,8 +436,10 @@ S1's split. It is coded as one 32×32 CU, or at the right and bottom picture
 edges with exactly the split that HEVC infers: every node that crosses the
 edge splits without a flag, nodes wholly outside are dropped, and every node
 wholly inside is one CU with ``split_cu_flag`` 0 when it is larger than 8×8.
-With w and h the width and height of the CTU inside the picture, the form
-has f split flags and k32, k16 and k8 CUs of each size, and its bound is::
+The cycle guard of the Mode decision page works on the list that is coded,
+so the CUs of a CTU forced whole take their charges and levels from the
+forced form's list as if S1 had chosen that split. With w and h the width
+and height of the CTU inside the picture, the form has f split flags and k32, k16 and k8 CUs of each size, and its bound is::
 
     Fctu(n) = 6 * f + k32 * Fc(32) + k16 * Fc(16) + k8 * Fc(8) + SaoOff + End(n) + Hdr(n)
 
@@ -896,10 +898,19 @@ past, and the means, the AQ offsets and the scene-cut test follow the last
 luma row. The close of a picture takes six cycles after its last
 ``ctu_bits`` report, and the next picture cannot reach S1 in that time.
 
-In alr_md the CTU start check is made in the cycles between the CTU start
-and the walk of its CU list, which waits for the verdict. The CU and TU
-checks each register their sums in one stage and compare in the next, in
+In alr_md the CTU start check takes six cycles after the CTU start, while
+the CU list of S1's split is walked, and the sequencer leaves its walk state
+only after the verdict. A CTU forced whole is walked again in the cycle
+after the verdict, and the cycle guard starts again on the new list. The CU
+and TU checks register their sums in one stage and compare in the next, in
 the same way as the bin guard.
+
+Synthesized alone at the slow corner, alr_rc (``make synth SYN_TOP=alr_rc``)
+has 21,247 cells and meets the 2,500 ps clock with 3 ps of slack by the
+synthesis estimate, its latest path running from the configuration to the
+register of F + C·N. The guard in alr_md (``make synth
+SYN_TOP=alr_md_fguard``) has 3,859 cells and 47 ps of slack, its latest path
+running from the first-TU flag to the TU verdict.
 
 The bits of CTU m are kept in one of four slots (m mod 4) until CTU m + 4
 reads them. alr_cabac reports CTU m after CTU m + 3 has entered S1 at the
