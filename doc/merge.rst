@@ -118,6 +118,9 @@ index order. alr_mrg keeps the best usable one:
      - SATD_m + ((ime_lambda · min(m + 1, 4)) >> 4)
    * - best m*
      - lowest cost, lower index on equal cost
+   * - first
+     - lowest usable index, which the frame-bit guard's forced skip takes
+       (Rate control document)
    * - AZB
      - m* exists and SATD_m* < AzbThr(q) · (S / 8)²
 

@@ -143,8 +143,8 @@ PU. The AZB test of step 2 and, at level 5, the early skip of step 3 apply
 as usual.
 
 The frame-bit guard of the Rate control page checks the choice against the
-CTU's ``bit_allow`` and can replace it by skip with index m*, or by intra
-without residual when no skip candidate is usable.
+CTU's ``bit_allow`` and can replace it by its forced form, skip with the
+lowest usable index or DC intra without residual.
 
 A 2N×2N CU whose PU is coded by merge (the merge choice, or a searched
 vector equal to a merge candidate) and whose final residual is all zero is
@@ -628,8 +628,8 @@ Every field that does not apply to the CU is zero.
    * - ``guard_level``
      - the cycle guard's level of the CU, 0 to 6 (see Cycle guard)
    * - ``frame_guard``
-     - 1 when the frame-bit guard of the Rate control page forced the CU to
-       skip, or to intra without residual where inter is not allowed
+     - 1 when the frame-bit guard of the Rate control page forced the CU
+       into its forced form
    * - ``qp_delta_coded``, ``qp_delta``
      - set on the CU that codes the QG's delta, with its value
    * - ``qp_y``
