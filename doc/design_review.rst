@@ -220,3 +220,34 @@ run that covers it, or says that it is still to be written.
        document, Transform units, and the Internal interfaces document).
      - To be written: directed tests for both cases with AQ on, decoded by
        ffmpeg.
+   * - RS-2
+     - A forced CTU in the refresh band coded as skip leaves its column
+       unrefreshed. A forced CTU in column 19 that takes merge A1 = (+20, 0)
+       from column 18 reaches x = 659, past a refresh limit of 631 and
+       outside the window clamped to it, so S2 has no samples for its
+       reconstruction.
+     - high
+     - A forced CU is skip with the lowest merge index whose candidate is
+       usable (window and refresh checks), and DC intra in I pictures, in
+       band CTUs and where no candidate is usable (Rate control document,
+       Frame-bit guard, Forced form).
+     - The alr_md_fguard unit test for the checks. To be written: a column
+       refresh test at a low CBR rate that forces band and band-edge CTUs,
+       with the refresh recovery check and the stream against the model.
+   * - RS-3
+     - SAO is chosen in S3 after the guard passed the CTU, so up to about
+       400 bits of Main 10 SAO syntax per CTU lie outside every term, and a
+       forced CTU at the right or bottom edge is the inferred split (14
+       regular bins for a 32×24 CTU), not one CU. A guard-filled picture can
+       end thousands of bits over its cap.
+     - high
+     - The guard is an upper bound at 6 bits a regular bin and 1 a bypass
+       bin. It holds the largest SAO syntax of the format for every CTU not
+       yet reported, and reserves the forced form of every later CTU with
+       its edge split. A CTU whose S1 split no longer fits fully forced is
+       coded in that form (Rate control document, Frame-bit guard).
+     - The alr_rc unit test (allowance and forced forms of every edge class)
+       and the alr_md_fguard unit test. To be written: CBR in Main 10 with
+       SAO on, at a height that is not a multiple of 32, with a scene cut
+       that drives the guard onto its reserve, largest picture against 1.25
+       times its budget, and an IDR picture forced by a read error in CBR.
