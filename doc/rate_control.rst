@@ -593,7 +593,12 @@ in this order:
    that choice is intra (the CU's final pass is the intra one). Without
    ``R_coef`` the rate is exactly the bin count of the CU's prediction
    syntax, ``rqt_root_cbf`` included, so 6·R is a bound of those bits. An
-   inter CU without residual codes ``rqt_root_cbf`` 0 and no cbf flag. For
+   inter CU without residual codes ``rqt_root_cbf`` 0 and no cbf flag. At
+   cycle guard levels 5 and 6 the decision forms less, and R is what it did
+   form, without ``R_coef``: a CU decided at level 6 without costs as inter
+   has R = 3 + the PartMode bits + the rates of its PUs, and a CU that falls
+   back to intra 2N×2N with candidate 0 has R = 2 + [S = 8] + the mode bits
+   of candidate 0 + 1. For
    intra-only CUs 10 and 28 count ``cu_skip_flag``, ``pred_mode_flag``,
    ``part_mode``, six bins per PU and the chroma mode.
    The CU is forced when::
