@@ -138,7 +138,8 @@ module alr_md_fguard
     if (!rst_ni) begin
       whole_q <= 1'b0;
       ready_q <= 1'b0;
-    end else if (clear_i || ctu_start_i) begin
+    end else if (clear_i || ctu_start_i || ctu_end_i) begin
+      // Cleared at the end too, because the walk at the next CTU start reads whole_o
       whole_q <= 1'b0;
       ready_q <= 1'b0;
     end else begin
@@ -350,6 +351,20 @@ module alr_md_fguard
   logic unused_stat;
   assign unused_stat = ^{tu_stat_i.distortion, tu_stat_i.pzb};
 
+`ifndef SYNTHESIS
+  // Start verdicts and bounds per CTU, for comparison with the model's log
+  always_ff @(posedge clk_i) begin
+    if (start_q[3] && $test$plusargs("alr_guard_log")) begin
+      $display("alr_md_fguard: start flight %0d allow %0d need %0d", flight_q, allow_i,
+               start_need_q);
+    end
+    if (ctu_end_i && $test$plusargs("alr_guard_log")) begin
+      $display("alr_md_fguard: end bound %0d whole %0b forced %0b used %0d", ctu_bound, whole_q,
+               forced_q, used_q);
+    end
+  end
+`endif
+
   `ALR_ASSERT(fguard_no_tu_at_cu_start, !(cu_start_i && stage1_q))
   `ALR_ASSERT(fguard_no_tu_at_decision, !(decide_q && stage1_q))
   `ALR_ASSERT(fguard_no_cu_at_decision, !(decide_q && cu_start_i))
@@ -365,5 +380,6 @@ module alr_md_fguard
                                  (!cu_start_i, 3))
   `ALR_ASSERT(fguard_forced_sticks, forced_q && !ctu_start_i && !clear_i |=> forced_q)
   `ALR_ASSERT(fguard_whole_forced, whole_q && ready_q |-> forced_q)
+  `ALR_ASSERT(fguard_walk_unforced, ctu_start_i |-> !whole_q)
 
 endmodule
