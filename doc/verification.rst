@@ -278,6 +278,27 @@ simulated at about 1,000 cycles a second. The suite has not yet been timed on a 
 ``long_*`` (the full-size runs and longer sequences) are left out of
 CI and run with ``make test-long``.
 
+The long runs can also take a Verilator build of their own (``make
+test-top-long_throughput_1080p LONG_BUILD=1``, built by ``make
+top-build-long`` into ``tb-verilator-long-tN`` beside the suite's build).
+It carries the same testbench, checks and assertions, but no coverage, and
+it is compiled at ``-O3`` on ``LONG_THREADS`` Verilator threads (one by
+default). On the shared machine it was no faster than the suite's build.
+Rows 0 to 1 of the full-size throughput run took 76 s of CPU time for
+146,043 cycles in it (1,920 cycles per CPU second), against 71 and 76 s for
+rows 0 to 1 and 1 to 2 in the suite's build (2,063 and 1,931). Its
+three-thread form spent nearly all its samples in Verilator's spinning waits
+for the other threads, because with a load average of about 40 on 8 cores a
+thread rarely finds its partners running, and it did not finish row 0 in 12
+minutes. Tried again when the load had fallen to about 12, it reached row 1
+in 4 minutes but not row 2, while the one-thread build sent a row every
+minute or so. A profile of the suite's build on the same run put nearly all of
+the time in the design's own clocked and combinational blocks and in
+Verilator's helpers for wide-word inserts and signed divides, and only a few
+percent in the testbench, so the testbench itself was left as it is. The
+runner takes the separate build when ``TB_LONG=1`` is set, which
+``LONG_BUILD=1`` does for every ``long_*`` test.
+
 File formats
 ------------
 
@@ -424,7 +445,8 @@ Key                    Default     Meaning
 ``soft_reset``         (none)      ``FRAME:CYCLES``, a soft reset that many
                                    cycles after the frame's doorbell
 ``hard_reset``         (none)      ``FRAME:CYCLES``, the same with ``rst_ni``,
-                                   which also resets the memory model
+                                   which also resets the memory model (see
+                                   also ``reset_when``)
 ``sim``                verilator   ``verilator``, ``simulator`` or ``both``
 ``max_cycles``         2000000     Watchdog for the whole run
 ``progress``           0           1 prints a note as each slice segment leaves,
@@ -458,6 +480,9 @@ Key                    Default     Meaning
 ``carry_run``          0           Outstanding bits that the longest run
                                    carried in the model's coder must reach,
                                    0 for no check
+``reset_when``         (none)      Traffic that a reset waits for once its
+                                   delay has passed, any of ``reads``,
+                                   ``writes`` and ``packet`` joined by ``+``
 ``guard_reserve``      0           1 requires a CTU forced as a whole
 ``forced_refresh``     0           1 requires frame-bit guard forcing in and
                                    next to the refresh band
@@ -493,6 +518,19 @@ A frame cut by a reset is re-encoded from the same source frame, and its
 partial stream, NAL units and trace lines are dropped before the comparison.
 A test with a reset uses the stream port only, because both resets return the
 ring pointers to 0.
+
+With ``reset_when`` the reset waits, once its delay has passed, for a falling
+clock edge at which all of the named traffic is in flight at the ports: a
+read burst whose last beat has not been taken, a write burst whose response
+has not been taken, or a NAL unit on the stream port without its ``tlast``.
+A hard reset then takes the register port, which the main sequence needs to
+see the end of the frame, and falls at the next falling edge if the traffic
+is still there, or goes back to waiting. A soft reset starts its ``CMD`` write
+at that edge, so the traffic must still be in flight a few cycles later, when
+the write takes effect. The test fails when the frame ends before the traffic
+comes. For example, ``hard_reset = 1:3000`` with ``reset_when = reads+writes``
+resets the block at the first falling edge from cycle 3,000 of frame 1 at
+which reads and writes are both open.
 
 Sources
 ~~~~~~~
@@ -746,18 +784,28 @@ Test                                 What it covers
                                      an IDR and two P pictures, so columns from
                                      sample 512 on need ten bits, also run in the
                                      event simulator
-``soft_reset``                       Soft reset 3,000 cycles into frame 1 with reads
-                                     outstanding, then an IDR from the next source
-                                     frame
-``soft_reset_stream``                Soft reset 30,000 cycles into frame 1 of a
-                                     64×256 picture with 30% backpressure, meant to
-                                     cut a slice segment on the stream
+``pan_rows_p010_1024x64``           Main 10 over 32 CTU columns, a pan across with
+                                     columns moving two rows up and down in turn, so
+                                     windows of the second CTU row step by a few rows
+                                     and reuse groups and rows while the rings wrap,
+                                     also run in the event simulator
+``soft_reset``                       Soft reset from 3,000 cycles into frame 1, once
+                                     reads and writes are both in flight, then an
+                                     IDR from the next source frame
+``soft_reset_stream``                Soft reset from 30,000 cycles into frame 1 of a
+                                     64×256 picture with 30% backpressure, once a
+                                     NAL unit is on the stream, so it is cut
 ``hard_reset``                       Block reset with the memory model in frame 2,
-                                     reset values, reprogramming and an IDR
+                                     once writes and a NAL unit are in flight
+                                     (30% backpressure), reset values,
+                                     reprogramming and an IDR
+``hard_reset_reads``                 The same in frame 1, once reads and writes
+                                     are in flight
 ``read_error``                       ``SLVERR`` on luma source reads of frame 1, the
                                      stream stays decodable and frame 2 is IDR
-``ring_wrap``                        Stream port and a 2 KB ring together, ring wraps
-                                     and fills, 20% backpressure
+``ring_wrap``                        Stream port and a 256-byte ring together, so the
+                                     1,771 bytes of the stream wrap the ring and
+                                     fill it between two polls, 20% backpressure
 ``latency_64x256``                   Row pacing, 150-cycle reads, 20% backpressure,
                                      latency bound
 ``bottom_64x80``                     A last CTU row of 16 lines
@@ -830,6 +878,12 @@ Test                                 What it covers
                                      (both buffers of each, whichever is read)
 ``read_decerr_clients``              ``DECERR`` on the same reads and on the source
                                      luma and chroma of frame 1, Main 10
+``write_error_clients``              ``SLVERR`` on the reconstruction luma and the
+                                     motion-field writes of frame 0, ``DECERR``
+                                     on the reconstruction luma and chroma writes
+                                     of frame 2 and ``SLVERR`` on the ring lines
+                                     of frame 4, the first two followed by an IDR
+                                     picture
 ``unaligned_64x64``                  Every base and stride register written with bits
                                      3:0 set, P010, ring and ROI read on
 ``rows_down_nv12_256x96``            Columns moving two rows more than the column to
@@ -927,9 +981,7 @@ the array and the index. In most of them the range holds by construction:
   neighbour flags only while ``nb_index_q`` is not 3, alr_mrg writes its
   merge list only below five entries, the pointers of alr_fifo wrap at the
   depth, and the SAO bit string of alr_cabac_bin takes at most four bits.
-* The index is a loop variable plus a constant, unrolled as above, or adds
-  a count to it that an assertion bounds (``out_acc_bounded`` for the
-  prediction accumulator of alr_fme_out).
+* The index is a loop variable plus a constant, unrolled as above.
 
 Where the range rests on a value from elsewhere, an assertion now states it
 next to the write:
@@ -964,8 +1016,9 @@ past the five entries, and alr_md_seq asserts the index where it is used
 bank of alr_md_sres (``sres_rd_bank_range``) are covered by assertions. The
 read of the line above in alr_md_store stays as it is, because the sample is
 used only where ``nb_x_i + i`` is below 64, so the index is at most 64. The
-same warning remains on reads in alr_intra, alr_fme_filter, alr_mrg, alr_lf
-and the flop RAM, outside this search.
+same warning remains on reads in alr_intra, alr_mrg, alr_lf and the flop
+RAM, outside this search. alr_fme reads its point tables through a compare
+per entry, and its synthesis gives no such warning.
 
 Coverage
 --------
@@ -1116,12 +1169,33 @@ whole suite:
   SAO band positions 29 to 31 (luma 30 was hit). No test aims at them, and
   the rough intra search rarely keeps a large PU on the test sources.
 * The write error responses on the reconstruction, motion field and ring
-  writes, for which no test injects write errors on those clients.
+  writes. Of the eight, the random seeds give three (``DECERR`` on the
+  motion field in ``random_14``, ``SLVERR`` on chroma reconstruction in
+  ``random_153`` and ``DECERR`` on the ring in ``random_69``), and no test
+  gave the other five, which ``write_error_clients`` now gives.
 * The port points for a packet, reads and writes in flight at a hard or
   soft reset, and ``ring_wrap`` and ``ring_full_stall``, although
   ``hard_reset``, ``soft_reset``, ``soft_reset_stream`` and ``ring_wrap``
-  are meant to reach them. Whether the tests or the cover properties miss
-  their case was not analysed.
+  are meant to reach them. There were three causes. The ``hard_reset_*``
+  properties read counters that ``rst_ni`` clears asynchronously, so at the
+  first clock edge of the reset nothing was ever in flight. They now read
+  what was in flight after the last edge before it, kept in flops without
+  reset. The reset tests reset at a fixed cycle, so what was in flight was
+  chance, and in ``hard_reset`` the reset fell between two pictures' NAL
+  units (0 bytes of the cut frame dropped). The resets now wait for their
+  traffic (``reset_when``). ``ring_wrap`` made 1,771 bytes in three
+  pictures, which never filled or wrapped its 2 KB ring, and now uses 256
+  bytes.
+
+After these changes, single runs (``make test-top-NAME``) hit every one of
+these points, each test passing all its checks: ``ring_wrap`` (``ring_wrap``
+6 times, ``ring_full_stall`` in 1,308 cycles), ``write_error_clients`` (the
+five write points it aims at), ``hard_reset`` (``hard_reset_writes`` and
+``hard_reset_packet``), ``hard_reset_reads`` (``hard_reset_reads`` and
+``hard_reset_writes``), ``soft_reset`` (``soft_reset_reads`` and
+``soft_reset_writes``) and ``soft_reset_stream`` (``soft_reset_reads`` and
+``soft_reset_packet``). The random seeds' three write points and the rest of
+the suite were not run again.
 * ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl.
 
 Whether each of these is hit by the whole suite is not known until
@@ -1264,7 +1338,8 @@ assertion ``decide_cu_started`` of ``dv/tb/alr_tb_md_rules.sv``, bound into
 alr_md's unit testbench. M23 is counted as shown equivalent.
 
 M18 is killed by the rough intra unit test since that test gained its
-band-edge rows (run alone against it with ``dv/mutants/run.py``).
+band-edge rows (run alone against it with ``dv/mutants/run.py``), and again
+with the test's steps in a table (``make mutant-M18``).
 
 Continuous integration
 ----------------------
@@ -1349,6 +1424,30 @@ Verilator's ``-Os``. Their stimulus becomes a few very large functions (a
 dozen files of 3.8 MB in alr_ime's testbench), and one of them took 56
 seconds of CPU time at ``-Os`` against 22 at ``-O1``. The top-level
 testbench stays at ``-Os``, because its run time outweighs its build.
+
+Verilator inlines every call of a task or function, and it unrolls a loop
+with constant bounds, so a model task called once per case, or a model whose
+outer loop runs over the four block sizes, is copied into the C++ once per
+call and per iteration. The unit testbenches of alr_ime, alr_intra_rough and
+alr_lf therefore run their cases from a table through one call of each task.
+alr_ime's table is in the testbench, and alr_intra_rough's steps
+(``steps.hex``, read with ``$readmemh``) and alr_lf's pictures
+(``pictures.txt``) are files in the unit's folder that the testbench reads at
+run time. The expected values still come from the testbenches' own models
+at run time, as before. The outer loops of the rough intra model and of the
+CABAC testbench's cycle bounds carry ``/* verilator unroll_disable */``. The
+tables hold the same cases in the same order, so each test draws the same
+random values as before. The rough intra and loop filter testbenches print
+the number of their comparisons at the end of the run. Built and run before
+and after the change with the same seed, alr_lf's testbench made 1,070,346
+comparisons in both simulators both times and printed the same log, the rough
+intra testbench printed the same log and 82,424 comparisons in the event
+simulator (the Verilator build of the old testbench was not finished), and
+the CABAC testbench printed the same log and wrote the same stream under
+Verilator and the same log in the event simulator. The mutants that these
+tests catch (M11 and M12 by the CABAC test, M18 by the rough intra test, M19
+and M32 by the loop filter test) were run again against the changed tests
+(``make mutant-ID``) and were all killed.
 
 The model is built once, under a lock, however many top-level tests ask for
 it.

@@ -11,6 +11,7 @@ module tb_intra_rough;
   logic clk = 1'b0;
   logic rst_n;
   int unsigned errors = 0;
+  int unsigned checks = 0;
   int unsigned seed = 1;
 
   always #1 clk = ~clk;
@@ -90,7 +91,9 @@ module tb_intra_rough;
 
   // Checks, PUs of the record in z-order
   task automatic check(string name);
+    /* verilator unroll_disable */
     for (int c = 0; c < 3; c++) begin
+      checks += 1 + 4 + 16 + 64;
       if (int'(res.cand32[c]) != cand_m[0][0][c]) begin
         $display("%s: cand32[%0d] got %0d expected %0d", name, c, res.cand32[c], cand_m[0][0][c]);
         errors++;
@@ -125,6 +128,7 @@ module tb_intra_rough;
         end
       end
     end
+    checks += 1 + 4 + 16;
     if (res.split32 !== 1'(split32_m)) begin
       $display("%s: split32 got %0d expected %0d", name, res.split32, split32_m);
       errors++;
@@ -151,6 +155,7 @@ module tb_intra_rough;
 
   always @(posedge clk) begin
     if (res_valid) results++;
+    checks++;
     if (res_valid !== done) begin
       $error("res_valid and done differ");
       errors++;
@@ -197,12 +202,14 @@ module tb_intra_rough;
         end
       end
     join
+    checks++;
     if (cycles >= TimeoutCycles) begin
       $display("%s: time-out", name);
       errors++;
       return;
     end
     repeat (2) @(posedge clk);
+    checks++;
     if (results != 1) begin
       $display("%s: %0d results", name, results);
       errors++;
@@ -227,6 +234,7 @@ module tb_intra_rough;
     slot_start <= 1'b0;
     repeat (100) begin
       @(posedge clk);
+      checks++;
       if (done) begin
         $display("bubble slot: the unit answered");
         errors++;
@@ -264,6 +272,7 @@ module tb_intra_rough;
     join
     results = 0;
     repeat (1000) @(posedge clk);
+    checks++;
     if (results != 0) begin
       $display("clear at %0d: a result came after the soft reset", clear_at);
       errors++;
@@ -296,7 +305,41 @@ module tb_intra_rough;
     end
   endtask
 
+  // Steps of the run, read from a table of five hex words a step. Each task has one call
+  // site, because Verilator inlines every call, and a call per slot copied the model into
+  // the C++ once for every slot.
+  typedef enum int {
+    StepEnd       = 0,
+    StepPicture   = 1,
+    StepSlot      = 2,
+    StepBubble    = 3,
+    StepCleared   = 4,
+    StepEdgeCount = 5
+  } step_kind_e;
+
+  localparam int unsigned StepWords = 5;
+  localparam int unsigned MaxSteps = 64;
+
+  logic [15:0] steps[MaxSteps*StepWords];
+
+  // Table from the file, one step a line
+  function automatic bit load_steps();
+    string path;
+    int fd;
+    if (!$value$plusargs("steps=%s", path)) path = "dv/unit/intra_rough/steps.hex";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("cannot open the step table %s", path);
+      return 0;
+    end
+    $fclose(fd);
+    $readmemh(path, steps);
+    return 1;
+  endfunction
+
   initial begin
+    bit loaded;
+    bit ended;
     // Reset falls just after time zero, so the asynchronous reset of every
     // flop sees an edge even when the simulator starts it from a random value
     rst_n = 1'b1;
@@ -316,58 +359,50 @@ module tb_intra_rough;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // Row 0 across to the right edge of a 200-wide picture, 8-bit
-    bit_depth = 8;
-    fill_picture(255);
-    for (int x = 0; x < 7; x++) run_slot(x, 0, 64 + 16 * x);
-
-    run_bubble();
-
-    // Row 1 from column 0, 10-bit
-    bit_depth = 10;
-    fill_picture(1023);
-    for (int x = 0; x < 3; x++) run_slot(x, 1, 128);
-
-    // Soft reset in the source load, the search and the decision
-    run_cleared(3, 1, 10);
-    run_slot(4, 1, 128);
-    run_cleared(5, 1, 300);
-    run_slot(6, 1, 128);
-    run_cleared(0, 2, 1972);
-    run_slot(1, 2, 128);
-
-    // Last column of a refresh band, on diagonal stripes that favour the modes
-    // reading above-right samples, and on the usual picture
-    fill_diagonal(255);
-    bit_depth = 8;
-    for (int x = 0; x < 7; x++) begin
-      edge_next = (x == 2 || x == 5);
-      run_slot(x, 3, 64);
+    ended  = 1'b0;
+    loaded = load_steps();
+    for (int i = 0; i < MaxSteps && loaded && !ended; i++) begin
+      int word[StepWords];
+      for (int k = 0; k < StepWords; k++) word[k] = int'(steps[i*StepWords+k]);
+      case (word[0])
+        StepPicture: begin
+          bit_depth = word[3];
+          if (word[1] != 0) fill_diagonal(word[2]);
+          else fill_picture(word[2]);
+        end
+        StepSlot: begin
+          edge_next = word[4] != 0;
+          run_slot(word[1], word[2], word[3]);
+        end
+        StepBubble: run_bubble();
+        StepCleared: run_cleared(word[1], word[2], word[3]);
+        StepEdgeCount: begin
+          $display("%0d candidates removed in band-edge CTUs", edge_hits);
+          checks++;
+          if (edge_hits == 0) begin
+            $display("no band-edge candidate was removed");
+            errors++;
+          end
+        end
+        StepEnd: ended = 1'b1;
+        default: begin
+          $display("step %0d: unknown kind %0d", i, word[0]);
+          errors++;
+        end
+      endcase
     end
-    fill_picture(255);
-    for (int x = 0; x < 7; x++) begin
-      edge_next = (x == 1 || x == 4);
-      run_slot(x, 4, 96);
-    end
-    edge_next = 1'b0;
-    $display("%0d candidates removed in band-edge CTUs", edge_hits);
-    if (edge_hits == 0) begin
-      $display("no band-edge candidate was removed");
+    if (!ended) begin
+      $display("the step table has no end");
       errors++;
     end
-    bit_depth = 10;
-    fill_picture(1023);
-
-    // Last row of a 1080-line picture, and the corner
-    run_slot(0, 33, 96);
-    run_slot(1, 33, 4);
-    for (int x = 2; x < 7; x++) run_slot(x, 33, 1088);
 
     $display("Rough intra worst case %0d cycles per CTU (budget %0d)", max_cycles, Budget);
+    checks++;
     if (max_cycles > Budget) begin
       $display("budget exceeded");
       errors++;
     end
+    $display("%0d checks", checks);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
