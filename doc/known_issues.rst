@@ -25,44 +25,16 @@ Failing tests
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
        Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
-   * - top-random_33
-     - Before the frame-bit guard became a bound, the rate target was missed
-       in its drawn CBR configuration, under Verilator and the event
-       simulator alike: picture 2, an IDR picture forced by the read error in
-       picture 1, took 192% of 1.25 times its budget and the buffer reached
-       134% of a frame, in the model as well. With the guard as a bound the
-       model codes that picture in 808 bits against a cap of 1,016, but the
-       RTL on this branch still implements the earlier guard (see below).
-   * - top-rc_cbr_error_idr_4m, top-rc_cbr_sao_p010_cut_256x72,
-       top-rc_cbr_refresh_pan_4m, top-rc_cbr_mosaic_cut_4m,
-       top-rc_cbr_noise_cut_4m, top-rc_cbr_mosaic_cut_10m,
-       top-rc_vbr_mosaic_cut_4m, top-rc_cbr_static_20m, top-rc_cbr_pan_10m,
-       top-random_38
-     - The model follows the frame-bit guard as a bound (Rate control,
-       Frame-bit guard), and the RTL on this branch still implements the
-       guard as first specified, so their streams and traces are expected to
-       differ until the RTL of the bound is merged. Of these, rc_cbr_static_20m
-       and rc_cbr_mosaic_cut_4m were run against the model of the bound
-       (``make test-top-NAME``): the streams differ from byte 11 of the first
-       slice segment of picture 1, where the RTL codes a residual that the
-       model's bound drops or forces away, and the RTL's streams meet the rate target
-       (41% and 74% of 1.25 times the budget). rc_cbr_error_idr_4m,
-       rc_cbr_sao_p010_cut_256x72 and rc_cbr_refresh_pan_4m were run against
-       both models. Against the earlier one, rc_cbr_sao_p010_cut_256x72 passed
-       every check, and the other two matched the model in stream, trace and
-       decode but missed the rate target: 376% of 1.25 times the budget in
-       picture 2 with the buffer at 361% of a frame, and 128% in picture 1
-       with the buffer at 173% in picture 8 (``forced_refresh`` and
-       ``refresh_recovery`` passed). Against the bound all three differ from
-       the first compared picture that the guard acts on. The other tests
-       of this row were run only against the earlier model. Under the bound
-       the model
-       forces every CTU of every P picture after the first as a whole at the
-       4 Mbit/s rate (see Weaknesses). In rc_cbr_error_idr_4m it also misses
-       the rate target: picture 2, the IDR picture forced by the read error,
-       is forced whole and still takes 840 bits on the stream against a cap
-       of 660 (127%), because its parameter sets and slice segment header
-       alone come near the cap of a 256×64 picture at this rate.
+   * - top-rc_cbr_error_idr_4m
+     - Rate target missed, with stream, trace and decode equal to the model
+       (``make test-top-rc_cbr_error_idr_4m``). Picture 2, the IDR picture
+       forced by the read error in picture 1, is forced whole and still
+       takes 105 bytes (840 bits, 792 of them reported by alr_cabac and six
+       emulation prevention bytes) against a cap of 660 at 256×64, which is
+       127% of 1.25 times the budget, with the buffer at 50% of a frame. Its
+       parameter sets and slice segment header alone pass the cap, so no
+       guard can hold this picture at this size and rate. Under the guard as
+       first specified it took 376%.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. The whole suite of a
        ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
@@ -148,12 +120,16 @@ machine:
        under both simulators (the event simulator's half run alone after
        the change)
    * - random_33
-     - 251 s
-     - rate target missed under both simulators (Failing tests), with equal
-       outputs that equal the model
+     - 54 s
+     - every check passes under both simulators with the frame-bit guard as
+       a bound (``make test-top-random_33``), and the event simulator's
+       outputs equal Verilator's. Picture 2, the IDR picture forced by the
+       read error, takes 80% of 1.25 times its budget, against 192% before
+       the bound
    * - random_38
-     - 154 s
-     - every check passes under both simulators after the runner change
+     - 79 s
+     - every check passes under both simulators with the guard as a bound
+       (``make test-top-random_38``), as it did after the runner change
        below (the first run, 478 s, failed the comparison between them)
 
 In random_38 the two simulators coded frame 0 differently. That frame gets
@@ -209,8 +185,13 @@ Features not built yet
   decided per TU, design review RR-1 and RR-3) is not built. It needs the
   same per-TU keep order as the overlap above.
 - In P pictures, intra is evaluated as 2N×2N only.
-- A CTU whose CUs are all forced by the frame-bit guard is coded with the
-  split that S1 chose, not as one 32×32 skip CU.
+- A CTU that passes the frame-bit guard's start check but then forces every
+  CU from its first on keeps S1's split (Rate control, Frame-bit guard), so
+  it can cost more than its forced form. The start check has found room for
+  that split, so the bound still holds.
+- An inter-allowed CU that the frame-bit guard forces at its decision has
+  already run its whole evaluation (searches, intra check), and only its
+  coding changes.
 - Not every unit has been through ``make pnr`` yet, and the gate-level runs
   are incomplete (see Layout and gate-level runs below).
 
@@ -441,8 +422,9 @@ Targets and budgets
   synthesized again, because that run needs more memory than the shared
   machine leaves, so whether it now meets the clock is not known.
   Synthesized alone with 500 ps input and output delays, alr_md meets the
-  clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
-  index of the sequencer to the frame-bit guard's room register) and alr_tq
+  clock by 5 ps with the frame-bit guard as a bound (``make synth
+  SYN_TOP=alr_md``, latest path from ``fme_pred_valid_i`` into the
+  reconstruction flops of the working store), 7 ps before it, and alr_tq
   by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
   statistics of the forward path, whose sum of the 32 squares of a beat
   takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
@@ -451,8 +433,9 @@ Targets and budgets
   each now split by a register. The cost unit's sum was the same in the
   first two runs, which differed only by the allowance register, yet it missed
   by at most 18 ps in one and by 108 ps in the other, so the estimate of
-  a path can move by about 90 ps between small changes elsewhere, and 7 ps
-  is no margin. alr_mrg (5 ps) was not
+  a path can move by about 90 ps between small changes elsewhere, and 5 ps
+  is no margin. The guard as a bound takes the allowance straight from
+  alr_rc, and no path through it was the latest. alr_mrg (5 ps) was not
   synthesized again. alr_fme meets by 1 ps after the one-read refinement
   (70 ps before), on a path from a block's fraction into the horizontal
   taps, which is what synthesis left after its area recovery.
@@ -667,18 +650,25 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
-- By the figures of the Frame-bit guard section of the Rate control
-  document, the forced form of a P CTU inside the picture is bounded at
-  53 + 24 + 1 = 78 bits with SAO on, more than the
-  32 bits per CTU of 4 Mbit/s at 1080p60, and each CTU of the last row
-  (24 lines) at 343. Summed over a 1080-line P picture the forced forms come
-  to 177,738 bits against a cap of 83,333 (128,778 with SAO off), so
-  ``bit_allow`` is 0 from CTU 0 on and
-  every CTU of every P picture after the first is forced as a whole at that
-  rate, so those pictures are all skip or DC intra. The model shows the same
-  in every P picture of the CBR tests at the 4 Mbit/s per-CTU rate
-  (rc_cbr_mosaic_cut_4m: 16 of 16 CTUs in each of pictures 1 to 5). This is
-  worked out from the document and the model, not seen in the RTL.
+- By the rules of the Frame-bit guard section of the Rate control document,
+  with a regular bin at 6 bits, the forced form of a P CTU inside the
+  picture is bounded at 53 + 24 + 1 = 78 bits with SAO on, and a CTU of the
+  last row of a 1080-line picture (24 lines) at 318 + 24 + 1 = 343. At
+  4 Mbit/s for 1920×1080 at 60 frames/s, ``C`` is 32 bits per CTU, well
+  under either. Summed over the 2,040 CTUs of a P picture, with the row
+  ends and the slice segment headers, the forced forms come to 177,738 bits
+  (128,778 with SAO off) against a cap of 83,333, so ``bit_allow`` is 0
+  from CTU 0 on and every CTU of every P picture after the first is forced
+  whole. Those pictures are all skip or DC intra. The reserve fits under
+  the cap of 1.25 ``F`` only from ``F`` = 142,191 on, that is about
+  8.5 Mbit/s at 1080p60 with SAO on (6.2 Mbit/s with SAO off). Counting
+  every CTU at 78 bits, as if the last row were full, would put the floor
+  near 7.6 Mbit/s, but the last row's edge split adds about 16,000 bits.
+  These figures were computed from the document's rules and agree with the
+  model's forced-form terms (``guard_forced_ctu``), and no 1080p run was
+  made. The model shows the same forcing in every P picture of the CBR
+  tests at the 4 Mbit/s per-CTU rate (rc_cbr_mosaic_cut_4m: 16 of 16 CTUs
+  in each of pictures 1 to 5).
 - Under the frame-bit guard as specified before it became a bound,
   ``make test-top-rc_cbr_error_idr_4m`` coded picture 2, an IDR picture
   forced by a read error in picture 1, in 2,432 bits against a cap of 660
@@ -727,13 +717,17 @@ Weaknesses found by probes or by reasoning
 - alr_cabac's arithmetic coder drops the low update of up to two commands
   that follow the terminating bin. The binarizer always sends the segment
   start next, and an assertion checks this order in simulation.
-- The frame-bit guard keeps a picture within its cap only as far as its
-  estimate holds, and the estimate is not a bound. A CTU whose CUs are all
-  forced is estimated at 2 bits per CU, so one split into sixteen 8×8 CUs
-  needs 32 bits or more against the 8 that the allowance reserves for it,
-  and the slice header of row 0 can take more than the 80 bits reserved for
-  a row. SAO is turned off only in CTUs where the guard acted. The six rate
-  tests stay within their caps by 12% or more.
+- The bound counts the bits that alr_cabac reports, which leave out
+  emulation prevention bytes, while the rate target measures stream bytes.
+  In the worst case emulation prevention adds one byte for every two, so
+  the bound does not cover the stream in theory. The parameter sets of
+  every IDR picture hold such bytes, because ``profile_tier_level`` has 44
+  reserved zero bits.
+- The luma residual of an inter-allowed CU is counted twice by the frame-bit
+  guard, once in the rate of the decision and once in its TU bound, because
+  the decision's rate is not split into syntax and ``R_coef``.
+- The frame-bit guard's TU bound repeats part of the bin guard's formula in
+  alr_md_fguard rather than sharing it with alr_md_guard.
 - At 4 Mbit/s the mosaic and the noise need more than the cap even at QP
   51, so after those cuts nearly every CU stays forced to skip and the
   pictures keep the content of the scene before the cut.

@@ -150,19 +150,22 @@ and its rings became circular in rows (alr_fetch), before alr_md's syntax
 banks and level FIFO moved into register files, and before the statistics
 split in alr_tq and the NAL path in alr_cabac widened.
 
-The units of S2 were synthesized alone on the current design with
+The units of S2, and alr_rc, were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
-unit as 500 ps. Every one meets the clock, by the margins below that
-synthesis leaves after its area recovery. The other units met it alone by
+unit as 500 ps. alr_md and alr_rc were run on the design with the frame-bit
+guard as a bound, the others before it (it does not change them). Every one
+meets the clock, by the margins below that synthesis leaves after its area
+recovery. The other units met it alone by
 similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
 17 ps, alr_fetch 10 ps).
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 557,217 | 79,373 | 43 | 99,392 | 7 ps |
+| alr_md | 552,133 | 79,995 | 43 | 99,687 | 5 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
+| alr_rc | 21,247 | 3,480 | 1 | 6,326 | 3 ps |
 
 ## Building and testing
 
