@@ -410,10 +410,12 @@ module alr_md_decide
   assign unused_stat = ^{stat_job_i, late_job_q, late_stat_q.pzb};
   assign unused_cu   = ^{cu_i.node, cu_i.x, cu_i.y, cu_i.intra_only, cu_i.nxn};
 
-  // Nothing else writes the sums in the cycle a late statistic lands, and
-  // the cost states start after it
-  `ALR_ASSERT(decide_inter_settled,
-              state_i inside {SCuStart, SDecideCost} |-> !inter_low_q[DistHalfW])
+  // Nothing else writes the sums in the cycle a late statistic lands. The
+  // carry of the last add can still be pending as the cost states start, but
+  // not when the cost unit reads the sum two cycles later.
+  `ALR_ASSERT(
+      decide_inter_settled,
+      state_i == SCuStart || (state_i == SDecideCost && cost_step_q == 4'd2) |-> !inter_low_q[DistHalfW])
   `ALR_ASSERT(decide_late_alone, late_valid_q |-> state_i != SCuStart && state_i != SDecideCost)
   `ALR_ASSERT(
       decide_late_inter_rate,
