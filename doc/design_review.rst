@@ -231,9 +231,10 @@ run that covers it, or says that it is still to be written.
        usable (window and refresh checks), and DC intra in I pictures, in
        band CTUs and where no candidate is usable (Rate control document,
        Frame-bit guard, Forced form).
-     - The alr_md_fguard unit test for the checks. To be written: a column
-       refresh test at a low CBR rate that forces band and band-edge CTUs,
-       with the refresh recovery check and the stream against the model.
+     - The alr_md_fguard unit test for the checks, and
+       ``make test-top-rc_cbr_refresh_pan_4m``, a column refresh pan at
+       4 Mbit/s whose P pictures are forced around the band, with the
+       refresh recovery check and the stream against the model. It passes.
    * - RS-3
      - SAO is chosen in S3 after the guard passed the CTU, so up to about
        400 bits of Main 10 SAO syntax per CTU lie outside every term, and a
@@ -246,11 +247,14 @@ run that covers it, or says that it is still to be written.
        yet reported, and reserves the forced form of every later CTU with
        its edge split. A CTU whose S1 split no longer fits fully forced is
        coded in that form (Rate control document, Frame-bit guard).
-     - The alr_rc unit test (allowance and forced forms of every edge class)
-       and the alr_md_fguard unit test. To be written: CBR in Main 10 with
-       SAO on, at a height that is not a multiple of 32, with a scene cut
-       that drives the guard onto its reserve, largest picture against 1.25
-       times its budget, and an IDR picture forced by a read error in CBR.
+     - The alr_rc unit test (allowance and forced forms of every edge class),
+       the alr_md_fguard unit test and two top-level tests. In
+       ``make test-top-rc_cbr_sao_p010_cut_256x72`` (Main 10, SAO on, 72
+       lines, a scene cut) the largest picture after the first takes 29% of
+       1.25 times its budget and every check passes. In
+       ``make test-top-rc_cbr_error_idr_4m`` the IDR picture forced by a
+       read error takes 127%, because its parameter sets and slice header
+       alone pass the cap (Known issues, Failing tests).
    * - RS-4
      - An I CTU with S2 working on two CUs at once. The 4×4 winner of CU 8
        waits at the keep handshake for a running total that includes the

@@ -53,8 +53,9 @@ What the RTL does today:
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
   inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
-  bin guard and the frame-bit guard that holds each CTU to its allowance
-  (alr_md).
+  bin guard and the frame-bit guard, an upper bound that forces CUs into
+  skip or DC intra, or a whole CTU into its inferred split, before a
+  picture can pass its cap (alr_md).
 - Deblocking, SAO statistics, choice and application, and write-back of the
   reconstruction (alr_lf).
 - CABAC with all syntax the encoder produces, one regular bin plus up to
@@ -101,10 +102,10 @@ otherwise. Misses are explained in the Known issues document.
 | Top-level simulation speed on the full-size throughput run, cycles per CPU second, suite build and long-run build | none | 1,931 to 2,063 and 1,920, side by side on the loaded shared machine; 300 to 600 cycles a second of wall clock at a load average of 40 to 50, up to 3,319 with a core free | `make test-top-long_throughput_1080p` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed) | `make test-motion` |
-| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
-| Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
-| Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target, wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m (missed), whose forced IDR picture passes the cap on its parameter sets and slice header alone | `make test-rate` |
+| Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m | `make test-rate` |
+| Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target (it passes with the frame-bit guard as a bound, `make test-top-random_33`), wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped, and killed by its unit test when run alone (`make mutant-M18`) | `make mutants` |
