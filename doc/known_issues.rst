@@ -35,6 +35,21 @@ Failing tests
        parameter sets and slice segment header alone pass the cap, so no
        guard can hold this picture at this size and rate. Under the guard as
        first specified it took 376%.
+   * - top-s2_inter_8x8_64x64, top-bins_noise_p010_64x64,
+       top-aq_p010_64x64, top-main_nv12_64x64
+     - ``seq_cu_within_charge`` fires, with stream, trace and decode equal
+       to the model (``make test-top-NAME``, main_nv12_64x64 under both
+       simulators). In s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle
+       guard level 6 take one cycle more than their charge and two at
+       level 5 take 2 and 10 more (51 of 180 CUs). In bins_noise_p010_64x64
+       22 such CUs at level 6 take one cycle more and three at level 5 take
+       8 to 11 more. aq_p010_64x64 fails it 68 times and main_nv12_64x64
+       once, and neither prints its per-CU cycles. A build of the design
+       with the frame-bit guard as first specified gives exactly the same
+       cycles and the same 51 failures in s2_inter_8x8_64x64, so the excess
+       does not come from the guard as a bound. The charges of the level 5
+       and 6 rows were not changed, because the model takes its levels from
+       the same table.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. The whole suite of a
        ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
@@ -261,7 +276,9 @@ Targets and budgets
   random_19 and the three S2 tests, each with ``+md_cycles``) and of
   ``make test-unit-md`` (2,320 against a charge of 2,832).
   ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
-  each CTU in simulation. The charges are the largest cycles measured per CU
+  each CTU in simulation. On the design with the frame-bit guard as a bound
+  and the split cost sums, four of those tests fail the per-CU check
+  (Failing tests), and in those runs no CTU passed its final charge. The charges are the largest cycles measured per CU
   kind at the top level with a margin, not a derivation from the RTL. The
   closest margins are now 3 cycles (8×8 N×2N CUs at level 5, 207 against
   210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
