@@ -916,7 +916,9 @@ CTUs no more than their reserve and took 1,040 bits against a cap of 1,041,
 in the model and the RTL alike (``make test-top-rc_cbr_sao_p010_cut_256x72``).
 With the guard as a bound, the forced forms of a 4 Mbit/s picture add up to
 more than its cap, and the model forces all 24 CTUs of every P picture as a
-whole (Known issues).
+whole (Known issues). The RTL of the bound gives the model's stream and trace
+in every CBR and capped VBR test, and all but ``rc_cbr_error_idr_4m`` meet the
+rate target (``make test-rate``).
 
 The CBR tests are run by ``make test-rate``, which prints, per test, the largest
 picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
@@ -934,7 +936,8 @@ model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
 The two directed I-picture tests of N×N CUs passed every check
 (``make test-top-NAME``). ``s2_intra_nxn_ctu_32x32`` measured 2,432 S2 cycles
-in each of its two CTUs against a final charge of 2,832. Each CTU codes its
+in each of its two CTUs against a final charge of 2,832, and 2,475 after alr_md
+began to register alr_tq's inverse beats. Each CTU codes its
 first nine CUs at cycle guard level 0 and the last seven at levels 1 and 2,
 so N×N is still dropped from them (Design review, RR-3).
 ``s2_intra_nxn_p010_qpmin_64x64`` ended in 30,512 cycles, with 523 blocks
