@@ -936,8 +936,8 @@ model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
 The two directed I-picture tests of N×N CUs passed every check
 (``make test-top-NAME``). ``s2_intra_nxn_ctu_32x32`` measured 2,432 S2 cycles
-in each of its two CTUs against a final charge of 2,832, and 2,475 after alr_md
-began to register alr_tq's inverse beats. Each CTU codes its
+in each of its two CTUs against a final charge of 2,832, and 2,475 on the design
+as it stands. Each CTU codes its
 first nine CUs at cycle guard level 0 and the last seven at levels 1 and 2,
 so N×N is still dropped from them (Design review, RR-3).
 ``s2_intra_nxn_p010_qpmin_64x64`` ended in 30,512 cycles, with 523 blocks
