@@ -445,14 +445,15 @@ Targets and budgets
   by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
   statistics of the forward path, whose sum of the 32 squares of a beat
   takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
-  three other paths (the bit allowance into the frame-bit guard, the cost
-  unit's 48-bit sum and the 40-bit sum of the searched vectors' distortion),
-  each now split by a register. The cost unit's sum was the same in the
-  first two runs, which differed only by the allowance register, yet it missed
-  by at most 18 ps in one and by 108 ps in the other, so the estimate of
-  a path can move by about 90 ps between small changes elsewhere, and 5 ps
-  is no margin. The guard as a bound takes the allowance straight from
-  alr_rc, and no path through it was the latest. alr_mrg (5 ps) was not
+  three other paths (the bit allowance into the earlier frame-bit guard,
+  the cost unit's 48-bit sum and the 40-bit sum of the searched vectors'
+  distortion), each then split by a register. The cost unit's sum was the
+  same in the first two runs, which differed only by the allowance
+  register, yet it missed by at most 18 ps in one and by 108 ps in the
+  other, so the estimate of a path can move by about 90 ps between small
+  changes elsewhere, and 5 ps is no margin. The guard as a bound has no
+  allowance register, because its start check takes the allowance straight
+  from alr_rc over several cycles, and the run with it met the clock. alr_mrg (5 ps) was not
   synthesized again. alr_fme meets by 1 ps after the one-read refinement
   (70 ps before), on a path from a block's fraction into the horizontal
   taps, which is what synthesis left after its area recovery.
