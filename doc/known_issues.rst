@@ -452,8 +452,8 @@ Targets and budgets
   register, yet it missed by at most 18 ps in one and by 108 ps in the
   other, so the estimate of a path can move by about 90 ps between small
   changes elsewhere, and 5 ps is no margin. The guard as a bound has no
-  allowance register, because its start check takes the allowance straight
-  from alr_rc over several cycles, and the run with it met the clock. alr_mrg (5 ps) was not
+  such register. It subtracts the bits in flight from alr_rc's allowance
+  into a room register of its own, and the run with it met the clock. alr_mrg (5 ps) was not
   synthesized again. alr_fme meets by 1 ps after the one-read refinement
   (70 ps before), on a path from a block's fraction into the horizontal
   taps, which is what synthesis left after its area recovery.
