@@ -686,7 +686,8 @@ Weaknesses found by probes or by reasoning
   model's forced-form terms (``guard_forced_ctu``), and no 1080p run was
   made. The model shows the same forcing in every P picture of the CBR
   tests at the 4 Mbit/s per-CTU rate (rc_cbr_mosaic_cut_4m: 16 of 16 CTUs
-  in each of pictures 1 to 5).
+  in each of pictures 1 to 5), and the RTL's streams and traces equal the
+  model's in those tests (``make test-rate``).
 - Under the frame-bit guard as specified before it became a bound,
   ``make test-top-rc_cbr_error_idr_4m`` coded picture 2, an IDR picture
   forced by a read error in picture 1, in 2,432 bits against a cap of 660
