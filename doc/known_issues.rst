@@ -154,6 +154,13 @@ simulator equals the model's outside that frame, so the runner now leaves
 the frames of ``error_ranges`` out of the comparison between the simulators,
 as it does in the comparison with the model.
 
+The nine rate tests name Verilator alone in their test files. With the
+frame-bit guard as a bound they were also run in the event simulator alone
+(``TOP_SIM=simulator bash dv/run_top.sh NAME DIR``), with the same checks
+against the model. Each gives the model's stream and trace, and the results
+equal Verilator's: eight pass every check and rc_cbr_error_idr_4m misses the
+rate target by the same 127% (Failing tests).
+
 ``make test-random SEEDS="102 117 121 127 137 144 146 150 154"`` ran the
 seeds that had run under the event simulator alone before (they draw intra
 refresh, an ROI map or a reset). All nine passed every check under both
