@@ -38,8 +38,9 @@ Failing tests
    * - top-s2_inter_8x8_64x64, top-bins_noise_p010_64x64,
        top-aq_p010_64x64, top-main_nv12_64x64
      - ``seq_cu_within_charge`` fires, with stream, trace and decode equal
-       to the model (``make test-top-NAME``, main_nv12_64x64 under both
-       simulators). In s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle
+       to the model (``make test-top-NAME``). It fires on the same CUs in
+       the event simulator, where main_nv12_64x64 runs by its test file and
+       the other three were run alone with the runner. In s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle
        guard level 6 take one cycle more than their charge and two at
        level 5 take 2 and 10 more (51 of 180 CUs). In bins_noise_p010_64x64
        22 such CUs at level 6 take one cycle more and three at level 5 take
@@ -159,7 +160,8 @@ frame-bit guard as a bound they were also run in the event simulator alone
 (``TOP_SIM=simulator bash dv/run_top.sh NAME DIR``), with the same checks
 against the model. Each gives the model's stream and trace, and the results
 equal Verilator's: eight pass every check and rc_cbr_error_idr_4m misses the
-rate target by the same 127% (Failing tests).
+rate target by the same 127% (Failing tests). The four refresh tests and
+s2_intra_nxn_ctu_32x32 passed every check in the event simulator as well.
 
 ``make test-random SEEDS="102 117 121 127 137 144 146 150 154"`` ran the
 seeds that had run under the event simulator alone before (they draw intra
