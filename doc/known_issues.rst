@@ -38,7 +38,7 @@ Failing tests
    * - top-s2_inter_8x8_64x64, top-bins_noise_p010_64x64,
        top-aq_p010_64x64, top-main_nv12_64x64
      - ``seq_cu_within_charge`` fires, with stream, trace and decode equal
-       to the model (``make test-top-NAME``). It fires on the same CUs in
+       to the model (``make test-top-NAME``). It fires as often in
        the event simulator, where main_nv12_64x64 runs by its test file and
        the other three were run alone with the runner. In s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle
        guard level 6 take one cycle more than their charge and two at
