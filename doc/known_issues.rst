@@ -40,8 +40,9 @@ Failing tests
      - ``seq_cu_within_charge`` fires, with stream, trace and decode equal
        to the model (``make test-top-NAME``). It fires as often in
        the event simulator, where main_nv12_64x64 runs by its test file and
-       the other three were run alone with the runner. In s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle
-       guard level 6 take one cycle more than their charge and two at
+       the other three were run alone with the runner. In
+       s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle guard level 6
+       take one cycle more than their charge and two at
        level 5 take 2 and 10 more (51 of 180 CUs). In bins_noise_p010_64x64
        22 such CUs at level 6 take one cycle more and three at level 5 take
        8 to 11 more. aq_p010_64x64 fails it 68 times and main_nv12_64x64
