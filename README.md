@@ -53,8 +53,9 @@ What the RTL does today:
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
   inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
-  bin guard and the frame-bit guard that holds each CTU to its allowance
-  (alr_md).
+  bin guard and the frame-bit guard, an upper bound that forces CUs into
+  skip or DC intra, or a whole CTU into its inferred split, before a
+  picture can pass its cap (alr_md).
 - Deblocking, SAO statistics, choice and application, and write-back of the
   reconstruction (alr_lf).
 - CABAC with all syntax the encoder produces, one regular bin plus up to
@@ -89,7 +90,7 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,657 (before the registers of alr_md) | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,674, with 51 CUs over their own charge (see Known issues) | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,320 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
@@ -102,10 +103,10 @@ otherwise. Misses are explained in the Known issues document.
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 93.9% (31 of 33) in 128×64 (missed by two CUs at cycle guard levels 5 and 6), 95.5% (214 of 224) in 256×128 | `make test-motion` |
-| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 88% | `make test-rate` |
-| Fullest CBR virtual buffer, against one frame | 100% | up to 14% | `make test-rate` |
-| Largest capped-VBR picture after the first, against its peak | 100% | 85% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target, wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m (missed), whose forced IDR picture passes the cap on its parameter sets and slice header alone | `make test-rate` |
+| Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m | `make test-rate` |
+| Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target (it passes with the frame-bit guard as a bound, `make test-top-random_33`), wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped, and killed by its unit test when run alone (`make mutant-M18`) | `make mutants` |
@@ -151,22 +152,25 @@ and its rings became circular in rows (alr_fetch), before alr_md's syntax
 banks and level FIFO moved into register files, and before the statistics
 split in alr_tq and the NAL path in alr_cabac widened.
 
-The units of S2 and alr_lf were synthesized alone on the current design
-with `make synth SYN_TOP=NAME`, which takes the input and output delays of
-the unit as 500 ps. Every one meets the clock, by the margins below that
-synthesis leaves after its area recovery. The other units met it alone by
-similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
-10 ps). Before its work store moved into register files, alr_lf alone
+The units of S2, alr_lf and alr_rc, were synthesized alone with
+`make synth SYN_TOP=NAME`, which takes the input and output delays of the
+unit as 500 ps. alr_md and alr_rc were run on the design with the frame-bit
+guard as a bound, the others before it (it does not change them). Every one
+meets the clock, by the margins below that synthesis leaves after its area
+recovery. The other units met it alone by
+similar margins in earlier runs (alr_intra 26 ps, alr_ime
+17 ps, alr_fetch 10 ps). Before its work store moved into register files, alr_lf alone
 had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
 98 ps.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 557,217 | 79,373 | 43 | 99,392 | 7 ps |
+| alr_md | 552,133 | 79,995 | 43 | 99,687 | 5 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
 | alr_lf | 142,446 | 23,188 | 28 | 33,367 | 36 ps |
+| alr_rc | 21,247 | 3,480 | 1 | 6,326 | 3 ps |
 
 ## Building and testing
 
