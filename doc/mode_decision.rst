@@ -495,7 +495,8 @@ CU runs the same at levels 0 and 1, and an intra-only CU the same at levels
 counted the ring B reads of one refinement point while alr_fme read each
 point on its own. A refinement step takes far fewer cycles now
 (Interpolation and SATD, Cycles), so its charge Ref below is an upper bound
-with a wide margin:
+with a wide margin. How the other charges cover the register stages added
+since they were measured is given after the formula.
 
 .. list-table::
    :header-rows: 1
@@ -513,21 +514,21 @@ with a wide margin:
      - 12
      - 12
    * - Skip, the merge list and skip check
-     - 56
-     - 70
-     - 150
+     - 59
+     - 74
+     - 163
    * - MergeRes, the merge residual
-     - 28
-     - 35
-     - 70
+     - 29
+     - 36
+     - 71
    * - Lists, the merge and AMVP lists of one PU
      - 6
      - 6
      - 6
    * - InterRes, the residual pass of the searched vectors
-     - 30
      - 40
-     - 70
+     - 55
+     - 100
    * - Cand3, three intra candidates of a 2N×2N PU
      - 24
      - 50
@@ -541,21 +542,21 @@ with a wide margin:
      - 35
      - 70
    * - Loop4, one 4×4 PU of an N×N CU with its three candidates
-     - 48
+     - 49
      -
      -
    * - FinalNxN, the chroma of an N×N CU
-     - 24
+     - 25
      -
      -
    * - Final, the final pass of any other CU
-     - 72
-     - 130
-     - 300
+     - 73
+     - 131
+     - 301
    * - FinalSkip, the final pass of a CU that is skip at the AZB test
-     - 24
-     - 32
-     - 100
+     - 25
+     - 33
+     - 101
 
 A refinement step of a w×h PU is charged Ref(w, h) = 9·Rd(w, h) + 28, where
 the 28 covers alr_fme's answer 16 cycles after its last read, the six stages
@@ -569,8 +570,8 @@ CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
   + [L < 5]·(IntraRes(S) + [L < 2]·Cand3(S) + [L ≥ 2]·Cand1(S)),
   plus, for each PU of the CU's PartMode, Lists + ([L < 4] + [L < 3])·Ref(w, h).
 
-For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 55) is charged 474, 474,
-462, 352, 242, 210 and 152 at levels 0 to 6.
+For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 55) is charged 489, 489,
+477, 367, 257, 225 and 156 at levels 0 to 6.
 
 The guard starts each CTU with U = CtuCharge. Before CU i of the CTU it
 takes F = the sum of W(j, 6) over the CUs after i, and gives CU i the lowest
@@ -580,19 +581,51 @@ level L for which::
 
 Then U grows by W(i, L), except that a CU that ends as skip at the AZB test
 (step 2) adds only CuBase + Skip(S) + FinalSkip(S). The floor, CtuCharge
-plus W(j, 6) over all CUs, is at most 2,552 for any CTU (sixteen 8×8
+plus W(j, 6) over all CUs, is at most 2,616 for any CTU (sixteen 8×8
 two-PU CUs), so level 6 always fits, and by induction so does every later CU. The
 rule gives the early CUs of a CTU their full evaluation and lets the later
 ones fall back.
 
 The charges are not derived from the engines' latencies stage by stage.
-They are the largest cycles measured per CU kind and level at the top level
-and in the unit test (see Cycle budget), rounded up with some margin, and
-split into the parts above. A CU kind or an engine timing that no test has
-measured could exceed them, so every simulation asserts that each CU's
-cycles, from its first state to its last, stay within the charge the guard
-added for it (``seq_cu_within_charge``), and that a CTU's cycles in S2 stay
-within its final U (``seq_cycles_within_charge``).
+They began as the largest cycles measured per CU kind and level at the top
+level and in the unit test (see Cycle budget), rounded up with some margin
+and split into the parts above. Three later changes each add a known number
+of cycles, and the table carries them as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Cycles it adds
+     - Charges raised
+   * - Register on alr_tq's inverse beats
+     - 1 per final pass or 4×4 PU, whose reconstruction the sequencer waits
+       for one cycle after alr_tq's last residual beat
+     - Final, FinalSkip, FinalNxN and Loop4 by 1
+   * - Cost sum over two stages
+     - 1 per CU that compares costs (levels 0 to 5), in the cost states
+     - MergeRes by 1
+   * - One-read skip check (Interpolation and SATD, Cycles)
+     - five candidates back to back take 39, 50 and 129 cycles for S = 8,
+       16 and 32, against 36, 46 and 116 by the earlier engine's rule for
+       refinement points (5·Rd(S, S) reads, the last result 16 cycles
+       after the last read)
+     - Skip by 3, 4 and 13
+   * - One-read prediction of the searched vectors
+     - not derived
+     - InterRes by 10, 15 and 30
+
+The last row is a measured allowance and not a bound. With the earlier
+charges, 8×8 CUs at level 5 took up to 11 cycles more than their charge
+(221 against 210 for a 2N×N CU in ``make test-top-s2_inter_8x8_64x64``),
+and the first three rows account for 5 of them. The 15 and
+30 cycles of the larger sizes are an estimate, because no test has measured
+a 16×16 or 32×32 CU at level 5 with the one-read refinement. A
+CU kind or an engine timing that no test has measured could therefore
+exceed its charge, so every simulation asserts that each CU's cycles, from
+its first state to its last, stay within the charge the guard added for it
+(``seq_cu_within_charge``), and that a CTU's cycles in S2 stay within its
+final U (``seq_cycles_within_charge``).
 
 The level of each CU goes into its syntax record as ``guard_level`` and into
 the decision trace, whose CU line ends with ``guard L``. The hardware must
@@ -716,6 +749,17 @@ reconstruction is therefore complete one cycle after alr_tq's last residual
 beat, and the next 4×4 PU of an N×N CU starts its candidates a cycle later
 than it would without the register.
 
+The distortion of the searched vectors is summed in two 20-bit halves,
+because one 40-bit accumulator missed the clock. Each statistic is added a
+cycle after it arrives, and the low half's carry reaches the high half with
+the next add or, after the last one, in the following cycle. The last
+statistic can end the evaluation, so its carry may still be pending in the
+first cycle of the cost states. That is harmless, because the cost unit
+takes the inter sum in its third cost cycle (step 2, after skip and merge).
+The rule that ``decide_inter_settled`` asserts is therefore that the carry
+is clear when the cost unit takes the inter sum and when a CU starts and
+clears the sum, and not in every cycle of the cost states.
+
 FME and intra prediction beats share the write port of the working store.
 FME beats take the port, and an intra beat that meets one waits in a
 four-entry buffer, because neither engine can be stalled. The sequencer does
@@ -811,41 +855,41 @@ dropped, and the floor is CtuCharge plus the sum of W(c, 6).
      - Levels chosen by the guard
      - Final charge U
    * - I or refresh band, sixteen 8×8 N×N CUs
-     - 3,768
-     - 1,464
-     - CUs 0 to 8 at 0, 9 to 11 at 1, 12 to 15 at 2
-     - 2,832
+     - 3,848
+     - 1,480
+     - CUs 0 to 8 at 0, 9 at 1, 10 to 15 at 2
+     - 2,836
    * - P, sixteen 8×8 N×2N CUs (4×8 PUs)
-     - 8,280
-     - 2,552
-     - CU 0 at 3, CU 1 at 5, CUs 2 to 15 at 6
-     - 2,828
+     - 8,520
+     - 2,616
+     - CU 0 at 3, CUs 1 to 15 at 6
+     - 2,845
    * - P, sixteen 8×8 2N×N CUs (8×4 PUs)
-     - 7,704
-     - 2,552
-     - CU 0 at 3, CU 1 at 4, CUs 2 to 15 at 6
-     - 2,842
+     - 7,944
+     - 2,616
+     - CU 0 at 3, CUs 1 to 15 at 6
+     - 2,827
    * - P, sixteen 8×8 2N×2N CUs
-     - 6,136
-     - 2,456
-     - CU 0 at 0, CU 1 at 3, CUs 2 to 15 at 6
-     - 2,840
+     - 6,376
+     - 2,520
+     - CU 0 at 0, CU 1 at 5, CUs 2 to 15 at 6
+     - 2,830
    * - P, one 32×32 nL×2N CU (AMP at 32×32, the largest AMP charge)
-     - 1,616
-     - 594
+     - 1,661
+     - 608
      - 0
-     - 1,616
+     - 1,661
    * - P, four 16×16 nL×2N CUs (AMP at 16×16)
-     - 2,968
-     - 1,016
-     - CUs 0 to 2 at 0, CU 3 at 3
-     - 2,778
+     - 3,052
+     - 1,036
+     - CUs 0 to 2 at 0, CU 3 at 4
+     - 2,698
 
-For example, the first CU of the N×2N CTU would be charged 510 at level 0.
-The fifteen CUs after it have a floor of 15 × 152 = 2,280, which leaves
-2,850 − 120 − 2,280 = 450, so CU 0 takes level 3 (370). CU 1 then has
-2,850 − 490 − 14 × 152 = 232 left and takes level 5 (210), and every later
-CU runs at level 6. The guard acts on I CTUs of sixteen N×N CUs too,
+For example, the first CU of the N×2N CTU would be charged 525 at level 0.
+The fifteen CUs after it have a floor of 15 × 156 = 2,340, which leaves
+2,850 − 120 − 2,340 = 390, so CU 0 takes level 3 (385). CU 1 then has
+2,850 − 505 − 14 × 156 = 161 left and takes level 6 (156), as does every
+later CU. The guard acts on I CTUs of sixteen N×N CUs too,
 because the 4×4 loop runs its candidates and the winner's transform one
 after another (Intra refinement), so the last seven CUs are coded 2N×2N.
 
@@ -909,17 +953,10 @@ cycles in the skip check, 17 predicting the searched vectors, 16 predicting
 the chroma of the final pass and 42 in the final pass's transform and
 reconstruction, which the next CU waits for. These figures were taken before
 the register for alr_tq's residual beats, which adds a cycle to the last
-one. The unit test's engine models
-
-These margins and the figures of the first two top-level rows above were
-measured on alr_md with the registers above and alr_fme as it was before it
-read each reference area once. With that change alone (without the registers)
-``s2_inter_8x8_64x64`` took 2,657 cycles and ``bins_noise_p010_64x64`` 2,680,
-because single-vector commands of alr_fme take a few cycles longer, and the
-per-CU margins were not measured on the two changes together.
-are faster, mostly in the skip check, whose five alr_fme commands take
-about 43 cycles per CU at the top level against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles in
-the candidate comparison and in the transform and reconstruction of each
+one. The unit test's engine models are faster, mostly in the skip check,
+whose five alr_fme commands took about 43 cycles per CU at the top level
+against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles
+in the candidate comparison and in the transform and reconstruction of each
 4×4 PU, one after the other.
 
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M charged

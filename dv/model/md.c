@@ -706,16 +706,16 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
 }
 
 /* Cycle guard charges by log2 size 3, 4, 5 */
-enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 6, LOOP4 = 48, FINAL_NXN = 24, S2_BUDGET = 2850 };
+enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 6, LOOP4 = 49, FINAL_NXN = 25, S2_BUDGET = 2850 };
 enum { TOP_LEVEL = 6 };
-static const int skip_charge[3] = {56, 70, 150};
-static const int merge_res_charge[3] = {28, 35, 70};
-static const int inter_res_charge[3] = {30, 40, 70};
+static const int skip_charge[3] = {59, 74, 163};
+static const int merge_res_charge[3] = {29, 36, 71};
+static const int inter_res_charge[3] = {40, 55, 100};
 static const int cand3_charge[3] = {24, 50, 160};
 static const int cand1_charge[3] = {12, 24, 60};
 static const int intra_res_charge[3] = {20, 35, 70};
-static const int final_charge[3] = {72, 130, 300};
-static const int final_skip_charge[3] = {24, 32, 100};
+static const int final_charge[3] = {73, 131, 301};
+static const int final_skip_charge[3] = {25, 33, 101};
 
 static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 28; }
 
