@@ -387,9 +387,12 @@ module alr_md_decide
   assign unused_cu   = ^{cu_i.node, cu_i.x, cu_i.y, cu_i.intra_only, cu_i.nxn};
 
   // Nothing else writes the sums in the cycle a late statistic lands, and
-  // the cost states start after it
+  // the cost states start after it. The carry of the last add may still be
+  // pending in the first cost cycle, so the inter sum is checked whole where
+  // it is read (cost step 2) and where a CU clears it.
   `ALR_ASSERT(decide_inter_settled,
-              state_i inside {SCuStart, SDecideCost} |-> !inter_low_q[DistHalfW])
+              state_i == SCuStart || state_i == SDecideCost && cost_step_q == 4'd2
+              |-> !inter_low_q[DistHalfW])
   `ALR_ASSERT(decide_late_alone, late_valid_q |-> state_i != SCuStart && state_i != SDecideCost)
   `ALR_ASSERT(
       decide_late_inter_rate,
