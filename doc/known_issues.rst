@@ -18,9 +18,15 @@ Failing tests
    * - Test
      - Reason
    * - top-pan_quarter_128x64
-     - Motion target missed: 25 of 34 inter PUs (73.5%) carry the true
+     - Motion target missed: 24 of 33 inter PUs (72.7%) carry the true
        quarter-sample vector (5, −3) against 95%. The model gives the same
        vectors (see Targets and budgets).
+   * - top-bins_noise_p010_64x64
+     - ``carry_run`` fails: with the raised cycle guard charges the decisions
+       change, and the model's stream carries through at most 11
+       outstanding bits against the 16 required (17 before). Stream, trace,
+       decode and every assertion pass under both simulators. Seeds 31 to
+       34 give 11 to 15 bits in the model, so no seed was changed.
    * - top-pan_quarter_256x128
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
@@ -202,8 +208,9 @@ Features not built yet
   sequencer a bound derived from worst cases can be no smaller than the
   largest cycles measured, which today's charges already hold with margins
   of a few cycles, so it could only make the guard drop as much or more.
-  The model computes its levels from the same table, so the table is left
-  as it is until the overlap is built.
+  The table was raised only by the cycles that the inverse beat register,
+  the split cost sum and alr_fme's one-read refinement added (Mode decision
+  document, Cycle guard), and the model takes the same table.
 - The speculative 4×4 intra loop (the three candidates of a 4×4 PU through
   alr_tq's short path back to back while their SATDs are compared, keep
   decided per TU, design review RR-1 and RR-3) is not built. It needs the
@@ -217,13 +224,15 @@ Features not built yet
 Targets and budgets
 -------------------
 
-- Motion target: pan_quarter_128x64 gives 25 of 34 inter PUs (73.5%) the
-  true vector (5, −3) against 95% (``make test-motion``), and
-  pan_quarter_256x128 gives 172 of 224 (76.8%) with the same measure after
-  ``make test-top-pan_quarter_256x128``. The model gives the same vectors.
-  pan_whole_128x64 gives 24 of 24. In pan_quarter_128x64, one miss comes from
-  residual that the bin guard dropped in the I picture and two from CUs at
-  cycle guard levels 5 and 6. Changing only the quarter step's SATD (below)
+- Motion target: pan_quarter_128x64 gives 24 of 33 inter PUs (72.7%) the
+  true vector (5, −3) against 95% (``make test-top-pan_quarter_128x64``,
+  with the raised cycle guard charges), and pan_quarter_256x128 gave 172 of
+  224 (76.8%) with the same measure after
+  ``make test-top-pan_quarter_256x128`` with the earlier charges. The model
+  gives the same vectors. pan_whole_128x64 gives 24 of 24. With the earlier
+  charges, one miss of pan_quarter_128x64 came from residual that the bin
+  guard dropped in the I picture and two from CUs at cycle guard levels 5
+  and 6, and the misses were not broken down again. Changing only the quarter step's SATD (below)
   removes six misses of pan_quarter_128x64 and 51 of the 52 of
   pan_quarter_256x128, so these are decided in the quarter step.
 
@@ -273,21 +282,33 @@ Targets and budgets
   the window masked it has 29,010 registers and the same macros and meets
   the clock by 34 ps. The whole-design figures and the register figure of
   alr_fetch in the Architecture document predate these changes.
-- S2 stays within its cycle guard charge on every CTU and every CU of the
-  top-level tests run after the inverse beat register (main_nv12_64x64,
-  main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
-  pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m,
-  random_19 and the three S2 tests, each with ``+md_cycles``) and of
-  ``make test-unit-md`` (2,320 against a charge of 2,832).
-  ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
-  each CTU in simulation. The charges are the largest cycles measured per CU
-  kind at the top level with a margin, not a derivation from the RTL. The
-  closest margins are now 3 cycles (8×8 N×2N CUs at level 5, 207 against
-  210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
-  2N×N at level 5). The other top-level tests were not run on this design.
-  CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
-  CUs at levels 1 to 5) or a slower engine path could take more than their
-  charge, which the per-CU assertion would then report.
+- With the charges of the Mode decision document (Cycle guard), S2 stayed
+  within its charge on every CTU and every CU of the top-level tests below,
+  each run under Verilator and the event simulator with every assertion on
+  (``make test-top-NAME`` with ``TOP_SIM=both``). ``seq_cu_within_charge``
+  checks each CU and ``seq_cycles_within_charge`` each CTU. Most charges are
+  still the largest cycles measured per CU kind with a margin. The register
+  on alr_tq's inverse beats, the split cost sum and the one-read skip check
+  are added to them exactly, but the allowance for the one-read prediction
+  of the searched vectors (InterRes) is measured, and at 16×16 and 32×32 it
+  is an estimate that no test has checked at levels 1 to 5. The closest
+  margins measured are 2 cycles (a 16×16 nL×2N CU at level 6, 227 against
+  229, in ``s2_amp_128x64``) and 3 cycles (8×8 2N×2N and 2N×N CUs at level
+  6). A CU kind or engine path that no test has measured could still take
+  more than its charge, which the per-CU assertion would then report.
+- Before the charges were raised, ``seq_cu_within_charge`` failed in
+  main_nv12_64x64, aq_p010_64x64, sao_nv12_40x1080, wide_noise_1024x64,
+  s2_inter_8x8_64x64, bins_noise_p010_64x64 and pan_quarter_128x64, while
+  stream, trace and decode equalled the model. The charges had been
+  measured before the register on alr_tq's inverse beats, the split cost sum
+  and the one-read refinement were combined, and 8×8 CUs at levels 5 and 6
+  took up to 11 and 1 cycles more than their charges.
+- ``decide_inter_settled`` failed in tall_32x1088_p010, because it required
+  the carry of the split inter distortion sum to be clear in every cycle of
+  the cost states. The carry of the last add can still be pending in the
+  first cost cycle, which is harmless because the cost unit takes the sum
+  two cycles later. The assertion now states the rule of the Mode decision
+  document (Engine order), and the RTL is unchanged.
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
@@ -304,112 +325,161 @@ Targets and budgets
        - 5
        - 6
        - Longest S2
-     * - aq_p010_64x64
-       - 189
-       - 54
-       - 6
-       - 8
-       - 5
-       - 10
-       - 8
-       - 98
-       - 2,579
-     * - roi_nv12_96x64
-       - 180
-       - 76
-       - 2
-       - 9
-       - 3
-       - 2
-       - 3
-       - 85
-       - 2,592
      * - s2_inter_8x8_64x64
        - 180
-       - 57
-       - 4
-       - 16
-       - 0
+       - 50
        - 3
+       - 20
+       - 4
+       - 0
+       - 1
+       - 102
+       - 2,606
+     * - tall_32x1088_p010
+       - 194
+       - 187
+       - 1
+       - 6
+       - 0
+       - 0
+       - 0
+       - 0
+       - not reported
+     * - pan_quarter_128x64
+       - 161
+       - 116
+       - 19
+       - 23
+       - 1
+       - 0
+       - 0
        - 2
-       - 98
-       - 2,578
+       - not reported
+     * - main_nv12_64x64
+       - 103
+       - 81
+       - 3
+       - 13
+       - 0
+       - 1
+       - 1
+       - 4
+       - not reported
+     * - aq_p010_64x64
+       - 189
+       - 50
+       - 4
+       - 13
+       - 6
+       - 4
+       - 7
+       - 105
+       - not reported
+     * - s2_intra_nxn_ctu_32x32
+       - 32
+       - 18
+       - 2
+       - 12
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,437
+     * - s2_intra_nxn_p010_qpmin_64x64
+       - 128
+       - 75
+       - 10
+       - 43
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,437
      * - bins_noise_p010_64x64
        - 128
-       - 39
-       - 9
-       - 16
+       - 38
+       - 2
+       - 24
        - 4
        - 0
+       - 0
+       - 60
+       - 2,637
+     * - roi_nv12_96x64
+       - 180
+       - 74
+       - 0
+       - 12
        - 4
-       - 56
-       - 2,573
+       - 0
+       - 0
+       - 90
+       - not reported
+     * - s2_amp_128x64
+       - 174
+       - 134
+       - 20
+       - 13
+       - 0
+       - 1
+       - 0
+       - 6
+       - 2,437
      * - s2_intra_nxn_64x64
        - 128
-       - 79
-       - 17
+       - 78
+       - 12
+       - 38
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,437
+     * - sao_nv12_40x1080
+       - 474
+       - 465
+       - 1
+       - 6
+       - 0
+       - 0
+       - 0
+       - 2
+       - not reported
+     * - wide_noise_1024x64
+       - 3,072
+       - 599
+       - 71
+       - 354
+       - 128
+       - 0
+       - 0
+       - 1,920
+       - not reported
+     * - refresh_pan_nv12_256x64
+       - 867
+       - 798
+       - 37
        - 32
        - 0
        - 0
        - 0
        - 0
-       - 2,475
-     * - s2_amp_128x64
-       - 171
-       - 134
-       - 8
-       - 24
-       - 1
-       - 1
-       - 0
-       - 3
-       - 2,475
-     * - pan_quarter_128x64
-       - 164
-       - 123
-       - 15
-       - 24
-       - 0
-       - 0
-       - 1
-       - 1
-       - 2,475
-     * - main_nv12_64x64
-       - 106
-       - 85
-       - 5
-       - 8
-       - 2
-       - 1
-       - 2
-       - 3
-       - 2,475
-     * - main10_p010_64x64
-       - 73
-       - 63
-       - 6
-       - 4
-       - 0
-       - 0
-       - 0
-       - 0
-       - 2,475
+       - not reported
 
   In every run the trace, and with it each CU's level, equals the model's.
-  The figures were taken with the top-level runner on copies of the tests
-  with ``report_s2`` set.
-- Before the registers of alr_md were added, the worst CTU of ``make test-top-s2_inter_8x8_64x64`` takes 2,657 cycles
-  in S2, 96 more than before alr_fme read each reference area once, within
-  its charge of 2,838 and the budget of 2,850, and the worst of
-  ``make test-top-bins_noise_p010_64x64`` 2,680 (2,555 before, charge
-  2,828). A command with one vector
-  (the skip check, the predictions) now takes a few cycles longer from its
-  acceptance to its result, because it spends two cycles being decoded
-  before its first read and its first band needs four row groups, and the
-  chain of such commands in each CU adds up. The refinement steps, which
-  got much faster, rarely run here: 103 of the test's 180 CUs are at guard
-  levels 4 to 6 (its decision trace), which drop both steps, because the
-  guard's charges have not changed. A shorter decode was not tried.
+  The longest S2 is reported by the tests with ``report_s2`` set.
+  ``pan_hevc_quarter_128x64`` was not run, because it is not on this branch.
+- With the one-read refinement a command with one vector (the skip check,
+  the predictions) takes a few cycles longer from its acceptance to its
+  result, because it spends two cycles being decoded before its first read
+  and its first band needs four row groups, and the chain of such commands
+  in each CU adds up. In ``make test-top-s2_inter_8x8_64x64``, measured with a
+  state trace added for the purpose and not kept, an 8×8 2N×2N CU at level
+  6 spends 44 cycles in the skip check, 20 predicting the
+  searched vectors, 20 predicting the final pass and 52 in its transform and
+  reconstruction. The refinement steps, which got much faster, rarely run
+  in dense CTUs, because the guard's levels 4 to 6 drop both steps. A
+  shorter decode was not tried.
 - S4 stays within 2,850 cycles in every run measured (at most 1,628 in
   ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and
@@ -815,10 +885,11 @@ Weaknesses found by probes or by reasoning
   moved one refreshed PU of ``refresh_pan_p010_200x96``'s model trace right
   by one sample, and one that moved a PU of ``pan_96x64`` 200 samples up,
   both failed the check.
-- ``bins_noise_p010_64x64`` reaches a carried run of 17 outstanding bits
-  against the 16 that ``carry_run`` requires. A change in the decisions can
-  shorten the run, and the test then fails until another seed is chosen.
-  Most noise seeds give 11 or 12 bits.
+- ``bins_noise_p010_64x64`` reached a carried run of 17 outstanding bits
+  against the 16 that ``carry_run`` requires, until the raised cycle guard
+  charges changed its decisions and shortened the run to 11 (see Failing
+  tests). Most noise seeds give 11 to 15 bits, so a seed chosen for its run
+  breaks with the next change in the decisions.
 - ``refresh_motion`` counts CUs whose true pan vector would cross the
   refresh limit, which shows that the content asks for motion from the
   unrefreshed area. It does not show which vector the encoder chose for

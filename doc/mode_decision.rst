@@ -908,43 +908,31 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - 1,872
      - 2,802
    * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,657
-     - 2,838
+     - 2,606
+     - 2,791
    * - ``make test-top-s2_intra_nxn_64x64``
-     - 2,475
-     - 2,832
+     - 2,437
+     - 2,836
    * - ``make test-top-bins_noise_p010_64x64``
-     - 2,680
-     - 2,828
+     - 2,637
+     - 2,845
    * - ``make test-top-s2_amp_128x64``
-     - 2,475
-     - 2,832
+     - 2,437
+     - 2,836
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
-figures are lower than the top level's for the same kind of CTU. The unit
-test's figures come from its Verilator run with ``+md_cycles`` added. The
-figures include the register for alr_tq's residual beats, one cycle per
-reconstructed TU, and the cycle that the split sum of the cost unit added to
-each cost, both of which the CUs wait for. Per CU, the closest margins in
-the four top-level runs above (all run with ``+md_cycles``) are 8×8 N×2N
-CUs at level 5 (207 cycles against 210), 8×8 2N×2N CUs at level 5 (200
-against 204) and level 6 (140 against 146), 8×8 2N×N CUs at level 5 (205
-against 210) and N×N CUs (220 against 228). No CU in them took more than its
-charge, and ``seq_cu_within_charge`` checked every CU. The same holds for
-main_nv12_64x64, main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64,
-pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m and
-random_19, run through the top-level runner with ``report_s2`` set
-(which adds ``+md_cycles``), where the closest margin of another kind is a
-16×16 nL×2N CU at level 5 (292 against 299) and the longest CTU takes 2,592
-cycles against a charge of 2,850 (roi_nv12_96x64). The other top-level tests
-have not been run with the per-CU assertion.
-
-These margins and the figures of the first two top-level rows above were
-measured on alr_md with the registers above and alr_fme as it was before it
-read each reference area once. With that change alone (without the registers)
-``s2_inter_8x8_64x64`` took 2,657 cycles and ``bins_noise_p010_64x64`` 2,680,
-because single-vector commands of alr_fme take a few cycles longer, and the
-per-CU margins were not measured on the two changes together.
+figures are lower than the top level's for the same kind of CTU. Its two
+rows were measured with the earlier charges, from its Verilator run with
+``+md_cycles`` added. The four top-level rows were measured with the charges
+of the Cycle guard section, on alr_md with the register for alr_tq's
+residual beats and the split cost sum, and on alr_fme reading each
+reference area once, under Verilator and the event simulator alike. Per
+CU, the closest margins in them and in ``s2_intra_nxn_ctu_32x32`` and
+``s2_intra_nxn_p010_qpmin_64x64`` are a 16×16 nL×2N CU at level 6 (227
+cycles against 229), 8×8 2N×2N and 2N×N CUs at level 6 (147 against 150
+and 153 against 156) and 8×8 N×2N CUs at level 6 (151 against 156).
+``seq_cu_within_charge`` and ``seq_cycles_within_charge`` held in every top-level test named in the Known issues
+document under Targets and budgets.
 
 Most of an 8×8 CU at level 6 is serial engine latency. Before alr_fme read
 each reference area once, the worst P CTU of ``s2_inter_8x8_64x64`` took

@@ -89,7 +89,7 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,657 (before the registers of alr_md) | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,606 | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,320 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
