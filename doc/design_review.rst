@@ -168,13 +168,14 @@ run that covers it, or says that it is still to be written.
      - The cycle guard has seven levels. After the refinement steps it drops
        the intra check of inter-allowed CUs and then the merge residual with
        the residual pass of the searched vectors, so its floor is at most
-       2,552 cycles for any CTU. The charges are the largest cycles measured
-       per CU kind at the top level, with margin (Mode decision document,
-       Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the first
+       2,616 cycles for any CTU. The charges are the largest cycles measured
+       per CU kind at the top level, with margin, raised by the cycles that
+       later register stages and the one-read refinement added (Mode
+       decision document, Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the first
        drop.
      - ``make test-top-s2_inter_8x8_64x64``, ``s2_amp_128x64`` and
-       ``bins_noise_p010_64x64`` report the longest S2 (2,524, 2,389 and
-       2,531 cycles against charges of 2,838, 2,832 and 2,828) with the guard
+       ``bins_noise_p010_64x64`` report the longest S2 (2,606, 2,437 and
+       2,637 cycles against charges of 2,791, 2,836 and 2,845) with the guard
        levels in the trace, and an assertion checks every CTU against its
        charge. The charges rest on measurement, not on a derivation.
    * - RR-3
@@ -185,10 +186,11 @@ run that covers it, or says that it is still to be written.
      - Each 4×4 PU loop is charged once (Loop4 of the charge table). The
        guard was meant never to act on this CTU, but that needs the
        speculative 4×4 loop, which is not built.
-     - Not met. Loop4 is now 48, the loop as it runs today, so the I CTU is
-       charged 3,768 with nothing dropped and the guard codes its last seven
-       CUs 2N×2N. ``make test-top-s2_intra_nxn_64x64`` measures 2,389 cycles
-       against a final charge of 2,832.
+     - Not met. Loop4 is now 49, the loop as it runs today with the register
+       on alr_tq's inverse beats, so the I CTU is charged 3,848 with nothing
+       dropped and the guard codes its last seven CUs 2N×2N.
+       ``make test-top-s2_intra_nxn_64x64`` measures 2,437 cycles against a
+       final charge of 2,836.
    * - RR-4
      - One set of skewed transpose banks at 32 samples per cycle: the rows of
        block B are written onto entries of block A before A's last columns

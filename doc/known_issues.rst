@@ -194,7 +194,7 @@ Features not built yet
   evaluation, a second set of per-CU data in every block and an order of
   issue on alr_tq, the SATD engine and the store's write port. No part of
   it is in the design. Without the overlap a 4×4 PU takes its candidates and
-  the winner's transform one after the other (Loop4 of 48 cycles), so the
+  the winner's transform one after the other (Loop4 of 49 cycles), so the
   cycle guard codes the last seven CUs of an I CTU of sixteen N×N CUs as
   2N×2N (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU
   run at level 6 with no refinement, intra check or merge residual (the
@@ -510,9 +510,11 @@ Targets and budgets
   charges (Mode decision document, Cycle budget). The whole design was not
   synthesized again, because that run needs more memory than the shared
   machine leaves, so whether it now meets the clock is not known.
-  Synthesized alone with 500 ps input and output delays, alr_md meets the
+  Synthesized alone with 500 ps input and output delays, alr_md met the
   clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
-  index of the sequencer to the frame-bit guard's room register) and alr_tq
+  index of the sequencer to the frame-bit guard's room register), and with
+  the raised cycle guard charges it meets it by 24 ps (latest path from the
+  tokens into the refinement's point register), and alr_tq
   by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
   statistics of the forward path, whose sum of the 32 squares of a beat
   takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on

@@ -902,11 +902,11 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
      - Measured
      - Charged
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,320
-     - 2,832
+     - 2,283
+     - 2,836
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
-     - 1,872
-     - 2,802
+     - 1,789
+     - 2,799
    * - ``make test-top-s2_inter_8x8_64x64``
      - 2,606
      - 2,791
@@ -922,8 +922,8 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
 figures are lower than the top level's for the same kind of CTU. Its two
-rows were measured with the earlier charges, from its Verilator run with
-``+md_cycles`` added. The four top-level rows were measured with the charges
+rows come from its Verilator run, and its event simulator run gives up to
+2,298 cycles in picture 3. The four top-level rows were measured with the charges
 of the Cycle guard section, on alr_md with the register for alr_tq's
 residual beats and the split cost sum, and on alr_fme reading each
 reference area once, under Verilator and the event simulator alike. Per

@@ -933,13 +933,14 @@ through the S4 bin guard, so no test reaches a residual in every CU. In the
 model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
 The two directed I-picture tests of N×N CUs passed every check
-(``make test-top-NAME``). ``s2_intra_nxn_ctu_32x32`` measured 2,432 S2 cycles
-in each of its two CTUs against a final charge of 2,832. Each CTU codes its
-first nine CUs at cycle guard level 0 and the last seven at levels 1 and 2,
-so N×N is still dropped from them (Design review, RR-3).
-``s2_intra_nxn_p010_qpmin_64x64`` ended in 30,512 cycles, with 523 blocks
-dropped by the bin guard in the model's stream, CU lists of up to sixteen
-N×N CUs and a longest slot of 2,433 cycles.
+(``make test-top-NAME``). With the raised cycle guard charges,
+``s2_intra_nxn_ctu_32x32`` measured up to 2,437 S2 cycles in its two CTUs
+against a final charge of 2,836. Each CTU codes its first nine CUs at cycle
+guard level 0 and the last seven at levels 1 and 2, so N×N is still dropped
+from them (Design review, RR-3). ``s2_intra_nxn_p010_qpmin_64x64`` ended in
+30,551 cycles, with 520 blocks dropped by the bin guard in the model's
+stream, CU lists of up to sixteen N×N CUs and a longest slot of 2,438
+cycles.
 
 These tests are still to be written, each when its feature exists:
 

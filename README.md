@@ -90,7 +90,7 @@ otherwise. Misses are explained in the Known issues document.
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,606 | `make test-top-s2_inter_8x8_64x64` |
-| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,320 | `make test-unit-md` |
+| S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,283 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,257 under Verilator, 1,219 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
@@ -159,7 +159,7 @@ similar margins in earlier runs (alr_intra 26 ps, alr_lf 98 ps, alr_ime
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 557,217 | 79,373 | 43 | 99,392 | 7 ps |
+| alr_md | 554,176 | 79,376 | 43 | 99,270 | 24 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
