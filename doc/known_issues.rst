@@ -302,7 +302,8 @@ Targets and budgets
   stream, trace and decode equalled the model. The charges had been
   measured before the register on alr_tq's inverse beats, the split cost sum
   and the one-read refinement were combined, and 8×8 CUs at levels 5 and 6
-  took up to 11 and 1 cycles more than their charges.
+  took up to 10 and 1 cycles more than their charges
+  (``make test-top-s2_inter_8x8_64x64``).
 - ``decide_inter_settled`` failed in tall_32x1088_p010, because it required
   the carry of the split inter distortion sum to be clear in every cycle of
   the cost states. The carry of the last add can still be pending in the

@@ -589,8 +589,8 @@ ones fall back.
 The charges are not derived from the engines' latencies stage by stage.
 They began as the largest cycles measured per CU kind and level at the top
 level and in the unit test (see Cycle budget), rounded up with some margin
-and split into the parts above. Three later changes each add a known number
-of cycles, and the table carries them as follows:
+and split into the parts above. Three later changes added cycles, and the
+table carries them as follows:
 
 .. list-table::
    :header-rows: 1
@@ -616,13 +616,12 @@ of cycles, and the table carries them as follows:
      - InterRes by 10, 15 and 30
 
 The last row is a measured allowance and not a bound. With the earlier
-charges, 8×8 CUs at level 5 took up to 11 cycles more than their charge
-(221 against 210 for a 2N×N CU in ``make test-top-s2_inter_8x8_64x64``),
-and the first three rows account for 5 of them. The 15 and
-30 cycles of the larger sizes are an estimate, because no test has measured
-a 16×16 or 32×32 CU at level 5 with the one-read refinement. A
-CU kind or an engine timing that no test has measured could therefore
-exceed its charge, so every simulation asserts that each CU's cycles, from
+charges, 8×8 2N×2N CUs at level 5 took up to 214 cycles against 204 in
+``make test-top-s2_inter_8x8_64x64``, and the first three rows account for
+5 of the 10. The 15 and 30 cycles of the larger sizes are an estimate,
+because no test has measured a 16×16 or 32×32 CU at level 5 with the
+one-read refinement. A CU kind or an engine timing that no test has
+measured could therefore exceed its charge, so every simulation asserts that each CU's cycles, from
 its first state to its last, stay within the charge the guard added for it
 (``seq_cu_within_charge``), and that a CTU's cycles in S2 stay within its
 final U (``seq_cycles_within_charge``).
