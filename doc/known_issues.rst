@@ -297,9 +297,10 @@ Targets and budgets
   6). A CU kind or engine path that no test has measured could still take
   more than its charge, which the per-CU assertion would then report.
 - Before the charges were raised, ``seq_cu_within_charge`` failed in
-  main_nv12_64x64, aq_p010_64x64, sao_nv12_40x1080, wide_noise_1024x64,
-  s2_inter_8x8_64x64, bins_noise_p010_64x64 and pan_quarter_128x64, while
-  stream, trace and decode equalled the model. The charges had been
+  ``make test-top-s2_inter_8x8_64x64`` on this design, and had been reported
+  failing in main_nv12_64x64, aq_p010_64x64, sao_nv12_40x1080,
+  wide_noise_1024x64 and pan_quarter_128x64, while stream, trace and decode
+  equalled the model. The charges had been
   measured before the register on alr_tq's inverse beats, the split cost sum
   and the one-read refinement were combined, and 8×8 CUs at levels 5 and 6
   took up to 10 and 1 cycles more than their charges
