@@ -18,13 +18,17 @@ Failing tests
    * - Test
      - Reason
    * - top-pan_quarter_128x64
-     - Motion target missed: 25 of 34 inter PUs (73.5%) carry the true
+     - Motion target missed: 24 of 33 inter PUs (72.7%) carry the true
        quarter-sample vector (5, −3) against 95%, in the model as in the
        RTL. The source moves by bilinear interpolation rather than by HEVC's
        filters, and most misses are quarter steps won by a neighbouring point
-       (see Targets and budgets). Two 8×8 CUs at cycle guard levels 5 and 6
-       take more cycles than their charge (206 against 204 and 147 against
-       146), so ``seq_cu_within_charge`` fails twice (``make test-motion``).
+       (see Targets and budgets, ``make test-top-pan_quarter_128x64``).
+   * - top-bins_noise_p010_64x64
+     - ``carry_run`` fails: with the raised cycle guard charges the decisions
+       change, and the model's stream carries through at most 11
+       outstanding bits against the 16 required (17 before). Stream, trace,
+       decode and every assertion pass under both simulators. Seeds 31 to
+       34 give 11 to 15 bits in the model, so no seed was changed.
    * - top-pan_quarter_256x128
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
@@ -50,23 +54,6 @@ Failing tests
        parameter sets and slice segment header alone pass the cap, so no
        guard can hold this picture at this size and rate. Under the guard as
        first specified it took 376%.
-   * - top-s2_inter_8x8_64x64, top-bins_noise_p010_64x64,
-       top-aq_p010_64x64, top-main_nv12_64x64
-     - ``seq_cu_within_charge`` fires, with stream, trace and decode equal
-       to the model (``make test-top-NAME``). It fires as often in
-       the event simulator, where main_nv12_64x64 runs by its test file and
-       the other three were run alone with the runner. In
-       s2_inter_8x8_64x64, 49 8×8 inter-allowed CUs at cycle guard level 6
-       take one cycle more than their charge and two at
-       level 5 take 2 and 10 more (51 of 180 CUs). In bins_noise_p010_64x64
-       22 such CUs at level 6 take one cycle more and three at level 5 take
-       8 to 11 more. aq_p010_64x64 fails it 68 times and main_nv12_64x64
-       once, and neither prints its per-CU cycles. A build of the design
-       with the frame-bit guard as first specified gives exactly the same
-       cycles and the same 51 failures in s2_inter_8x8_64x64, so the excess
-       does not come from the guard as a bound. The charges of the level 5
-       and 6 rows were not changed, because the model takes its levels from
-       the same table.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. The whole suite of a
        ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
@@ -204,7 +191,7 @@ Features not built yet
   evaluation, a second set of per-CU data in every block and an order of
   issue on alr_tq, the SATD engine and the store's write port. No part of
   it is in the design. Without the overlap a 4×4 PU takes its candidates and
-  the winner's transform one after the other (Loop4 of 48 cycles), so the
+  the winner's transform one after the other (Loop4 of 49 cycles), so the
   cycle guard codes the last seven CUs of an I CTU of sixteen N×N CUs as
   2N×2N (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU
   run at level 6 with no refinement, intra check or merge residual (the
@@ -218,8 +205,9 @@ Features not built yet
   sequencer a bound derived from worst cases can be no smaller than the
   largest cycles measured, which today's charges already hold with margins
   of a few cycles, so it could only make the guard drop as much or more.
-  The model computes its levels from the same table, so the table is left
-  as it is until the overlap is built.
+  The table was raised only by the cycles that the inverse beat register,
+  the split cost sum and alr_fme's one-read refinement added (Mode decision
+  document, Cycle guard), and the model takes the same table.
 - The speculative 4×4 intra loop (the three candidates of a 4×4 PU through
   alr_tq's short path back to back while their SATDs are compared, keep
   decided per TU, design review RR-1 and RR-3) is not built. It needs the
@@ -243,6 +231,11 @@ Targets and budgets
   two ``pan_hevc`` tests start from the same first picture as the
   ``pan`` tests of the same size, byte for byte, and differ only in how the
   later pictures are moved.
+  The figures above were taken with the cycle guard charges before they
+  were raised for the inverse beat register, the split cost sum and the
+  one-read skip check. With the raised charges pan_quarter_128x64 gives 24
+  of 33 (72.7%, ``make test-top-pan_quarter_128x64``), and the other pans
+  were not run again.
 
   .. list-table::
      :header-rows: 1
@@ -385,46 +378,35 @@ Targets and budgets
   the window masked it has 29,010 registers and the same macros and meets
   the clock by 34 ps. The whole-design figures and the register figure of
   alr_fetch in the Architecture document predate these changes.
-- S2 stayed within its cycle guard charge on every CTU and every CU of the
-  top-level tests run after the inverse beat register (main_nv12_64x64,
-  main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
-  pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m,
-  random_19 and the three S2 tests, each with ``+md_cycles``) and of
-  ``make test-unit-md`` (2,320 against a charge of 2,832).
-  ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
-  each CTU in simulation. On the design with the frame-bit guard as a bound
-  and the split cost sums, four of those tests fail the per-CU check
-  (Failing tests), and in those runs no CTU passed its final charge. The charges are the largest cycles measured per CU
-  kind at the top level with a margin, not a derivation from the RTL. The
-  closest margins were then 3 cycles (8×8 N×2N CUs at level 5, 207 against
-  210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
-  2N×N at level 5). The other top-level tests were not run on this design.
-  CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
-  CUs at levels 1 to 5) or a slower engine path could take more than their
-  charge, which the per-CU assertion would then report.
-  On the design as merged today this happens in pan_quarter_128x64 and
-  pan_hevc_quarter_128x64 (``make test-motion``), in the same two CUs of
-  CTU 7 of picture 1, so ``seq_cu_within_charge`` fails twice in each. An
-  8×8 2N×2N CU at level 5 takes 206 cycles (214 in the ``pan_hevc`` source)
-  against its charge of 204, and the next one, at level 6, 147 against 146.
-  The cycles come from a copy of pan_quarter_128x64 with ``report_s2`` set
-  and from pan_hevc_quarter_128x64, which sets it. The CTU as a whole stays
-  within its charge (2,135 against 2,848 in ``pan_hevc``), and stream and
-  trace still equal the model. The two 256×128 pans stay within every
-  charge.
-- Five top-level tests that exercise deblocking and SAO fail on an
-  assertion of alr_md, under both simulators, while their stream, trace and
-  ffmpeg's decode equal the model and the two simulators give the same
-  outputs. ``seq_cu_within_charge`` fails in main_nv12_64x64 (first at
-  cycle 86,589), aq_p010_64x64 (41,907), sao_nv12_40x1080 (287,117) and
-  wide_noise_1024x64 (337,651), so some CU of S2 takes longer than its
-  charge, although main_nv12_64x64 and aq_p010_64x64 stayed within it in
-  the runs above. ``decide_inter_settled`` fails in tall_32x1088_p010
-  (152,865). The cycles are those of Verilator (``make
-  test-top-NAME``). The same assertions fail in all five with alr_lf's work
-  store still in flops (Verilator only), in wide_noise_1024x64 at the same
-  cycle and in the others a few hundred to a thousand cycles earlier, so
-  the cause lies in S2. Which CU and which charge was not analysed.
+- With the charges of the Mode decision document (Cycle guard), S2 stayed
+  within its charge on every CTU and every CU of the top-level tests below,
+  each run under Verilator and the event simulator with every assertion on
+  (``make test-top-NAME`` with ``TOP_SIM=both``). ``seq_cu_within_charge``
+  checks each CU and ``seq_cycles_within_charge`` each CTU. Most charges are
+  still the largest cycles measured per CU kind with a margin. The register
+  on alr_tq's inverse beats, the split cost sum and the one-read skip check
+  are added to them exactly, but the allowance for the one-read prediction
+  of the searched vectors (InterRes) is measured, and at 16×16 and 32×32 it
+  is an estimate that no test has checked at levels 1 to 5. The closest
+  margins measured are 2 cycles (a 16×16 nL×2N CU at level 6, 227 against
+  229, in ``s2_amp_128x64``) and 3 cycles (8×8 2N×2N and 2N×N CUs at level
+  6). A CU kind or engine path that no test has measured could still take
+  more than its charge, which the per-CU assertion would then report.
+- Before the charges were raised, ``seq_cu_within_charge`` failed in
+  ``make test-top-s2_inter_8x8_64x64`` on this design, and had been reported
+  failing in main_nv12_64x64, aq_p010_64x64, sao_nv12_40x1080,
+  wide_noise_1024x64 and pan_quarter_128x64, while stream, trace and decode
+  equalled the model. The charges had been
+  measured before the register on alr_tq's inverse beats, the split cost sum
+  and the one-read refinement were combined, and 8×8 CUs at levels 5 and 6
+  took up to 10 and 1 cycles more than their charges
+  (``make test-top-s2_inter_8x8_64x64``).
+- ``decide_inter_settled`` failed in tall_32x1088_p010, because it required
+  the carry of the split inter distortion sum to be clear in every cycle of
+  the cost states. The carry of the last add can still be pending in the
+  first cost cycle, which is harmless because the cost unit takes the sum
+  two cycles later. The assertion now states the rule of the Mode decision
+  document (Engine order), and the RTL is unchanged.
 - The cycle guard still drops most of the work of dense CTUs. The guard
   levels of the CUs in those runs (level: CUs) are:
 
@@ -441,112 +423,161 @@ Targets and budgets
        - 5
        - 6
        - Longest S2
-     * - aq_p010_64x64
-       - 189
-       - 54
-       - 6
-       - 8
-       - 5
-       - 10
-       - 8
-       - 98
-       - 2,579
-     * - roi_nv12_96x64
-       - 180
-       - 76
-       - 2
-       - 9
-       - 3
-       - 2
-       - 3
-       - 85
-       - 2,592
      * - s2_inter_8x8_64x64
        - 180
-       - 57
-       - 4
-       - 16
-       - 0
+       - 50
        - 3
+       - 20
+       - 4
+       - 0
+       - 1
+       - 102
+       - 2,606
+     * - tall_32x1088_p010
+       - 194
+       - 187
+       - 1
+       - 6
+       - 0
+       - 0
+       - 0
+       - 0
+       - not reported
+     * - pan_quarter_128x64
+       - 161
+       - 116
+       - 19
+       - 23
+       - 1
+       - 0
+       - 0
        - 2
-       - 98
-       - 2,578
+       - not reported
+     * - main_nv12_64x64
+       - 103
+       - 81
+       - 3
+       - 13
+       - 0
+       - 1
+       - 1
+       - 4
+       - not reported
+     * - aq_p010_64x64
+       - 189
+       - 50
+       - 4
+       - 13
+       - 6
+       - 4
+       - 7
+       - 105
+       - not reported
+     * - s2_intra_nxn_ctu_32x32
+       - 32
+       - 18
+       - 2
+       - 12
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,437
+     * - s2_intra_nxn_p010_qpmin_64x64
+       - 128
+       - 75
+       - 10
+       - 43
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,437
      * - bins_noise_p010_64x64
        - 128
-       - 39
-       - 9
-       - 16
+       - 38
+       - 2
+       - 24
        - 4
        - 0
+       - 0
+       - 60
+       - 2,637
+     * - roi_nv12_96x64
+       - 180
+       - 74
+       - 0
+       - 12
        - 4
-       - 56
-       - 2,573
+       - 0
+       - 0
+       - 90
+       - not reported
+     * - s2_amp_128x64
+       - 174
+       - 134
+       - 20
+       - 13
+       - 0
+       - 1
+       - 0
+       - 6
+       - 2,437
      * - s2_intra_nxn_64x64
        - 128
-       - 79
-       - 17
+       - 78
+       - 12
+       - 38
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,437
+     * - sao_nv12_40x1080
+       - 474
+       - 465
+       - 1
+       - 6
+       - 0
+       - 0
+       - 0
+       - 2
+       - not reported
+     * - wide_noise_1024x64
+       - 3,072
+       - 599
+       - 71
+       - 354
+       - 128
+       - 0
+       - 0
+       - 1,920
+       - not reported
+     * - refresh_pan_nv12_256x64
+       - 867
+       - 798
+       - 37
        - 32
        - 0
        - 0
        - 0
        - 0
-       - 2,475
-     * - s2_amp_128x64
-       - 171
-       - 134
-       - 8
-       - 24
-       - 1
-       - 1
-       - 0
-       - 3
-       - 2,475
-     * - pan_quarter_128x64
-       - 164
-       - 123
-       - 15
-       - 24
-       - 0
-       - 0
-       - 1
-       - 1
-       - 2,475
-     * - main_nv12_64x64
-       - 106
-       - 85
-       - 5
-       - 8
-       - 2
-       - 1
-       - 2
-       - 3
-       - 2,475
-     * - main10_p010_64x64
-       - 73
-       - 63
-       - 6
-       - 4
-       - 0
-       - 0
-       - 0
-       - 0
-       - 2,475
+       - not reported
 
   In every run the trace, and with it each CU's level, equals the model's.
-  The figures were taken with the top-level runner on copies of the tests
-  with ``report_s2`` set.
-- Before the registers of alr_md were added, the worst CTU of ``make test-top-s2_inter_8x8_64x64`` takes 2,657 cycles
-  in S2, 96 more than before alr_fme read each reference area once, within
-  its charge of 2,838 and the budget of 2,850, and the worst of
-  ``make test-top-bins_noise_p010_64x64`` 2,680 (2,555 before, charge
-  2,828). A command with one vector
-  (the skip check, the predictions) now takes a few cycles longer from its
-  acceptance to its result, because it spends two cycles being decoded
-  before its first read and its first band needs four row groups, and the
-  chain of such commands in each CU adds up. The refinement steps, which
-  got much faster, rarely run here: 103 of the test's 180 CUs are at guard
-  levels 4 to 6 (its decision trace), which drop both steps, because the
-  guard's charges have not changed. A shorter decode was not tried.
+  The longest S2 is reported by the tests with ``report_s2`` set.
+  ``pan_hevc_quarter_128x64`` was not run, because it is not on this branch.
+- With the one-read refinement a command with one vector (the skip check,
+  the predictions) takes a few cycles longer from its acceptance to its
+  result, because it spends two cycles being decoded before its first read
+  and its first band needs four row groups, and the chain of such commands
+  in each CU adds up. In ``make test-top-s2_inter_8x8_64x64``, measured with a
+  state trace added for the purpose and not kept, an 8×8 2N×2N CU at level
+  6 spends 44 cycles in the skip check, 20 predicting the
+  searched vectors, 20 predicting the final pass and 52 in its transform and
+  reconstruction. The refinement steps, which got much faster, rarely run
+  in dense CTUs, because the guard's levels 4 to 6 drop both steps. A
+  shorter decode was not tried.
 - S4 stays within 2,850 cycles in every run measured (at most 1,628 in
   ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and
@@ -577,10 +608,11 @@ Targets and budgets
   charges (Mode decision document, Cycle budget). The whole design was not
   synthesized again, because that run needs more memory than the shared
   machine leaves, so whether it now meets the clock is not known.
-  Synthesized alone with 500 ps input and output delays, alr_md meets the
-  clock by 5 ps with the frame-bit guard as a bound (``make synth
-  SYN_TOP=alr_md``, latest path from ``fme_pred_valid_i`` into the
-  reconstruction flops of the working store), 7 ps before it, and alr_tq
+  Synthesized alone with 500 ps input and output delays, alr_md met the
+  clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
+  index of the sequencer to the frame-bit guard's room register), and with
+  the raised cycle guard charges it meets it by 24 ps (latest path from the
+  tokens into the refinement's point register), and alr_tq
   by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
   statistics of the forward path, whose sum of the 32 squares of a beat
   takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
@@ -957,10 +989,11 @@ Weaknesses found by probes or by reasoning
   moved one refreshed PU of ``refresh_pan_p010_200x96``'s model trace right
   by one sample, and one that moved a PU of ``pan_96x64`` 200 samples up,
   both failed the check.
-- ``bins_noise_p010_64x64`` reaches a carried run of 17 outstanding bits
-  against the 16 that ``carry_run`` requires. A change in the decisions can
-  shorten the run, and the test then fails until another seed is chosen.
-  Most noise seeds give 11 or 12 bits.
+- ``bins_noise_p010_64x64`` reached a carried run of 17 outstanding bits
+  against the 16 that ``carry_run`` requires, until the raised cycle guard
+  charges changed its decisions and shortened the run to 11 (see Failing
+  tests). Most noise seeds give 11 to 15 bits, so a seed chosen for its run
+  breaks with the next change in the decisions.
 - ``refresh_motion`` counts CUs whose true pan vector would cross the
   refresh limit, which shows that the content asks for motion from the
   unrefreshed area. It does not show which vector the encoder chose for

@@ -90,8 +90,8 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,674, with 51 CUs over their own charge (see Known issues) | `make test-top-s2_inter_8x8_64x64` |
-| S2 cycles per CTU, worst in the unit test, against its charge of 2,832 | 2,850 | 2,320 | `make test-unit-md` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,606 | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,283 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
@@ -165,7 +165,7 @@ had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 552,133 | 79,995 | 43 | 99,687 | 5 ps |
+| alr_md | 554,176 | 79,376 | 43 | 99,270 | 24 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
