@@ -28,7 +28,9 @@ Failing tests
        change, and the model's stream carries through at most 11
        outstanding bits against the 16 required (17 before). Stream, trace,
        decode and every assertion pass under both simulators. Seeds 31 to
-       34 give 11 to 15 bits in the model, so no seed was changed.
+       34 give 11 to 15 bits in the model, so no seed was changed. The
+       corner case now has its own test, carry_noise_p010_64x64, with a
+       seed that gives 18 bits (Verification, Test plan).
    * - top-pan_quarter_256x128
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.

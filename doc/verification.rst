@@ -724,11 +724,15 @@ not occur in the run.
        approach to the limit (4 and 0 columns), and ``refresh_recovery``
        decodes the refreshed area without the earlier pictures.
    * - CABAC carries through long outstanding-bit runs
-     - ``bins_noise_p010_64x64``
+     - ``carry_noise_p010_64x64``
      - ``carry_run = 16``: noise at QP −12 in Main 10 makes the model release
-       a run of 17 outstanding bits with a carry (``make
-       test-top-bins_noise_p010_64x64``), and the RTL's stream equals the
-       model's.
+       a run of 18 outstanding bits with a carry (``make
+       test-top-carry_noise_p010_64x64``), and the RTL's stream equals the
+       model's. The run length depends on every decision before it, so a
+       change of any decision rule can shorten it. The seed was chosen from
+       a scan of seeds 35 to 120 in the model alone, where a carried run of
+       16 or more came up twice. bins_noise_p010_64x64 asks for the same
+       and reaches 11 with the present cycle guard charges (Known issues).
    * - Reset in mid frame, encoding resuming on the next IDR
      - ``soft_reset``, ``soft_reset_stream``, ``hard_reset``
      - The testbench fails the run when the chosen frame finished before
