@@ -134,6 +134,115 @@ def mosaic(params, width, height, frames, p010):
     return bytes(out)
 
 
+ANGLES = [32, 26, 21, 17, 13, 9, 5, 2, 0, -2, -5, -9, -13, -17, -21, -26, -32,
+          -26, -21, -17, -13, -9, -5, -2, 0, 2, 5, 9, 13, 17, 21, 26, 32]
+
+
+def substitute(samples, present, peak):
+    """HEVC's neighbour substitution, scanning from the bottom of the left column up and then
+    along the top row."""
+    if not present.any():
+        return np.full(len(samples), (peak + 1) // 2, dtype=np.int64)
+    out = samples.copy()
+    last = out[np.argmax(present)]
+    for index in range(len(out)):
+        if present[index]:
+            last = out[index]
+        else:
+            out[index] = last
+    return out
+
+
+def intra_predict(mode, left, corner, top):
+    """HEVC planar, DC and angular prediction without neighbour filtering or edge filters.
+    `left` and `top` hold 2N samples each, `corner` is p[-1][-1]."""
+    size = len(left) // 2
+    shift = size.bit_length()
+    xs, ys = np.meshgrid(np.arange(size), np.arange(size))
+    if mode == 0:
+        return ((size - 1 - xs) * left[ys] + (xs + 1) * top[size] + (size - 1 - ys) * top[xs]
+                + (ys + 1) * left[size] + size) >> shift
+    if mode == 1:
+        return np.full((size, size), (left[:size].sum() + top[:size].sum() + size) >> shift)
+    angle = ANGLES[mode - 2]
+    vertical = mode >= 18
+    main, side = (top, left) if vertical else (left, top)
+    ref = np.zeros(3 * size + 1, dtype=np.int64)
+    base = size
+    ref[base] = corner
+    ref[base + 1:base + 2 * size + 1] = main
+    if angle < 0 and (size * angle) >> 5 < -1:
+        inverse = round(8192 / angle)
+        for index in range((size * angle) >> 5, 0):
+            ref[base + index] = side[((index * inverse + 128) >> 8) - 1]
+    along, across = (ys, xs) if vertical else (xs, ys)
+    step = (along + 1) * angle
+    whole, fraction = step >> 5, step & 31
+    first = ref[base + across + whole + 1]
+    second = ref[np.minimum(base + across + whole + 2, len(ref) - 1)]
+    pred = ((32 - fraction) * first + fraction * second + 16) >> 5
+    return pred
+
+
+def angular(params, width, height, frames, p010, rng):
+    """Pictures whose CTUs are the exact prediction of chosen intra modes from the samples around
+    them, with the neighbour rules of the rough intra search. `layout` gives one map per picture,
+    maps separated by commas, CTU rows by slashes and CTUs by dots. A CTU is `t` for texture, a
+    mode for one 32x32 PU, or four modes joined by dashes for its 16x16 PUs in z-order."""
+    maps = params["layout"].split(",")
+    peak = 1023 if p010 else 255
+    out = bytearray()
+    for frame in range(frames):
+        luma = np.rint(smooth_texture(rng, height, width, 4) * peak).astype(np.int64)
+        rows = maps[frame % len(maps)].split("/")
+        for ctu_y, row in enumerate(rows):
+            for ctu_x, entry in enumerate(row.split(".")):
+                if entry == "t":
+                    continue
+                modes = [int(mode) for mode in entry.split("-")]
+                size = 32 if len(modes) == 1 else 16
+                for index, mode in enumerate(modes):
+                    px, py = size * (index & 1), size * (index >> 1)
+                    x, y = 32 * ctu_x + px, 32 * ctu_y + py
+                    # Neighbours as p[-1][2N-1] up to p[-1][-1], then p[0..2N-1][-1]
+                    samples = np.zeros(4 * size + 1, dtype=np.int64)
+                    present = np.zeros(4 * size + 1, dtype=bool)
+                    if x > 0:
+                        samples[size:2 * size] = luma[y:y + size, x - 1][::-1]
+                        present[size:2 * size] = True
+                    if x > 0 and y > 0:
+                        samples[2 * size] = luma[y - 1, x - 1]
+                        present[2 * size] = True
+                    if y > 0:
+                        reach = min(2 * size if py == 0 else 32 - px, width - x)
+                        samples[2 * size + 1:2 * size + 1 + reach] = luma[y - 1, x:x + reach]
+                        present[2 * size + 1:2 * size + 1 + reach] = True
+                    samples = substitute(samples, present, peak)
+                    left, corner, top = samples[2 * size - 1::-1], samples[2 * size], \
+                        samples[2 * size + 1:]
+                    luma[y:y + size, x:x + size] = intra_predict(mode, left, corner, top)
+        grey = np.full((height // 2, width // 2), 0.5)
+        out += pack(luma / peak, grey, grey, p010)
+    return bytes(out)
+
+
+def bilevel(params, width, height, frames, p010, rng):
+    """Two flat levels, `high` and `low` on the 8-bit scale, in blobs cut from a random texture
+    with detail down to `scale` samples, new every frame and in every plane. Scales separated by
+    dots apply to the frames in turn. At a middle QP the ringing around the sharp edges falls
+    into the bands next to the two levels."""
+    high, low = int(params.get("high", 244)) / 255, int(params.get("low", 10)) / 255
+    scales = [int(scale) for scale in params.get("scale", "4").split(".")]
+    out = bytearray()
+    for frame in range(frames):
+        scale = scales[frame % len(scales)]
+        planes = [np.where(smooth_texture(rng, rows, columns, scale) > 0.5, high, low)
+                  for rows, columns in ((height, width), (height // 2, width // 2),
+                                        (height // 2, width // 2))]
+        out += pack(*planes, p010)
+    return bytes(out)
+
+
 def main():
     keys = testfile.load(sys.argv[1])
     width, height = int(keys["width"]), int(keys["height"])
@@ -151,6 +260,10 @@ def main():
         data = blocks(params, width, height, frames, p010, rng)
     elif name == "mosaic":
         data = mosaic(params, width, height, frames, p010)
+    elif name == "bilevel":
+        data = bilevel(params, width, height, frames, p010, rng)
+    elif name == "angular":
+        data = angular(params, width, height, frames, p010, rng)
     else:
         raise SystemExit(f"unknown source '{name}'")
     expected = width * height * 3 // 2 * (2 if p010 else 1) * frames
