@@ -70,20 +70,44 @@ module alr_tb_source
     src_row_ready_o <= 1'b0;
   endtask
 
-  // One camera frame: source frame `index` into buffer `buffer`, rows as paced.
-  // The pulse cycle of each row is kept for the latency check.
-  task automatic run_frame(input int index, input int buffer, input int camera_frame);
-    if (!open_source()) return;
-    src_lines_ready[buffer] = 0;
-    pulse_frame_start();
+  task automatic pulse_row_ready_and_frame_start();
+    @(posedge clk_i);
+    src_row_ready_o   <= 1'b1;
+    src_frame_start_o <= 1'b1;
+    @(posedge clk_i);
+    src_row_ready_o   <= 1'b0;
+    src_frame_start_o <= 1'b0;
+  endtask
+
+  // Rows of one source frame as paced. With `lead` set, the last row pulse comes in the same
+  // cycle as the frame start of the next source frame. The pulse cycle of each row is kept for
+  // the latency check.
+  task automatic run_rows(input int index, input int buffer, input int camera_frame,
+                          input bit lead);
     for (int row = 0; row < cfg.ctu_rows; row++) begin
       int lines = (cfg.height - row * CtuLines < CtuLines) ? cfg.height - row * CtuLines : CtuLines;
       if (cfg.row_pacing > 0) repeat (cfg.row_pacing * lines / CtuLines) @(posedge clk_i);
       write_row(index, buffer, row);
       src_lines_ready[buffer] = row * CtuLines + lines;
-      pulse_row_ready();
+      if (lead && row == cfg.ctu_rows - 1) begin
+        src_lines_ready[!buffer] = 0;
+        pulse_row_ready_and_frame_start();
+      end else begin
+        pulse_row_ready();
+      end
       row_pulse_cycle[camera_frame*64+row] = cycle;
     end
+  endtask
+
+  // One camera frame: source frame `index` into buffer `buffer`. With `lead` set the camera
+  // goes straight on with source frame `next` in the other buffer.
+  task automatic run_frame(input int index, input int buffer, input int camera_frame,
+                           input bit lead, input int next);
+    if (!open_source()) return;
+    src_lines_ready[buffer] = 0;
+    pulse_frame_start();
+    run_rows(index, buffer, camera_frame, lead);
+    if (lead) run_rows(next, !buffer, camera_frame + 1, 0);
   endtask
 
 endmodule

@@ -306,6 +306,8 @@ module tb_top;
   int                  expect_poc = 0;
   int                  previous_poc = -1;
   bit                  source_busy = 0;
+  bit                  camera_ahead = 0;
+  bit                  camera_again = 0;
   int                  rec_fd;
   int                  trace_fd;
   longint              worst_latency = -1;
@@ -884,21 +886,39 @@ module tb_top;
       automatic bit done;
       automatic logic [31:0] value;
 
-      // Camera frame into the buffer that is not being encoded
+      // Camera frame into the buffer that is not being encoded, unless the camera opened it
+      // already behind the frame before
       waiting_for = $sformatf("the source of frame %0d", frame);
-      while (source_busy) @(posedge clk);
-      source_busy = 1;
-      camera_frames++;
-      fork
-        begin
-          u_source.run_frame(frame, camera % 2, camera);
-          source_busy = 0;
-        end
-      join_none
-      if (cfg.row_sync) begin
-        @(negedge src_frame_start);
+      if (camera_ahead) begin
+        camera_ahead = 0;
+        camera_frames++;
       end else begin
         while (source_busy) @(posedge clk);
+        source_busy = 1;
+        camera_frames++;
+        // With camera_lead 1 the next source frame opens at the last row pulse of this one,
+        // while this picture runs. With camera_lead 2 the first source frame opens again that
+        // way before the first doorbell, so the first picture binds the second copy.
+        camera_ahead = cfg.camera_lead == 1 && cfg.row_sync && frame % 2 == 0 &&
+            frame + 1 < cfg.frames;
+        camera_again = cfg.camera_lead == 2 && cfg.row_sync && frame == 0;
+        fork
+          begin
+            u_source.run_frame(frame, camera % 2, camera, camera_ahead || camera_again,
+                               camera_again ? frame : frame + 1);
+            source_busy = 0;
+          end
+        join_none
+        if (cfg.row_sync) begin
+          @(negedge src_frame_start);
+          if (camera_again) begin
+            @(negedge src_frame_start);
+            camera = camera_frames;
+            camera_frames++;
+          end
+        end else begin
+          while (source_busy) @(posedge clk);
+        end
       end
 
       // Doorbell
@@ -948,6 +968,16 @@ module tb_top;
       check_frame_stream(nal_mark, camera);
       dump_reconstruction();
       check_motion_field();
+      if (cfg.camera_lead != 0) begin
+        reg_read(RegStatus, value);
+        if (value[23:16] != 8'(camera + 1))
+          tb_error($sformatf(
+                   "STATUS.BOUND_SEQ %0d after frame %0d, expected source frame %0d",
+                   value[23:16],
+                   frame,
+                   camera + 1
+                   ));
+      end
       reg_read(RegFrameCount, value);
       text = $sformatf("frame %0d done at cycle %0d: FRAME_COUNT %0d", frame, cycle, value);
       if (value != frames_since_reset + 1)

@@ -15,8 +15,8 @@ DEFAULTS = {
     "source": "testsrc2", "seed": "1",
     "read_latency_min": "1", "read_latency_max": "20", "read_rate": "1/1",
     "resp_delay_max": "4", "error_ranges": "",
-    "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "stream": "1",
-    "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
+    "axis_backpressure": "0", "row_sync": "1", "row_pacing": "0", "camera_lead": "0",
+    "stream": "1", "ring": "0", "ring_size": "65536", "ring_poll": "1000", "soft_reset": "",
     "hard_reset": "", "sim": "verilator", "max_cycles": "2000000", "progress": "0", "draw": "0",
     "true_vector": "0", "sao_used": "0", "report_s2": "0", "refresh_recovery": "0",
     "report_s4": "0", "report_s0": "0", "s0_budget": "0", "roi_map": "zero", "aligned": "1",
@@ -129,8 +129,8 @@ def plusargs(keys, source, out):
                 "roi", "sao", "dbk", "amp", "tmvp", "idr_period", "refresh_width", "seed",
                 "read_latency_min", "read_latency_max", "resp_delay_max", "axis_backpressure",
                 "row_sync",
-                "row_pacing", "stream", "ring", "ring_size", "ring_poll", "max_cycles",
-                "progress", "aligned"):
+                "row_pacing", "camera_lead", "stream", "ring", "ring_size", "ring_poll",
+                "max_cycles", "progress", "aligned"):
         args.append(f"+{key}={int(keys[key], 0)}")
     args.append(f"+p010={1 if keys['format'] == 'p010' else 0}")
     beats, cycles = (int(part, 0) for part in keys["read_rate"].split("/"))
