@@ -75,8 +75,29 @@ Failing tests
        were since found missed by their tests and by the hard-reset
        properties, and single runs of the corrected tests hit all of them
        (Verification document, Coverage). The whole suite has not been
-       measured again. No test was written for the intra modes, the band
-       positions, ``bin_amp`` and ``credit_row_and_start``.
+       measured again. Single runs of the tests written since for the
+       intra modes and the band positions hit every one of those points
+       (Verification document, Coverage), and so does
+       ``camera_again_64x64`` for ``credit_row_and_start``. ``bin_amp`` is
+       not hit by ``s2_amp_128x64``, which codes AMP CUs (see Weaknesses).
+   * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64,
+       top-camera_lead_64x64
+     - The assertion ``seq_cu_within_charge`` fails in a P picture under
+       both simulators: an inter-allowed CU takes a cycle or more beyond
+       the charge that the cycle guard added for it. Everything else
+       passes, and stream, trace and decode equal the model. With
+       ``+md_cycles`` added to a Verilator run of its settings,
+       sao_bands_top_nv12_128x64 shows CU 5 of CTU 7 in picture 2, an 8×8
+       2N×2N CU at level 5, in 206 cycles against 204, and CU 6 at level
+       6 in 147 against 146, and sao_bands_top_p010_128x64 shows CUs 5 to
+       7 of CTU 3 in picture 1, 8×8 2N×2N at level 6, in 147 against 146.
+       Each CTU stays within its charge (2,282 against 2,848 in the first).
+       A run of main_nv12_64x64's settings in the same way fails the same
+       assertion (CU 6 of CTU 3 in picture 2, a 16×16 nL×2N CU at level 5,
+       in 311 cycles against 299), and so does
+       ``make test-top-s2_amp_128x64``, so other tests of the suite with P
+       pictures may fail it on this design too. The rest of the suite was
+       not run here.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -636,6 +657,13 @@ Layout and gate-level runs
 
 Weaknesses found by probes or by reasoning
 ------------------------------------------
+
+- ``bin_amp`` of alr_cabac_bin waits for ``part_mode`` bin index 3 in its own
+  step. ``make test-top-s2_amp_128x64`` codes 14 AMP CUs (2N×nU, nL×2N and
+  nR×2N at 16×16, 2N×nU and nR×2N at 32×32) and does not hit it. The Entropy
+  coding document carries the AMP position bin in the command of the third
+  bin, so the point may no longer be reachable. This is by reasoning from
+  the documents and the coverage data only.
 
 - By the figures of the Frame-bit guard section of the Rate control
   document, the forced form of a P CTU inside the picture is bounded at

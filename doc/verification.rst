@@ -417,6 +417,9 @@ Key                    Default     Meaning
 ``row_sync``           1           ``CTRL.ROW_SYNC``
 ``row_pacing``         0           Cycles between row-ready pulses, 0 for all
                                    rows at once
+``camera_lead``        0           1 or 2 lets the camera open a source frame
+                                   in the cycle of the last row pulse of the
+                                   frame before (see below), 0 for never
 ``stream``             1           ``CODING.STREAM_EN``
 ``ring``               0           ``CODING.RING_EN``
 ``ring_size``          65536       ``RING_SIZE`` in bytes, a multiple of 16
@@ -493,6 +496,21 @@ pulse (scaled by its line count for a partial last row), so a 60 frame/s
 frame is written before the doorbell. The camera writes its rows straight
 into the memory model, so its traffic does not compete with the block's.
 
+The camera normally starts a source frame only after the previous picture has
+drained. ``camera_lead`` changes that, and needs row sync and a row pacing
+long enough for the doorbell to come before the last row pulse of a frame.
+With ``camera_lead = 1`` each even source frame is followed at once by the
+next one, whose ``src_frame_start_i`` comes in the same cycle as the last
+``src_row_ready_i`` of the even frame, while the even frame's picture runs.
+That pulse must still credit the even frame (Interface specification, Row
+credits), and the next picture binds the odd frame. With ``camera_lead = 2``
+source frame 0 is written twice, into both buffers, before the first
+doorbell, the second copy opening in the cycle of the first copy's last row
+pulse. The first picture then binds the second copy and drops the first,
+and software points the source bases at the second copy's buffer. Row
+latency is counted from each copy's own pulses, so with ``camera_lead = 1``
+the odd frames' latencies include the wait for the picture before.
+
 A frame cut by a reset is re-encoded from the same source frame, and its
 partial stream, NAL units and trace lines are dropped before the comparison.
 A test with a reset uses the stream port only, because both resets return the
@@ -535,12 +553,34 @@ Generator         Content
                   quarter of the block), so ``blocks:size=8:split=half``
                   asks for 8×8 CUs with two inter PUs and
                   ``blocks:size=32:split=quarter`` for 2N×nU
+``angular``       CTUs that are each the exact prediction of chosen intra
+                  modes from the source samples around them (``layout``,
+                  see below), the others a texture, new every frame, with
+                  flat chroma
+``bilevel``       Blobs of two flat levels ``high`` and ``low`` (on the 8-bit
+                  scale, 244 and 10 by default) with detail down to
+                  ``scale`` samples, new every frame and in every plane
+                  (``scale=4.8`` takes 4 and 8 in turn)
 ================  ===========================================================
 
 The pan picture is made at four times the size and box-filtered down, so
 every quarter-sample shift is a true sub-sample motion (the true vector of
 frame n against frame n − 1 is (``dx``, ``dy``) in quarter samples). Sources
 are made at test time and never committed.
+
+The ``layout`` of ``angular`` holds one map per picture, taken in turn,
+maps separated by commas, CTU rows by slashes and CTUs by dots. A CTU is
+``t`` for texture, one mode for a 32×32 PU, or four modes joined by dashes
+for its four 16×16 PUs in z-order. Each predicted PU takes its neighbours
+from the picture made so far, with the availability and substitution of the
+rough intra search (Rough intra search, Neighbour samples), and the
+unfiltered prediction of that page, so the rough search finds that mode at
+SAD 0. For example, ``t.t/27.17-20-8-17`` in a 64×64 picture is a row of
+texture above a 32×32 PU of mode 27 and a CTU of four 16×16 PUs. A CTU
+passes its texture on to the CTUs right of and below it only where its
+prediction spreads its neighbours there, which near-horizontal modes do to
+the right and near-vertical ones downwards. The layouts of the tests are
+chosen so that every predicted CTU sees textured neighbours.
 
 Random tests
 ~~~~~~~~~~~~
@@ -763,7 +803,7 @@ Test                                 What it covers
                                      an IDR and two P pictures, so columns from
                                      sample 512 on need ten bits, also run in the
                                      event simulator
-``pan_rows_p010_1024x64``           Main 10 over 32 CTU columns, a pan across with
+``pan_rows_p010_1024x64``            Main 10 over 32 CTU columns, a pan across with
                                      columns moving two rows up and down in turn, so
                                      windows of the second CTU row step by a few rows
                                      and reuse groups and rows while the rings wrap,
@@ -874,6 +914,21 @@ Test                                 What it covers
 ``reload_jump_p010_192x96``          Columns 28 rows apart, so windows are fetched
                                      whole, with the read channel at 3 beats in 5
                                      cycles (the limit of the Search window page)
+``intra_angles_192x96``              Two I pictures of ``angular`` CTUs predicted by the
+                                     20 modes that no other test codes in a 32×32 PU,
+                                     and a CTU of 16×16 PUs of modes 17, 20, 8 and 17
+``sao_bands_top_nv12_128x64``        ``bilevel`` blobs at levels 244 and 10 at QP 32,
+                                     an I and two P pictures, where SAO chooses the
+                                     band positions 29 to 31 in luma and chroma, Main
+``sao_bands_top_p010_128x64``        The same at QP 26 in Main 10, band positions 29
+                                     and 31 in luma, 29 and 30 in chroma
+``camera_lead_64x64``                ``camera_lead = 1``: the start of source frame 1
+                                     comes in the cycle of frame 0's last row pulse,
+                                     while picture 0 runs
+``camera_again_64x64``               ``camera_lead = 2``: source frame 0 twice before
+                                     the first doorbell, the second copy opening in the
+                                     cycle of the first copy's last row pulse, so
+                                     picture 0 binds the newer frame and drops the older
 ``random_*``                         The eight drawn configurations of Random tests,
                                      also run in the event simulator
 ``long_latency_1080p``               Full-size latency run at camera pacing (outside
@@ -922,12 +977,8 @@ N×N CUs and a longest slot of 2,433 cycles.
 
 These tests are still to be written, each when its feature exists:
 
-* Stale row credits after software rings late: the camera finishes frame N
-  and starts frame N+1 before the doorbell of N, so the picture must bind
-  the newest frame and drop the older credits.
-* Source frames that overlap the encoding (a camera running ahead by one
-  frame) and a dropped frame with ``SRC_OVERRUN``. Today the camera starts a
-  frame only after the previous picture has drained.
+* A dropped frame with ``SRC_OVERRUN``, a third frame start while two are
+  open. ``camera_lead`` runs the camera at most one frame ahead.
 * A reset while a register access is in flight, and a soft reset with the
   ring enabled.
 * A stream-ring write error with the ring as the only output.
@@ -1145,8 +1196,9 @@ unit table above comes from an earlier, partial set of runs. Not hit in the
 whole suite:
 
 * Luma modes 8, 17 and 20 in 16×16 PUs and 18 modes in 32×32 PUs, and the
-  SAO band positions 29 to 31 (luma 30 was hit). No test aims at them, and
+  SAO band positions 29 to 31 (luma 30 was hit). No test aimed at them, and
   the rough intra search rarely keeps a large PU on the test sources.
+  ``intra_angles_192x96`` and the ``sao_bands_top`` tests now do (below).
 * The write error responses on the reconstruction, motion field and ring
   writes. Of the eight, the random seeds give three (``DECERR`` on the
   motion field in ``random_14``, ``SLVERR`` on chroma reconstruction in
@@ -1175,10 +1227,57 @@ five write points it aims at), ``hard_reset`` (``hard_reset_writes`` and
 ``soft_reset_writes``) and ``soft_reset_stream`` (``soft_reset_reads`` and
 ``soft_reset_packet``). The random seeds' three write points and the rest of
 the suite were not run again.
-* ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl.
+
+* ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl (for the
+  tests aimed at them since, see below).
 
 Whether each of these is hit by the whole suite is not known until
 ``make coverage`` runs in full.
+
+The tests below aim at the remaining points. Each was run alone with
+``make test-top-NAME`` under both simulators, which took 54 to 107 seconds
+of wall clock for each test on the shared machine, and ``dv/coverage.py`` was
+run on the coverage data of that one run. The list of the 18 modes from the
+``make ci`` run was not kept, so ``intra_angles_192x96`` aims at the 20 modes
+that no 32×32 PU codes in the model's own traces of the suite's test files.
+
+=============================  ===============================  ==============================
+Test                           Points it aims at                Hit in its own run
+=============================  ===============================  ==============================
+``intra_angles_192x96``        32×32 modes 3, 4, 6 to 9, 12 to  all 23
+                               18, 21, 23, 27, 29 to 31 and
+                               33, 16×16 modes 8, 17 and 20
+``sao_bands_top_nv12_128x64``  band positions 29 to 31, luma    all six, luma 30 as well
+                               and chroma
+``sao_bands_top_p010_128x64``  the same in Main 10              luma 29 and 31, chroma 29
+                                                                and 30
+``camera_lead_64x64``          ``credit_row_and_start``         not hit (the open frame is
+                                                                bound there)
+``camera_again_64x64``         ``credit_row_and_start``,        both
+                               ``credit_bind_drops_older``
+``s2_amp_128x64`` (existing)   ``bin_amp``                      not hit, with 14 AMP CUs
+                                                                coded
+=============================  ===============================  ==============================
+
+The content decides whether these points occur, and none of the tests checks
+that its points occurred, so a change of the mode decision or of SAO can make
+them miss without a failing check. The intra and SAO points were found by
+running the model alone on candidate sources and seeds, so the tests' seeds
+and QPs were chosen for them.
+
+In both camera tests the port pulses meet in one cycle, and the testbench
+checks after each picture that ``STATUS.BOUND_SEQ`` names the source frame
+that the picture should have bound (the second copy for picture 0 of
+``camera_again_64x64``). ``credit_row_and_start`` is hit in
+``camera_again_64x64``, where the frame that the pulse credits is still
+unbound, and not in ``camera_lead_64x64``, where picture 0 has bound frame 0
+by then. That run still checks the same ordering rule, because picture 0
+would wait for its last row without the credit.
+
+The condition of ``bin_amp`` is the fourth ``part_mode`` bin in a step of
+its own, but the Entropy coding document has the AMP position bin ride in
+the command of the third bin, so the point may be unreachable. It was left
+as it is.
 
 Mutants
 -------
