@@ -190,6 +190,9 @@ Check                     Passes when
                           least ``carry_run`` outstanding bits with a carry
 ``sao_used``              at least one CTU of ``rtl.trace`` turns SAO on
                           (only with ``sao_used = 1``)
+``trace_points``          ``rtl.trace`` hits every cover point of the
+                          decision trace named in ``trace_points`` (see
+                          Cover points)
 ``s2_reported``           the longest S2 of the run was printed (only with
                           ``report_s2 = 1``), reported with ``MAX_SLOT``
 ``s4_reported``           the longest S4 of the run was printed (only with
@@ -473,6 +476,10 @@ Key                    Default     Meaning
                                    0 for no check
 ``s2_charge``          0           1 checks the S2 cycles of every CTU against
                                    its cycle guard charge
+``trace_points``       (none)      Decision-trace cover points that the run
+                                   must hit, named as in
+                                   ``cover_points.txt``, where a last word
+                                   ``29/30/31`` stands for three names
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -1235,8 +1242,8 @@ Whether each of these is hit by the whole suite is not known until
 ``make coverage`` runs in full.
 
 The tests below aim at the remaining points. Each was run alone with
-``make test-top-NAME`` under both simulators, which took 54 to 107 seconds
-of wall clock for each test on the shared machine, and ``dv/coverage.py`` was
+``make test-top-NAME`` under both simulators, which took 34 to 107 seconds
+of wall clock per test on the shared machine, depending on its load, and ``dv/coverage.py`` was
 run on the coverage data of that one run. The list of the 18 modes from the
 ``make ci`` run was not kept, so ``intra_angles_192x96`` aims at the 20 modes
 that no 32×32 PU codes in the model's own traces of the suite's test files.
@@ -1259,11 +1266,11 @@ Test                           Points it aims at                Hit in its own r
                                                                 coded
 =============================  ===============================  ==============================
 
-The content decides whether these points occur, and none of the tests checks
-that its points occurred, so a change of the mode decision or of SAO can make
-them miss without a failing check. The intra and SAO points were found by
-running the model alone on candidate sources and seeds, so the tests' seeds
-and QPs were chosen for them.
+The content decides whether these points occur, so the intra and SAO tests
+name their points in ``trace_points`` and fail when a change of the mode
+decision or of SAO makes them miss. The points were found by running the
+model alone on candidate sources and seeds, and the tests' seeds and QPs
+were chosen for them. Chroma band position 31 occurs in the Main test only.
 
 In both camera tests the port pulses meet in one cycle, and the testbench
 checks after each picture that ``STATUS.BOUND_SEQ`` names the source frame

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Checks of a top-level run: model and RTL streams, traces, decoding and status."""
+import importlib.util
 import os
 import re
 import subprocess
@@ -14,6 +15,14 @@ import testfile  # noqa: E402
 import vectors  # noqa: E402
 
 SLOT_LIMIT = 3200
+
+# The decision trace's cover points come from the coverage report's own script, loaded by its
+# path because a Python package of the same name may be installed
+_spec = importlib.util.spec_from_file_location(
+    "cover_points", os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..",
+                                 "coverage.py"))
+cover_points = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(cover_points)
 
 
 def read_bytes(path):
@@ -175,6 +184,17 @@ def forced_near_band(lines, keys):
             elif ctu_x == column - 1:
                 edge += forced
     return band, edge
+
+
+def trace_points(text):
+    """Cover point names of the decision trace. A last word of several values separated by
+    slashes stands for one name per value."""
+    names = []
+    for item in text.split(","):
+        words = item.split()
+        if words:
+            names += [" ".join(words[:-1] + [value]) for value in words[-1].split("/")]
+    return names
 
 
 def read_status(path):
@@ -384,6 +404,22 @@ def main():
             if len(measured) != len(charges):
                 detail += f"; {len(measured)} CTUs measured, {len(charges)} in the model"
         checks.verdict("s2_charge", ok, detail)
+    if keys["trace_points"]:
+        wanted = trace_points(keys["trace_points"])
+        bins = cover_points.trace_bins()
+        unknown = [name for name in wanted if name not in bins]
+        problem = f"no such cover point: {', '.join(unknown)}" if unknown else None
+        if problem is None and not os.path.exists(path("rtl.trace")):
+            problem = "no RTL trace"
+        if problem is None:
+            try:
+                cover_points.count_trace(path("rtl.trace"), bins)
+            except (ValueError, KeyError, IndexError) as error:
+                problem = f"trace not understood: {error}"
+        missed = [name for name in wanted if not bins.get(name)]
+        detail = problem or f"{len(wanted) - len(missed)} of {len(wanted)} points hit" + (
+            f", not hit: {', '.join(missed)}" if missed else "")
+        checks.verdict("trace_points", problem is None and not missed, detail)
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")
