@@ -1241,10 +1241,11 @@ the suite were not run again.
 Whether each of these is hit by the whole suite is not known until
 ``make coverage`` runs in full.
 
-The tests below aim at the remaining points. Each was run alone with
-``make test-top-NAME`` under both simulators, which took 34 to 107 seconds
-of wall clock per test on the shared machine, depending on its load, and ``dv/coverage.py`` was
-run on the coverage data of that one run. The list of the 18 modes from the
+The tests below aim at the remaining points. Each new one was run alone
+with ``make test-top-NAME`` under both simulators, which took 34 to 107
+seconds of wall clock per test on the shared machine, depending on its load,
+and ``s2_amp_128x64`` under Verilator, its only simulator. ``dv/coverage.py``
+was run on the coverage data of each run alone. The list of the 18 modes from the
 ``make ci`` run was not kept, so ``intra_angles_192x96`` aims at the 20 modes
 that no 32×32 PU codes in the model's own traces of the suite's test files.
 
