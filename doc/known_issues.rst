@@ -92,12 +92,12 @@ Failing tests
        6 in 147 against 146, and sao_bands_top_p010_128x64 shows CUs 5 to
        7 of CTU 3 in picture 1, 8×8 2N×2N at level 6, in 147 against 146.
        Each CTU stays within its charge (2,282 against 2,848 in the first).
-       A run of main_nv12_64x64's settings in the same way fails the same
-       assertion (CU 6 of CTU 3 in picture 2, a 16×16 nL×2N CU at level 5,
-       in 311 cycles against 299), and so does
-       ``make test-top-s2_amp_128x64``, so other tests of the suite with P
-       pictures may fail it on this design too. The rest of the suite was
-       not run here.
+       ``make test-top-NAME`` of main_nv12_64x64, latency_64x256 and
+       s2_amp_128x64 fails on the same assertion alone, with the RTL as it
+       is on the main line. In main_nv12_64x64 it is CU 6 of CTU 3 in
+       picture 2, a 16×16 nL×2N CU at level 5, in 311 cycles against 299
+       (seen with ``+md_cycles`` added). Other tests of the suite with P
+       pictures may fail it too. The rest of the suite was not run here.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
