@@ -4,7 +4,13 @@ set io_max 500
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold compares launch and capture on the same edge, so the period jitter in the setup figure
+# does not reach it. Hold keeps 20 ps for on-chip variation and for the skew that routing adds
+# to the tree. With 50 ps here the fast corner wanted a hold buffer on most registers of a
+# unit, although the tree's own skew was a few ps.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Every port but the clock, reset included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]

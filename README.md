@@ -215,7 +215,9 @@ equal to the RTL. A missing report, a line the script does not know or a
 missing figure fails the unit as well.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
-uncertainty. Every other input, the reset included, has a maximum delay of
+uncertainty for setup and 20 ps for hold. Hold compares two registers on the
+same clock edge, which the period jitter does not move, so its uncertainty
+covers only on-chip variation and the skew that routing adds to the tree. Every other input, the reset included, has a maximum delay of
 500 ps and a minimum of 50 ps, and every output the same. The reset is timed
 because inside the encoder it comes from the register of the reset
 synchronizer. The ports face registers of other units that sit on the same
