@@ -16,6 +16,12 @@ from equiv_mutant import VERDICTS, library_files, prove, run, write_job
 
 LAYOUT_WALL_S = 3600
 
+# Units whose datapath registers have no reset. With eqcheck's default for such registers the
+# proofs of alr_rc and alr_cabac used the whole budget and found no relation between the
+# registers; eqcheck named unset_registers: chosen_after_reset as the way out. That setting
+# lets the checker take any power-up value of those registers, and its pass line says so.
+UNSET_AFTER_RESET = {"alr_rc": "chosen_after_reset", "alr_cabac": "chosen_after_reset"}
+
 
 def main():
     if len(sys.argv) != 5:
@@ -47,7 +53,8 @@ def main():
 
     # The macros are cells of their Liberty files on both sides and in the stages, which do
     # not read the reference's box file
-    write_job(job, unit, "in/routed.v", "in/stages", library_files(), LAYOUT_WALL_S, boxes=False)
+    write_job(job, unit, "in/routed.v", "in/stages", library_files(), LAYOUT_WALL_S, boxes=False,
+              unset=UNSET_AFTER_RESET.get(unit))
     code = prove(job)
     print(f"{VERDICTS.get(code, 'NO ANSWER')}: {unit} routed netlist against its RTL "
           f"(exit {code}, eqcheck.log)")
