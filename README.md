@@ -236,8 +236,8 @@ iteration.
 
 | Unit | Run | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed netlist equal to RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| alr_ctl | whole | 10,652 | 0 | 1,503 | 170 | 26 | 1,075 | 8.7 | 0 | yes | pass (`make pnr-alr_ctl`) |
-| alr_mrg | whole | 3,964 | 0 | 488 | 154 | 24 | 1,069 | 9.9 | 0 | yes | pass (`make pnr-alr_mrg`) |
+| alr_ctl | whole | 9,327 | 0 | 1,388 | 213 | 33.5 | 1,092 | 17.4 | 0 | yes | pass (`make pnr-alr_ctl`) |
+| alr_mrg | whole | 3,477 | 0 | 448 | 173 | 29.6 | 1,077 | 13.6 | 0 | yes | pass (`make pnr-alr_mrg`) |
 | alr_rc | whole | 24,717 | 1 | 6,612 | 73 | 37 | 1,026 | 7.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
 | alr_cabac | whole | 38,597 | 0 | 5,073 | 220 | 34 | 1,096 | 8.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_cabac`) |
 | alr_ime | whole | 171,262 | 0 | 24,011 | 600 | 14 | 1,301 | 5.9 | 0 | not finished | timing met, equivalence check not finished (`make pnr-alr_ime`) |
