@@ -409,39 +409,46 @@ Area
 Layout and gate-level runs
 --------------------------
 
-- ``make pnr`` has run on alr_ctl, alr_mrg, alr_rc and alr_cabac, whose
-  layouts meet every check of ``flow/check_layout.py`` (README, Place and
-  route), apart from the equivalence check below. alr_ime meets every check
-  but its equivalence check, which had not finished when this was written.
-  alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq and alr_md have not been
-  laid out. The shared machine ran at a load of about 60 on 8 cores during
-  these runs, and the first layout of alr_ime took about 15 minutes after its
-  synthesis, the third about 45.
-- The routed netlists of alr_rc and alr_cabac are not yet proved equal to
-  their RTL, so neither unit passes ``make pnr``. Both checks used their
-  whole budget of an hour and ended with no answer. For both the checker
-  reports that it found no relation between the registers and that the
-  proof may hold if registers that the reset leaves unset are allowed to
-  power up as any value chosen after the reset, which the job does not
-  allow. The proofs of alr_ctl and alr_mrg passed within a minute each.
-- alr_ime needs 28,310 hold buffers, the most the flow's hold repair adds,
-  and its layout meets hold by only 5.9 ps at the fast corner
-  (``make pnr-alr_ime``). With the port delays counted from the clock at a
-  register of the unit, 25,825 endpoints were still under the 10 ps hold
-  margin at the clock tree step (worst −37 ps, most within a few ps), so most
-  of them are paths from register to register, not from ports. Which
-  registers these are was not analysed. The first of three attempts, with
-  the port delays counted from the ideal clock edge, missed hold by 4.2 ps
-  at the fast corner after 34,056 hold buffers.
+- ``make pnr`` passes on alr_ctl and alr_mrg. The layouts of alr_ime,
+  alr_cabac and alr_rc meet every check of ``flow/check_layout.py`` (README,
+  Place and route) but the equivalence check below, so none of the three
+  passes. alr_intra was started last and had not finished when this was
+  written. alr_fetch, alr_lf, alr_fme, alr_tq and alr_md have not been laid
+  out, because their RTL was still changing. The shared machine ran at a
+  load of 30 to 40 on 8 cores during these runs, and the layout of alr_ime
+  took about 50 minutes after its synthesis.
+- The routed netlists of alr_rc and alr_cabac are not proved equal to their
+  RTL. With the job's default for registers that no reset sets, both checks
+  used their hour and the checker found no relation between the registers.
+  It named the setting that lets such registers power up as any value chosen
+  after the reset, which the job of these two units now takes. With it, the
+  check of alr_rc's routed netlist (``make pnr-equiv-alr_rc``) again used its
+  hour, and a check of alr_cabac's synthesized netlist did the same, with no
+  relation found. A register-by-register check of alr_cabac's routed netlist
+  had no answer after 30 minutes either. The job of alr_cabac has not been
+  run on its routed netlist with the new setting.
+- The equivalence check of alr_ime's routed netlist had not finished when
+  this was written.
+- The layout of alr_ime needed 28,310 hold buffers while the hold
+  uncertainty of the layout constraints equalled the setup uncertainty of
+  50 ps. The clock tree's own skew was under 3 ps, so the 50 ps, together
+  with the 10 ps repair margin, asked every short path of the fast corner
+  for 60 ps more than the library's hold time. The hold uncertainty is now
+  20 ps (README, Place and route), and the layout of alr_ime takes 1,776
+  hold buffers, 1,095 at the clock tree step and 681 after global routing,
+  with 9.0 ps of hold slack left at the fast corner. In alr_mrg the same
+  change took the hold buffers from 477 to 2.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
   must be checked when the units are put together.
-- ``make gate-top`` has not been run. It takes the whole-design netlist of
-  ``make synth``, and that synthesis, started beside the layouts on the
-  loaded machine, took 2 hours 20 minutes (the README gives 14 to 30 minutes
-  on a quieter machine), which left time only for ``make gate-reset``, which
-  passes.
+- ``make gate-reset`` and ``make gate-top`` have not been run on the design
+  as it stands. Both take the whole-design netlist of ``make synth``, and
+  that synthesis was stopped after 37 minutes, still in technology mapping,
+  because it held 8 GB of the machine's memory and may not run beside the
+  layout of a large unit, which came first. ``make gate-reset`` passed on an
+  earlier netlist of the whole design (2,382,182 cells). ``make gate-top``
+  has never been run.
 - ``make gate-top`` runs the netlists of the eleven units under the RTL of
   the top level, because the testbench's trace probe reads nets of the top
   level that the netlist does not keep. The top level's own 463 cells (the

@@ -238,10 +238,11 @@ iteration.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | alr_ctl | whole | 9,327 | 0 | 1,388 | 213 | 33.5 | 1,092 | 17.4 | 0 | yes | pass (`make pnr-alr_ctl`) |
 | alr_mrg | whole | 3,477 | 0 | 448 | 173 | 29.6 | 1,077 | 13.6 | 0 | yes | pass (`make pnr-alr_mrg`) |
-| alr_rc | whole | 24,717 | 1 | 6,612 | 73 | 37 | 1,026 | 7.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
-| alr_cabac | whole | 38,597 | 0 | 5,073 | 220 | 34 | 1,096 | 8.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_cabac`) |
-| alr_ime | whole | 171,262 | 0 | 24,011 | 600 | 14 | 1,301 | 5.9 | 0 | not finished | timing met, equivalence check not finished (`make pnr-alr_ime`) |
-| alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
+| alr_ime | whole | 138,218 | 0 | 21,230 | 628 | 28.7 | 1,312 | 9.0 | 0 | not finished | timing met, equivalence check not finished (`make pnr-alr_ime`) |
+| alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | undecided | fails on the equivalence check, see Known issues (`make pnr-layout-alr_cabac`) |
+| alr_rc | whole | 21,799 | 1 | 6,376 | 108 | 29.9 | 1,045 | 14.8 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
+| alr_intra | not finished | | | | | | | | | | Known issues |
+| alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
 
 Two gate-level targets run the netlist of the whole design from `make synth`
 in the event simulator. `make gate-reset` starts it from unknown values with
@@ -251,10 +252,9 @@ the interrupt are known in the 64 cycles after the synchronizer lets go.
 bins_noise_p010_64x64, an I and a P picture) with the model, stream and
 decode checks of `make test-top-NAME`, on the netlists of the eleven units
 under the RTL of the top level, whose nets the testbench's trace probe
-reads. `make gate-reset` passes on the netlist of the whole design (2,382,182
-cells, 340,154 registers, missing the clock by 12 ps by synthesis's own
-estimate, on a path inside alr_tq from `u_fwd_tr4.meta_q` to `u_fwd_tr4.second_q`). `make gate-top`
-has not run yet (Known issues).
+reads. `make gate-reset` passed on an earlier netlist of the whole design
+(2,382,182 cells, 340,154 registers) and has not been run on the netlist of
+the design as it stands. `make gate-top` has not run yet (Known issues).
 
 ## Repository
 
