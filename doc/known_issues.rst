@@ -412,11 +412,14 @@ Layout and gate-level runs
 - ``make pnr`` passes on alr_ctl and alr_mrg. The layouts of alr_ime,
   alr_cabac and alr_rc meet every check of ``flow/check_layout.py`` (README,
   Place and route) but the equivalence check below, so none of the three
-  passes. alr_intra was started last and had not finished when this was
-  written. alr_fetch, alr_lf, alr_fme, alr_tq and alr_md have not been laid
-  out, because their RTL was still changing. The shared machine ran at a
-  load of 30 to 40 on 8 cores during these runs, and the layout of alr_ime
-  took about 50 minutes after its synthesis.
+  passes. alr_intra has not been laid out. Its run was started last, and
+  its synthesis was stopped after 20 minutes, still in word-level
+  optimization at a fifth of one core, because the layout that follows it
+  could not have finished in the time left for these runs. alr_fetch,
+  alr_lf, alr_fme, alr_tq and alr_md have not been laid out, because their
+  RTL was still changing. The shared machine ran at a load of 30 to 40 on 8
+  cores during these runs, and the layout of alr_ime took about 50 minutes
+  after its synthesis.
 - The routed netlists of alr_rc and alr_cabac are not proved equal to their
   RTL. With the job's default for registers that no reset sets, both checks
   used their hour and the checker found no relation between the registers.

@@ -241,8 +241,7 @@ iteration.
 | alr_ime | whole | 138,218 | 0 | 21,230 | 628 | 28.7 | 1,312 | 9.0 | 0 | not finished | timing met, equivalence check not finished (`make pnr-alr_ime`) |
 | alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | undecided | fails on the equivalence check, see Known issues (`make pnr-layout-alr_cabac`) |
 | alr_rc | whole | 21,799 | 1 | 6,376 | 108 | 29.9 | 1,045 | 14.8 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
-| alr_intra | not finished | | | | | | | | | | Known issues |
-| alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
+| alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
 
 Two gate-level targets run the netlist of the whole design from `make synth`
 in the event simulator. `make gate-reset` starts it from unknown values with
