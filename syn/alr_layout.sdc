@@ -18,7 +18,7 @@ set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 # The ports face registers of other units on the same balanced clock tree, so the port delays
 # count from the clock's arrival at one register of this unit rather than from the ideal
 # edge. Against the ideal edge the inputs of alr_ime missed hold by up to 130 ps at the slow
-# corner, where the tree is 300 ps late, and the flow added 28,000 hold buffers.
+# corner, where the tree is 300 ps late.
 set leaf [lindex [all_registers -clock_pins] 0]
 
 # Inside the encoder each unit's rst_ni comes from the register of the reset synchronizer, so
