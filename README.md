@@ -217,15 +217,18 @@ missing figure fails the unit as well.
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
 uncertainty for setup and 20 ps for hold. Hold compares two registers on the
 same clock edge, which the period jitter does not move, so its uncertainty
-covers only on-chip variation and the skew that routing adds to the tree. Every other input, the reset included, has a maximum delay of
-500 ps and a minimum of 50 ps, and every output the same. The reset is timed
+covers only on-chip variation and the skew that routing adds to the tree.
+Every other input, the reset included, has a maximum delay of 500 ps and a
+minimum of 50 ps, and every output the same. The reset is timed
 because inside the encoder it comes from the register of the reset
 synchronizer. The ports face registers of other units that sit on the same
 balanced clock tree, so their delays count from the clock's arrival at one
 register of the unit (`-reference_pin`), not from the ideal edge at the
 clock port. There is no timing exception. The core is square at 40%
 utilization, except for alr_rc, whose 2048x39 RAM is 167 µm tall and gets a
-190 µm die. The flow repairs hold with a margin of 10 ps.
+190 µm die. The flow repairs hold with a margin of 10 ps. With these
+constraints alr_ime takes 1,776 hold buffers (`make pnr-alr_ime`), where a
+hold uncertainty of 50 ps had cost it 28,310.
 
 The table gives each unit's figures from its own `make pnr-NAME` run, with
 the layout constraints and flow settings described above. Cells count every
