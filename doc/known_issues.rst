@@ -412,7 +412,8 @@ Layout and gate-level runs
 - ``make pnr`` passes on alr_ctl and alr_mrg. The layouts of alr_ime,
   alr_cabac and alr_rc meet every check of ``flow/check_layout.py`` (README,
   Place and route) but the equivalence check below, so none of the three
-  passes. alr_intra has not been laid out. Its run was started last, and
+  passes. alr_ime's check found a difference, the other two ended with no
+  answer. alr_intra has not been laid out. Its run was started last, and
   its synthesis was stopped after 20 minutes, still in word-level
   optimization at a fifth of one core, because the layout that follows it
   could not have finished in the time left for these runs. alr_fetch,
@@ -430,8 +431,21 @@ Layout and gate-level runs
   relation found. A register-by-register check of alr_cabac's routed netlist
   had no answer after 30 minutes either. The job of alr_cabac has not been
   run on its routed netlist with the new setting.
-- The equivalence check of alr_ime's routed netlist had not finished when
-  this was written.
+- The equivalence check of alr_ime's routed netlist (``make
+  pnr-equiv-alr_ime``) ended after 22 minutes with a difference, so alr_ime
+  fails ``make pnr``. The checker reports the difference at ``res_o[1009]``
+  in frame 5 of its trace, which begins with the reset and which it marks
+  as incomplete. ``res_valid_o`` is low throughout the trace. ``res_o`` is
+  decoded from registers of alr_ime_decide that have no reset, and
+  synthesis merged 256 registers of the reference with others that carry
+  the same value once written (3,387 registers of the reference have no
+  partner). Such registers can power up unequal in the reference and show
+  it on ``res_o`` before the first result is written. This points to a
+  power-up difference of the payload while its valid is low rather than to
+  a fault of the logic, but that reading was not proved. A check with unset
+  registers chosen after the reset, as the jobs of alr_rc and alr_cabac
+  have, was started on the same netlist and had not ended when this was
+  written.
 - The layout of alr_ime needed 28,310 hold buffers while the hold
   uncertainty of the layout constraints equalled the setup uncertainty of
   50 ps. The clock tree's own skew was under 3 ps, so the 50 ps, together

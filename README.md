@@ -241,7 +241,7 @@ iteration.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | alr_ctl | whole | 9,327 | 0 | 1,388 | 213 | 33.5 | 1,092 | 17.4 | 0 | yes | pass (`make pnr-alr_ctl`) |
 | alr_mrg | whole | 3,477 | 0 | 448 | 173 | 29.6 | 1,077 | 13.6 | 0 | yes | pass (`make pnr-alr_mrg`) |
-| alr_ime | whole | 138,218 | 0 | 21,230 | 628 | 28.7 | 1,312 | 9.0 | 0 | not finished | timing met, equivalence check not finished (`make pnr-alr_ime`) |
+| alr_ime | whole | 138,218 | 0 | 21,230 | 628 | 28.7 | 1,312 | 9.0 | 0 | no, a difference at `res_o` before the first result (Known issues) | fails on the equivalence check (`make pnr-alr_ime`) |
 | alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | undecided | fails on the equivalence check, see Known issues (`make pnr-layout-alr_cabac`) |
 | alr_rc | whole | 21,799 | 1 | 6,376 | 108 | 29.9 | 1,045 | 14.8 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
 | alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
