@@ -257,13 +257,38 @@ top-build:
 	  echo "FAIL top-build" >> $(BUILD)/results.txt; fi; \
 	$(call job_time,top-build)
 
-# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner
-$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%: top-build
+# A testbench of its own for the long runs, without coverage, at -O3 and on LONG_THREADS
+# threads, taken with LONG_BUILD=1. On the shared machine it simulated no faster than the
+# suite's build, and its threads spun while waiting for each other, so the long runs take
+# the suite's build unless asked.
+LONG_BUILD ?= 0
+LONG_THREADS ?= 1
+.PHONY: top-build-long
+top-build-long:
+	@mkdir -p $(BUILD)/top
+	@$(JOB_START); \
+	if ! TB_LONG=1 TB_THREADS=$(LONG_THREADS) JOBS=$(JOBS) bash dv/run_top.sh --build $(BUILD)/top; then \
+	  echo "FAIL top-build-long" >> $(BUILD)/results.txt; fi; \
+	$(call job_time,top-build-long)
+
+# Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner. The result
+# line carries the number of CUs at each cycle guard level of the RTL trace.
+$(addprefix test-top-,$(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))): test-top-%: top-build
+ifeq ($(LONG_BUILD),1)
+$(addprefix test-top-,$(LONG_TESTS)): test-top-%: top-build-long
+$(addprefix test-top-,$(LONG_TESTS)): export TB_LONG := 1
+$(addprefix test-top-,$(LONG_TESTS)): export TB_THREADS := $(LONG_THREADS)
+else
+$(addprefix test-top-,$(LONG_TESTS)): test-top-%: top-build
+endif
+$(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%:
 	@mkdir -p $(BUILD)/top/$*
 	@$(JOB_START); \
 	if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
-	  then echo "PASS top-$*" >> $(BUILD)/results.txt; \
-	  else echo "FAIL top-$*" >> $(BUILD)/results.txt; fi; \
+	  then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict top-$* $$(python3 dv/tests/cases/measure.py guard $(BUILD)/top/$* || \
+	  echo guard missing)" \
+	  >> $(BUILD)/results.txt; \
 	$(call job_time,top-$*)
 
 clean:

@@ -25,28 +25,44 @@ Failing tests
      - Motion target missed for the same reason: 172 of 224 inter PUs
        (76.8%) carry the true vector (5, −3) against 95%, as in the model.
        Stream, trace and decode equal the model, and MAX_SLOT is 2,390.
-   * - top-wide_noise_1024x64
-     - Under the event simulator, alr_fme's prediction carries unknown
-       values (``fme_pred_known``, followed by ``fwd_out_known`` of alr_tq
-       and ``store_wr_valid_known`` of alr_md) from about cycle 169,000,
-       early in the first P picture, and the stream, trace and
-       reconstruction of that run then differ from Verilator's. The design
-       before the search rings became circular in rows passes the same run
-       under the event simulator, and the design right after that change
-       fails it, so the unknown values come with the row reuse, most likely
-       from ring rows that no write has filled since reset. The Verilator
-       run, whose memories start from random values, equals the model and
-       ffmpeg's decode, so in that run no such sample reached a decision,
-       but which ring rows are read and why was not analysed. Until it is,
-       a read of a ring row that holds no sample of the current window
-       cannot be ruled out.
    * - top-random_33
-     - Rate target missed in its drawn CBR configuration, under Verilator and
-       the event simulator alike: picture 2, an IDR picture forced by the
-       read error in picture 1, takes 192% of 1.25 times its budget and the
-       buffer reaches 134% of a frame. The model
-       codes the same stream, so the frame-bit guard as specified lets it
-       through. The cause is not analysed.
+     - Before the frame-bit guard became a bound, the rate target was missed
+       in its drawn CBR configuration, under Verilator and the event
+       simulator alike: picture 2, an IDR picture forced by the read error in
+       picture 1, took 192% of 1.25 times its budget and the buffer reached
+       134% of a frame, in the model as well. With the guard as a bound the
+       model codes that picture in 808 bits against a cap of 1,016, but the
+       RTL on this branch still implements the earlier guard (see below).
+   * - top-rc_cbr_error_idr_4m, top-rc_cbr_sao_p010_cut_256x72,
+       top-rc_cbr_refresh_pan_4m, top-rc_cbr_mosaic_cut_4m,
+       top-rc_cbr_noise_cut_4m, top-rc_cbr_mosaic_cut_10m,
+       top-rc_vbr_mosaic_cut_4m, top-rc_cbr_static_20m, top-rc_cbr_pan_10m,
+       top-random_38
+     - The model follows the frame-bit guard as a bound (Rate control,
+       Frame-bit guard), and the RTL on this branch still implements the
+       guard as first specified, so their streams and traces are expected to
+       differ until the RTL of the bound is merged. Of these, rc_cbr_static_20m
+       and rc_cbr_mosaic_cut_4m were run against the model of the bound
+       (``make test-top-NAME``): the streams differ from byte 11 of the first
+       slice segment of picture 1, where the RTL codes a residual that the
+       model's bound drops or forces away, and the RTL's streams meet the rate target
+       (41% and 74% of 1.25 times the budget). rc_cbr_error_idr_4m,
+       rc_cbr_sao_p010_cut_256x72 and rc_cbr_refresh_pan_4m were run against
+       both models. Against the earlier one, rc_cbr_sao_p010_cut_256x72 passed
+       every check, and the other two matched the model in stream, trace and
+       decode but missed the rate target: 376% of 1.25 times the budget in
+       picture 2 with the buffer at 361% of a frame, and 128% in picture 1
+       with the buffer at 173% in picture 8 (``forced_refresh`` and
+       ``refresh_recovery`` passed). Against the bound all three differ from
+       the first compared picture that the guard acts on. The other tests
+       of this row were run only against the earlier model. Under the bound
+       the model
+       forces every CTU of every P picture after the first as a whole at the
+       4 Mbit/s rate (see Weaknesses). In rc_cbr_error_idr_4m it also misses
+       the rate target: picture 2, the IDR picture forced by the read error,
+       is forced whole and still takes 840 bits on the stream against a cap
+       of 660 (127%), because its parameter sets and slice segment header
+       alone come near the cap of a 256×64 picture at this rate.
    * - coverage-cover-points
      - Not every cover point of the test plan is hit. The whole suite of a
        ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
@@ -55,11 +71,12 @@ Failing tests
        the reconstruction, motion and ring writes, the port points for a
        packet, reads and writes in flight at a hard or soft reset,
        ``ring_wrap``, ``ring_full_stall``, ``bin_amp`` of alr_cabac and
-       ``credit_row_and_start`` of alr_ctl. Some of these have tests meant
-       to reach them (``ring_wrap``, ``hard_reset``, ``soft_reset``), so
-       either the tests or the cover properties miss their case, which was
-       not analysed. No test was written for the rest (Verification
-       document, Coverage).
+       ``credit_row_and_start`` of alr_ctl. The write, reset and ring points
+       were since found missed by their tests and by the hard-reset
+       properties, and single runs of the corrected tests hit all of them
+       (Verification document, Coverage). The whole suite has not been
+       measured again. No test was written for the intra modes, the band
+       positions, ``bin_amp`` and ``credit_row_and_start``.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -91,7 +108,8 @@ Failing tests
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment. The mutant and the unchanged module synthesize to
        byte-identical netlists (alr_fme_filter, and alr_tq_stage for each of
-       its four parameter sets). A run of the equivalence checker on the mutated alr_fme_filter
+       its four parameter sets). For M06 this was repeated on the filter of
+       the one-read refinement, whose line is the same. A run of the equivalence checker on the mutated alr_fme_filter
        against its RTL was stopped after 8 minutes for lack of memory on the
        shared machine and was not run again.
    * - mutant-M27
@@ -160,17 +178,36 @@ jobs. No ``make ci`` run measured this.
 Features not built yet
 ----------------------
 
-- The speculative 4×4 intra loop (three candidates through alr_tq's short
-  path back to back) and the overlap of the next CU's skip check with the
-  current CU's final pass. Without them a 4×4 PU takes its candidates and the
-  winner's transform one after the other (Loop4 of 48 cycles), so the cycle
-  guard codes the last seven CUs of an I CTU of sixteen N×N CUs as 2N×2N
-  (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU run at
-  level 6 with no refinement, intra check or merge residual.
-- alr_fme costs the nine points of a refinement step one after another, each
-  with its own ring B reads and filter pass (180 cycles for a 32×32 PU, 36
-  for 8×8, ``make test-unit-fme``). Reading the reference once and filtering
-  it into the half- or quarter-sample grid is not built.
+- S2 still works on one CU at a time. The plan has CU i+1 evaluated (lists,
+  skip check, refinement, intra candidates and check, residual costs) while
+  CU i takes its final pass, with keep decisions in coding order (design
+  review RS-4) and CU i's luma reconstruction released at its luma keep
+  (RS-5). None of it is built. The sequencer is one state machine whose
+  state every block of alr_md decodes, and each block keeps the data of one
+  CU, so the overlap needs a second state machine for the CU under
+  evaluation, a second set of per-CU data in every block and an order of
+  issue on alr_tq, the SATD engine and the store's write port. No part of
+  it is in the design. Without the overlap a 4×4 PU takes its candidates and
+  the winner's transform one after the other (Loop4 of 48 cycles), so the
+  cycle guard codes the last seven CUs of an I CTU of sixteen N×N CUs as
+  2N×2N (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU
+  run at level 6 with no refinement, intra check or merge residual (the
+  level histograms are under Targets and budgets).
+- The charges of the cycle guard are still the largest cycles measured per
+  CU kind with a margin (Mode decision document, Cycle guard), not a
+  derivation from the engines' worst-case latency and occupancy stage by
+  stage. A derivation only pays with the overlap above, because the worst
+  P CTUs of the budget table can fit with every CU at level 2 or lower only
+  when CU i+1's evaluation runs under CU i's final pass. For the serial
+  sequencer a bound derived from worst cases can be no smaller than the
+  largest cycles measured, which today's charges already hold with margins
+  of a few cycles, so it could only make the guard drop as much or more.
+  The model computes its levels from the same table, so the table is left
+  as it is until the overlap is built.
+- The speculative 4×4 intra loop (the three candidates of a 4×4 PU through
+  alr_tq's short path back to back while their SATDs are compared, keep
+  decided per TU, design review RR-1 and RR-3) is not built. It needs the
+  same per-TU keep order as the overlap above.
 - In P pictures, intra is evaluated as 2N×2N only.
 - A CTU whose CUs are all forced by the frame-bit guard is coded with the
   split that S1 chose, not as one 32×32 skip CU.
@@ -231,26 +268,148 @@ Targets and budgets
   read latency 150 the 16 outstanding bursts bound them to about 1,750
   cycles. The write queues of ring B hold 16 entries since alr_fme's reads
   held up the fill. Synthesized alone after that change and after the rows
-  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch has 28,978
-  registers and 58 macros and meets the clock by 30 ps, but the whole-design
-  figures and the register figure of alr_fetch in the Architecture document
-  predate both.
-- S2 stays within its cycle guard charge on every CTU of the top-level
-  tests and of ``make test-unit-md`` (2,279 against a charge of 2,832), and
-  ``seq_cycles_within_charge`` checks each CTU in simulation. The charges are
-  the largest cycles measured per CU kind at the top level with a margin,
-  not a derivation from the RTL. The cycle that alr_tq's statistics gained
-  when the sum of squares was split over two stages narrowed the closest
-  margins to 5 cycles (8×8 two-PU CUs at level 5, 205 against 210) and 6
-  and 7 cycles (8×8 2N×2N at levels 5 and 6), in the four S2 tests of the
-  Mode decision document. Of the other top-level tests, main_nv12_64x64,
-  aq_p010_64x64, edge_72x40, main10_p010_64x64, pan_whole_128x64 and
-  rc_cbr_static_20m were run after the change (``make test-top-NAME``) and
-  pass, without ``+md_cycles``. CU kinds
-  that no test measured with ``+md_cycles`` (16×16 and 32×32 CUs at levels 1
-  to 5) or a slower engine path could take more than their charge, and the
-  assertion checks whole CTUs, so an overrun of one CU can hide behind the
-  margin of others.
+  became circular (``make synth SYN_TOP=alr_fetch``), alr_fetch had 28,978
+  registers and 58 macros and met the clock by 30 ps. With the reads outside
+  the window masked it has 29,010 registers and the same macros and meets
+  the clock by 34 ps. The whole-design figures and the register figure of
+  alr_fetch in the Architecture document predate these changes.
+- S2 stays within its cycle guard charge on every CTU and every CU of the
+  top-level tests run after the inverse beat register (main_nv12_64x64,
+  main10_p010_64x64, aq_p010_64x64, roi_nv12_96x64, bins_noise_p010_64x64,
+  pan_quarter_128x64, edge_72x40, pan_whole_128x64, rc_cbr_static_20m,
+  random_19 and the three S2 tests, each with ``+md_cycles``) and of
+  ``make test-unit-md`` (2,320 against a charge of 2,832).
+  ``seq_cu_within_charge`` checks each CU and ``seq_cycles_within_charge``
+  each CTU in simulation. The charges are the largest cycles measured per CU
+  kind at the top level with a margin, not a derivation from the RTL. The
+  closest margins are now 3 cycles (8×8 N×2N CUs at level 5, 207 against
+  210), 4 and 6 cycles (8×8 2N×2N at levels 5 and 6) and 5 cycles (8×8
+  2N×N at level 5). The other top-level tests were not run on this design.
+  CU kinds that no test measured with ``+md_cycles`` (most 16×16 and 32×32
+  CUs at levels 1 to 5) or a slower engine path could take more than their
+  charge, which the per-CU assertion would then report.
+- The cycle guard still drops most of the work of dense CTUs. The guard
+  levels of the CUs in those runs (level: CUs) are:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Test
+       - CUs
+       - 0
+       - 1
+       - 2
+       - 3
+       - 4
+       - 5
+       - 6
+       - Longest S2
+     * - aq_p010_64x64
+       - 189
+       - 54
+       - 6
+       - 8
+       - 5
+       - 10
+       - 8
+       - 98
+       - 2,579
+     * - roi_nv12_96x64
+       - 180
+       - 76
+       - 2
+       - 9
+       - 3
+       - 2
+       - 3
+       - 85
+       - 2,592
+     * - s2_inter_8x8_64x64
+       - 180
+       - 57
+       - 4
+       - 16
+       - 0
+       - 3
+       - 2
+       - 98
+       - 2,578
+     * - bins_noise_p010_64x64
+       - 128
+       - 39
+       - 9
+       - 16
+       - 4
+       - 0
+       - 4
+       - 56
+       - 2,573
+     * - s2_intra_nxn_64x64
+       - 128
+       - 79
+       - 17
+       - 32
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,475
+     * - s2_amp_128x64
+       - 171
+       - 134
+       - 8
+       - 24
+       - 1
+       - 1
+       - 0
+       - 3
+       - 2,475
+     * - pan_quarter_128x64
+       - 164
+       - 123
+       - 15
+       - 24
+       - 0
+       - 0
+       - 1
+       - 1
+       - 2,475
+     * - main_nv12_64x64
+       - 106
+       - 85
+       - 5
+       - 8
+       - 2
+       - 1
+       - 2
+       - 3
+       - 2,475
+     * - main10_p010_64x64
+       - 73
+       - 63
+       - 6
+       - 4
+       - 0
+       - 0
+       - 0
+       - 0
+       - 2,475
+
+  In every run the trace, and with it each CU's level, equals the model's.
+  The figures were taken with the top-level runner on copies of the tests
+  with ``report_s2`` set.
+- Before the registers of alr_md were added, the worst CTU of ``make test-top-s2_inter_8x8_64x64`` takes 2,657 cycles
+  in S2, 96 more than before alr_fme read each reference area once, within
+  its charge of 2,838 and the budget of 2,850, and the worst of
+  ``make test-top-bins_noise_p010_64x64`` 2,680 (2,555 before, charge
+  2,828). A command with one vector
+  (the skip check, the predictions) now takes a few cycles longer from its
+  acceptance to its result, because it spends two cycles being decoded
+  before its first read and its first band needs four row groups, and the
+  chain of such commands in each CU adds up. The refinement steps, which
+  got much faster, rarely run here: 103 of the test's 180 CUs are at guard
+  levels 4 to 6 (its decision trace), which drop both steps, because the
+  guard's charges have not changed. A shorter decode was not tried.
 - S4 stays within 2,850 cycles in every run measured (at most 1,628 in
   ``make test-top-bins_noise_p010_64x64``, 2,550 in ``make test-unit-cabac``
   under Verilator). The bin guard charges 93 cycles per CU in P pictures and
@@ -271,53 +430,79 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design misses 2,500 ps at the slow corner by 47 ps by
-  synthesis's own layout estimate (``make synth``, README). The latest path
-  runs from the row valid register of alr_tq's inverse transform
+- The whole design missed 2,500 ps at the slow corner by 47 ps by
+  synthesis's own layout estimate (``make synth``, README), on the path from
+  the row valid register of alr_tq's inverse transform
   (``u_tq/u_inv.u_inv_rows.valid_q``) through alr_md's working store into
-  its reconstruction flops (``u_md/u_store.rec_q``). Only the end points
-  of the path were read from the report, not the logic between them. This
-  is the second attempt at the clock with the area work in (150 ps late
-  before, on alr_tq's sum of squares, now split over two stages), and the
-  path is not mended. A register for the inverse beat on alr_md's side would
-  probably mend it, at the cost of a cycle per reconstruction beat that the
-  cycle guard's charges would have to absorb. Synthesized alone with 500 ps
-  input and output delays (``make synth SYN_TOP=NAME``), alr_md meets by
-  17 ps, alr_tq by 37 ps, alr_fme by 70 ps and alr_mrg by 5 ps, so the miss
-  comes from the two units together.
+  its reconstruction flops (``u_md/u_store.rec_q``). alr_md now registers
+  every inverse beat before the store adds it, which ends that path at
+  alr_md's input, and the cycle this adds per TU is inside the cycle guard's
+  charges (Mode decision document, Cycle budget). The whole design was not
+  synthesized again, because that run needs more memory than the shared
+  machine leaves, so whether it now meets the clock is not known.
+  Synthesized alone with 500 ps input and output delays, alr_md meets the
+  clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
+  index of the sequencer to the frame-bit guard's room register) and alr_tq
+  by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
+  statistics of the forward path, whose sum of the 32 squares of a beat
+  takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
+  three other paths (the bit allowance into the frame-bit guard, the cost
+  unit's 48-bit sum and the 40-bit sum of the searched vectors' distortion),
+  each now split by a register. The cost unit's sum was the same in the
+  first two runs, which differed only by the allowance register, yet it missed
+  by at most 18 ps in one and by 108 ps in the other, so the estimate of
+  a path can move by about 90 ps between small changes elsewhere, and 7 ps
+  is no margin. alr_mrg (5 ps) was not
+  synthesized again. alr_fme meets by 1 ps after the one-read refinement
+  (70 ps before), on a path from a block's fraction into the horizontal
+  taps, which is what synthesis left after its area recovery.
 - Registers: 326,086 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the third attempt at the figure. The largest holders are alr_md (78,116),
-  alr_tq (52,894), alr_fme (43,585), alr_lf (43,063), alr_intra (35,531),
+  alr_tq (52,894), alr_fme (43,585, and 42,590 alone with the one-read
+  refinement), alr_lf (43,063), alr_intra (35,531),
   alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
   queues). alr_md's syntax banks and level FIFO are now in register files.
 - Full-size runs. Neither full-size run has reached its end on the design as
-  it stands, so neither has a verdict. On the shared machine the top-level
-  testbench ran at 500 to 1,600 cycles a second under Verilator (the Verilator
-  half of ``make test-top-wide_noise_1024x64`` took 494,000 cycles in 6
-  minutes, and the 576×1080 run below 2,968,046 cycles in 55 minutes), and the
-  throughput and latency runs need about 10.6 and 13.5 million cycles, which
-  is 2 to 7 hours each. A ten-second profile of the throughput run found its
-  time in the model's clocked blocks and in Verilator's helpers for wide-word
-  inserts (13%), signed compares (5%) and signed divides (4%). Which source
-  lines the helpers serve was not traced, so the share that testbench work
-  could save is not known, and the runs were not made faster. ``make
-  test-top-long_latency_1080p`` was stopped after rows 0 to 16 of the first
-  picture (3,480,368 cycles), each within 121,077 to 122,609 cycles of its
-  row-ready pulse against the bound of 217,600, with a longest slot of 2,358.
-  ``make test-top-long_throughput_1080p`` was stopped after rows 0 to 4 of the
-  first picture (723,795 cycles, longest slot 2,390), in a run of the same
-  test file through the runner with the watchdog lowered to 5.4 million
-  cycles. The earlier runs, on the design before the alr_mrg range check, the
+  it stands, so neither has a verdict. Both were started again on the
+  long-run build (``make test-top-long_throughput_1080p LONG_BUILD=1`` and
+  ``make test-top-long_latency_1080p LONG_BUILD=1``) and were still running
+  when these figures were taken. The throughput run had sent rows 0 to
+  10 of its first picture (1,612,921 cycles, longest slot
+  2,433). The latency run had sent rows 0 to 6 of its first
+  picture (1,504,082 cycles, longest slot 2,398), each between
+  121,138 and 121,917 cycles after its row-ready pulse against the bound
+  of (60 + 8) × 3,200 = 217,600. No error and no failed assertion had been
+  logged by either. The two runs need about 10.6 and 13.5 million cycles. On
+  the shared machine, with a load average of 40 to 50 on 8 cores, each
+  simulation got 15 to 30% of a core and ran at 300 to 600 cycles a second.
+  When the load fell to between 10 and 20 they ran at 1,300 to 3,300 cycles
+  a second, the most when a row of the throughput run had a core to itself
+  (146,021 cycles in 44 s of wall clock and of CPU time). At that rate the
+  two runs would take about 55 and 70 minutes. Per second of CPU time
+  neither the build without coverage at ``-O3`` nor three Verilator threads
+  made them faster (Verification document, The suite and the long runs). The earlier partial
+  runs on this design gave rows 0 to 16 of the latency run's first picture
+  within 121,077 to 122,609 cycles of their pulses, with a longest slot of
+  2,358, and rows 0 to 4 of the throughput run with a longest slot of 2,390.
+  The earlier full runs, on the design before the alr_mrg range check, the
   rough intra search's single engine, alr_md's working store in RAM and ring
   B's deeper write queues, kept every row of the latency run's first picture
-  within (60 + 8) × 3,200 = 217,600 cycles of its row-ready pulse (worst
-  76,462) and rows 0 to 17 of its second picture within 137,427, and the
-  throughput run ran to its end with a longest slot of 2,554. The single
-  engine makes S1 of an I picture take about 1,981 cycles, so each row of the
-  first picture now leaves about 121,000 to 123,000 cycles after its pulse.
-  The second picture starts only when the first has drained, so its rows, the
-  closest to the bound before, have not been measured since.
+  within 76,462 cycles and rows 0 to 17 of its second picture within
+  137,427, and the throughput run ran to its end with a longest slot of
+  2,554. The second picture of the latency run, whose rows came closest to
+  the bound before, has not been measured on this design.
+- Simulation speed. A profile of the suite's build on the full-size
+  throughput run (``perf`` on the running testbench, 45 s) put 46% of the
+  samples in the design's clocked blocks, 22% in its combinational blocks,
+  9% in Verilator's helper for wide-word inserts, 10% in its signed divide
+  and modulo helpers and 4% in its assertion control, and only a few percent
+  in the testbench. The divides are divisions and remainders by constants
+  of loop variables and function arguments, which synthesis folds but
+  Verilator evaluates on every pass. By the names in the generated C++ they
+  sit in the butterfly function of alr_fme_satd (the SATD engines of alr_md
+  and alr_fme) and in the lane and row loops of alr_lf_sao_stat and
+  alr_lf_work. They cost only simulation time and were left as they are.
 - Full-width drift. The earlier throughput run found the design's
   reconstruction drifting from its own stream in the P picture. The stream
   left the model from about CTU 16 of row 0, and ffmpeg's decode of the stream
@@ -330,12 +515,21 @@ Targets and budgets
   row) pass every check, the first under both simulators and the other two in
   Verilator. Their streams and traces equal the model, and ffmpeg's decode
   equals the reconstruction in memory. Whether the full-size run still drifts
-  is not known, because it was not run as far as the P picture. One possible
+  is not known, because no run on the design as it stands has reached the P
+  picture yet (see Full-size runs). One possible
   cause is the out-of-range write of alr_mrg (Weaknesses). By our reading
   alr_mrg takes no request in an I picture, so under Verilator the write could
   go on for the whole first picture, and in the same run it corrupted the
   testbench's SAO record, which made the trace differ. That it also reached
-  the design's own state was not shown.
+  the design's own state was not shown. A reading of the widths of window
+  origins, column groups, ring slots and rows, job rows and burst addresses,
+  ROI and co-located motion addresses in alr_fetch, and of the picture
+  coordinates and line-buffer and write-back addresses in alr_ime,
+  alr_fme's command decoder, alr_mrg, alr_md (motion field writer,
+  neighbour and line buffers), alr_lf (line buffer, edges and write-back),
+  alr_cabac (row-above buffer and edge checks) and alr_rc (scene table)
+  found none too narrow for luma x up to 1,919 or y up to 1,087. The rest of
+  the RTL was not read for this.
 - ``make ci`` took 32 minutes 22 seconds in a fresh clone on 8 cores with
   an empty compiler cache (``.ci/run`` with an empty HOME), against the
   half-hour aim. Two full-size simulations used two of the cores during the
@@ -362,6 +556,22 @@ Targets and budgets
   alr_fetch (19) and alr_cabac (17), whose stimulus is compiled as code
   too. alr_ime's unit build takes 2 minutes of CPU time with its stimulus
   in tables.
+- Unit testbench builds since that run. With its steps in a table read at
+  run time and its model's outer loops kept rolled, alr_intra_rough's unit
+  testbench is 13 MB of C++ instead of 188 MB and builds in 1.6 minutes of
+  CPU time (``make test-unit-intra_rough``). A build of the testbench as it
+  was, started for comparison on the loaded machine, had compiled 16 of its
+  67 C++ files after 90 minutes and was stopped, so the figure before is the
+  32 minutes of the ``make ci`` run above. alr_lf's unit build went from 48
+  to 22 MB of C++ and from 8.4 to 3.6 minutes of CPU time with its pictures
+  in a table (``make test-unit-lf``), and most of what is left is the unit
+  itself. alr_cabac's C++ went from 70 to 20 MB with the loops of its cycle
+  bounds kept rolled, a build of 3.5 minutes of CPU time
+  against 6.4 before (``make test-unit-cabac``). alr_fetch's unit testbench was not changed. Its C++
+  is 29 MB with no function over 9,000 lines, so its build time does not
+  come from a copied model, and where it goes was not traced.
+  ``make ci`` has not been run again, so its length with these changes is
+  not known.
 - The last full run, before these changes, took 50 minutes 16 seconds on 8
   cores in a fresh clone with an empty compiler cache. By the file times in
   its build folder, the tests ended after 22 minutes and the mutants took the
@@ -472,8 +682,40 @@ Layout and gate-level runs
   reset synchronizer and the glue between units) are therefore run as RTL
   there, and only ``make gate-reset`` runs them as gates.
 
+- alr_fme keeps its two prediction band registers (5,120 bits) in flops,
+  for the reason on the Interpolation and SATD page, and its copy of the
+  source CTU's luma (10,240 bits) as eight row banks of 1,280 bits, each
+  under the RAM wrapper's threshold, so also in flops. A register-file
+  layout of the source copy was not tried.
+
 Weaknesses found by probes or by reasoning
 ------------------------------------------
+
+- By the figures of the Frame-bit guard section of the Rate control
+  document, the forced form of a P CTU inside the picture is bounded at
+  53 + 24 + 1 = 78 bits with SAO on, more than the
+  32 bits per CTU of 4 Mbit/s at 1080p60, and each CTU of the last row
+  (24 lines) at 343. Summed over a 1080-line P picture the forced forms come
+  to 177,738 bits against a cap of 83,333 (128,778 with SAO off), so
+  ``bit_allow`` is 0 from CTU 0 on and
+  every CTU of every P picture after the first is forced as a whole at that
+  rate, so those pictures are all skip or DC intra. The model shows the same
+  in every P picture of the CBR tests at the 4 Mbit/s per-CTU rate
+  (rc_cbr_mosaic_cut_4m: 16 of 16 CTUs in each of pictures 1 to 5). This is
+  worked out from the document and the model, not seen in the RTL.
+- Under the frame-bit guard as specified before it became a bound,
+  ``make test-top-rc_cbr_error_idr_4m`` coded picture 2, an IDR picture
+  forced by a read error in picture 1, in 2,432 bits against a cap of 660
+  (376% of 1.25 times the budget, the buffer at 361% of a frame), with the
+  RTL's stream and trace equal to the model's. The guard then held
+  intra-only CUs to estimates, not bounds.
+- The line and branch coverage of alr_fme in the Verification document was
+  measured before each reference area was read once. The new walker, area
+  loader and band registers were run by ``make test-unit-fme`` and the
+  top-level tests main_nv12_64x64, pan_quarter_128x64, pan_whole_128x64,
+  s2_amp_128x64, s2_inter_8x8_64x64, s2_intra_nxn_64x64, tmvp_halves_96x64
+  and random_14, but their coverage was not measured, and the other
+  top-level tests were not run on them.
 
 - Verilator writes an element select of a packed array whose index lies past
   the end of the array outside the variable, over whatever variable follows
@@ -496,8 +738,8 @@ Weaknesses found by probes or by reasoning
   store's, which a compare beside it bounds (Verification, Array indexes),
   but the netlist gives any value past the end and an equivalence proof
   against it may fail there. The same warning on reads in alr_intra_pred,
-  alr_fme_filter, alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide,
-  alr_lf_sao_apply and the flop RAM was not analysed.
+  alr_mrg, alr_lf_sao_stat, alr_lf_sao_decide, alr_lf_sao_apply and the
+  flop RAM was not analysed.
 - The four-entry buffer for intra beats at alr_md's store port relies on the
   sequencer not overlapping FME and intra work. An assertion checks it.
 - At cycle guard level 6 the choice is made without costs, and the sequencer
@@ -537,6 +779,33 @@ Weaknesses found by probes or by reasoning
 - Only refresh_tmvp_nv12_192x64 exercises the blocked temporal entries. The
   refresh recovery check decodes from one refresh start and against a
   decoder that made up the missing reference picture.
+- ``wide_noise_1024x64`` once failed under the event simulator with unknown
+  values in alr_fme's prediction from the first P picture on. alr_fme reads
+  ring B in whole segments, so a segment at the window's bottom edge also
+  covers luma window row 72 or chroma row 36. Since the rings became circular
+  in rows, those map to the spare rows of the circle (luma ring rows 72 to
+  95 and chroma rows 36 to 47 of a window that starts at ring row 0), which
+  no write fills until a window moves down. The IDR picture fetches no
+  window and every window of the first P picture before the first move
+  starts at ring row 0, so the first such read came at cycle 171,983, in CTU
+  (2, 0) of picture 1 (window at (28, −20)), a chroma segment of rows 33 to
+  36. alr_fme's vertical filter multiplies chroma row 36 only by zero taps
+  and leaves the last luma row unused, and four-state arithmetic carried the
+  unknown values through the zero taps into kept outputs. A probe run of the
+  test's first two pictures under the event simulator, with the zero taps
+  skipped in alr_fme's filter and every ring entry tagged with the window
+  row it holds, had no unknown value and equalled the model and ffmpeg's
+  decode. The reads it found of entries without the requested sample all
+  lay outside the window, the first ones in unfilled rows below it, and none
+  was inside the window in either ring. So no such sample reached a decision
+  or the reconstruction.
+  The ring now reads rows and column groups outside the window as zero
+  without enabling their RAMs (Search window, Samples and padding), and
+  ``read_current_window`` checks every RAM read of both rings in simulation,
+  except reads of windows that never got a write (those of IDR pictures,
+  whose reads are undefined). The check is not part of the ring proofs. ``make
+  test-top-wide_noise_1024x64`` now passes under both simulators, with the
+  event simulator's stream, trace and reconstruction equal to Verilator's.
 - The ring proofs assume the allocation rule of the Search window document
   (a new run is shorter than the free slots, so one slot always stays free).
   That alr_fetch_seq keeps this rule is checked by the ring's ``alloc_fits``
@@ -548,7 +817,10 @@ Weaknesses found by probes or by reasoning
   picture row is argued in the Formal proofs document, because the version
   that compared picture rows at every write did not finish. Under a load
   average of about 55, evict_b took 201 and 205 of its 300 seconds in two
-  runs.
+  runs. After the reads outside the window were masked, the four ring proofs
+  passed again (``make formal-ring-evict_b`` and the others, one at a time),
+  and evict_b took 292 seconds at a load average of about 40, close to the
+  limit.
   Other engines (smtbmc with yices or boolector, bitwuzla with other
   options, abc pdr) were tried only on the earlier, larger proofs, and none
   was seen to be faster there.

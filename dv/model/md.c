@@ -197,23 +197,34 @@ static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const p
   return center;
 }
 
-/* Bin guard of the S4 slot */
-static int tu_cycles(int log2, const tq_stat_t *s) {
-  int nsb = 1 << (2 * log2 - 4);
-  int n = s->num_nz;
-  int g = nsb < n ? nsb : n;
-  int coded = nsb < n + 1 ? nsb : n + 1;
-  long a = s->abs_sum;
+/* Bin counts of a block's residual_coding, as the bin guard bounds them */
+typedef struct {
+  long nsb, g, p, s, r, regular;
+} tu_bins_t;
+
+static tu_bins_t tu_bins(int log2, const tq_stat_t *st) {
+  tu_bins_t b;
+  long n = st->num_nz, a = st->abs_sum;
   int lg = 0;
   while ((a >> lg) > 0) lg++;
-  long capped = a < (long)n * lg ? a : (long)n * lg;
-  long remaining = (a > n ? a - n : 0) + (n > 8 ? n - 8 : 0);
-  if (remaining > n) remaining = n;
-  long flags = n < 8 * g ? n : 8 * g;
-  long regular = 2 * (2 * log2 - 1) + (nsb > 2 ? nsb - 2 : 0) + 16 * coded + flags + g;
-  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + remaining + (capped + remaining) / 2;
-  long idle = nsb == 1 ? 6 + 2 * coded : 9 + nsb + 2 * coded;
-  return (int)(regular + bypass + idle);
+  b.nsb = 1L << (2 * log2 - 4);
+  b.g = b.nsb < n ? b.nsb : n;
+  b.p = b.nsb < n + 1 ? b.nsb : n + 1;
+  b.s = a < n * lg ? a : n * lg;
+  b.r = (a > n ? a - n : 0) + (n > 8 ? n - 8 : 0);
+  if (b.r > n) b.r = n;
+  long flags = n < 8 * b.g ? n : 8 * b.g;
+  b.regular = 2 * (2 * log2 - 1) + (b.nsb > 2 ? b.nsb - 2 : 0) + 16 * b.p + flags + b.g;
+  return b;
+}
+
+/* Bin guard of the S4 slot */
+static int tu_cycles(int log2, const tq_stat_t *s) {
+  tu_bins_t b = tu_bins(log2, s);
+  long n = s->num_nz;
+  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + b.r + (b.s + b.r) / 2;
+  long idle = b.nsb == 1 ? 6 + 2 * b.p : 9 + b.nsb + 2 * b.p;
+  return (int)(b.regular + bypass + idle);
 }
 
 static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
@@ -223,13 +234,20 @@ static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
     e->bin_used += cycles;
     return 1;
   }
+  e->bin_drops++;
   return 0;
 }
 
-/* Frame-bit estimate of the coded sub-block and zero significance flags of a TU */
-static long long sub_block_bits(int log2, const tq_stat_t *s) {
-  int sub_blocks = 1 << (2 * log2 - 4);
-  return 8LL * (s->num_nz < sub_blocks ? s->num_nz : sub_blocks);
+/* Frame-bit bound of a block's residual_coding: 6 bits a regular bin, 1 a bypass bin */
+static long long tu_frame_bits(int log2, const tq_stat_t *s) {
+  tu_bins_t b = tu_bins(log2, s);
+  return 6LL * b.regular + 2 * (log2 - 2) + s->num_nz + 8 * b.r + 2 * b.s;
+}
+
+/* Left-hand side of a frame-bit check that commits `bits` with `cus_after` forced CUs to come */
+static long long frame_bits_sum(const enc_t *e, long long bits, int cus_after) {
+  return e->bit_flight + e->bit_base + e->bit_used + bits +
+         (long long)cus_after * guard_forced_cu(e, 8);
 }
 
 /* Quantizes one block of the final pass, applies the guard and reconstructs it */
@@ -243,19 +261,15 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
     for (int i = 0; i < n; i++) resid[j * n + i] = src_at(e, comp, x + i, y + j) - pred[j * n + i];
   tq_forward(e, resid, log2, dst, qp, intra, q, &st);
   int keep = 0;
-  if (!st.cbf || e->cu_no_residual) {
-    keep = 0;
-  } else if (comp == 0 && !e->cu_checked) {
-    keep = guard_keeps(e, log2, &st, cus_after);
-    if (keep) e->bit_estimate += sub_block_bits(log2, &st);
-  } else {
-    /* residual that the CU's rate did not count */
-    long long cost = 5 + 2LL * st.num_nz + st.abs_sum + sub_block_bits(log2, &st);
-    if (e->bit_forced || e->bit_estimate + cost + 2LL * cus_after > e->rc.bit_allow) {
+  if (st.cbf && !e->cu_no_residual) {
+    /* the CU's cbf flags and QP delta count with its first kept block */
+    long long bits = tu_frame_bits(log2, &st) + (e->cu_kept ? 0 : guard_res_extra());
+    if (e->bit_forced || frame_bits_sum(e, bits, cus_after) > e->rc.bit_allow) {
       e->bit_forced = 1;
     } else if (guard_keeps(e, log2, &st, cus_after)) {
       keep = 1;
-      e->bit_estimate += cost;
+      e->cu_kept = 1;
+      e->bit_used += bits;
     }
   }
   if (keep) {
@@ -441,14 +455,42 @@ static void store_pu(enc_t *e, int x, int y, int w, int h, mv_t mv) {
 static int zindex8(int x, int y) { return (y >> 4) * 8 + (x >> 4) * 4 + ((y >> 3) & 1) * 2 + ((x >> 3) & 1); }
 static int zindex4(int x, int y) { return zindex8(x, y) * 4 + ((y >> 2) & 1) * 2 + ((x >> 2) & 1); }
 
-/* Frame-bit guard on the rate of a CU's choice; returns 1 when the CU is forced */
-static int frame_guard_forces(enc_t *e, int rate, int cus_after) {
-  if (e->bit_forced || e->bit_estimate + rate + 2LL * cus_after > e->rc.bit_allow) {
+enum { INTRA_DC = 1 };
+
+/* Frame-bit check of a CU with bound x; returns 1 when the CU is forced */
+static int frame_guard_forces(enc_t *e, long long x, int cus_after) {
+  if (e->bit_forced || frame_bits_sum(e, x, cus_after) > e->rc.bit_allow) {
     e->bit_forced = 1;
+    e->bit_used += guard_forced_cu(e, 8);
     return 1;
   }
-  e->bit_estimate += rate;
+  e->bit_used += x;
   return 0;
+}
+
+/* Forced form of a CU: skip with index `keep` when the evaluation ended as skip there, otherwise
+   skip with the lowest usable merge index, or DC intra without residual */
+static void code_forced(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_after,
+                        const pu_lists_t *lists, int keep) {
+  int n = 1 << cu->log2_size;
+  int m = keep;
+  for (int k = 0; lists && k < MAX_MERGE && m < 0; k++)
+    if (k != lists->merge_block && luma_in_window(e, x0, y0, n, n, lists->merge[k])) m = k;
+  cu->frame_guard = 1;
+  e->cu_no_residual = 1;
+  if (m >= 0) {
+    cu->pred = PRED_SKIP;
+    cu->part = PART_2Nx2N;
+    cu->merge_flag[0] = 1;
+    cu->merge_idx[0] = m;
+    cu->mv[0] = lists->merge[m];
+    final_inter(e, cu, x0, y0, qp, cus_after);
+  } else {
+    cu->pred = PRED_INTRA;
+    cu->part = PART_2Nx2N;
+    cu->luma_mode[0] = INTRA_DC;
+    final_intra(e, cu, x0, y0, qp, cus_after, NULL, NULL);
+  }
 }
 
 static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
@@ -474,12 +516,12 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
   int azb_skip = 0;
   e->bin_used += e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
 
-  e->cu_checked = intra_only;
   e->cu_no_residual = 0;
-  if (intra_only) {
-    int nxn_bit = n == 8 && e->intra.nxn[node - 5];
-    cu->frame_guard = frame_guard_forces(e, nxn_bit ? 28 : 10, cus_after);
-    e->cu_no_residual = cu->frame_guard;
+  e->cu_kept = 0;
+  int nxn_bit = intra_only && n == 8 && e->intra.nxn[node - 5];
+  if (intra_only && frame_guard_forces(e, 6LL * (nxn_bit ? 28 : 10) + guard_intra_cbf(), cus_after)) {
+    code_forced(e, cu, x0, y0, qp, cus_after, NULL, -1);
+  } else if (intra_only) {
     cu->pred = PRED_INTRA;
     cu->part = (n == 8 && e->intra.nxn[node - 5] && cu->guard_level == 0) ? PART_NxN : PART_2Nx2N;
     int cand4[4][3];
@@ -621,16 +663,12 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       choice = CHOICE_SKIP;
     }
 
-    /* frame-bit guard: a forced CU becomes skip, or intra without residual */
-    int forced = frame_guard_forces(e, rate[choice], cus_after);
-    if (forced && m_best >= 0) {
-      choice = CHOICE_SKIP;
-    } else if (forced) {
-      choice = CHOICE_INTRA;
-      e->cu_no_residual = 1;
-    }
-
-    if (choice == CHOICE_INTRA) {
+    /* frame-bit guard on the choice, with the cbf flags that an intra CU always codes */
+    long long bound = 6LL * rate[choice] + (choice == CHOICE_INTRA ? guard_intra_cbf() : 0);
+    int forced = frame_guard_forces(e, bound, cus_after);
+    if (forced) {
+      code_forced(e, cu, x0, y0, qp, cus_after, &skip_lists, early_skip ? m_best : -1);
+    } else if (choice == CHOICE_INTRA) {
       cu->luma_mode[0] = intra_mode;
       cu->pred = PRED_INTRA;
       cu->part = PART_2Nx2N;
@@ -650,7 +688,6 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
       cu->mv[0] = list[m_best];
       final_inter(e, cu, x0, y0, qp, cus_after);
     }
-    cu->frame_guard = forced;
   }
   e->cu_no_residual = 0;
 
@@ -702,15 +739,10 @@ static int cu_charge(enc_t *e, int node, int log2, int level) {
   return w;
 }
 
-void md_ctu(enc_t *e) {
+/* CU list of a split in z-order, nodes crossing the picture edge split, nodes outside left out */
+static int cu_list(enc_t *e, int split32, const int *split16, int *nodes) {
   ctu_t *t = &e->ctu;
-  int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE;
-  int intra_only = !e->slice_p || e->info.in_band;
-  int split32 = intra_only ? e->intra.split32 : e->ime.split32;
-  const int *split16 = intra_only ? e->intra.split16 : e->ime.split16;
-  int nodes[16], count = 0;
-
-  /* CU list of the split, crossing nodes split, outside nodes left out */
+  int x0 = e->ctu_x * CTU_SIZE, y0 = e->ctu_y * CTU_SIZE, count = 0;
   t->split32 = split32 || x0 + 32 > e->src.width || y0 + 32 > e->src.height;
   for (int i = 0; i < 4; i++) {
     int x = x0 + (i & 1) * 16, y = y0 + (i >> 1) * 16;
@@ -734,17 +766,46 @@ void md_ctu(enc_t *e) {
       }
     }
   }
+  return count;
+}
 
+void md_ctu(enc_t *e) {
+  ctu_t *t = &e->ctu;
+  int intra_only = !e->slice_p || e->info.in_band;
+  static const int no_split16[4] = {0, 0, 0, 0};
+  int nodes[16];
+  int count = cu_list(e, intra_only ? e->intra.split32 : e->ime.split32,
+                      intra_only ? e->intra.split16 : e->ime.split16, nodes);
   t->num_cu = count;
   e->bin_used = 0;
-  e->bit_estimate = 80 * (e->ctu_x == 0);
+
+  /* frame-bit guard: the bounds of the three CTUs before, and the start check */
+  int n = e->ctu_idx;
+  long long fixed = guard_split() + guard_end(e, n) + guard_header(e, n);
+  e->bit_flight = 0;
+  for (int m = n - 3; m < n; m++)
+    if (m >= 0) e->bit_flight += e->rcs.bound[m];
+  e->bit_base = guard_sao_max(e) + fixed;
+  e->bit_used = 0;
   e->bit_forced = 0;
+  int whole = e->bit_flight + guard_sao_off(e) + fixed + (long long)count * guard_forced_cu(e, 8) >
+              e->rc.bit_allow;
+
+  /* a CTU forced whole is coded in the split that HEVC infers, every CU forced */
+  if (whole) {
+    e->rcs.reserve_ctus++;
+    e->bit_forced = 1;
+    count = cu_list(e, 0, no_split16, nodes);
+    t->num_cu = count;
+  }
   int log2[16], floor_after = 0, used = CTU_CHARGE;
+  e->nxn_cus = 0;
   for (int i = 0; i < count; i++) {
     int nx, ny, size;
     node_geometry(nodes[i], &nx, &ny, &size);
     log2[i] = size == 32 ? 5 : size == 16 ? 4 : 3;
     floor_after += cu_charge(e, nodes[i], log2[i], TOP_LEVEL);
+    e->nxn_cus += intra_only && log2[i] == 3 && e->intra.nxn[nodes[i] - 5];
   }
   for (int i = 0; i < count; i++) {
     int nx, ny, size, level;
@@ -764,4 +825,7 @@ void md_ctu(enc_t *e) {
       used += cu_charge(e, nodes[i], log2[i], level);
   }
   e->rcs.forced_ctus += e->bit_forced;
+  e->rcs.bound[n] = whole ? guard_forced_ctu(e, n)
+                          : e->bit_used + fixed + (e->bit_forced ? guard_sao_off(e) : guard_sao_max(e));
+  e->s2_charge = used;
 }

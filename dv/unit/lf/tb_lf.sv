@@ -66,6 +66,7 @@ module tb_lf;
   );
 
   int errors = 0;
+  int unsigned checks = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -831,6 +832,7 @@ module tb_lf;
   function automatic void check_rec_reads(input string name, input int idx);
     for (int comp = 0; comp < 3; comp++) begin
       for (int row = 0; row < ((comp == 0) ? 32 : 16); row++) begin
+        checks++;
         if (rec_rd_count[comp][row] != 1) begin
           fail($sformatf(
                "%s: CTU %0d read component %0d row %0d %0d times",
@@ -993,6 +995,7 @@ module tb_lf;
         int got;
         a   = y_base + y * stride + x * bps;
         got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
+        checks++;
         if (!writes.exists(a) || got != out_y[y][x]) begin
           mism++;
           if (mism < 10)
@@ -1020,6 +1023,7 @@ module tb_lf;
           a   = c_base + y * stride + (2 * x + c) * bps;
           got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
           exp = c ? out_cr[y][x] : out_cb[y][x];
+          checks++;
           if (!writes.exists(a) || got != exp) begin
             mism++;
             if (mism < 10)
@@ -1030,6 +1034,7 @@ module tb_lf;
         end
       end
     end
+    checks += writes.num() + 1;
     foreach (writes[a]) begin
       if (writes[a] != 1) fail($sformatf("%s: byte 0x%0h written %0d times", name, a, writes[a]));
     end
@@ -1134,6 +1139,7 @@ module tb_lf;
         end
         if (cyc - begin_cyc > max_ctu_cycles) max_ctu_cycles = cyc - begin_cyc;
         check_rec_reads(name, idx);
+        checks++;
         if (sao_param[idx%2] !== model_sao[idx]) begin
           fail($sformatf(
                "%s: CTU %0d SAO parameters %h, expected %h",
@@ -1153,25 +1159,37 @@ module tb_lf;
 
   initial begin
     int seed;
+    int fd;
+    int pictures;
+    string path;
+    string line;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pictures=%s", path)) path = "dv/unit/lf/pictures.txt";
+    pictures = 0;
     void'($urandom(seed));
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
     repeat (4) @(negedge clk_i);
 
-    run_picture("nv12_96x64", 96, 64, 0, 1, 1, 24, 45);
-    run_picture("p010_88x72", 88, 72, 1, 1, 1, -12, 51);
-    run_picture("nv12_72x40_off", 72, 40, 0, 0, 0, 20, 40);
-    run_picture("p010_72x48_sao_nodbk", 72, 48, 1, 0, 1, 20, 40);
-    backpressure = 60;
-    run_picture("nv12_136x104", 136, 104, 0, 1, 1, 30, 51);
-    run_picture("p010_abort", 96, 96, 1, 1, 1, 20, 51, 4);
-    backpressure = 10;
-    run_picture("p010_128x80", 128, 80, 1, 1, 1, 28, 51);
-    run_picture("nv12_40x56_nosao", 40, 56, 0, 1, 0, 22, 40);
-    backpressure = 30;
-    run_picture("nv12_1920x72", 1920, 72, 0, 1, 1, 22, 51);
-    run_picture("p010_96x1080", 96, 1080, 1, 1, 1, 22, 51);
+    // One call of run_picture for every picture of the table, because Verilator inlines each
+    // call, and a call per picture copied both models into the C++ once for every picture
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open the picture table %s", path));
+    while (fd != 0 && $fgets(line, fd) != 0) begin
+      string name;
+      int w, h, is_p010, dbk, sao, qp_lo, qp_hi, abort_after, pressure;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %d %d %d %d %d %d %d %d", name, w, h, is_p010, dbk, sao, qp_lo,
+                  qp_hi, abort_after, pressure) != 10) begin
+        fail($sformatf("picture table line not understood: %s", line));
+        continue;
+      end
+      backpressure = pressure;
+      run_picture(name, w, h, is_p010 != 0, dbk != 0, sao != 0, qp_lo, qp_hi, abort_after);
+      pictures++;
+    end
+    if (fd != 0) $fclose(fd);
+    if (pictures == 0) fail("no picture was run");
 
     $display(
         "lf: longest CTU %0d cycles (budget %0d), strong %0d weak %0d segments, chroma %0d lines",
@@ -1182,6 +1200,7 @@ module tb_lf;
     $display("lf: SAO components off %0d band %0d edge %0d, CTUs merged left %0d up %0d of %0d",
              sao_type_stat[0], sao_type_stat[1], sao_type_stat[2], sao_merge_stat[1],
              sao_merge_stat[2], sao_merge_stat[0]);
+    checks += 4;
     if (max_ctu_cycles > BudgetCycles) fail("CTU budget exceeded");
     if (page_end_bursts == 0) fail("no burst ended at a 4 KB boundary");
     if (strong_or_weak_stat[2] == 0 || strong_or_weak_stat[1] == 0) fail("filters not exercised");
@@ -1189,6 +1208,7 @@ module tb_lf;
         sao_merge_stat[2] == 0) begin
       fail("SAO types or merges not exercised");
     end
+    $display("lf: %0d checks", checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
