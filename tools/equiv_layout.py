@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Proves the routed netlist of one unit equal to its RTL with eqcheck.
 
-usage: tools/equiv_layout.py UNIT NETLIST STAGES WORK
+usage: tools/equiv_layout.py UNIT NETLIST STAGES WORK [KEY=VALUE ...]
 
 Run from the top of the tree. WORK gets a reference of the unit's RTL (gatesyn ref, with the
 RAM macros as boxes), a copy of the routed NETLIST and the synthesis STAGES as hints below
-in/, and the job file. The last line is "EQUIVALENT", "DIFFERENT" or "NO ANSWER" with the
+in/, and the job file. A KEY=VALUE pair after WORK sets one more job key for this run, over
+the unit's own settings. The last line is "EQUIVALENT", "DIFFERENT" or "NO ANSWER" with the
 reason, and only the first exits 0.
 """
 import os
@@ -15,18 +16,25 @@ import sys
 from equiv_mutant import VERDICTS, library_files, prove, run, write_job
 
 LAYOUT_WALL_S = 3600
+LAYOUT_THREADS = 4
 
 # Units whose datapath registers have no reset. With eqcheck's default for such registers the
 # proofs of alr_rc and alr_cabac used the whole budget and found no relation between the
 # registers; eqcheck named unset_registers: chosen_after_reset as the way out. That setting
 # lets the checker take any power-up value of those registers, and its pass line says so.
-UNSET_AFTER_RESET = {"alr_rc": "chosen_after_reset", "alr_cabac": "chosen_after_reset"}
+# alr_ime's check with the default found a difference on res_o while res_valid_o was low,
+# where synthesis had merged unreset registers of the reference that can power up unequal.
+AFTER_RESET = {"unset_registers": "chosen_after_reset"}
+UNIT_SETTINGS = {"alr_rc": AFTER_RESET, "alr_cabac": AFTER_RESET, "alr_ime": AFTER_RESET}
 
 
 def main():
-    if len(sys.argv) != 5:
+    if len(sys.argv) < 5 or any("=" not in pair for pair in sys.argv[5:]):
         raise SystemExit(__doc__)
-    unit, netlist, stages, work = sys.argv[1:]
+    unit, netlist, stages, work = sys.argv[1:5]
+    settings = {"threads": LAYOUT_THREADS, **UNIT_SETTINGS.get(unit, {})}
+    settings.update(pair.split("=", 1) for pair in sys.argv[5:])
+    wall_s = int(settings.pop("budget_wall_s", LAYOUT_WALL_S))
     job = os.path.realpath(work)
     inputs = os.path.join(job, "in")
     shutil.rmtree(job, ignore_errors=True)
@@ -53,11 +61,12 @@ def main():
 
     # The macros are cells of their Liberty files on both sides and in the stages, which do
     # not read the reference's box file
-    write_job(job, unit, "in/routed.v", "in/stages", library_files(), LAYOUT_WALL_S, boxes=False,
-              unset=UNSET_AFTER_RESET.get(unit))
+    write_job(job, unit, "in/routed.v", "in/stages", library_files(), wall_s, boxes=False,
+              settings=settings)
     code = prove(job)
+    chosen = ", ".join(f"{key}: {value}" for key, value in settings.items())
     print(f"{VERDICTS.get(code, 'NO ANSWER')}: {unit} routed netlist against its RTL "
-          f"(exit {code}, eqcheck.log)")
+          f"(exit {code}, eqcheck.log, {chosen})")
     return 0 if code == 0 else 1
 
 

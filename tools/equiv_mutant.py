@@ -42,10 +42,10 @@ def dont_use():
     return out.stdout.split()
 
 
-def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, unset=None):
+def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, settings=None):
     """Job of a check from reset against the reference in/ref.v, netlist and hints below job.
-    Without boxes the black boxes of the reference are cells of the Liberty files. unset, where
-    given, is the job's unset_registers: what registers that no reset sets may power up as."""
+    Without boxes the black boxes of the reference are cells of the Liberty files. settings are
+    further job keys with their values, such as unset_registers."""
     box_file = ", 'in/ref.v.boxes'" if boxes else ""
     with open(os.path.join(job, "job.yaml"), "w") as handle:
         handle.write("input_paths:\n"
@@ -61,7 +61,7 @@ def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, unset=None)
                      "coarse_cells: true\n"
                      "clock: ['clk_i']\n"
                      f"hints: ['{hints}']\n"
-                     + (f"unset_registers: {unset}\n" if unset else "") +
+                     + "".join(f"{key}: {value}\n" for key, value in (settings or {}).items()) +
                      f"budget_wall_s: {wall_s}\n"
                      "report_json: report.json\n"
                      "trace_vcd: difference.vcd\n")

@@ -38,8 +38,9 @@ syn_run = $(SYN_BIN) --top $(1) $(addprefix --lib ,$(SYN_STD_LIBS) $(SYN_MACRO_L
 PNR_BIN ?= laypnr
 PNR_EXE = $(shell command -v $(PNR_BIN))
 
-# $(call equiv_layout,UNIT,ROUTED_NETLIST,STAGES_DIR,WORK_DIR): routed netlist against the RTL
-equiv_layout = python3 tools/equiv_layout.py $(1) $(2) $(3) $(4)
+# $(call equiv_layout,UNIT,ROUTED_NETLIST,STAGES_DIR,WORK_DIR): routed netlist against the RTL.
+# EQUIV_SETTINGS takes further job keys as KEY=VALUE, such as registers=paired.
+equiv_layout = python3 tools/equiv_layout.py $(1) $(2) $(3) $(4) $(EQUIV_SETTINGS)
 
 # Gate-level runs: the kit's cell models with their timing paths and checks off, since the
 # netlist is simulated without delays
