@@ -45,26 +45,29 @@ def dont_use():
 def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, settings=None):
     """Job of a check from reset against the reference in/ref.v, netlist and hints below job.
     Without boxes the black boxes of the reference are cells of the Liberty files. settings are
-    further job keys with their values, such as unset_registers."""
+    further job keys with their values, such as unset_registers, and take the place of the
+    defaults below where they name the same key."""
     box_file = ", 'in/ref.v.boxes'" if boxes else ""
+    keys = {"verilog_design1_top": f"'{module}'",
+            "verilog_design2_top": f"'{module}'",
+            "liberty_files": f"[{', '.join(repr(lib) for lib in libs)}]",
+            "mode": "reset",
+            "reset": "{rst_ni: 0}",
+            "reset_cycles": 2,
+            "golden_x": "free",
+            "coarse_cells": "true",
+            "clock": "['clk_i']",
+            "hints": f"['{hints}']"}
+    keys.update(settings or {})
+    keys.update({"budget_wall_s": wall_s,
+                 "report_json": "report.json",
+                 "trace_vcd": "difference.vcd"})
     with open(os.path.join(job, "job.yaml"), "w") as handle:
         handle.write("input_paths:\n"
                      f"  - ['in/ref.v'{box_file}]\n"
-                     f"  - ['{netlist}'{box_file}]\n"
-                     f"verilog_design1_top: '{module}'\n"
-                     f"verilog_design2_top: '{module}'\n"
-                     f"liberty_files: [{', '.join(repr(lib) for lib in libs)}]\n"
-                     "mode: reset\n"
-                     "reset: {rst_ni: 0}\n"
-                     "reset_cycles: 2\n"
-                     "golden_x: free\n"
-                     "coarse_cells: true\n"
-                     "clock: ['clk_i']\n"
-                     f"hints: ['{hints}']\n"
-                     + "".join(f"{key}: {value}\n" for key, value in (settings or {}).items()) +
-                     f"budget_wall_s: {wall_s}\n"
-                     "report_json: report.json\n"
-                     "trace_vcd: difference.vcd\n")
+                     f"  - ['{netlist}'{box_file}]\n")
+        for key, value in keys.items():
+            handle.write(f"{key}: {value}\n")
 
 
 def prove(job):
