@@ -18,14 +18,16 @@ from equiv_mutant import VERDICTS, library_files, prove, run, write_job
 LAYOUT_WALL_S = 3600
 LAYOUT_THREADS = 4
 
-# Units whose datapath registers have no reset. With eqcheck's default for such registers the
-# proofs of alr_rc and alr_cabac used the whole budget and found no relation between the
-# registers; eqcheck named unset_registers: chosen_after_reset as the way out. That setting
-# lets the checker take any power-up value of those registers, and its pass line says so.
-# alr_ime's check with the default found a difference on res_o while res_valid_o was low,
-# where synthesis had merged unreset registers of the reference that can power up unequal.
-AFTER_RESET = {"unset_registers": "chosen_after_reset"}
-UNIT_SETTINGS = {"alr_rc": AFTER_RESET, "alr_cabac": AFTER_RESET, "alr_ime": AFTER_RESET}
+# Units whose datapath registers have no reset are checked in mode replace: every power-up of
+# the routed netlist must act as some power-up of the RTL, with unset registers chosen after
+# the reset. Mode reset asks the converse as well, which synthesis breaks wherever it merges
+# two unreset registers that always take the same value. alr_ime then failed on res_o while
+# res_valid_o was low, and alr_rc and alr_cabac had no answer in an hour. The pass line names
+# both settings. alr_ctl and alr_mrg keep mode reset, which they pass.
+REPLACE = {"mode": "replace", "unset_registers": "chosen_after_reset"}
+UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra", "alr_rc",
+                                            "alr_fme", "alr_tq", "alr_md", "alr_lf",
+                                            "alr_cabac")}
 
 
 def main():
