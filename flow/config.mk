@@ -39,5 +39,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a margin so that the fast corner keeps it after routing
 export HOLD_SLACK_MARGIN ?= 10
 
+# alr_intra's RAM macros hang on short branches of the clock tree, about 290 ps ahead of the
+# registers that take their read data at the slow corner. With the 10 ps margin, one such path
+# still missed hold there by 5.4 ps after detailed routing, so this unit is repaired with 25 ps.
+ifeq ($(PNR_UNIT),alr_intra)
+  export HOLD_SLACK_MARGIN = 25
+endif
+
 # Figures of the finished layout for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/flow/signoff.tcl
