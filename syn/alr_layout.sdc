@@ -4,7 +4,13 @@ set io_max 500
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold compares launch and capture on the same edge, so the period jitter in the setup figure
+# does not reach it. Hold keeps 20 ps for on-chip variation and for the skew that routing adds
+# to the tree. With 50 ps here the fast corner wanted a hold buffer on most registers of a
+# unit, although the tree's own skew was a few ps.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Every port but the clock, reset included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
@@ -12,7 +18,7 @@ set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 # The ports face registers of other units on the same balanced clock tree, so the port delays
 # count from the clock's arrival at one register of this unit rather than from the ideal
 # edge. Against the ideal edge the inputs of alr_ime missed hold by up to 130 ps at the slow
-# corner, where the tree is 300 ps late, and the flow added 28,000 hold buffers.
+# corner, where the tree is 300 ps late.
 set leaf [lindex [all_registers -clock_pins] 0]
 
 # Inside the encoder each unit's rst_ni comes from the register of the reset synchronizer, so

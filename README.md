@@ -226,15 +226,20 @@ equal to the RTL. A missing report, a line the script does not know or a
 missing figure fails the unit as well.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
-uncertainty. Every other input, the reset included, has a maximum delay of
-500 ps and a minimum of 50 ps, and every output the same. The reset is timed
+uncertainty for setup and 20 ps for hold. Hold compares two registers on the
+same clock edge, which the period jitter does not move, so its uncertainty
+covers only on-chip variation and the skew that routing adds to the tree.
+Every other input, the reset included, has a maximum delay of 500 ps and a
+minimum of 50 ps, and every output the same. The reset is timed
 because inside the encoder it comes from the register of the reset
 synchronizer. The ports face registers of other units that sit on the same
 balanced clock tree, so their delays count from the clock's arrival at one
 register of the unit (`-reference_pin`), not from the ideal edge at the
 clock port. There is no timing exception. The core is square at 40%
 utilization, except for alr_rc, whose 2048x39 RAM is 167 µm tall and gets a
-190 µm die. The flow repairs hold with a margin of 10 ps.
+190 µm die. The flow repairs hold with a margin of 10 ps. With these
+constraints alr_ime takes 1,776 hold buffers (`make pnr-alr_ime`), where a
+hold uncertainty of 50 ps had cost it 28,310.
 
 The table gives each unit's figures from its own `make pnr-NAME` run, with
 the layout constraints and flow settings described above. Cells count every
@@ -245,11 +250,11 @@ iteration.
 
 | Unit | Run | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed netlist equal to RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| alr_ctl | whole | 10,652 | 0 | 1,503 | 170 | 26 | 1,075 | 8.7 | 0 | yes | pass (`make pnr-alr_ctl`) |
-| alr_mrg | whole | 3,964 | 0 | 488 | 154 | 24 | 1,069 | 9.9 | 0 | yes | pass (`make pnr-alr_mrg`) |
-| alr_rc | whole | 24,717 | 1 | 6,612 | 73 | 37 | 1,026 | 7.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
-| alr_cabac | whole | 38,597 | 0 | 5,073 | 220 | 34 | 1,096 | 8.5 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_cabac`) |
-| alr_ime | whole | 171,262 | 0 | 24,011 | 600 | 14 | 1,301 | 5.9 | 0 | not finished | timing met, equivalence check not finished (`make pnr-alr_ime`) |
+| alr_ctl | whole | 9,327 | 0 | 1,388 | 213 | 33.5 | 1,092 | 17.4 | 0 | yes | pass (`make pnr-alr_ctl`) |
+| alr_mrg | whole | 3,477 | 0 | 448 | 173 | 29.6 | 1,077 | 13.6 | 0 | yes | pass (`make pnr-alr_mrg`) |
+| alr_ime | whole | 138,218 | 0 | 21,230 | 628 | 28.7 | 1,312 | 9.0 | 0 | no, a difference at `res_o` before the first result (Known issues) | fails on the equivalence check (`make pnr-alr_ime`) |
+| alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | undecided | fails on the equivalence check, see Known issues (`make pnr-layout-alr_cabac`) |
+| alr_rc | whole | 21,799 | 1 | 6,376 | 108 | 29.9 | 1,045 | 14.8 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
 | alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
 
 Two gate-level targets run the netlist of the whole design from `make synth`
@@ -260,10 +265,9 @@ the interrupt are known in the 64 cycles after the synchronizer lets go.
 bins_noise_p010_64x64, an I and a P picture) with the model, stream and
 decode checks of `make test-top-NAME`, on the netlists of the eleven units
 under the RTL of the top level, whose nets the testbench's trace probe
-reads. `make gate-reset` passes on the netlist of the whole design (2,382,182
-cells, 340,154 registers, missing the clock by 12 ps by synthesis's own
-estimate, on a path inside alr_tq from `u_fwd_tr4.meta_q` to `u_fwd_tr4.second_q`). `make gate-top`
-has not run yet (Known issues).
+reads. `make gate-reset` passed on an earlier netlist of the whole design
+(2,382,182 cells, 340,154 registers) and has not been run on the netlist of
+the design as it stands. `make gate-top` has not run yet (Known issues).
 
 ## Repository
 
