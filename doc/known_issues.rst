@@ -634,8 +634,11 @@ Targets and budgets
   Synthesized alone with 500 ps input and output delays, alr_md met the
   clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
   index of the sequencer to the frame-bit guard's room register), and with
-  the raised cycle guard charges it meets it by 24 ps (latest path from the
-  tokens into the refinement's point register), and alr_tq
+  the raised cycle guard charges alone it met it by 24 ps (latest path from the
+  tokens into the refinement's point register). The design as it stands,
+  with the frame-bit guard as a bound as well, meets it by 6 ps (latest
+  path from the sequencer's state into the working store's reconstruction
+  flops). alr_tq meets it
   by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
   statistics of the forward path, whose sum of the 32 squares of a beat
   takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on

@@ -152,20 +152,20 @@ and its rings became circular in rows (alr_fetch), before alr_md's syntax
 banks and level FIFO moved into register files, and before the statistics
 split in alr_tq and the NAL path in alr_cabac widened.
 
-The units of S2, alr_lf and alr_rc, were synthesized alone with
+The units of S2, alr_lf and alr_rc were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
-unit as 500 ps. alr_md and alr_rc were run on the design with the frame-bit
-guard as a bound, the others before it (it does not change them). Every one
-meets the clock, by the margins below that synthesis leaves after its area
-recovery. The other units met it alone by
-similar margins in earlier runs (alr_intra 26 ps, alr_ime
-17 ps, alr_fetch 10 ps). Before its work store moved into register files, alr_lf alone
-had 257,487 cells and 43,087 registers, took 4 macros and met the clock by
+unit as 500 ps. alr_md was run on the design as it stands, with the
+frame-bit guard as a bound and the raised cycle guard charges, and alr_rc
+with the bound. Every one meets the clock, by the margins below that
+synthesis leaves after its area recovery. The other units met it alone by
+similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
+10 ps). Before its work store moved into register files, alr_lf alone had
+257,487 cells and 43,087 registers, took 4 macros and met the clock by
 98 ps.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 554,176 | 79,376 | 43 | 99,270 | 24 ps |
+| alr_md | 562,468 | 79,997 | 43 | 100,358 | 6 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
