@@ -73,24 +73,16 @@ Failing tests
        (Verification document, Coverage), and so does
        ``camera_again_64x64`` for ``credit_row_and_start``. ``bin_amp`` is
        not hit by ``s2_amp_128x64``, which codes AMP CUs (see Weaknesses).
-   * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64,
-       top-camera_lead_64x64
-     - The assertion ``seq_cu_within_charge`` fails in a P picture under
-       both simulators: an inter-allowed CU takes a cycle or more beyond
-       the charge that the cycle guard added for it. Everything else
-       passes, and stream, trace and decode equal the model. With
-       ``+md_cycles`` added to a Verilator run of its settings,
-       sao_bands_top_nv12_128x64 shows CU 5 of CTU 7 in picture 2, an 8×8
-       2N×2N CU at level 5, in 206 cycles against 204, and CU 6 at level
-       6 in 147 against 146, and sao_bands_top_p010_128x64 shows CUs 5 to
-       7 of CTU 3 in picture 1, 8×8 2N×2N at level 6, in 147 against 146.
-       Each CTU stays within its charge (2,282 against 2,848 in the first).
-       ``make test-top-NAME`` of main_nv12_64x64, latency_64x256 and
-       s2_amp_128x64 fails on the same assertion alone, with the RTL as it
-       is on the main line. In main_nv12_64x64 it is CU 6 of CTU 3 in
-       picture 2, a 16×16 nL×2N CU at level 5, in 311 cycles against 299
-       (seen with ``+md_cycles`` added). Other tests of the suite with P
-       pictures may fail it too. The rest of the suite was not run here.
+   * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64
+     - ``trace_points`` fails: sao_bands_top_nv12_128x64 no longer codes
+       luma band position 29 and sao_bands_top_p010_128x64 no longer codes
+       chroma band position 29. Their seeds and QPs were chosen in the model
+       under the earlier cycle guard charges, and the raised charges change
+       the decisions that come before SAO. Every other check passes under
+       both simulators, with stream, trace and decode equal to the model
+       (``make ci`` in a fresh clone). Under the earlier charges both also
+       failed ``seq_cu_within_charge``, as camera_lead_64x64 did, which now
+       passes.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
