@@ -32,20 +32,18 @@ Failing tests
        corner case now has its own test, carry_noise_p010_64x64, with a
        seed that gives 18 bits (Verification, Test plan).
    * - top-pan_quarter_256x128
-     - Motion target missed for the same reason: 172 of 224 inter PUs
-       (76.8%) carry the true vector (5, −3) against 95%, as in the model.
-       Stream, trace and decode equal the model, and MAX_SLOT is 2,476
-       (``make test-motion``).
+     - Motion target missed for the same reason: 159 of 224 inter PUs
+       (71.0%) carry the true vector (5, −3) against 95%, as in the model
+       (172 under the earlier cycle guard charges). Stream, trace and decode
+       equal the model (``make ci``).
    * - top-pan_hevc_quarter_128x64
-     - Motion target missed: 31 of 33 inter PUs (93.9%) carry (5, −3), in
-       the RTL and the model. The two misses are the last two 8×8 CUs of
-       picture 1, at cycle guard levels 5 and 6, which are not refined. The
-       first chooses merge with the vector (0, 0) over its IME vector
-       (4, −4), and the second keeps its IME vector (4, −64). The same two
-       CUs take more cycles than their charge, 214 against 204 at level 5
-       and 147 against 146 at level 6, so ``seq_cu_within_charge`` fails
-       twice. Stream, trace and decode equal the model (``make
-       test-top-pan_hevc_quarter_128x64``).
+     - Motion target missed: 31 of 37 inter PUs (83.8%) carry (5, −3), in
+       the RTL and the model (``make ci``). Under the earlier cycle guard
+       charges it was 31 of 33, and the two misses were the last two 8×8 CUs
+       of picture 1, at cycle guard levels 5 and 6, which are not refined.
+       The raised charges changed the decisions of this test, and the
+       misses were not broken down again. Stream, trace and
+       decode equal the model.
    * - top-rc_cbr_error_idr_4m
      - Rate target missed, with stream, trace and decode equal to the model
        (``make test-top-rc_cbr_error_idr_4m``). Picture 2, the IDR picture
@@ -248,9 +246,12 @@ Targets and budgets
   later pictures are moved.
   The figures above were taken with the cycle guard charges before they
   were raised for the inverse beat register, the split cost sum and the
-  one-read skip check. With the raised charges pan_quarter_128x64 gives 24
-  of 33 (72.7%, ``make test-top-pan_quarter_128x64``), and the other pans
-  were not run again.
+  one-read skip check. With the raised charges the ``make ci`` run gives
+  23 of 23 in pan_whole_128x64, 24 of 33 (72.7%) in pan_quarter_128x64,
+  159 of 224 (71.0%) in pan_quarter_256x128, 31 of 37 (83.8%) in
+  pan_hevc_quarter_128x64 and 213 of 224 (95.1%) in
+  pan_hevc_quarter_256x128, the RTL and the model alike. The misses were
+  not broken down by cause again.
 
   .. list-table::
      :header-rows: 1

@@ -95,27 +95,28 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,766 in the next longest, at most 2,576 in the others | `make test` |
-| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,931 | `make test-top-latency_64x256` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96) | `make test` |
+| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,622 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 121,917 in rows 0 to 6 of the first picture after 1,504,082 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p LONG_BUILD=1` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,433 in rows 0 to 10 of the first picture after 1,612,921 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p LONG_BUILD=1` |
 | Top-level simulation speed on the full-size throughput run, cycles per CPU second, suite build and long-run build | none | 1,931 to 2,063 and 1,920, side by side on the loaded shared machine; 300 to 600 cycles a second of wall clock at a load average of 40 to 50, up to 3,319 with a core free | `make test-top-long_throughput_1080p` |
-| Inter PUs with the true vector, whole-sample pan | 95% | 100% (24 of 24) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan | 95% | 73.5% (25 of 34) in 128×64, 76.8% (172 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 93.9% (31 of 33) in 128×64 (missed by two CUs at cycle guard levels 5 and 6), 95.5% (214 of 224) in 256×128 | `make test-motion` |
+| CUs at each cycle guard level 0 to 6, over the 72 top-level tests | none above level 2 | 16,304, 644, 1,404, 180, 33, 24 and 2,796 (missed: 3,033 CUs above level 2, 13.1% at level 6) | `make test` |
+| Inter PUs with the true vector, whole-sample pan | 95% | 100% (23 of 23) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 72.7% (24 of 33) in 128×64, 71.0% (159 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 83.8% (31 of 37) in 128×64 (missed), 95.1% (213 of 224) in 256×128 | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m (missed), whose forced IDR picture passes the cap on its parameter sets and slice header alone | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 56 | 51 (pan_quarter_128x64 and pan_quarter_256x128 miss the motion target, random_33 the rate target (it passes with the frame-bit guard as a bound, `make test-top-random_33`), wide_noise_1024x64 fails under the event simulator, random_6 failed under it before its assertion fix and passed alone after it) | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 72 | 65. Every one of the 72 has its stream, trace and decode equal to the model with no assertion failing. Three pans miss the motion target, rc_cbr_error_idr_4m the rate target, bins_noise_p010_64x64 its carry run and the two SAO band tests their band position (Known issues, Failing tests) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
-| Mutants killed or shown equivalent, at most two waived | 30 | 27: 22 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived; M18 not finished when the run was stopped, and killed by its unit test when run alone (`make mutant-M18`) | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (9,910 of 10,119), every unit at 96.1% or more | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,561 of 4,662), every unit at 96.3% or more | `make coverage` |
-| Cover points of the test plan hit | all | 274 of 314 (missed); the unhit points and their reasons are in the Verification document | `make coverage` |
+| Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (10,554 of 10,777), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,877 of 4,985), every unit at 96.0% or more | `make coverage` |
+| Cover points of the test plan hit | all | 312 of 315 (missed): intra luma 32×32 mode 24, `soft_reset_packet` and `bin_amp` are not hit (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops, before alr_md registered the inverse beats; not run since (see Known issues) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | about 50 min (missed), on a machine running a whole-design synthesis and a full-size simulation beside it; the run was stopped at 49 minutes with only mutant M18 unfinished; 258 min of CPU time in all, of which alr_intra_rough's unit build with coverage took 32 | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 60.5 min (missed), with two full-size simulations, a synthesis of alr_md and equivalence checks running beside it; 139 min of CPU time in all | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
