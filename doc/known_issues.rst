@@ -55,22 +55,12 @@ Failing tests
        guard can hold this picture at this size and rate. Under the guard as
        first specified it took 376%.
    * - coverage-cover-points
-     - Not every cover point of the test plan is hit. The whole suite of a
-       ``make ci`` run in a fresh clone hit 274 of 314. Not hit were 3
-       luma modes at 16×16 (8, 17, 20) and 18 at 32×32, the SAO band
-       positions 29 to 31 (luma 30 was hit), the write error responses on
-       the reconstruction, motion and ring writes, the port points for a
-       packet, reads and writes in flight at a hard or soft reset,
-       ``ring_wrap``, ``ring_full_stall``, ``bin_amp`` of alr_cabac and
-       ``credit_row_and_start`` of alr_ctl. The write, reset and ring points
-       were since found missed by their tests and by the hard-reset
-       properties, and single runs of the corrected tests hit all of them
-       (Verification document, Coverage). The whole suite has not been
-       measured again. Single runs of the tests written since for the
-       intra modes and the band positions hit every one of those points
-       (Verification document, Coverage), and so does
-       ``camera_again_64x64`` for ``credit_row_and_start``. ``bin_amp`` is
-       not hit by ``s2_amp_128x64``, which codes AMP CUs (see Weaknesses).
+     - Not every cover point of the test plan is hit. The whole suite of
+       the latest ``make ci`` run in a fresh clone hit 312 of 315. Not hit
+       were luma mode 24 in 32×32 PUs, which no test codes since the cycle
+       guard charges were raised, ``soft_reset_packet``, which a single run
+       of soft_reset_stream hit, and ``bin_amp`` of alr_cabac, which may
+       not be reachable (see Weaknesses). The run before hit 274 of 314.
    * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64
      - ``trace_points`` fails: sao_bands_top_nv12_128x64 no longer codes
        luma band position 29 and sao_bands_top_p010_128x64 no longer codes

@@ -1240,11 +1240,22 @@ SAO (trace)                     for luma and for chroma each type, each edge
                                 alr_cabac_ring)
 ==============================  ===============================================
 
-A ``make ci`` run of the whole suite in a fresh clone hit 274 of the 314
-points, with 97.9% of lines (9,910 of 10,119) and 97.8% of branches (4,561
-of 4,662), every unit at 96.1% of lines and 96.3% of branches or more. The
-unit table above comes from an earlier, partial set of runs. Not hit in the
-whole suite:
+The latest ``make ci`` run of the whole suite in a fresh clone hit 312 of
+the 315 points, with 97.9% of lines (10,554 of 10,777) and 97.8% of
+branches (4,877 of 4,985), every unit at 96.1% of lines and 96.0% of
+branches or more. Not hit in it:
+
+* Luma mode 24 in 32×32 PUs. ``intra_angles_192x96`` aims at the 32×32
+  modes that the model's traces of the suite did not code when it was
+  written, and mode 24 was coded then. With the raised cycle guard charges
+  no test codes it.
+* ``soft_reset_packet``, which a single run of ``soft_reset_stream`` hit
+  (below). Why the whole-suite run missed it was not analysed.
+* ``bin_amp`` of alr_cabac, which may not be reachable (Known issues,
+  Weaknesses).
+
+The run before hit 274 of the 314 points, with 97.9% of lines (9,910 of
+10,119) and 97.8% of branches (4,561 of 4,662). Not hit in that run:
 
 * Luma modes 8, 17 and 20 in 16×16 PUs and 18 modes in 32×32 PUs, and the
   SAO band positions 29 to 31 (luma 30 was hit). No test aimed at them, and
@@ -1282,8 +1293,8 @@ the suite were not run again.
 * ``bin_amp`` of alr_cabac and ``credit_row_and_start`` of alr_ctl (for the
   tests aimed at them since, see below).
 
-Whether each of these is hit by the whole suite is not known until
-``make coverage`` runs in full.
+The latest whole-suite run hit all of these but ``soft_reset_packet`` and
+``bin_amp``.
 
 The tests below aim at the remaining points. Each new one was run alone
 with ``make test-top-NAME`` under both simulators, which took 34 to 107
