@@ -30,6 +30,19 @@ UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra",
                                             "alr_cabac")}
 
 
+def write_reference(module, job, overrides=()):
+    """Reference of the RTL in job/in/ref.v, macros as boxes compared at their pins."""
+    inputs = os.path.join(job, "in")
+    macros = sorted(os.path.join("rtl/macros", name) for name in os.listdir("rtl/macros"))
+    boxes = []
+    for macro in macros:
+        boxes += ["--blackbox", os.path.splitext(os.path.basename(macro))[0]]
+    command = ["gatesyn", "ref", "--top", module] + list(overrides) + boxes + \
+        ["--findings", os.path.join(inputs, "ref.findings"),
+         "-o", os.path.join(inputs, "ref.v")] + macros + ["-F", "rtl/alr_venc.f"]
+    return run(command, os.path.join(job, "ref.log"), os.getcwd()) == 0
+
+
 def main():
     if len(sys.argv) < 5 or any("=" not in pair for pair in sys.argv[5:]):
         raise SystemExit(__doc__)
@@ -49,15 +62,7 @@ def main():
     shutil.copy(netlist, os.path.join(inputs, "routed.v"))
     shutil.copytree(stages, os.path.join(inputs, "stages"))
 
-    # Reference of the RTL, macros as boxes compared at their pins
-    macros = sorted(os.path.join("rtl/macros", name) for name in os.listdir("rtl/macros"))
-    boxes = []
-    for macro in macros:
-        boxes += ["--blackbox", os.path.splitext(os.path.basename(macro))[0]]
-    command = ["gatesyn", "ref", "--top", unit] + boxes + \
-        ["--findings", os.path.join(inputs, "ref.findings"),
-         "-o", os.path.join(inputs, "ref.v")] + macros + ["-F", "rtl/alr_venc.f"]
-    if run(command, os.path.join(job, "ref.log"), os.getcwd()) != 0:
+    if not write_reference(unit, job):
         print(f"NO ANSWER: {unit}: the reference failed, see ref.log")
         return 2
 

@@ -78,6 +78,23 @@ def prove(job):
     return run(["eqcheck", "--config", "job.yaml"], os.path.join(job, "eqcheck.log"), job)
 
 
+def synthesize_module(base, module, overrides, libs, job, name, extras=()):
+    """MODULE synthesized from the tree at base into job/in/NAME.v, with its stages as hints
+    in job/in/NAME_st; true when synthesis ended well."""
+    inputs = os.path.join(job, "in")
+    macros = sorted(os.path.join("rtl/macros", entry) for entry in os.listdir("rtl/macros"))
+    command = ["gatesyn", "--top", module] + list(overrides)
+    for lib in libs:
+        command += ["--lib", lib]
+    for pattern in dont_use():
+        command += ["--dont-use", pattern]
+    command += ["--period", "2500", "--same-polarity", "--threads", "2",
+                "--stages", os.path.join(inputs, f"{name}_st"),
+                "-o", os.path.join(inputs, f"{name}.v")]
+    command += macros + ["-F", "rtl/alr_venc.f"] + list(extras)
+    return run(command, os.path.join(job, f"synth_{name}.log"), base) == 0
+
+
 def mutant_row(table, ident):
     for raw in open(table):
         if raw.startswith("#") or not raw.strip():
@@ -161,16 +178,7 @@ def main():
 
     # Mutant synthesized from the copy, and with --netlists the unchanged module too
     def synthesize(base, name):
-        command = ["gatesyn", "--top", module] + overrides
-        for lib in libs:
-            command += ["--lib", lib]
-        for pattern in dont_use():
-            command += ["--dont-use", pattern]
-        command += ["--period", "2500", "--same-polarity", "--threads", "2",
-                    "--stages", os.path.join(inputs, f"{name}_st"),
-                    "-o", os.path.join(inputs, f"{name}.v")]
-        command += macros + ["-F", "rtl/alr_venc.f"] + extras
-        return run(command, os.path.join(job, f"synth_{name}.log"), base) == 0
+        return synthesize_module(base, module, overrides, libs, job, name, extras)
 
     if not synthesize(tree, "net"):
         print("NO ANSWER: synthesis of the mutant failed, see synth_net.log")
