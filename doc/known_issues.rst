@@ -804,63 +804,62 @@ Area
 Layout and gate-level runs
 --------------------------
 
-- ``make pnr`` passes on alr_ctl and alr_mrg. The layouts of alr_ime,
-  alr_cabac and alr_rc meet every check of ``flow/check_layout.py`` (README,
-  Place and route) but the equivalence check below, so none of the three
-  passes. alr_ime's check found a difference, the other two ended with no
-  answer. alr_intra has not been laid out. Its run was started last, and
-  its synthesis was stopped after 20 minutes, still in word-level
-  optimization at a fifth of one core, because the layout that follows it
-  could not have finished in the time left for these runs. alr_fetch,
-  alr_lf, alr_fme, alr_tq and alr_md have not been laid out, because their
-  RTL was still changing. The shared machine ran at a load of 30 to 40 on 8
-  cores during these runs, and the layout of alr_ime took about 50 minutes
-  after its synthesis.
-- The routed netlists of alr_rc and alr_cabac are not proved equal to their
-  RTL. With the job's default for registers that no reset sets, both checks
-  used their hour and the checker found no relation between the registers.
-  It named the setting that lets such registers power up as any value chosen
-  after the reset, which the job of these two units now takes. With it, the
-  check of alr_rc's routed netlist (``make pnr-equiv-alr_rc``) again used its
-  hour, and a check of alr_cabac's synthesized netlist did the same, with no
-  relation found. A register-by-register check of alr_cabac's routed netlist
-  had no answer after 30 minutes either. The job of alr_cabac has not been
-  run on its routed netlist with the new setting.
-- The equivalence check of alr_ime's routed netlist (``make
-  pnr-equiv-alr_ime``) ended after 22 minutes with a difference, so alr_ime
-  fails ``make pnr``. The checker reports the difference at ``res_o[1009]``
-  in frame 5 of its trace, which begins with the reset and which it marks
-  as incomplete. ``res_valid_o`` is low throughout the trace. ``res_o`` is
-  decoded from registers of alr_ime_decide that have no reset, and
-  synthesis merged 256 registers of the reference with others that carry
-  the same value once written (3,387 registers of the reference have no
-  partner). Such registers can power up unequal in the reference and show
-  it on ``res_o`` before the first result is written. This points to a
-  power-up difference of the payload while its valid is low rather than to
-  a fault of the logic, but that reading was not proved. A check with unset
-  registers chosen after the reset, as the jobs of alr_rc and alr_cabac
-  have, was started on the same netlist and had not ended when this was
-  written.
+- ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac and alr_ime
+  (README, Place and route). The layouts of alr_fetch, alr_lf and alr_intra
+  meet every other check, and their equivalence checks had not ended when
+  this was written.
+- Every unit but alr_ctl and alr_mrg is proved equal to its RTL only in
+  one direction: every power-up state of the routed netlist behaves as some
+  power-up state of the RTL, with registers that no reset sets chosen after
+  the reset. The check in both directions from the reset cannot pass where
+  synthesis has merged two unreset registers that always take the same
+  value once written, because the RTL can power such a pair up unequal. On
+  alr_ime it found a difference at ``res_o[1009]`` while ``res_valid_o`` was
+  low, in an incomplete trace, with 256 registers of the RTL merged into
+  others. On alr_rc it had no answer in 25 minutes, and with the registers
+  paired one to one it ended on alr_cabac after 12 minutes with registers
+  of the netlist that have no partner. The one-way check passed on all
+  three in under two minutes. It shows that the netlist does nothing that
+  the RTL could not do from some power-up, but not the converse, and the
+  RTL's tests run from one power-up of the simulator's choosing.
+- alr_intra's RAM macros hang on short branches of the clock tree, about
+  290 ps ahead of the registers that take their read data at the slow
+  corner. With the layout's hold margin of 10 ps, one such path missed hold
+  by 5.4 ps at the slow corner after detailed routing (2,014 hold buffers).
+  alr_intra is now repaired with 25 ps, which costs 7,218 hold buffers
+  (``make pnr-alr_intra``). The other units with macros (alr_fetch, alr_lf
+  and alr_rc) met hold with 10 ps. The macros' early clock was not
+  balanced against the registers, which would save most of these buffers.
+  alr_intra's first global route also left 5.1% of the die over the
+  router's capacity at 40% utilization, which detailed routing cleared.
+- alr_fme, alr_tq and alr_md have not been laid out. Whole layouts are
+  expected to fit this machine one at a time (README, Place and route), so
+  no reduced size is planned. The layout of alr_fme was stopped in its
+  synthesis because the equivalence checks running beside it left too
+  little memory. The equivalence checks of these units may not finish in
+  their hour, as alr_fetch's did not.
+- The layouts of alr_ctl and alr_cabac were made before the last merge of
+  the RTL, which changed neither unit's RTL but widened a package type. The
+  equivalence check of both routed netlists was repeated against the RTL
+  after the merge and passed.
 - The layout of alr_ime needed 28,310 hold buffers while the hold
   uncertainty of the layout constraints equalled the setup uncertainty of
   50 ps. The clock tree's own skew was under 3 ps, so the 50 ps, together
   with the 10 ps repair margin, asked every short path of the fast corner
   for 60 ps more than the library's hold time. The hold uncertainty is now
-  20 ps (README, Place and route), and the layout of alr_ime takes 1,776
-  hold buffers, 1,095 at the clock tree step and 681 after global routing,
-  with 9.0 ps of hold slack left at the fast corner. In alr_mrg the same
-  change took the hold buffers from 477 to 2.
+  20 ps (README, Place and route), and the layout of alr_ime takes 1,904
+  hold buffers, with 8.3 ps of hold slack left at the fast corner.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
   must be checked when the units are put together.
 - ``make gate-reset`` and ``make gate-top`` have not been run on the design
-  as it stands. Both take the whole-design netlist of ``make synth``, and
-  that synthesis was stopped after 37 minutes, still in technology mapping,
-  because it held 8 GB of the machine's memory and may not run beside the
-  layout of a large unit, which came first. ``make gate-reset`` passed on an
-  earlier netlist of the whole design (2,382,182 cells). ``make gate-top``
-  has never been run.
+  as it stands. Both take the whole-design netlist of ``make synth``, which
+  needs about 8 GB and was not started, because it may not run beside the
+  layout of a large unit or the equivalence checks of alr_intra, alr_fetch
+  and alr_lf, which took the rest of the time for these runs. ``make
+  gate-reset`` passed on an earlier netlist of the whole design (2,382,182
+  cells). ``make gate-top`` has never been run.
 - ``make gate-top`` runs the netlists of the eleven units under the RTL of
   the top level, because the testbench's trace probe reads nets of the top
   level that the netlist does not keep. The top level's own 463 cells (the

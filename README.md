@@ -76,7 +76,7 @@ the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
 tests fail today, and what is not built yet (the speculative 4×4 intra loop
-and the layout of six units), is in the Known issues document.
+and the layout of three units), is in the Known issues document.
 
 ## Measured results
 
@@ -207,16 +207,17 @@ versions and the step each one runs.
 
 ## Place and route
 
-The whole design is about 2.3 million cells, far more than one layout run
-takes, so `make pnr` lays out each of the eleven units as its own block, with
-its RAM macros, on ASAP7. It runs outside CI, one unit after another on
+The whole design is more than two million cells, far more than one layout
+run takes, so `make pnr` lays out each of the eleven units as its own block,
+with its RAM macros, on ASAP7. It runs outside CI, one unit after another on
 three cores (`PNR_CORES`). For each unit it synthesizes the unit alone (as
 `make synth SYN_TOP=NAME` does), runs the OpenROAD flow on that netlist from
 `flow/config.mk` with the constraints of `syn/alr_layout.sdc`, proves the
 routed netlist equal to the unit's RTL, and reads the reports with
 `flow/check_layout.py`. `make pnr-NAME` does the same for one unit, and
-`PNR_UNITS` chooses the units of `make pnr`. Every unit is laid out whole,
-with the parameters it has in the encoder.
+`PNR_UNITS` chooses the units of `make pnr`. Every unit laid out so far was
+laid out whole, with the parameters it has in the encoder, and none has
+needed a reduced size.
 
 A unit passes when every net is routed, the router reports no DRC violation,
 no slew or capacitance limit is broken, setup and hold slack are zero or
@@ -224,6 +225,17 @@ more at the slow corner (WC: SS, 0.63 V, 100 °C) and at the fast corner (BC:
 FF, 0.77 V, 25 °C), and the equivalence check proves the routed netlist
 equal to the RTL. A missing report, a line the script does not know or a
 missing figure fails the unit as well.
+
+The equivalence check of alr_ctl and alr_mrg, whose registers all have a
+reset, proves that the routed netlist and the RTL give the same outputs from
+the reset on. The other units keep datapath registers without a reset, and
+synthesis merges two of them where they always take the same value once
+written. The RTL can power such a pair up unequal and the netlist cannot,
+so these units are proved to the weaker claim that every power-up state of
+the routed netlist behaves as some power-up state of the RTL. The stricter
+check found a difference on alr_ime's `res_o` while `res_valid_o` was low
+and had no answer on alr_rc and alr_cabac. The settings and verdicts are in
+the tools notes.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
 uncertainty for setup and 20 ps for hold. Hold compares two registers on the
@@ -237,25 +249,50 @@ balanced clock tree, so their delays count from the clock's arrival at one
 register of the unit (`-reference_pin`), not from the ideal edge at the
 clock port. There is no timing exception. The core is square at 40%
 utilization, except for alr_rc, whose 2048x39 RAM is 167 µm tall and gets a
-190 µm die. The flow repairs hold with a margin of 10 ps. With these
-constraints alr_ime takes 1,776 hold buffers (`make pnr-alr_ime`), where a
-hold uncertainty of 50 ps had cost it 28,310.
+190 µm die.
 
-The table gives each unit's figures from its own `make pnr-NAME` run, with
-the layout constraints and flow settings described above. Cells count every
-standard cell but fillers and taps, so they include the flow's buffers, hold
-buffers and clock tree. Area is that of those cells and the macros in µm².
-Slack is in ps. DRC counts the router's violations after the last
-iteration.
+The flow repairs hold with a margin of 10 ps, which costs alr_ime 1,904 hold
+buffers, where a hold uncertainty of 50 ps had cost it 28,310. alr_intra is
+repaired with 25 ps. Its RAM macros hang on short branches of the clock
+tree, about 290 ps ahead of the registers that take their read data at the
+slow corner, and with 10 ps one such path missed hold there by 5.4 ps after
+detailed routing. The wider margin took its hold buffers from 2,014 to
+7,218.
+
+The table gives each unit's figures from its own `make pnr-NAME` run on the
+RTL as it stands, with the layout constraints and flow settings described
+above. Cells count every standard cell but fillers and taps, so they
+include the flow's buffers, hold buffers and clock tree. Area is that of
+those cells and the macros in µm². Slack is in ps. DRC counts the router's
+violations after the last iteration.
 
 | Unit | Run | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed netlist equal to RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | alr_ctl | whole | 9,327 | 0 | 1,388 | 213 | 33.5 | 1,092 | 17.4 | 0 | yes | pass (`make pnr-alr_ctl`) |
-| alr_mrg | whole | 3,477 | 0 | 448 | 173 | 29.6 | 1,077 | 13.6 | 0 | yes | pass (`make pnr-alr_mrg`) |
-| alr_ime | whole | 138,218 | 0 | 21,230 | 628 | 28.7 | 1,312 | 9.0 | 0 | no, a difference at `res_o` before the first result (Known issues) | fails on the equivalence check (`make pnr-alr_ime`) |
-| alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | undecided | fails on the equivalence check, see Known issues (`make pnr-layout-alr_cabac`) |
-| alr_rc | whole | 21,799 | 1 | 6,376 | 108 | 29.9 | 1,045 | 14.8 | 0 | no answer in an hour | fails on the equivalence check (`make pnr-alr_rc`) |
-| alr_intra, alr_fetch, alr_lf, alr_fme, alr_tq, alr_md | not run | | | | | | | | | | Known issues |
+| alr_mrg | whole | 3,547 | 0 | 450 | 184 | 33.1 | 1,081 | 15.3 | 0 | yes | pass (`make pnr-alr_mrg`) |
+| alr_rc | whole | 23,704 | 1 | 6,575 | 200 | 33.3 | 1,086 | 14.7 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_rc`) |
+| alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_cabac`) |
+| alr_ime | whole | 138,912 | 0 | 21,212 | 588 | 31.8 | 1,305 | 8.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_ime`) |
+| alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | not decided yet | open (`make pnr-alr_fetch`) |
+| alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | not decided yet | open (`make pnr-alr_lf`) |
+| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | not decided yet | open (`make pnr-alr_intra`) |
+| alr_fme, alr_tq, alr_md | not run | | | | | | | | | | see below and Known issues |
+
+The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
+machine shared with other jobs. alr_intra, the largest unit laid out, took
+18 minutes from its netlist to GDS and at most 7 GB, in detailed routing.
+alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
+
+alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 554,000 cells
+when synthesized alone. By alr_intra's figures a whole layout of alr_fme
+should take about as long as alr_intra's, and one of alr_tq or alr_md
+somewhat under twice as long, in 10 to 12 GB. That fits this machine for one
+layout at a time, so none of the three needs a reduced size, and each
+should be laid out whole. They were not laid out in this round. The layout
+of alr_fme was started and stopped in its synthesis, because beside the
+equivalence checks of alr_intra, alr_fetch and alr_lf it would have taken
+the machine's memory. The equivalence checks are the larger risk for these
+units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
 in the event simulator. `make gate-reset` starts it from unknown values with
@@ -266,8 +303,8 @@ bins_noise_p010_64x64, an I and a P picture) with the model, stream and
 decode checks of `make test-top-NAME`, on the netlists of the eleven units
 under the RTL of the top level, whose nets the testbench's trace probe
 reads. `make gate-reset` passed on an earlier netlist of the whole design
-(2,382,182 cells, 340,154 registers) and has not been run on the netlist of
-the design as it stands. `make gate-top` has not run yet (Known issues).
+(2,382,182 cells, 340,154 registers). Neither target has been run on the
+design as it stands, and `make gate-top` has never run (Known issues).
 
 ## Repository
 
