@@ -826,16 +826,16 @@ Layout and gate-level runs
   290 ps ahead of the registers that take their read data at the slow
   corner. With the layout's hold margin of 10 ps, one such path missed hold
   by 5.4 ps at the slow corner after detailed routing (2,014 hold buffers).
-  alr_intra is now repaired with 25 ps, which costs 7,218 hold buffers
-  (``make pnr-alr_intra``). The other units with macros (alr_fetch, alr_lf
+  alr_intra is now repaired with 25 ps, which cost 7,218 hold buffers on the
+  same netlist and 6,893 on the RTL as it stands (``make pnr-alr_intra``). The other units with macros (alr_fetch, alr_lf
   and alr_rc) met hold with 10 ps. The macros' early clock was not
   balanced against the registers, which would save most of these buffers.
   alr_intra's first global route also left 5.1% of the die over the
   router's capacity at 40% utilization, which detailed routing cleared.
 - alr_fme, alr_tq and alr_md have not been laid out. Whole layouts are
   expected to fit this machine one at a time (README, Place and route), so
-  no reduced size is planned. The layout of alr_fme was stopped in its
-  synthesis because the equivalence checks running beside it left too
+  no reduced size is planned. The layout of alr_fme was started twice and
+  stopped early, because the equivalence checks running beside it left too
   little memory. The equivalence checks of these units may not finish in
   their hour, as alr_fetch's did not.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of

@@ -256,12 +256,15 @@ buffers, where a hold uncertainty of 50 ps had cost it 28,310. alr_intra is
 repaired with 25 ps. Its RAM macros hang on short branches of the clock
 tree, about 290 ps ahead of the registers that take their read data at the
 slow corner, and with 10 ps one such path missed hold there by 5.4 ps after
-detailed routing. The wider margin took its hold buffers from 2,014 to
-7,218.
+detailed routing. On the same netlist the wider margin took the hold
+buffers from 2,014 to 7,218, and the layout of alr_intra as it stands takes
+6,893.
 
 The table gives each unit's figures from its own `make pnr-NAME` run on the
 RTL as it stands, with the layout constraints and flow settings described
-above. Cells count every standard cell but fillers and taps, so they
+above. alr_ctl and alr_cabac were laid out before the last change to a
+shared package type, which left their RTL alone, and their routed netlists
+were checked again against the RTL as it stands. Cells count every standard cell but fillers and taps, so they
 include the flow's buffers, hold buffers and clock tree. Area is that of
 those cells and the macros in µm². Slack is in ps. DRC counts the router's
 violations after the last iteration.
@@ -280,7 +283,7 @@ violations after the last iteration.
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
 machine shared with other jobs. alr_intra, the largest unit laid out, took
-18 minutes from its netlist to GDS and at most 7 GB, in detailed routing.
+18 minutes from its netlist to GDS and at most 6.9 GB, in detailed routing.
 alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 
 alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 554,000 cells
@@ -288,8 +291,8 @@ when synthesized alone. By alr_intra's figures a whole layout of alr_fme
 should take about as long as alr_intra's, and one of alr_tq or alr_md
 somewhat under twice as long, in 10 to 12 GB. That fits this machine for one
 layout at a time, so none of the three needs a reduced size, and each
-should be laid out whole. They were not laid out in this round. The layout
-of alr_fme was started and stopped in its synthesis, because beside the
+should be laid out whole. They have not been laid out yet. The layout of
+alr_fme was started twice and stopped early both times, because beside the
 equivalence checks of alr_intra, alr_fetch and alr_lf it would have taken
 the machine's memory. The equivalence checks are the larger risk for these
 units (Known issues).
