@@ -13,7 +13,7 @@ import os
 import shutil
 import sys
 
-from equiv_mutant import VERDICTS, library_files, prove, run, write_job
+from equiv_mutant import VERDICTS, job_key, library_files, prove, run, write_job
 
 LAYOUT_WALL_S = 3600
 LAYOUT_THREADS = 4
@@ -48,7 +48,7 @@ def main():
         raise SystemExit(__doc__)
     unit, netlist, stages, work = sys.argv[1:5]
     settings = {"threads": LAYOUT_THREADS, **UNIT_SETTINGS.get(unit, {})}
-    settings.update(pair.split("=", 1) for pair in sys.argv[5:])
+    settings.update(job_key(pair) for pair in sys.argv[5:])
     wall_s = int(settings.pop("budget_wall_s", LAYOUT_WALL_S))
     job = os.path.realpath(work)
     inputs = os.path.join(job, "in")

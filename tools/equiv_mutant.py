@@ -46,7 +46,7 @@ def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, settings=No
     """Job of a check from reset against the reference in/ref.v, netlist and hints below job.
     Without boxes the black boxes of the reference are cells of the Liberty files. settings are
     further job keys with their values, such as unset_registers, and take the place of the
-    defaults below where they name the same key."""
+    defaults below where they name the same key. A key set to None is left out."""
     box_file = ", 'in/ref.v.boxes'" if boxes else ""
     keys = {"verilog_design1_top": f"'{module}'",
             "verilog_design2_top": f"'{module}'",
@@ -67,7 +67,14 @@ def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, settings=No
                      f"  - ['in/ref.v'{box_file}]\n"
                      f"  - ['{netlist}'{box_file}]\n")
         for key, value in keys.items():
-            handle.write(f"{key}: {value}\n")
+            if value is not None:
+                handle.write(f"{key}: {value}\n")
+
+
+def job_key(pair):
+    """KEY=VALUE from the command line as a job setting; KEY= leaves the key out."""
+    key, value = pair.split("=", 1)
+    return key, value if value else None
 
 
 def prove(job):

@@ -7,16 +7,17 @@ Run from the top of the tree. Each MODULE, with the parameters after its colon, 
 alone with the options of equiv_mutant.py and proved against a gatesyn reference of its RTL
 in its own folder under WORK, in mode replace with unset registers chosen after the reset, as
 the routed netlists of the units with unreset datapath registers are. KEY=VALUE pairs after
-"--" set further job keys, such as budget_wall_s=600. This finds the part of a unit whose
-check has no answer. It proves the parts' own netlists, not the unit's routed netlist, and
-leaves out the logic of the unit's top module. One verdict line per part, then the count.
+"--" set further job keys, such as budget_wall_s=600, and KEY= leaves a key out. This finds
+the part of a unit whose check has no answer. It proves the parts' own netlists, not the
+unit's routed netlist, and leaves out the logic of the unit's top module. One verdict line
+per part, then the count.
 """
 import os
 import shutil
 import sys
 
 from equiv_layout import LAYOUT_THREADS, LAYOUT_WALL_S, REPLACE, write_reference
-from equiv_mutant import VERDICTS, library_files, prove, synthesize_module, write_job
+from equiv_mutant import VERDICTS, job_key, library_files, prove, synthesize_module, write_job
 
 
 def check_part(work, spec, libs, settings, wall_s):
@@ -49,7 +50,7 @@ def main():
         raise SystemExit(__doc__)
     work, specs = parts[0], parts[1:]
     settings = {"threads": LAYOUT_THREADS, **REPLACE}
-    settings.update(pair.split("=", 1) for pair in extra)
+    settings.update(job_key(pair) for pair in extra)
     wall_s = int(settings.pop("budget_wall_s", LAYOUT_WALL_S))
     libs = library_files()
 
