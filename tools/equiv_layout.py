@@ -29,6 +29,14 @@ UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra",
                                             "alr_fme", "alr_tq", "alr_md", "alr_lf",
                                             "alr_cabac")}
 
+# gatesyn ref writes an x where the RTL reads past the end of an array, and golden_x: free
+# asks the netlist to match every value of it. alr_fetch_pmv's flop RAM, alr_lf_sao_decide
+# and alr_intra's prediction have such reads, which synthesis warns about, and the checks of
+# these units found no answer in an hour. With golden_x: dont_care they are taken as any
+# value, as the netlist does, and the pass line says so.
+for unit in ("alr_fetch", "alr_lf", "alr_intra"):
+    UNIT_SETTINGS[unit] = {**REPLACE, "golden_x": "dont_care"}
+
 
 def write_reference(module, job, overrides=()):
     """Reference of the RTL in job/in/ref.v, macros as boxes compared at their pins."""
