@@ -32,8 +32,8 @@ UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra",
 # gatesyn ref writes an x where the RTL reads past the end of an array, and golden_x: free
 # asks the netlist to match every value of it. alr_fetch_pmv's flop RAM, alr_lf_sao_decide
 # and alr_intra's prediction have such reads, which synthesis warns about, and the checks of
-# these units found no answer in an hour. With golden_x: dont_care they are taken as any
-# value, as the netlist does, and the pass line says so.
+# these units ran for 17 to 60 minutes with no answer. With golden_x: dont_care such an x is
+# taken as any value, as the netlist takes it, and the pass line says so.
 for unit in ("alr_fetch", "alr_lf", "alr_intra"):
     UNIT_SETTINGS[unit] = {**REPLACE, "golden_x": "dont_care"}
 
