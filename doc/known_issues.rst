@@ -804,10 +804,10 @@ Area
 Layout and gate-level runs
 --------------------------
 
-- ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac and alr_ime
-  (README, Place and route). The layouts of alr_fetch, alr_lf and alr_intra
-  meet every other check, and their equivalence checks had not ended when
-  this was written.
+- ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
+  alr_fetch and alr_lf (README, Place and route). alr_intra's layout meets
+  every other check, and its equivalence check had not ended when this was
+  written.
 - Every unit but alr_ctl and alr_mrg is proved equal to its RTL only in
   one direction: every power-up state of the routed netlist behaves as some
   power-up state of the RTL, with registers that no reset sets chosen after
@@ -822,6 +822,17 @@ Layout and gate-level runs
   three in under two minutes. It shows that the netlist does nothing that
   the RTL could not do from some power-up, but not the converse, and the
   RTL's tests run from one power-up of the simulator's choosing.
+- The checks of alr_fetch, alr_lf and alr_intra take an unknown value of the
+  RTL as any value that serves. The RTL reads past the end of an array in
+  alr_fetch_pmv's flop RAM, in alr_lf_sao_decide, alr_lf_sao_stat and
+  alr_lf_sao_apply, and in alr_intra_pred_prep and alr_intra_pred_gen,
+  where simulation gives x and the netlist any value. Without the setting
+  the checks of these units had no answer after 17 to 60 minutes. Checked
+  part by part, every part of alr_fetch and alr_lf passed alone but
+  alr_fetch_pmv and alr_lf_sao_decide, which passed once the unknown values
+  were let go. So these proofs say nothing of what the netlist does where
+  the RTL reads past an array. Whether those reads can happen was not
+  analysed (Weaknesses found by probes or by reasoning).
 - alr_intra's RAM macros hang on short branches of the clock tree, about
   290 ps ahead of the registers that take their read data at the slow
   corner. With the layout's hold margin of 10 ps, one such path missed hold

@@ -234,8 +234,11 @@ written. The RTL can power such a pair up unequal and the netlist cannot,
 so these units are proved to the weaker claim that every power-up state of
 the routed netlist behaves as some power-up state of the RTL. The stricter
 check found a difference on alr_ime's `res_o` while `res_valid_o` was low
-and had no answer on alr_rc and alr_cabac. The settings and verdicts are in
-the tools notes.
+and had no answer on alr_rc and alr_cabac. The checks of alr_fetch, alr_lf
+and alr_intra also take an unknown value of the RTL, such as a read past
+the end of an array, as any value that serves, because without that they
+had no answer (Known issues). The settings and verdicts are in the tools
+notes.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
 uncertainty for setup and 20 ps for hold. Hold compares two registers on the
@@ -276,9 +279,9 @@ violations after the last iteration.
 | alr_rc | whole | 23,704 | 1 | 6,575 | 200 | 33.3 | 1,086 | 14.7 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_rc`) |
 | alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_cabac`) |
 | alr_ime | whole | 138,912 | 0 | 21,212 | 588 | 31.8 | 1,305 | 8.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_ime`) |
-| alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | not decided yet | open (`make pnr-alr_fetch`) |
-| alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | not decided yet | open (`make pnr-alr_lf`) |
-| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | not decided yet | open (`make pnr-alr_intra`) |
+| alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
+| alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
+| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | not decided when this was written | open (`make pnr-alr_intra`) |
 | alr_fme, alr_tq, alr_md | not run | | | | | | | | | | see below and Known issues |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
