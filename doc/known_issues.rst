@@ -820,8 +820,7 @@ Layout and gate-level runs
   paired one to one it ended on alr_cabac after 12 minutes with registers
   of the netlist that have no partner. The one-way check passed on all
   three in under two minutes. It shows that the netlist does nothing that
-  the RTL could not do from some power-up, but not the converse, and the
-  RTL's tests run from one power-up of the simulator's choosing.
+  the RTL could not do from some power-up, but not the converse.
 - The checks of alr_fetch, alr_lf and alr_intra take an unknown value of the
   RTL as any value that serves. The RTL reads past the end of an array in
   alr_fetch_pmv's flop RAM, in alr_lf_sao_decide, alr_lf_sao_stat and
@@ -837,18 +836,19 @@ Layout and gate-level runs
   290 ps ahead of the registers that take their read data at the slow
   corner. With the layout's hold margin of 10 ps, one such path missed hold
   by 5.4 ps at the slow corner after detailed routing (2,014 hold buffers).
-  alr_intra is now repaired with 25 ps, which cost 7,218 hold buffers on the
-  same netlist and 6,893 on the RTL as it stands (``make pnr-alr_intra``). The other units with macros (alr_fetch, alr_lf
-  and alr_rc) met hold with 10 ps. The macros' early clock was not
-  balanced against the registers, which would save most of these buffers.
+  alr_intra is now repaired with 25 ps, which cost 7,218 hold buffers on
+  the same netlist and 6,893 on the RTL as it stands (``make
+  pnr-alr_intra``). The other units with macros (alr_fetch, alr_lf and
+  alr_rc) met hold with 10 ps. Balancing the macros' clock against the
+  registers' was not tried.
   alr_intra's first global route also left 5.1% of the die over the
   router's capacity at 40% utilization, which detailed routing cleared.
 - alr_fme, alr_tq and alr_md have not been laid out. Whole layouts are
   expected to fit this machine one at a time (README, Place and route), so
   no reduced size is planned. The layout of alr_fme was started twice and
   stopped early, because the equivalence checks running beside it left too
-  little memory. The equivalence checks of these units may not finish in
-  their hour, as alr_fetch's did not.
+  little memory. Their equivalence checks may need the unknown-value
+  setting of the item above, or more than an hour.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL
@@ -866,9 +866,10 @@ Layout and gate-level runs
   must be checked when the units are put together.
 - ``make gate-reset`` and ``make gate-top`` have not been run on the design
   as it stands. Both take the whole-design netlist of ``make synth``, which
-  needs about 8 GB and was not started, because it may not run beside the
-  layout of a large unit or the equivalence checks of alr_intra, alr_fetch
-  and alr_lf, which took the rest of the time for these runs. ``make
+  needs about 8 GB and was not started. It may not run beside the layout of
+  a large unit, and beside the equivalence checks of alr_intra, alr_fetch
+  and alr_lf, which took the rest of the time for these runs, it would not
+  have fitted in the machine's memory. ``make
   gate-reset`` passed on an earlier netlist of the whole design (2,382,182
   cells). ``make gate-top`` has never been run.
 - ``make gate-top`` runs the netlists of the eleven units under the RTL of
