@@ -806,8 +806,10 @@ Layout and gate-level runs
 
 - ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
   alr_fetch and alr_lf (README, Place and route). alr_intra's layout meets
-  every other check, and its equivalence check had not ended when this was
-  written.
+  every other check, but the equivalence check of its routed netlist, with
+  the unknown values of the next item let go, had no answer when it was
+  stopped after 36 of its 60 minutes, so alr_intra fails ``make pnr``. Its
+  parts were not checked one by one.
 - Every unit but alr_ctl and alr_mrg is proved equal to its RTL only in
   one direction: every power-up state of the routed netlist behaves as some
   power-up state of the RTL, with registers that no reset sets chosen after

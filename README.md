@@ -237,7 +237,7 @@ check found a difference on alr_ime's `res_o` while `res_valid_o` was low
 and had no answer on alr_rc and alr_cabac. The checks of alr_fetch, alr_lf
 and alr_intra also take an unknown value of the RTL, such as a read past
 the end of an array, as any value that serves, because without that they
-had no answer (Known issues). The settings and verdicts are in the tools
+had no answer. alr_intra's check had none with it either (Known issues). The settings and verdicts are in the tools
 notes.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
@@ -281,7 +281,7 @@ violations after the last iteration.
 | alr_ime | whole | 138,912 | 0 | 21,212 | 588 | 31.8 | 1,305 | 8.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_ime`) |
 | alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
 | alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
-| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | not decided when this was written | open (`make pnr-alr_intra`) |
+| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
 | alr_fme, alr_tq, alr_md | not run | | | | | | | | | | see below and Known issues |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
