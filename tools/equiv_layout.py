@@ -13,7 +13,7 @@ import os
 import shutil
 import sys
 
-from equiv_mutant import VERDICTS, library_files, prove, run, write_job
+from equiv_mutant import VERDICTS, job_key, library_files, prove, run, write_job
 
 LAYOUT_WALL_S = 3600
 LAYOUT_THREADS = 4
@@ -29,13 +29,34 @@ UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra",
                                             "alr_fme", "alr_tq", "alr_md", "alr_lf",
                                             "alr_cabac")}
 
+# gatesyn ref writes an x where the RTL reads past the end of an array, and golden_x: free
+# asks the netlist to match every value of it. alr_fetch_pmv's flop RAM, alr_lf_sao_decide
+# and alr_intra's prediction have such reads, which synthesis warns about, and the checks of
+# these units ran for 17 to 60 minutes with no answer. With golden_x: dont_care such an x is
+# taken as any value, as the netlist takes it, and the pass line says so.
+for unit in ("alr_fetch", "alr_lf", "alr_intra"):
+    UNIT_SETTINGS[unit] = {**REPLACE, "golden_x": "dont_care"}
+
+
+def write_reference(module, job, overrides=()):
+    """Reference of the RTL in job/in/ref.v, macros as boxes compared at their pins."""
+    inputs = os.path.join(job, "in")
+    macros = sorted(os.path.join("rtl/macros", name) for name in os.listdir("rtl/macros"))
+    boxes = []
+    for macro in macros:
+        boxes += ["--blackbox", os.path.splitext(os.path.basename(macro))[0]]
+    command = ["gatesyn", "ref", "--top", module] + list(overrides) + boxes + \
+        ["--findings", os.path.join(inputs, "ref.findings"),
+         "-o", os.path.join(inputs, "ref.v")] + macros + ["-F", "rtl/alr_venc.f"]
+    return run(command, os.path.join(job, "ref.log"), os.getcwd()) == 0
+
 
 def main():
     if len(sys.argv) < 5 or any("=" not in pair for pair in sys.argv[5:]):
         raise SystemExit(__doc__)
     unit, netlist, stages, work = sys.argv[1:5]
     settings = {"threads": LAYOUT_THREADS, **UNIT_SETTINGS.get(unit, {})}
-    settings.update(pair.split("=", 1) for pair in sys.argv[5:])
+    settings.update(job_key(pair) for pair in sys.argv[5:])
     wall_s = int(settings.pop("budget_wall_s", LAYOUT_WALL_S))
     job = os.path.realpath(work)
     inputs = os.path.join(job, "in")
@@ -49,15 +70,7 @@ def main():
     shutil.copy(netlist, os.path.join(inputs, "routed.v"))
     shutil.copytree(stages, os.path.join(inputs, "stages"))
 
-    # Reference of the RTL, macros as boxes compared at their pins
-    macros = sorted(os.path.join("rtl/macros", name) for name in os.listdir("rtl/macros"))
-    boxes = []
-    for macro in macros:
-        boxes += ["--blackbox", os.path.splitext(os.path.basename(macro))[0]]
-    command = ["gatesyn", "ref", "--top", unit] + boxes + \
-        ["--findings", os.path.join(inputs, "ref.findings"),
-         "-o", os.path.join(inputs, "ref.v")] + macros + ["-F", "rtl/alr_venc.f"]
-    if run(command, os.path.join(job, "ref.log"), os.getcwd()) != 0:
+    if not write_reference(unit, job):
         print(f"NO ANSWER: {unit}: the reference failed, see ref.log")
         return 2
 

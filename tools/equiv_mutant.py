@@ -46,7 +46,7 @@ def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, settings=No
     """Job of a check from reset against the reference in/ref.v, netlist and hints below job.
     Without boxes the black boxes of the reference are cells of the Liberty files. settings are
     further job keys with their values, such as unset_registers, and take the place of the
-    defaults below where they name the same key."""
+    defaults below where they name the same key. A key set to None is left out."""
     box_file = ", 'in/ref.v.boxes'" if boxes else ""
     keys = {"verilog_design1_top": f"'{module}'",
             "verilog_design2_top": f"'{module}'",
@@ -67,7 +67,14 @@ def write_job(job, module, netlist, hints, libs, wall_s, boxes=True, settings=No
                      f"  - ['in/ref.v'{box_file}]\n"
                      f"  - ['{netlist}'{box_file}]\n")
         for key, value in keys.items():
-            handle.write(f"{key}: {value}\n")
+            if value is not None:
+                handle.write(f"{key}: {value}\n")
+
+
+def job_key(pair):
+    """KEY=VALUE from the command line as a job setting; KEY= leaves the key out."""
+    key, value = pair.split("=", 1)
+    return key, value if value else None
 
 
 def prove(job):
@@ -76,6 +83,23 @@ def prove(job):
     if not os.path.exists(boxes):
         open(boxes, "w").close()
     return run(["eqcheck", "--config", "job.yaml"], os.path.join(job, "eqcheck.log"), job)
+
+
+def synthesize_module(base, module, overrides, libs, job, name, extras=()):
+    """MODULE synthesized from the tree at base into job/in/NAME.v, with its stages as hints
+    in job/in/NAME_st; true when synthesis ended well."""
+    inputs = os.path.join(job, "in")
+    macros = sorted(os.path.join("rtl/macros", entry) for entry in os.listdir("rtl/macros"))
+    command = ["gatesyn", "--top", module] + list(overrides)
+    for lib in libs:
+        command += ["--lib", lib]
+    for pattern in dont_use():
+        command += ["--dont-use", pattern]
+    command += ["--period", "2500", "--same-polarity", "--threads", "2",
+                "--stages", os.path.join(inputs, f"{name}_st"),
+                "-o", os.path.join(inputs, f"{name}.v")]
+    command += macros + ["-F", "rtl/alr_venc.f"] + list(extras)
+    return run(command, os.path.join(job, f"synth_{name}.log"), base) == 0
 
 
 def mutant_row(table, ident):
@@ -161,16 +185,7 @@ def main():
 
     # Mutant synthesized from the copy, and with --netlists the unchanged module too
     def synthesize(base, name):
-        command = ["gatesyn", "--top", module] + overrides
-        for lib in libs:
-            command += ["--lib", lib]
-        for pattern in dont_use():
-            command += ["--dont-use", pattern]
-        command += ["--period", "2500", "--same-polarity", "--threads", "2",
-                    "--stages", os.path.join(inputs, f"{name}_st"),
-                    "-o", os.path.join(inputs, f"{name}.v")]
-        command += macros + ["-F", "rtl/alr_venc.f"] + extras
-        return run(command, os.path.join(job, f"synth_{name}.log"), base) == 0
+        return synthesize_module(base, module, overrides, libs, job, name, extras)
 
     if not synthesize(tree, "net"):
         print("NO ANSWER: synthesis of the mutant failed, see synth_net.log")
