@@ -648,35 +648,22 @@ Targets and budgets
   alr_lf alone went from 43,087 to 23,188 registers
   (``make synth SYN_TOP=alr_lf``). The whole design has not been
   synthesized again since.
-- Full-size runs. Neither full-size run has reached its end on the design as
-  it stands, so neither has a verdict. Both were started again on the
-  long-run build (``make test-top-long_throughput_1080p LONG_BUILD=1`` and
-  ``make test-top-long_latency_1080p LONG_BUILD=1``) and were still running
-  when these figures were taken. The throughput run had sent rows 0 to
-  10 of its first picture (1,612,921 cycles, longest slot
-  2,433). The latency run had sent rows 0 to 6 of its first
-  picture (1,504,082 cycles, longest slot 2,398), each between
-  121,138 and 121,917 cycles after its row-ready pulse against the bound
-  of (60 + 8) × 3,200 = 217,600. No error and no failed assertion had been
-  logged by either. The two runs need about 10.6 and 13.5 million cycles. On
-  the shared machine, with a load average of 40 to 50 on 8 cores, each
-  simulation got 15 to 30% of a core and ran at 300 to 600 cycles a second.
-  When the load fell to between 10 and 20 they ran at 1,300 to 3,300 cycles
-  a second, the most when a row of the throughput run had a core to itself
-  (146,021 cycles in 44 s of wall clock and of CPU time). At that rate the
-  two runs would take about 55 and 70 minutes. Per second of CPU time
-  neither the build without coverage at ``-O3`` nor three Verilator threads
-  made them faster (Verification document, The suite and the long runs). The earlier partial
-  runs on this design gave rows 0 to 16 of the latency run's first picture
-  within 121,077 to 122,609 cycles of their pulses, with a longest slot of
-  2,358, and rows 0 to 4 of the throughput run with a longest slot of 2,390.
-  The earlier full runs, on the design before the alr_mrg range check, the
-  rough intra search's single engine, alr_md's working store in RAM and ring
-  B's deeper write queues, kept every row of the latency run's first picture
-  within 76,462 cycles and rows 0 to 17 of its second picture within
-  137,427, and the throughput run ran to its end with a longest slot of
-  2,554. The second picture of the latency run, whose rows came closest to
-  the bound before, has not been measured on this design.
+- Full-size runs. Both full-size runs pass every check on the design as it
+  stands, under Verilator with the suite's build. ``make
+  test-top-long_throughput_1080p`` (two 1920×1080 pictures of noise at QP 4,
+  every row ready) ran 10,285,743 cycles in 87 minutes. Its stream of
+  1,025,474 bytes and its 72,960 trace lines equal the model, ffmpeg's decode
+  equals the reconstruction in memory, and the longest slot is 2,653 cycles.
+  ``make test-top-long_latency_1080p`` (rows paced as a 60 frame/s camera,
+  read latency 150, 20% output backpressure) ran 13,590,503 cycles in 106
+  minutes. Every row of both pictures left within 137,535 cycles of its
+  row-ready pulse against the bound of (60 + 8) × 3,200 = 217,600, the
+  first picture's rows within 121,618 to 126,854 and the second's within
+  137,176 to 137,535, with a longest slot of 2,419. Both ran beside a
+  ``make ci`` run for their first hour. A run of each on the design before
+  the cycle guard charges were raised, the frame-bit guard became a bound
+  and alr_lf's work store moved into register files passed every check
+  but ``seq_cu_within_charge``, which those charges then mended.
 - Simulation speed. A profile of the suite's build on the full-size
   throughput run (``perf`` on the running testbench, 45 s) put 46% of the
   samples in the design's clocked blocks, 22% in its combinational blocks,
@@ -688,33 +675,15 @@ Targets and budgets
   sit in the butterfly function of alr_fme_satd (the SATD engines of alr_md
   and alr_fme) and in the lane and row loops of alr_lf_sao_stat and
   alr_lf_work. They cost only simulation time and were left as they are.
-- Full-width drift. The earlier throughput run found the design's
-  reconstruction drifting from its own stream in the P picture. The stream
-  left the model from about CTU 16 of row 0, and ffmpeg's decode of the stream
-  differed from the reconstruction in memory in 700 bytes, the first at luma x
-  518, y 31. The cause is not found, and the drift is not reproduced on the
-  design as it stands. ``wide_noise_1024x64`` (32 CTU columns, two rows, three
-  pictures), a 1920×64 run of three pictures of noise at QP 4 with the
-  throughput run's seed, and a 576×1080 run of two pictures with that seed (a
-  P picture after an I picture of full height, with CTU column 16 in every
-  row) pass every check, the first under both simulators and the other two in
-  Verilator. Their streams and traces equal the model, and ffmpeg's decode
-  equals the reconstruction in memory. Whether the full-size run still drifts
-  is not known, because no run on the design as it stands has reached the P
-  picture yet (see Full-size runs). One possible
-  cause is the out-of-range write of alr_mrg (Weaknesses). By our reading
-  alr_mrg takes no request in an I picture, so under Verilator the write could
-  go on for the whole first picture, and in the same run it corrupted the
-  testbench's SAO record, which made the trace differ. That it also reached
-  the design's own state was not shown. A reading of the widths of window
-  origins, column groups, ring slots and rows, job rows and burst addresses,
-  ROI and co-located motion addresses in alr_fetch, and of the picture
-  coordinates and line-buffer and write-back addresses in alr_ime,
-  alr_fme's command decoder, alr_mrg, alr_md (motion field writer,
-  neighbour and line buffers), alr_lf (line buffer, edges and write-back),
-  alr_cabac (row-above buffer and edge checks) and alr_rc (scene table)
-  found none too narrow for luma x up to 1,919 or y up to 1,087. The rest of
-  the RTL was not read for this.
+- Full-width drift. An earlier throughput run found the design's
+  reconstruction drifting from its own stream in the P picture, from about
+  CTU 16 of row 0 (luma x 518, y 31 in ffmpeg's decode). The full-size runs
+  above no longer drift. The cause was not proved, because the failing
+  design was not run again and much of the design has changed since. The
+  fault found since that could explain it is alr_mrg's write past the end of
+  an array, which under Verilator overwrote state that follows the array
+  (Weaknesses). wide_noise_1024x64 and pan_rows_p010_1024x64 (32 CTU
+  columns) keep the full width in CI.
 - ``make ci`` took 32 minutes 22 seconds in a fresh clone on 8 cores with
   an empty compiler cache (``.ci/run`` with an empty HOME), against the
   half-hour aim. Two full-size simulations used two of the cores during the

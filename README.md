@@ -97,9 +97,9 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96) | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,622 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure | 217,600 | 121,917 in rows 0 to 6 of the first picture after 1,504,082 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_latency_1080p LONG_BUILD=1` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,433 in rows 0 to 10 of the first picture after 1,612,921 cycles and 32 min of wall clock, still running (partial run, no verdict, see Known issues) | `make test-top-long_throughput_1080p LONG_BUILD=1` |
-| Top-level simulation speed on the full-size throughput run, cycles per CPU second, suite build and long-run build | none | 1,931 to 2,063 and 1,920, side by side on the loaded shared machine; 300 to 600 cycles a second of wall clock at a load average of 40 to 50, up to 3,319 with a core free | `make test-top-long_throughput_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,535 (121,618 to 126,854 in the first picture, 137,176 to 137,535 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,653, every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
+| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 1,970 and 2,130 on average over the throughput and latency runs (10,285,743 cycles in 87 minutes and 13,590,503 in 106 minutes), beside a `make ci` run for the first hour; up to about 3,900 with cores free | `make test-top-long_throughput_1080p` |
 | CUs at each cycle guard level 0 to 6, over the 72 top-level tests | none above level 2 | 16,304, 644, 1,404, 180, 33, 24 and 2,796 (missed: 3,033 CUs above level 2, 13.1% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (23 of 23) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 72.7% (24 of 33) in 128×64, 71.0% (159 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
