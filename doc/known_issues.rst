@@ -604,16 +604,21 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design missed 2,500 ps at the slow corner by 47 ps by
-  synthesis's own layout estimate (``make synth``, README), on the path from
-  the row valid register of alr_tq's inverse transform
-  (``u_tq/u_inv.u_inv_rows.valid_q``) through alr_md's working store into
-  its reconstruction flops (``u_md/u_store.rec_q``). alr_md now registers
-  every inverse beat before the store adds it, which ends that path at
-  alr_md's input, and the cycle this adds per TU is inside the cycle guard's
-  charges (Mode decision document, Cycle budget). The whole design was not
-  synthesized again, because that run needs more memory than the shared
-  machine leaves, so whether it now meets the clock is not known.
+- The whole design misses 2,500 ps at the slow corner by 132 ps by
+  synthesis's own layout estimate (``make synth``, README), on a path inside
+  alr_fme's filter from a tag register to the vertical part of the filtered
+  area (``u_fme/u_filter.tag_q`` to ``u_fme/u_filter.vpart_q``). This is the
+  second attempt at the whole design's clock. The first ended 47 ps late on
+  the path from alr_tq's inverse transform into alr_md's working store,
+  which alr_md now registers at its input. alr_fme alone meets the clock by
+  1 ps on the same RTL, and alr_md by 6 ps, so the estimate of one path
+  moves by more than a hundred picoseconds between a unit alone and the
+  whole design, and the units' margins of a few picoseconds are no margin.
+  A further register in alr_fme's filter changes the cycle tables of the
+  refinement and the skip check, and so the cycle guard's charges and the
+  decisions, and it was not made. When one path misses by far, synthesis
+  relaxes the whole clock, so the other paths of this run were not timed at
+  2,500 ps.
   Synthesized alone with 500 ps input and output delays, alr_md met the
   clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
   index of the sequencer to the frame-bit guard's room register), and with
@@ -631,23 +636,15 @@ Targets and budgets
   same in the first two runs, which differed only by the allowance
   register, yet it missed by at most 18 ps in one and by 108 ps in the
   other, so the estimate of a path can move by about 90 ps between small
-  changes elsewhere, and 5 ps is no margin. The guard as a bound has no
-  such register. It subtracts the bits in flight from alr_rc's allowance
-  into a room register of its own, and the run with it met the clock. alr_mrg (5 ps) was not
-  synthesized again. alr_fme meets by 1 ps after the one-read refinement
-  (70 ps before), on a path from a block's fraction into the horizontal
-  taps, which is what synthesis left after its area recovery.
-- Registers: 326,086 in the whole design against the aim of fewer than half
+  changes elsewhere. alr_mrg (5 ps) was not synthesized again. alr_fme
+  meets by 1 ps alone after the one-read refinement (70 ps before), on a
+  path from a block's fraction into the horizontal taps.
+- Registers: 306,397 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
-  the third attempt at the figure. The largest holders are alr_md (78,116),
-  alr_tq (52,894), alr_fme (43,585, and 42,590 alone with the one-read
-  refinement), alr_lf (43,063), alr_intra (35,531),
-  alr_ime (32,541) and alr_fetch (28,821, with ring B's 16-entry write
-  queues). alr_md's syntax banks and level FIFO are now in register files.
-  Since that run alr_lf's work store has moved into register files, and
-  alr_lf alone went from 43,087 to 23,188 registers
-  (``make synth SYN_TOP=alr_lf``). The whole design has not been
-  synthesized again since.
+  the fourth attempt at the figure (326,086 in the run before). The largest
+  holders are alr_md (79,232), alr_tq (52,894), alr_fme (42,551), alr_intra
+  (35,531), alr_ime (32,541), alr_fetch (28,894) and alr_lf (23,164, down
+  from 43,063 with its work store in register files).
 - Full-size runs. Both full-size runs pass every check on the design as it
   stands, under Verilator with the suite's build. ``make
   test-top-long_throughput_1080p`` (two 1920×1080 pictures of noise at QP 4,

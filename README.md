@@ -114,39 +114,37 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (10,554 of 10,777), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,877 of 4,985), every unit at 96.0% or more | `make coverage` |
 | Cover points of the test plan hit | all | 312 of 315 (missed): intra luma 32×32 mode 24, `soft_reset_packet` and `bin_amp` are not hit (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 47 ps, from alr_tq's inverse row valid to alr_md's reconstruction flops, before alr_md registered the inverse beats; not run since (see Known issues) | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 326,086 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 132 ps, inside alr_fme's filter (47 ps in the previous run, from alr_tq into alr_md) | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 306,397 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 60.5 min (missed), with two full-size simulations, a synthesis of alr_md and equivalence checks running beside it; 139 min of CPU time in all | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
 gives the figures below for the design as it stands. Area is in µm² and
-includes the macros. The run took about 20 minutes on four threads on a
-machine busy with other jobs. It misses the 2,500 ps clock by 47 ps, by
-synthesis's own layout estimate, on a path from the row valid register of
-alr_tq's inverse transform (`u_tq/u_inv.u_inv_rows.valid_q`) to the
-reconstruction flops of alr_md's working store (`u_md/u_store.rec_q`). The
-sum of squares in alr_tq's statistics, the latest path of the previous run
-(150 ps late), now takes two stages. alr_md now registers those beats
-before its store adds them, and the whole design has not been synthesized
-since. The miss is listed in the Known issues document.
+includes the macros. It misses the 2,500 ps clock by 132 ps, by synthesis's
+own layout estimate, on a path inside alr_fme's filter from a tag register
+to the vertical part of the filtered area (`u_fme/u_filter.tag_q` to
+`u_fme/u_filter.vpart_q`). alr_fme alone met the clock by 1 ps on the same
+RTL. The previous run, before alr_md registered alr_tq's inverse beats and
+before the one-read refinement, missed by 47 ps from alr_tq into alr_md.
+The miss is listed in the Known issues document.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 7,495 | 1,848 | 0 | 1,231 | 7,539, 1,848 |
-| alr_fetch | 127,965 | 28,821 | 58 | 91,469 | 95,179, 19,824 |
-| alr_ime | 123,715 | 32,541 | 0 | 19,735 | 124,492, 32,541 |
-| alr_intra | 311,406 | 35,531 | 5 | 43,978 | 315,654, 35,899 |
-| alr_rc | 19,788 | 3,367 | 1 | 6,156 | 19,662, 3,372 |
-| alr_fme | 321,979 | 43,585 | 0 | 45,547 | 317,992, 43,587 |
-| alr_mrg | 2,930 | 526 | 0 | 401 | 2,914, 526 |
-| alr_tq | 534,463 | 52,894 | 128 | 86,751 | 530,601, 52,502 |
-| alr_md | 586,082 | 78,116 | 43 | 102,149 | 641,136, 92,774 |
-| alr_lf | 257,083 | 43,063 | 4 | 48,373 | 254,804, 43,063 |
-| alr_cabac | 30,943 | 5,792 | 0 | 4,436 | 30,219, 5,780 |
-| Top level | 507 | 2 | 0 | 80 | 463, 2 |
-| Whole design | 2,324,356 | 326,086 | 239 | 450,307 | 2,340,655, 331,718 |
+| alr_ctl | 7,575 | 1,848 | 0 | 1,237 | 7,495, 1,848 |
+| alr_fetch | 132,216 | 28,894 | 58 | 92,022 | 127,965, 28,821 |
+| alr_ime | 124,261 | 32,541 | 0 | 19,751 | 123,715, 32,541 |
+| alr_intra | 311,272 | 35,531 | 5 | 43,788 | 311,406, 35,531 |
+| alr_rc | 20,804 | 3,418 | 1 | 6,292 | 19,788, 3,367 |
+| alr_fme | 344,265 | 42,551 | 30 | 54,776 | 321,979, 43,585 |
+| alr_mrg | 2,842 | 530 | 0 | 400 | 2,930, 526 |
+| alr_tq | 530,194 | 52,894 | 128 | 86,399 | 534,463, 52,894 |
+| alr_md | 602,433 | 79,232 | 43 | 104,296 | 586,082, 78,116 |
+| alr_lf | 145,366 | 23,164 | 28 | 33,686 | 257,083, 43,063 |
+| alr_cabac | 31,314 | 5,792 | 0 | 4,444 | 30,943, 5,792 |
+| Top level | 430 | 2 | 0 | 79 | 507, 2 |
+| Whole design | 2,252,972 | 306,397 | 293 | 447,169 | 2,324,356, 326,086 |
 
 The previous run was made before ring B's write queues grew to 16 entries
 and its rings became circular in rows (alr_fetch), before alr_md's syntax
