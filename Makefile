@@ -400,7 +400,7 @@ $(addprefix pnr-equiv-,$(SYN_UNITS)): pnr-equiv-%:
 # after reset. gate-top runs GATE_TEST with the netlists of the eleven units under the RTL
 # of the top level, whose nets the testbench's trace probe reads.
 GATE_NETLIST ?= $(BUILD)/synth/alr_venc.v
-GATE_TEST ?= bins_noise_p010_64x64
+GATE_TEST ?= carry_noise_p010_64x64
 GATE_DIR := $(abspath $(BUILD))/gate
 .PHONY: gate-reset gate-top gate-netlist
 

@@ -818,14 +818,23 @@ Layout and gate-level runs
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
   must be checked when the units are put together.
-- ``make gate-reset`` and ``make gate-top`` have not been run on the design
-  as it stands. Both take the whole-design netlist of ``make synth``, which
-  needs about 8 GB and was not started. It may not run beside the layout of
-  a large unit, and beside the equivalence checks of alr_intra, alr_fetch
-  and alr_lf, which took the rest of the time for these runs, it would not
-  have fitted in the machine's memory. ``make
-  gate-reset`` passed on an earlier netlist of the whole design (2,382,182
-  cells). ``make gate-top`` has never been run.
+- ``make gate-reset`` passes on the whole-design netlist of the design as it
+  stands (2,252,972 cells, ``make synth`` then ``make gate-reset``): started
+  from unknown values, the netlist leaves reset with every checked control
+  output known.
+- ``make gate-top`` has no verdict. It was run once on the same netlist and
+  did not elaborate, because synthesis splits every struct port of a unit
+  into single bits named after the bit (``cfg_i[4]``), drops the bits the
+  unit never reads, and adds ports of its own (``_port0_`` and up, 329 in
+  all across the units) through which the top level's netlist hands the
+  units its tie cells and some buffered nets. The RTL of the top level can
+  connect to none of these by name. A wrapper that gave each unit netlist
+  its RTL port list back was tried outside the repository. The run then
+  elaborated, but every output of alr_ctl stayed unknown after reset,
+  because the added ports were left open, and their drivers in the top
+  level's netlist would have to be rebuilt beside the RTL. The harness was
+  not kept. Running the whole netlist instead needs a testbench whose trace
+  probe can do without the top level's internal nets.
 - ``make gate-top`` runs the netlists of the eleven units under the RTL of
   the top level, because the testbench's trace probe reads nets of the top
   level that the netlist does not keep. The top level's own 463 cells (the
