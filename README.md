@@ -304,12 +304,12 @@ in the event simulator. `make gate-reset` starts it from unknown values with
 idle inputs, releases the reset and checks that every handshake output and
 the interrupt are known in the 64 cycles after the synchronizer lets go.
 `make gate-top` runs one top-level test (`GATE_TEST`, by default
-bins_noise_p010_64x64, an I and a P picture) with the model, stream and
+carry_noise_p010_64x64, an I and a P picture) with the model, stream and
 decode checks of `make test-top-NAME`, on the netlists of the eleven units
 under the RTL of the top level, whose nets the testbench's trace probe
-reads. `make gate-reset` passed on an earlier netlist of the whole design
-(2,382,182 cells, 340,154 registers). Neither target has been run on the
-design as it stands, and `make gate-top` has never run (Known issues).
+reads. `make gate-reset` passes on the netlist of the design as it stands
+(2,252,972 cells, 306,397 registers). `make gate-top` does not elaborate,
+because the unit netlists have lost their RTL port names (Known issues).
 
 ## Repository
 
