@@ -691,6 +691,14 @@ Targets and budgets
   compiled again) and the top-level build (10.5 minutes). The run failed on two tests that
   were not yet listed, random_6 and roi_nv12_96x64, both resolved since. Its
   results against the final list give 132 passed, 0 failed and 11 skipped.
+- ``make ci`` took 60.5 minutes in the latest ``.ci/run`` in a fresh clone
+  with an empty HOME, against the half-hour aim, while two full-size
+  simulations, a synthesis of alr_md and equivalence checks ran beside it.
+  Its 155 jobs took 139 minutes of CPU time, so on 8 free cores it could
+  not take much less than 18 minutes. The longest jobs were
+  wide_noise_1024x64 and pan_rows_p010_1024x64 (15 minutes each, of which
+  4 of CPU time), alr_fetch's unit build and mutant M22 (12 minutes each)
+  and the top-level build (11 minutes).
 - ``make ci`` now also runs the formal proofs, the coverage report and the
   Verilator builds with coverage. One ``.ci/run`` in a fresh clone with an
   empty HOME took about 50 minutes on 8 cores, against the half-hour aim,
