@@ -223,8 +223,8 @@ Features not built yet
 - An inter-allowed CU that the frame-bit guard forces at its decision has
   already run its whole evaluation (searches, intra check), and only its
   coding changes.
-- Not every unit has been through ``make pnr`` yet, and the gate-level runs
-  are incomplete (see Layout and gate-level runs below).
+- Not every unit passes ``make pnr`` yet, and ``make gate-top`` has no
+  verdict (see Layout and gate-level runs below).
 
 Targets and budgets
 -------------------
@@ -805,12 +805,15 @@ Layout and gate-level runs
   registers' was not tried.
   alr_intra's first global route also left 5.1% of the die over the
   router's capacity at 40% utilization, which detailed routing cleared.
-- alr_fme, alr_tq and alr_md have not been laid out. Whole layouts are
-  expected to fit this machine one at a time (README, Place and route), so
-  no reduced size is planned. The layout of alr_fme was started twice and
-  stopped early, because the equivalence checks running beside it left too
-  little memory. Their equivalence checks may need the unknown-value
-  setting of the item above, or more than an hour.
+- alr_fme and alr_tq have been laid out whole (``make pnr-layout-alr_fme``
+  and ``make pnr-layout-alr_tq``, 7 and 6 cores), each in about 10 minutes,
+  with every net routed, no router DRC violation and positive setup and hold
+  slack at both corners (README, Place and route). The equivalence check of
+  alr_fme's routed netlist (``make pnr-equiv-alr_fme``) had no answer after
+  28 minutes, when these figures were taken, and alr_tq's was not run, so
+  neither unit passes ``make pnr`` yet. alr_md's layout was started after
+  them and had reached placement when these figures were taken. An earlier
+  layout of alr_fme stopped when the machine's disk filled.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL

@@ -281,7 +281,9 @@ violations after the last iteration.
 | alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
 | alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
 | alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
-| alr_fme, alr_tq, alr_md | not run | | | | | | | | | | see below and Known issues |
+| alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer after 28 minutes, when these figures were taken | no verdict (`make pnr-alr_fme`) |
+| alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
+| alr_md | not finished | | | | | | | | | | see Known issues |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
 machine shared with other jobs. alr_intra, the largest unit laid out, took
@@ -289,14 +291,10 @@ machine shared with other jobs. alr_intra, the largest unit laid out, took
 alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 
 alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 554,000 cells
-when synthesized alone. By alr_intra's figures a whole layout of alr_fme
-should take about as long as alr_intra's, and one of alr_tq or alr_md
-somewhat under twice as long, in 10 to 12 GB. That fits this machine for one
-layout at a time, so none of the three needs a reduced size, and each
-should be laid out whole. They have not been laid out yet. The layout of
-alr_fme was started twice and stopped early both times, because beside the
-equivalence checks of alr_intra, alr_fetch and alr_lf it would have taken
-the machine's memory. The equivalence checks are the larger risk for these
+when synthesized alone, so each is laid out whole, one at a time. alr_fme
+and alr_tq took about 10 minutes each on 7 and 6 cores of a machine with
+little else running, and alr_md's layout was still running when these
+figures were taken. The equivalence checks are the larger risk for these
 units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
