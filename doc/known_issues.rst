@@ -809,9 +809,9 @@ Layout and gate-level runs
   and ``make pnr-layout-alr_tq``, 7 and 6 cores), each in about 10 minutes,
   with every net routed, no router DRC violation and positive setup and hold
   slack at both corners (README, Place and route). The equivalence check of
-  alr_fme's routed netlist (``make pnr-equiv-alr_fme``) had no answer after
-  28 minutes, when these figures were taken, and alr_tq's was not run, so
-  neither unit passes ``make pnr`` yet. alr_md's layout was started after
+  alr_fme's routed netlist (``make pnr-equiv-alr_fme``, one-way from any
+  power-up of the netlist) ended with no answer in its hour, and alr_tq's
+  was not run, so neither unit passes ``make pnr``. alr_md's layout was started after
   them and had reached placement when these figures were taken. An earlier
   layout of alr_fme stopped when the machine's disk filled.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of

@@ -281,7 +281,7 @@ violations after the last iteration.
 | alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
 | alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
 | alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
-| alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer after 28 minutes, when these figures were taken | no verdict (`make pnr-alr_fme`) |
+| alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_fme`) |
 | alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
 | alr_md | not finished | | | | | | | | | | see Known issues |
 
