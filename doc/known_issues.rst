@@ -811,9 +811,16 @@ Layout and gate-level runs
   slack at both corners (README, Place and route). The equivalence check of
   alr_fme's routed netlist (``make pnr-equiv-alr_fme``, one-way from any
   power-up of the netlist) ended with no answer in its hour, and alr_tq's
-  was not run, so neither unit passes ``make pnr``. alr_md's layout was started after
-  them and had reached placement when these figures were taken. An earlier
-  layout of alr_fme stopped when the machine's disk filled.
+  was not run, so neither unit passes ``make pnr``. alr_md's layout (``make pnr-layout-alr_md``,
+  723,216 cells) routes every net with no router DRC violation but fails
+  at the slow corner by 1,124 ps of setup and 20 ps of hold, with one slew
+  violation. Its worst setup path starts at ``rst_ni`` and ends at the
+  data input of a register of the cycle guard (``u_guard.after_q``), so
+  the reset reaches that register's logic as data through the buffer tree
+  of a net with some 80,000 loads. That use of the reset, and the hold
+  paths, were not analysed or mended. Its equivalence check was not run.
+  An earlier layout of alr_fme and the first of alr_md stopped when the
+  machine's disk filled.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL
