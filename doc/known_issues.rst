@@ -817,7 +817,8 @@ Layout and gate-level runs
   violation. Its worst setup path starts at ``rst_ni`` and ends at the
   data input of a register of the cycle guard (``u_guard.after_q``), so
   the reset reaches that register's logic as data through the buffer tree
-  of a net with some 80,000 loads. That use of the reset, and the hold
+  of a net that also reaches the unit's 80,000 registers. That use of the
+  reset, and the hold
   paths, were not analysed or mended. Its equivalence check was not run.
   An earlier layout of alr_fme and the first of alr_md stopped when the
   machine's disk filled.
