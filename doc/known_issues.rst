@@ -818,8 +818,7 @@ Layout and gate-level runs
   data input of a register of the cycle guard (``u_guard.after_q``), so
   the reset reaches that register's logic as data through the buffer tree
   of a net that also reaches the unit's 80,000 registers. That use of the
-  reset, and the hold
-  paths, were not analysed or mended. Its equivalence check was not run.
+  reset, and the hold paths, were not analysed or mended. Its equivalence check was not run.
   An earlier layout of alr_fme and the first of alr_md stopped when the
   machine's disk filled.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
