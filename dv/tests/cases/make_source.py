@@ -244,12 +244,14 @@ def angular(params, width, height, frames, p010, rng):
     """Pictures whose CTUs are the exact prediction of chosen intra modes from the samples around
     them, with the neighbour rules of the rough intra search. `layout` gives one map per picture,
     maps separated by commas, CTU rows by slashes and CTUs by dots. A CTU is `t` for texture, a
-    mode for one 32x32 PU, or four modes joined by dashes for its 16x16 PUs in z-order."""
+    mode for one 32x32 PU, or four modes joined by dashes for its 16x16 PUs in z-order. The
+    texture has detail down to `scale` samples (4 by default)."""
     maps = params["layout"].split(",")
+    scale = int(params.get("scale", 4))
     peak = 1023 if p010 else 255
     out = bytearray()
     for frame in range(frames):
-        luma = np.rint(smooth_texture(rng, height, width, 4) * peak).astype(np.int64)
+        luma = np.rint(smooth_texture(rng, height, width, scale) * peak).astype(np.int64)
         rows = maps[frame % len(maps)].split("/")
         for ctu_y, row in enumerate(rows):
             for ctu_x, entry in enumerate(row.split(".")):
