@@ -10,18 +10,26 @@ TARGET = 90.0
 
 
 def read_exclusions(path):
-    """(file, first line, last line) per exclusion. A file alone excludes every line of it."""
+    """Line exclusions as (file, first line, last line), where a file alone excludes every line
+    of it, and cover point exclusions as {(file, point): reason} from FILE:POINT entries."""
     exclusions = []
+    points = {}
     for line in open(path):
-        line = line.split("#", 1)[0].strip()
-        if not line:
+        text, _, reason = line.partition("#")
+        text = text.strip()
+        if not text:
             continue
-        where = line.split()[0]
+        where = text.split()[0]
         name, _, lines = where.partition(":")
         first, _, last = lines.partition("-")
+        if first and not first.isdigit():
+            if not reason.strip():
+                raise SystemExit(f"{path}: cover point {where} is excluded without a reason")
+            points[(os.path.normpath(name), first)] = reason.strip()
+            continue
         exclusions.append((os.path.normpath(name), int(first) if first else 0,
                            int(last or first) if first else 1 << 30))
-    return exclusions
+    return exclusions, points
 
 
 def excluded(exclusions, name, number):
@@ -206,7 +214,7 @@ def main():
             fail_all()
             return 1
 
-    exclusions = read_exclusions(args.exclude)
+    exclusions, excluded_points = read_exclusions(args.exclude)
     lines, branches = merge_info(info, root)
     # Per unit: lines, lines hit, branches, branches hit
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -276,13 +284,27 @@ def main():
         result("FAIL", "coverage-cover-points")
         return 1
     points.update({("decision trace", name): count for name, count in bins.items()})
+    # An exclusion that names no point of the data is a stale entry, so it fails the result
+    stale = sorted(set(excluded_points) - set(points))
+    for name, local in stale:
+        print(f"cover point exclusion {name}:{local} names no point of the runs")
     with open(os.path.join(args.out, "cover_points.txt"), "w") as handle:
         for (name, local), count in sorted(points.items()):
-            handle.write(f"{'hit' if count else 'NOT HIT':7s} {count:9d}  {name}: {local}\n")
-    unhit = sum(1 for count in points.values() if count == 0)
-    print(f"cover points: {len(points) - unhit} of {len(points)} hit ({len(traces)} decision "
-          f"traces), list in {os.path.join(args.out, 'cover_points.txt')}")
-    result("PASS" if traces and unhit == 0 else "FAIL", "coverage-cover-points")
+            state = "hit" if count else "NOT HIT"
+            reason = excluded_points.get((name, local))
+            if reason:
+                state = "EXCL"
+            handle.write(f"{state:7s} {count:9d}  {name}: {local}"
+                         f"{'  (excluded: ' + reason + ')' if reason else ''}\n")
+    counted = {key: count for key, count in points.items() if key not in excluded_points}
+    unhit = sum(1 for count in counted.values() if count == 0)
+    for (name, local) in sorted(set(excluded_points) & set(points)):
+        note = ", hit all the same, so its reason needs another look" if points[(name, local)] else ""
+        print(f"cover point {name}: {local} excluded{note}")
+    print(f"cover points: {len(counted) - unhit} of {len(counted)} hit, {len(points) - len(counted)} "
+          f"excluded ({len(traces)} decision traces), list in "
+          f"{os.path.join(args.out, 'cover_points.txt')}")
+    result("PASS" if traces and unhit == 0 and not stale else "FAIL", "coverage-cover-points")
 
     # Under the target is a miss, never a pass
     result("PASS" if line_figure >= TARGET else "FAIL", "coverage-line")
