@@ -193,6 +193,10 @@ Check                     Passes when
 ``trace_points``          ``rtl.trace`` hits every cover point of the
                           decision trace named in ``trace_points`` (see
                           Cover points)
+``cover_properties``      the Verilator run's ``coverage.dat`` hits every
+                          cover property named in ``cover_properties``
+                          (fails when the file is missing or older than
+                          the run's source)
 ``s2_reported``           the longest S2 of the run was printed (only with
                           ``report_s2 = 1``), reported with ``MAX_SLOT``
 ``s4_reported``           the longest S4 of the run was printed (only with
@@ -501,6 +505,9 @@ Key                    Default     Meaning
                                    must hit, named as in
                                    ``cover_points.txt``, where a last word
                                    ``29/30/31`` stands for three names
+``cover_properties``   (none)      Cover properties, by name, that the
+                                   Verilator run must hit, such as
+                                   ``soft_reset_packet``
 =====================  ==========  ============================================
 
 In ``error_ranges``, ``REGION`` is one of the buffers of the memory map
@@ -970,6 +977,16 @@ Test                                 What it covers
                                      band positions 29 to 31 in luma and chroma, Main
 ``sao_bands_top_p010_128x64``        The same at QP 26 in Main 10, band positions 29
                                      and 31 in luma, 29 and 30 in chroma
+``sao_band29_nv12_128x64``           Three I pictures of blobs at levels 244 and 0,
+                                     where SAO takes band position 29 in luma and
+                                     chroma with every CU at cycle guard level 0, Main
+``sao_band29_p010_128x64``           The same with levels 240 and 0 in Main 10
+``intra_mode24_128x64``              Two I pictures of ``angular`` CTUs of mode 24 in
+                                     32×32 PUs under a coarse texture, every CU at
+                                     cycle guard level 0
+``soft_reset_packet_64x256``         The soft reset of ``soft_reset_stream`` under 90%
+                                     backpressure, so the cut NAL unit is still open
+                                     when the reset takes effect
 ``camera_lead_64x64``                ``camera_lead = 1``: the start of source frame 1
                                      comes in the cycle of frame 0's last row pulse,
                                      while picture 0 runs
@@ -1140,7 +1157,15 @@ Exclusion                          Reason
 ``alr_ram_sp.sv`` lines 29 to 78,  The macro shape tables of the RAM
 ``alr_ram_1r1w.sv`` lines 27 to    wrappers, constant functions as above
 48 (``rtl/common``)
+``bin_amp`` of                     Cover point that cannot be hit (see Cover
+``alr_cabac_bin.sv``               points below)
 =================================  ==========================================
+
+An entry ``FILE:POINT`` of the exclusion list leaves a cover point out of
+the cover point figure instead of lines. It must carry a reason, the report
+lists it as ``EXCL`` with that reason and its hits, and an entry that names
+no point of the runs fails ``coverage-cover-points``, so a renamed point
+cannot drop out unnoticed.
 
 Files that hold no line point at all are listed by the report
 (``build/coverage/no_points.txt``) and not counted: the packages, and the
@@ -1248,11 +1273,21 @@ branches or more. Not hit in it:
 * Luma mode 24 in 32×32 PUs. ``intra_angles_192x96`` aims at the 32×32
   modes that the model's traces of the suite did not code when it was
   written, and mode 24 was coded then. With the raised cycle guard charges
-  no test codes it.
-* ``soft_reset_packet``, which a single run of ``soft_reset_stream`` hit
-  (below). Why the whole-suite run missed it was not analysed.
-* ``bin_amp`` of alr_cabac, which may not be reachable (Known issues,
-  Weaknesses).
+  no test codes it, and ``intra_mode24_128x64`` was added for it (below).
+* ``soft_reset_packet``. The point needs the NAL unit still open in a cycle
+  in which ``clear`` is high. ``reset_when = packet`` finds the unit open at
+  the falling edge where the testbench starts the ``CMD`` write, but the
+  reset takes effect only when that write completes, a few cycles later.
+  In ``soft_reset_stream`` as it codes today, the one-byte final beat of the
+  unit is taken before the point sees ``clear``, so ``make
+  test-top-soft_reset_stream`` misses the point when run alone as well, and
+  the same test without backpressure misses it too. The single run that hit
+  it was made before the cycle guard charges were raised, which changed the
+  test's stream (picture 0 took 1,118 bytes in the model before and takes
+  1,103 now), and the whole-suite run came after. ``soft_reset_packet_64x256``
+  was added for it (below).
+* ``bin_amp`` of alr_cabac, which cannot be hit and is now an exclusion
+  (below).
 
 The run before hit 274 of the 314 points, with 97.9% of lines (9,910 of
 10,119) and 97.8% of branches (4,561 of 4,662). Not hit in that run:
@@ -1322,6 +1357,49 @@ Test                           Points it aims at                Hit in its own r
                                                                 coded
 =============================  ===============================  ==============================
 
+After the charges were raised, four more tests were added for the points
+that the whole-suite run missed. Each was run alone with ``make
+test-top-NAME`` and ``TOP_SIM=both`` and passed every check, with the event
+simulator's stream, trace and reconstruction equal to Verilator's.
+
+==============================  ============================  ====================================
+Test                            Points it aims at             Hit in its own run
+==============================  ============================  ====================================
+``intra_mode24_128x64``         32×32 mode 24                 7 PUs in 8 CTUs of mode 24
+``sao_band29_nv12_128x64``      band position 29, luma and    luma in 9 CTUs, chroma in 2
+                                chroma
+``sao_band29_p010_128x64``      the same in Main 10           luma in 4 CTUs, chroma in 5
+``soft_reset_packet_64x256``    ``soft_reset_packet``         hit
+==============================  ============================  ====================================
+
+The three trace tests code I pictures only and keep every CU at cycle guard
+level 0 (their result lines read ``guard 130 0 0 0 0 0 0``, ``guard 225 0 0
+0 0 0 0`` and ``guard 153 0 0 0 0 0 0``). Lower charges can only keep a CU at
+level 0, so the decisions before the intra mode and SAO do not depend on
+the charges. A copy of the model with every charge but the refinement's cut
+by 30% gave the same traces for all three, while the traces of both
+``sao_bands_top`` tests changed. In an I picture the guard can only drop
+N×N (level 1) and intra candidates 2 and 3 (level 2). The texture of
+``intra_mode24_128x64`` has no detail below 16 samples, so the rough search
+chooses no N×N CU and even the texture CTUs stay at level 0.
+
+In the SAO tests the brightness decides the band. One level lies in band
+30 (240 to 247) and the other in band 0, so a band offset that corrects
+both needs the four bands from 29, which wrap past band 31 to band 0, or
+the four from 30. Both cover the two levels, and on equal cost the Loop
+filter document takes the smaller position. Ringing into band 29 favours
+29 further, and only ringing into band 1 favours 30. The settings were
+found with the model alone over levels, scales, QPs and seeds, and they hit
+the points in several CTUs each, so one changed CTU does not lose them.
+
+``soft_reset_packet_64x256`` is ``soft_reset_stream`` with 90% output
+backpressure. The final beat of the cut unit then waits for ``tready``
+after the reset has taken effect. Run under Verilator alone with the reset
+delay at 10,000, 20,000, 30,000 and 35,000 cycles, it hit the point every
+time. Without backpressure it missed at 30,000 cycles. The test names the
+point in ``cover_properties``, so it fails when a later change lets the
+unit close first.
+
 The content decides whether these points occur, so the intra and SAO tests
 name their points in ``trace_points`` and fail when a change of the mode
 decision or of SAO makes them miss. The points were found by running the
@@ -1337,10 +1415,16 @@ unbound, and not in ``camera_lead_64x64``, where picture 0 has bound frame 0
 by then. That run still checks the same ordering rule, because picture 0
 would wait for its last row without the credit.
 
-The condition of ``bin_amp`` is the fourth ``part_mode`` bin in a step of
-its own, but the Entropy coding document has the AMP position bin ride in
-the command of the third bin, so the point may be unreachable. It was left
-as it is.
+``bin_amp`` waits for the fourth ``part_mode`` bin in a command of its own.
+That bin exists only for the four AMP PartModes, where it is the bypass bin
+that gives the position (2N×nU against 2N×nD, nL×2N against nR×2N) and
+follows the regular third bin. The Entropy coding document (Binarization)
+makes the third bin carry it in the same command, as it does for every
+bypass string that follows a regular bin, so no CU sends the fourth bin
+alone and the point cannot be hit while the design follows the document.
+``s2_amp_128x64`` codes 14 AMP CUs of three of the four kinds and misses
+it. The point is therefore excluded with this reason. The reason rests on
+the document and on that test, not on reading the RTL.
 
 Mutants
 -------

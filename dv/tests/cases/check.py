@@ -420,6 +420,23 @@ def main():
         detail = problem or f"{len(wanted) - len(missed)} of {len(wanted)} points hit" + (
             f", not hit: {', '.join(missed)}" if missed else "")
         checks.verdict("trace_points", problem is None and not missed, detail)
+    if keys["cover_properties"]:
+        wanted = [name.strip() for name in keys["cover_properties"].split(",") if name.strip()]
+        data = path("coverage.dat")
+        # Verilator writes the file at the end of its run, so one older than this run's source
+        # is left from an earlier run
+        if os.path.exists(data) and os.path.getmtime(data) >= os.path.getmtime(path("source.yuv")):
+            hits = {}
+            for (_, local), count in cover_points.read_cover_points(data, os.getcwd()).items():
+                hits[local] = hits.get(local, 0) + count
+            unknown = [name for name in wanted if name not in hits]
+            missed = [name for name in wanted if not hits.get(name)]
+            detail = f"no such cover property: {', '.join(unknown)}" if unknown else \
+                f"{len(wanted) - len(missed)} of {len(wanted)} hit" + (
+                    f", not hit: {', '.join(missed)}" if missed else "")
+            checks.verdict("cover_properties", not missed, detail)
+        else:
+            checks.verdict("cover_properties", False, "no coverage.dat from this Verilator run")
     if int(keys["sao_used"]):
         count = measure.sao_on(rtl_trace)
         checks.verdict("sao_used", count > 0, f"{count} CTUs with SAO on")

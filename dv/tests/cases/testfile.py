@@ -22,7 +22,7 @@ DEFAULTS = {
     "report_s4": "0", "report_s0": "0", "s0_budget": "0", "roi_map": "zero", "aligned": "1",
     "edge_vectors": "0", "refresh_motion": "0", "carry_run": "0", "guard_reserve": "0",
     "forced_refresh": "0", "bin_drops": "0", "nxn_cus": "0", "s2_charge": "0",
-    "trace_points": "",
+    "trace_points": "", "cover_properties": "",
     "reset_when": "",
 }
 
