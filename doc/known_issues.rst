@@ -41,9 +41,11 @@ Failing tests
        the RTL and the model (``make ci``). Under the earlier cycle guard
        charges it was 31 of 33, and the two misses were the last two 8×8 CUs
        of picture 1, at cycle guard levels 5 and 6, which are not refined.
-       The raised charges changed the decisions of this test, and the
-       misses were not broken down again. Stream, trace and
-       decode equal the model.
+       With the raised charges all six misses are in picture 1. Five are
+       8×8 CUs at level 6, which take their integer vectors unrefined, and
+       one is a 32×8 PU whose true point reads rows of the I picture where
+       the bin guard dropped the residual (Targets and budgets). Stream,
+       trace and decode equal the model.
    * - top-rc_cbr_error_idr_4m
      - Rate target missed, with stream, trace and decode equal to the model
        (``make test-top-rc_cbr_error_idr_4m``). Picture 2, the IDR picture
@@ -58,9 +60,14 @@ Failing tests
      - Not every cover point of the test plan is hit. The whole suite of
        the latest ``make ci`` run in a fresh clone hit 312 of 315. Not hit
        were luma mode 24 in 32×32 PUs, which no test codes since the cycle
-       guard charges were raised, ``soft_reset_packet``, which a single run
-       of soft_reset_stream hit, and ``bin_amp`` of alr_cabac, which may
-       not be reachable (see Weaknesses). The run before hit 274 of 314.
+       guard charges were raised, ``soft_reset_packet``, which
+       soft_reset_stream no longer hits since the charges changed its
+       stream, and ``bin_amp`` of alr_cabac. The run before hit 274 of 314.
+       intra_mode24_128x64 and soft_reset_packet_64x256 now hit the first
+       two in their own runs (``make test-top-NAME``), and ``bin_amp``
+       cannot be hit and is an exclusion with its reason (Verification,
+       Coverage). No whole-suite run has been made since, so the entry
+       stays until one hits every point.
    * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64
      - ``trace_points`` fails: sao_bands_top_nv12_128x64 no longer codes
        luma band position 29 and sao_bands_top_p010_128x64 no longer codes
@@ -70,7 +77,11 @@ Failing tests
        both simulators, with stream, trace and decode equal to the model
        (``make ci`` in a fresh clone). Under the earlier charges both also
        failed ``seq_cu_within_charge``, as camera_lead_64x64 did, which now
-       passes.
+       passes. Both points are now reached by sao_band29_nv12_128x64 and
+       sao_band29_p010_128x64, I-picture tests in which the cycle guard
+       never acts. A copy of the model with every charge cut by 30% gave
+       the two failing tests other traces again, with luma position 29 in
+       both and chroma position 29 in neither.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -240,8 +251,9 @@ Targets and budgets
   23 of 23 in pan_whole_128x64, 24 of 33 (72.7%) in pan_quarter_128x64,
   159 of 224 (71.0%) in pan_quarter_256x128, 31 of 37 (83.8%) in
   pan_hevc_quarter_128x64 and 213 of 224 (95.1%) in
-  pan_hevc_quarter_256x128, the RTL and the model alike. The misses were
-  not broken down by cause again.
+  pan_hevc_quarter_256x128, the RTL and the model alike. Only
+  pan_hevc_quarter_128x64 was broken down by cause again (at the end of this
+  item).
 
   .. list-table::
      :header-rows: 1
@@ -345,9 +357,17 @@ Targets and budgets
   sqrt(lambda) times the bits of the PU coded with the point, by merge index
   when the point equals a merge candidate and otherwise by the difference
   to the cheaper AMVP predictor, with bit counts that follow the
-  binarization of ``merge_idx`` and of the vector difference. That is the
-  usual practice of HEVC encoders, and the breakdown shows no miss that it
-  causes, so the rule is left as it is.
+  binarization of ``merge_idx`` and of the vector difference. The model
+  costs each point exactly so. Against the usual practice of HEVC encoders,
+  as in the HEVC test model (HM), the rule differs in two places. HM chooses
+  one AMVP predictor before the integer search and costs every fractional
+  point against it alone, choosing the predictor again only after the
+  search, while we take the cheaper of the two predictors point by point,
+  which never costs more bits. HM costs a point by its vector difference
+  only and weighs merge in a separate merge estimation of the PU afterwards,
+  while we cost a point that equals a merge candidate as merge inside the
+  search, which favours the candidates' vectors. The breakdown shows no miss
+  that either difference causes, so the rule is left as it is.
 
   The I picture is not the cause either. pan_quarter_128x64 and
   pan_hevc_quarter_128x64 code the same I picture, with 67 blocks dropped by
@@ -364,6 +384,83 @@ Targets and budgets
   previous source picture in a second window, and with the ``pan_hevc``
   results it is not needed to meet the target on a source that HEVC can
   predict.
+
+  With the raised charges, the six misses of pan_hevc_quarter_128x64 (31 of
+  37) were broken down again with the model alone and a copy of it that
+  prints every refinement point and the true point's cost, which is not
+  kept. All six lie in picture 1, the first P picture. The table gives each
+  PU's coded vector, its SATD and bitcost, and the same for the true vector
+  (5, −3). Bits are those of the Rate estimates, and bitcost is
+  ``(ime_lambda · bits) >> 4`` with ``ime_lambda`` 68.
+
+  .. list-table:: Misses of pan_hevc_quarter_128x64, model
+     :header-rows: 1
+
+     * - PU (CU, PartMode)
+       - Level
+       - Coded vector, how
+       - Its SATD + bitcost
+       - (5, −3): SATD + bitcost, coded as
+       - AMVP predictors
+     * - 4×8 at (16, 24) (8×8, N×2N)
+       - 6
+       - (0, 0), IME, merge index 1
+       - 239 + 12
+       - 262 + 8, merge index 0
+       - (5, −3), (0, 0)
+     * - 4×8 at (20, 24) (same CU)
+       - 6
+       - (36, 0), IME, AMVP 0
+       - 237 + 68
+       - 616 + 8, merge index 0
+       - (0, 0), (5, −3)
+     * - 8×8 at (24, 24)
+       - 6
+       - (0, 32), IME, AMVP 1
+       - 615 + 93
+       - 1,117 + 12, merge index 1
+       - (36, 0), (5, −3)
+     * - 32×8 at (0, 32) (32×32, 2N×nU)
+       - 0
+       - (5, 0), quarter step, AMVP 0
+       - 1,478 + 34
+       - 1,917 + 12, merge index 1, not evaluated
+       - (5, −3), (0, 0)
+     * - 8×8 at (112, 56)
+       - 6
+       - (4, −4), IME, AMVP 0
+       - 864 + 34
+       - 865 + 8, merge index 0
+       - (5, −3), (0, 0)
+     * - 8×8 at (120, 56)
+       - 6
+       - (4, −64), IME, AMVP 0
+       - 682 + 68
+       - 881 + 12, merge index 1
+       - (4, −4), (5, −3)
+
+  None of them is a near-tie decided by the rate term. In every one the true
+  vector is a merge candidate of the PU, is costed as merge and has the
+  smaller bitcost. Five PUs lie in 8×8 CUs at cycle guard level 6, where
+  neither refinement step runs, the IME vector is kept and the CU is coded
+  inter without costs, although the skip check of step 1 had found (5, −3)
+  as merge candidate 0 in the CU at (16, 24). Only at (112, 56) would the
+  true point have won on cost (873 against 898). Elsewhere it has the
+  higher SATD. Against the source of picture 0 the true vector predicts
+  all six PUs almost exactly (SAD 0 to 75 against 106 to 826 for the coded
+  vectors), but the reference is the coded picture, and these PUs read rows
+  from the bottom right 16×16 of CTUs of the IDR picture, where the bin
+  guard dropped the luma residual of all four 8×8 CUs (66 blocks dropped in
+  that picture, mean absolute error 28 in the 8×8 block at (24, 24)). The
+  32×8 PU at (0, 32) shows this at level 0. Its true point reads rows 28
+  to 42, while (5, 0) needs no vertical filter and reads rows 32 to 39
+  only. With the source of picture 0 as the reference the true point's
+  SATD would be 16 against 1,317 for (5, 0), and against the coded picture
+  it is 1,917 against 1,478. The half step from the IME vector (4, 0) chose
+  (6, 0) (1,603 + 42) over (6, −2) (1,747 + 34), so the quarter step never
+  evaluated (5, −3). A probe with a copy of the model whose charges were all
+  cut by 30% (the refinement charge left as it is) put every CU of the test
+  at level 0 and gave 26 of 26 inter PUs with the true vector.
 - A whole window reload in P010 stays within the 2,400-cycle S0 budget only
   when the read channel delivers one beat per cycle (1,935 at most in
   ``make test-unit-fetch``, 2,045 in ``make
@@ -871,9 +968,23 @@ Weaknesses found by probes or by reasoning
 - ``bin_amp`` of alr_cabac_bin waits for ``part_mode`` bin index 3 in its own
   step. ``make test-top-s2_amp_128x64`` codes 14 AMP CUs (2N×nU, nL×2N and
   nR×2N at 16×16, 2N×nU and nR×2N at 32×32) and does not hit it. The Entropy
-  coding document carries the AMP position bin in the command of the third
-  bin, so the point may no longer be reachable. This is by reasoning from
-  the documents and the coverage data only.
+  coding document carries the AMP position bin, the only bin with index 3,
+  in the command of the third bin, so the point cannot be hit and is now
+  excluded from the cover point figure with that reason (Verification,
+  Coverage). This is by reasoning from the documents and the coverage data
+  only. The point itself was left in the RTL.
+- At cycle guard level 6 an inter-allowed CU keeps its IME vectors and is
+  coded inter whenever they are in the window, even when the skip check of
+  step 1 found a usable merge candidate, which the CU then never compares
+  with them. In picture 1 of
+  pan_hevc_quarter_128x64 this coded five PUs with vectors other than the
+  pan's, one of them next to a merge candidate 0 that carried the true
+  vector (Targets and budgets).
+- The bin guard drops the luma residual of the last CUs of busy IDR CTUs,
+  which leaves those areas of the reference picture far from the source.
+  In pan_hevc_quarter_128x64 the bottom right 16×16 of CTU 0 of the IDR
+  picture has no luma residual, and the true vector of a PU below it lost
+  on SATD to a vector that reads no row of that area.
 
 - By the rules of the Frame-bit guard section of the Rate control document,
   with a regular bin at 6 bits, the forced form of a P CTU inside the
