@@ -788,7 +788,8 @@ not occur in the run.
        16 or more came up twice. bins_noise_p010_64x64 asks for the same
        and reaches 11 with the present cycle guard charges (Known issues).
    * - Reset in mid frame, encoding resuming on the next IDR
-     - ``soft_reset``, ``soft_reset_stream``, ``hard_reset``
+     - ``soft_reset``, ``soft_reset_stream``, ``soft_reset_packet_64x256``,
+       ``hard_reset``
      - The testbench fails the run when the chosen frame finished before
        its reset or raised ``FRAME_DONE`` after it, and requires the next
        picture to be IDR (Picture sequence check). The stream after the
@@ -1384,7 +1385,7 @@ N×N (level 1) and intra candidates 2 and 3 (level 2). The texture of
 chooses no N×N CU and even the texture CTUs stay at level 0.
 
 In the SAO tests the brightness decides the band. One level lies in band
-30 (240 to 247) and the other in band 0, so a band offset that corrects
+30 (240 to 247 in Main, 960 to 991 in Main 10) and the other in band 0, so a band offset that corrects
 both needs the four bands from 29, which wrap past band 31 to band 0, or
 the four from 30. Both cover the two levels, and on equal cost the Loop
 filter document takes the smaller position. Ringing into band 29 favours
