@@ -80,8 +80,8 @@ Failing tests
        passes. Both points are now reached by sao_band29_nv12_128x64 and
        sao_band29_p010_128x64, I-picture tests in which the cycle guard
        never acts. A copy of the model with every charge cut by 30% gave
-       the two failing tests other traces again, with luma position 29 in
-       both and chroma position 29 in neither.
+       the two failing tests other traces again, in which both hit every
+       point they name.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -369,9 +369,10 @@ Targets and budgets
   search, which favours the candidates' vectors. The breakdown shows no miss
   that either difference causes, so the rule is left as it is.
 
-  The I picture is not the cause either. pan_quarter_128x64 and
-  pan_hevc_quarter_128x64 code the same I picture, with 67 blocks dropped by
-  the bin guard, and the second loses no PU to it. A better I picture does
+  Under the earlier charges the I picture was not the cause either.
+  pan_quarter_128x64 and pan_hevc_quarter_128x64 code the same I picture,
+  with 67 blocks dropped by the bin guard, and the second lost no PU to it
+  then. A better I picture does
   not help the ``pan`` source: at QP 22 it gives 24 of 32 and 163 of 227,
   and with the bin guard off in the I picture 18 of 24 and 172 of 224. The
   cycle guard levels in the model's trace of pan_quarter_128x64 are 123, 15,
