@@ -1380,9 +1380,12 @@ level 0, so the decisions before the intra mode and SAO do not depend on
 the charges. A copy of the model with every charge but the refinement's cut
 by 30% gave the same traces for all three, while the traces of both
 ``sao_bands_top`` tests changed. In an I picture the guard can only drop
-N×N (level 1) and intra candidates 2 and 3 (level 2). The texture of
-``intra_mode24_128x64`` has no detail below 16 samples, so the rough search
-chooses no N×N CU and even the texture CTUs stay at level 0.
+N×N (level 1) and intra candidates 2 and 3 (level 2), and a CTU stays at
+level 0 while its whole charge fits. The three tests hold at most 4, 6 and 7
+N×N CUs in a CTU, and their largest final charges are 2,360, 2,608 and
+2,732 of the 2,850 cycles (model log). The texture of
+``intra_mode24_128x64`` has no detail below 16 samples for this reason,
+because the default texture gave its texture CTUs levels 1 and 2.
 
 In the SAO tests the brightness decides the band. One level lies in band
 30 (240 to 247 in Main, 960 to 991 in Main 10) and the other in band 0, so a band offset that corrects
