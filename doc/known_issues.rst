@@ -56,18 +56,6 @@ Failing tests
        parameter sets and slice segment header alone pass the cap, so no
        guard can hold this picture at this size and rate. Under the guard as
        first specified it took 376%.
-   * - coverage-cover-points
-     - Not every cover point of the test plan is hit. The whole suite of
-       the latest ``make ci`` run in a fresh clone hit 312 of 315. Not hit
-       were luma mode 24 in 32×32 PUs, which no test codes since the cycle
-       guard charges were raised, ``soft_reset_packet``, which
-       soft_reset_stream no longer hits since the charges changed its
-       stream, and ``bin_amp`` of alr_cabac. The run before hit 274 of 314.
-       intra_mode24_128x64 and soft_reset_packet_64x256 now hit the first
-       two in their own runs (``make test-top-NAME``), and ``bin_amp``
-       cannot be hit and is an exclusion with its reason (Verification,
-       Coverage). No whole-suite run has been made since, so the entry
-       stays until one hits every point.
    * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64
      - ``trace_points`` fails: sao_bands_top_nv12_128x64 no longer codes
        luma band position 29 and sao_bands_top_p010_128x64 no longer codes

@@ -1290,6 +1290,15 @@ branches or more. Not hit in it:
 * ``bin_amp`` of alr_cabac, which cannot be hit and is now an exclusion
   (below).
 
+With the four tests added for these points (below), ``make coverage`` on the
+design as it stands hit all 314 points that count, with ``bin_amp``
+excluded, and gave 97.9% of lines (10,554 of 10,777) and 97.9% of branches
+(4,878 of 4,985). The run took two jobs on a shared machine, and all its
+tests passed but the seven listed in ``dv/known_failures.txt``. Luma mode 24
+in 32×32 PUs (7 PUs) and ``soft_reset_packet`` (once) were hit only by the
+new tests, band position 29 in 14 CTUs in luma and 8 in chroma, 13 and 7 of
+them in the new tests.
+
 The run before hit 274 of the 314 points, with 97.9% of lines (9,910 of
 10,119) and 97.8% of branches (4,561 of 4,662). Not hit in that run:
 
