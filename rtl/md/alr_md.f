@@ -11,6 +11,7 @@ alr_md_guard.sv
 alr_md_fguard.sv
 alr_md_qp.sv
 alr_md_record.sv
+alr_md_tail.sv
 alr_md_cmd.sv
 alr_md_refine.sv
 alr_md_cguard.sv

@@ -234,6 +234,9 @@ module alr_md
   logic               [                          3:0]                          tu_done_tag;
   logic                                                                        tu_done_keep;
   logic                                                                        qp_frame_start;
+  logic               [                          4:0]                          qp_x;
+  logic               [                          4:0]                          qp_y_pos;
+  logic               [                          2:0]                          qp_log2;
   logic                                                                        qp_cu_start;
   logic signed        [                          6:0]                          qp_target;
   logic signed        [                          6:0]                          qp_cu;
@@ -398,6 +401,9 @@ module alr_md
       .done_keep_i      (tu_done_keep),
       .qp_frame_start_o (qp_frame_start),
       .qp_cu_start_o    (qp_cu_start),
+      .qp_x_o           (qp_x),
+      .qp_y_o           (qp_y_pos),
+      .qp_log2_o        (qp_log2),
       .qp_target_o      (qp_target),
       .qp_cu_i          (qp_cu),
       .qp_cu_end_o      (qp_cu_end),
@@ -866,9 +872,9 @@ module alr_md
       .qg_depth_i    (cfg_i.qg_depth),
       .bit_depth_i   (cfg_i.bit_depth),
       .cu_start_i    (qp_cu_start),
-      .cu_x_i        (cu_x),
-      .cu_y_i        (cu_y),
-      .cu_log2_i     (cu_log2),
+      .cu_x_i        (qp_x),
+      .cu_y_i        (qp_y_pos),
+      .cu_log2_i     (qp_log2),
       .target_i      (qp_target),
       .qp_cu_o       (qp_cu),
       .cu_end_i      (qp_cu_end),

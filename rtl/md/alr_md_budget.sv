@@ -1,7 +1,7 @@
 // Cycle budget of the S2 sequencer. The cycle guard gives each CU its drop
 // level, and we turn the level into the evaluations the CU leaves out. In
-// simulation we also count the cycles of every CU and of the CTU against
-// what the guard charged for them.
+// simulation we also count the cycles of the CTU, and of every CU from the
+// end of the CU before it to its own end, against what the guard charged.
 `include "alr_assert.svh"
 
 module alr_md_budget
@@ -17,7 +17,9 @@ module alr_md_budget
     input  md_state_e                    state_i,
     input  logic                         ctu_start_i,
     input  logic      [             3:0] cu_idx_i,
+    input  logic                         eval_end_i,
     input  logic                         cu_done_i,
+    input  logic      [             3:0] done_idx_i,
     input  logic                         cu_azb_i,
     input  pred_e                        choice_i,
     input  logic      [     CtuIdxW-1:0] ctu_idx_i,
@@ -47,7 +49,7 @@ module alr_md_budget
       .num_cu_i     (num_cu_i),
       .cu_start_i   (state_i == SCuStart),
       .cu_idx_i     (cu_idx_i),
-      .cu_end_i     (cu_done_i),
+      .cu_end_i     (eval_end_i),
       .cu_azb_i     (cu_azb_i),
       .ready_o      (ready_o),
       .level_valid_o(level_valid_o),
@@ -81,43 +83,56 @@ module alr_md_budget
     end
   end
 
-  logic [15:0] cu_begin_q;
-  logic [CycleW-1:0] cu_used_q;
-  logic cu_done_q;
-  logic [3:0] cu_done_idx_q;
-  logic [15:0] cu_cycles_q;
-  logic [2:0] cu_done_log2_q;
-  part_mode_e cu_done_part_q;
-  logic cu_done_intra_q;
-  logic cu_done_nxn_q;
-  pred_e cu_done_choice_q;
+  // Charge of each CU, in used the cycle after its evaluation ends
+  logic                  eval_end_q;
+  logic     [       3:0] eval_idx_q;
+  logic     [CycleW-1:0] used_before_q;
+  logic     [      15:0] charge_q      [MaxCusPerCtu];
+  cu_desc_t              desc_q        [MaxCusPerCtu];
+  pred_e                 choice_q      [MaxCusPerCtu];
+  logic     [       2:0] level_q       [MaxCusPerCtu];
 
   always_ff @(posedge clk_i) begin
-    cu_done_q <= cu_done_i && rst_ni;
-    if (state_i == SCuStart) begin
-      cu_begin_q <= cycles_q;
+    eval_end_q <= eval_end_i && rst_ni;
+    if (eval_end_i) begin
+      eval_idx_q <= cu_idx_i;
+      desc_q[cu_idx_i] <= cu_o;
+      choice_q[cu_idx_i] <= choice_i;
+      level_q[cu_idx_i] <= level;
     end
-    if (cu_done_i) begin
-      cu_done_idx_q <= cu_idx_i;
-      cu_done_log2_q <= cu_o.log2_size;
-      cu_done_part_q <= cu_o.part;
-      cu_done_intra_q <= cu_o.intra_only;
-      cu_done_nxn_q <= cu_o.nxn;
-      cu_done_choice_q <= choice_i;
-      cu_cycles_q <= cycles_q - cu_begin_q + 16'd1;
-    end
-    // The charge of a CU is in used the cycle after it ends
-    if (cu_done_q && rst_ni) begin
-      if ($test$plusargs("md_cycles")) begin
-        $display(
-            "md_cu ctu %0d cu %0d size %0d part %0d intra %0d nxn %0d choice %0d level %0d cycles %0d charged %0d",
-            ctu_idx_i, cu_done_idx_q, cu_done_log2_q, cu_done_part_q, cu_done_intra_q,
-            cu_done_nxn_q, cu_done_choice_q, level, cu_cycles_q, used - cu_used_q);
-      end
-      cu_used_q <= used;
+    if (eval_end_q && rst_ni) begin
+      charge_q[eval_idx_q] <= 16'(used - used_before_q);
+      used_before_q <= used;
     end
     if (state_i == SWalk) begin
-      cu_used_q <= used;
+      used_before_q <= used;
+    end
+  end
+
+  // A CU counts from the end of the one before it, or from the walk for the
+  // first, since the next CU may start while a CU's transforms run. The
+  // check comes two cycles after the end, once the charge is in the table.
+  logic [15:0] last_end_q;
+  logic [ 1:0] cu_done_q;
+  logic [ 3:0] done_idx_q;
+  logic [15:0] cu_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    cu_done_q <= {cu_done_q[0], cu_done_i} & {2{rst_ni}};
+    if (state_i == SWalk) begin
+      last_end_q <= cycles_q;
+    end
+    if (cu_done_i) begin
+      done_idx_q  <= done_idx_i;
+      cu_cycles_q <= cycles_q - last_end_q;
+      last_end_q  <= cycles_q;
+    end
+    if (cu_done_q[1] && rst_ni && $test$plusargs("md_cycles")) begin
+      $display(
+          "md_cu ctu %0d cu %0d size %0d part %0d intra %0d nxn %0d choice %0d level %0d cycles %0d charged %0d",
+          ctu_idx_i, done_idx_q, desc_q[done_idx_q].log2_size, desc_q[done_idx_q].part,
+          desc_q[done_idx_q].intra_only, desc_q[done_idx_q].nxn, choice_q[done_idx_q],
+          level_q[done_idx_q], cu_cycles_q, charge_q[done_idx_q]);
     end
     if (done_i && $test$plusargs("md_cycles")) begin
       $display("md_cycles ctu %0d cycles %0d charged %0d", ctu_idx_i, cycles_q, used);
@@ -153,11 +168,11 @@ module alr_md_budget
   end
 
   // Each CU within its own charge, and the CTU within its final U
-  `ALR_ASSERT(seq_cu_within_charge, cu_done_q |-> 32'(cu_cycles_q) <= 32'(used - cu_used_q))
+  `ALR_ASSERT(seq_cu_within_charge, cu_done_q[1] |-> 32'(cu_cycles_q) <= 32'(charge_q[done_idx_q]))
   `ALR_ASSERT(seq_cycles_within_charge, done_i |-> 32'(cycles_q) <= 32'(used))
 `else
   logic unused_report;
-  assign unused_report = ^{ctu_start_i, choice_i, ctu_idx_i, done_i};
+  assign unused_report = ^{ctu_start_i, choice_i, ctu_idx_i, done_i, cu_done_i, done_idx_i};
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ module alr_md_cmd
     input  logic              fme_room_i,
     input  logic              pred_idle_i,
     input  logic              src_ready_i,
+    input  logic              store_free_i,
     input  mv_t         [4:0] merge_list_i,
     input  logic        [2:0] skip_idx_i,
     input  pred_e             choice_i,
@@ -136,7 +137,7 @@ module alr_md_cmd
         fme_cmd_o.quarter_step = ref_quarter_i;
       end
       SMergePred: begin
-        fme_cmd_valid_o = fme_room_i;
+        fme_cmd_valid_o = fme_room_i && store_free_i;
         fme_cmd_o.op = FmeOpPredLuma;
         fme_cmd_o.x = cu_i.x;
         fme_cmd_o.y = cu_i.y;
@@ -146,7 +147,7 @@ module alr_md_cmd
         fme_place_o = '{comp: CompY, x: cu_i.x, y: cu_i.y, log2_w: cu_i.log2_size, h: cu_size};
       end
       SInterPred, SFinPred: begin
-        fme_cmd_valid_o = fme_room_i && cmd_exists_o;
+        fme_cmd_valid_o = fme_room_i && cmd_exists_o && store_free_i;
         fme_cmd_o.op = (state_i == SFinPred && fin_comp_i == 2'd1) ? FmeOpPredChroma :
             FmeOpPredLuma;
         fme_cmd_o.x = cmd_place.x;
@@ -226,8 +227,9 @@ module alr_md_cmd
       default: begin
       end
     endcase
-    // Residuals read the source copy, which must be complete
-    job_valid_o = job_valid_o && src_ready_i;
+    // Residuals read the source copy, which must be complete, and a CU's jobs
+    // follow every job of the CU before it through the tail
+    job_valid_o = job_valid_o && src_ready_i && store_free_i;
   end
 
 

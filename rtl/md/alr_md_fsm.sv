@@ -30,6 +30,11 @@ module alr_md_fsm
     input  logic                      copy_busy_i,
     input  logic                      end_busy_i,
 
+    // Overlap with the tail of the previous CU
+    input  logic tail_busy_i,
+    input  logic handover_ok_i,
+    output logic handover_o,
+
     // Cycle guard level of the CU
     input logic guard_ready_i,
     input logic level_valid_i,
@@ -127,6 +132,9 @@ module alr_md_fsm
   // The CU is finished once its candidates and transform jobs are all back
   assign cu_done_o = (state_q == SCuWait) && (cu_intra_only_i || one_cand_i || cand_done_i) &&
       tu_idle_i;
+
+  // The next CU starts while this one's last transforms run
+  assign handover_o = (state_q == SFinTqWait) && !tu_idle_i && handover_ok_i;
 
   // The searched vectors are predicted and their window is known
   assign inter_end_o = (state_q == SInterPred) && (fin_cmd_q == 3'd4) && pred_idle_i;
@@ -309,7 +317,8 @@ module alr_md_fsm
 
       // Intra candidates of one PU; in P pictures they run beside the inter work
       SCandNbr: begin
-        if (cand_rows_ok_i) begin
+        // Candidates read neighbours that the previous CU may still be reconstructing
+        if (cand_rows_ok_i && (!tail_busy_i || one_cand_i)) begin
           state_d = cu_intra_only_i ? SCandRun : SMrgReq;
         end
       end
@@ -345,7 +354,9 @@ module alr_md_fsm
         end
       end
       SIntraPred: begin
-        if (luma_copy_i) begin
+        if (tail_busy_i) begin
+          state_d = SIntraPred;
+        end else if (luma_copy_i) begin
           state_d = SIntraCopy;
         end else if (ipred_cmd_ready_i) begin
           state_d = SIntraTq;
@@ -432,6 +443,9 @@ module alr_md_fsm
       SFinTqWait: begin
         if (tu_idle_i) begin
           state_d = SCuWait;
+        end else if (handover_ok_i) begin
+          cu_idx_d = cu_idx_q + 5'd1;
+          state_d  = SCuStart;
         end
       end
 
@@ -463,7 +477,7 @@ module alr_md_fsm
         end
       end
       SFinIpCmd: begin
-        if (ipred_cmd_ready_i) begin
+        if (ipred_cmd_ready_i && !tail_busy_i) begin
           if (chroma_pre_q) begin
             fin_comp_d = (fin_comp_q == 2'd1) ? 2'd2 : 2'd0;
             chroma_pre_d = (fin_comp_q == 2'd1);
@@ -536,8 +550,8 @@ module alr_md_fsm
       end
     endcase
 
-    // Coded block flags of the final TUs
-    if (done_valid_i) begin
+    // Coded block flags of the final TUs; those of a CU in its tail go there
+    if (done_valid_i && !tail_busy_i) begin
       unique case (done_tag_i[3:2])
         TagCompCb: fin_cb_d[done_tag_i[1:0]] = done_keep_i;
         TagCompCr: fin_cr_d[done_tag_i[1:0]] = done_keep_i;
@@ -604,5 +618,6 @@ module alr_md_fsm
 
   `ALR_ASSERT(seq_known_state, !$isunknown(state_q))
   `ALR_ASSERT(seq_slot_while_busy, slot_start_i && token_i.valid |-> state_q == SIdle)
+  `ALR_ASSERT(seq_handover_not_last, handover_o |-> cu_idx_q + 5'd1 < num_cu_i)
 
 endmodule

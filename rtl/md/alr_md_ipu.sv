@@ -23,6 +23,7 @@ module alr_md_ipu
     input logic             force_dc_i,
     input logic             no_intra_check_i,
     input logic       [5:0] luma_rows_i,
+    input logic             store_free_i,
 
     // MPM neighbours
     output logic [4:0] ip_x_o,
@@ -175,7 +176,9 @@ module alr_md_ipu
   assign ipred_comp_o = ip_comp;
   assign ipred_log2_o = ip_log2;
   assign ipred_mode_o = ip_mode;
-  assign ipred_cmd_valid_o = ((state_i == SIntraPred) && !luma_copy_o) || (state_i == SFinIpCmd);
+  // Predictions wait for the previous CU's reconstruction, their neighbours
+  assign ipred_cmd_valid_o = (((state_i == SIntraPred) && !luma_copy_o) ||
+                              (state_i == SFinIpCmd)) && store_free_i;
   assign ip_push_o = ipred_cmd_valid_o && ipred_cmd_ready_i;
   assign ip_place_o = '{
           comp: ip_comp,
@@ -187,7 +190,7 @@ module alr_md_ipu
 
   // Candidates of the PU being refined
   assign cand_rows_ok_o = (6'(ip_y_o) + (6'd1 << intra_pu_log2_i)) <= luma_rows_i;
-  assign cand_start_o = (state_i == SCandNbr) && cand_rows_ok_o && !one_cand_i;
+  assign cand_start_o = (state_i == SCandNbr) && cand_rows_ok_o && !one_cand_i && store_free_i;
   assign cand_modes_o = intra_cands;
   assign cand_mpm_o = mpm_d;
   assign cand_log2_o = intra_pu_log2_i;
@@ -205,7 +208,7 @@ module alr_md_ipu
   assign rate_mode = (state_i == SCandRun) ? cand_mode : best_mode_q[0];
   assign mode_rate_valid_o = (cand_taken_o && !cu_i.intra_only && no_intra_check_i) ||
       ((state_i == SIntraCopy) && copy_end_o) ||
-      ((state_i == SIntraPred) && !luma_copy_o && ipred_cmd_ready_i);
+      ((state_i == SIntraPred) && !luma_copy_o && ipred_cmd_ready_i && store_free_i);
   assign mode_rate_o = RateW'(3) + RateW'(cu_i.log2_size == 3'd3) + RateW'(mode_bits(
       rate_mode, mpm_q
   ));

@@ -2,9 +2,11 @@
 // runs the skip check, the searched vectors and the intra candidates through
 // the shared engines, compares their RD costs, and then predicts and
 // reconstructs the chosen mode, TU by TU, before it writes the CU's syntax
-// record and neighbour facts. The CTU ends with the edge data, the copy into
-// the reconstruction bank, the row-above line and the motion field. The state
-// machine is alr_md_fsm, and each block below it keeps the data of one step.
+// record and neighbour facts. An inter CU hands its last transforms to
+// alr_md_tail, and the next CU starts while they run. The CTU ends with the
+// edge data, the copy into the reconstruction bank, the row-above line and
+// the motion field. The state machine is alr_md_fsm, and each block below it
+// keeps the data of one step.
 `include "alr_assert.svh"
 
 module alr_md_seq
@@ -132,6 +134,9 @@ module alr_md_seq
     // QP and bin guard
     output logic                     qp_frame_start_o,
     output logic                     qp_cu_start_o,
+    output logic        [       4:0] qp_x_o,
+    output logic        [       4:0] qp_y_o,
+    output logic        [       2:0] qp_log2_o,
     output logic signed [       6:0] qp_target_o,
     input  logic signed [       6:0] qp_cu_i,
     output logic                     qp_cu_end_o,
@@ -187,6 +192,17 @@ module alr_md_seq
   logic signed [7:0] qpc_prime;
   logic              cu_done;
 
+  // Tail of the previous CU's final pass
+  logic              handover;
+  logic              handover_ok;
+  logic              tail_busy;
+  logic              tail_pending;
+  logic              tail_retire;
+  cu_snap_t          tail_snap;
+  logic        [3:0] tail_cbf_luma;
+  logic        [3:0] tail_cbf_cb;
+  logic        [3:0] tail_cbf_cr;
+
   assign cu_size   = 6'd1 << cu.log2_size;
   assign q_index   = 6'(qp_cu_i) + qbd;
   assign qp_prime  = 8'(qp_cu_i) + 8'(qbd);
@@ -227,7 +243,9 @@ module alr_md_seq
       .state_i         (state_q),
       .ctu_start_i     ((state_q == SIdle) && slot_start_i && token_i.valid),
       .cu_idx_i        (cu_idx[3:0]),
-      .cu_done_i       (cu_done),
+      .eval_end_i      (cu_done || handover),
+      .cu_done_i       (cu_done || tail_retire),
+      .done_idx_i      (tail_retire ? tail_snap.idx : cu_idx[3:0]),
       .cu_azb_i        (azb),
       .choice_i        (choice),
       .ctu_idx_i       (token_i.ctu_idx),
@@ -378,6 +396,7 @@ module alr_md_seq
       .force_dc_i       (force_dc),
       .no_intra_check_i (no_intra_check),
       .luma_rows_i      (luma_rows_i),
+      .store_free_i     (!tail_busy),
       .ip_x_o           (ip_x_o),
       .ip_y_o           (ip_y_o),
       .mode_a_i         (mode_a_i),
@@ -429,6 +448,7 @@ module alr_md_seq
   logic       decide_skip;
   logic       decide_merge;
   logic       decide_inter;
+  logic       decide_final;
 
   alr_md_decide u_decide (
       .clk_i            (clk_i),
@@ -466,7 +486,7 @@ module alr_md_seq
       .decide_skip_o    (decide_skip),
       .decide_merge_o   (decide_merge),
       .decide_inter_o   (decide_inter),
-      .fg_final_o       (fg_final_o),
+      .fg_final_o       (decide_final),
       .fg_rate_o        (fg_rate_o),
       .fg_intra_o       (fg_intra_o)
   );
@@ -516,6 +536,9 @@ module alr_md_seq
       .line_done_i      (line_done_i),
       .copy_busy_i      (copy_busy_i),
       .end_busy_i       (end_busy_i),
+      .tail_busy_i      (tail_busy),
+      .handover_ok_i    (handover_ok),
+      .handover_o       (handover),
       .guard_ready_i    (cg_ready && fg_ready_i),
       .level_valid_i    (cg_level_valid),
       .one_cand_i       (one_cand),
@@ -577,6 +600,7 @@ module alr_md_seq
       .fme_room_i      (fme_room_i),
       .pred_idle_i     (pred_idle_i),
       .src_ready_i     (load_done_i),
+      .store_free_i    (!tail_busy),
       .merge_list_i    (merge_list),
       .skip_idx_i      (skip_idx),
       .choice_i        (choice),
@@ -608,29 +632,105 @@ module alr_md_seq
       .job_o           (job_o)
   );
 
-  // Syntax record and 4x4 facts of the finished CU
+  // The next CU may start while this one's transforms run, unless it needs
+  // what they decide: the QP of a new quantization group, or the top half of
+  // the CTU complete for the copy
+  logic [4:0] next_x;
+  logic [4:0] next_y;
+  logic [2:0] qg_log2;
+  logic       next_starts_qg;
+  logic       cu_starts_qg;
+
+  assign next_x = cu_list_i[4'(cu_idx+5'd1)].x;
+  assign next_y = cu_list_i[4'(cu_idx+5'd1)].y;
+  assign qg_log2 = 3'd5 - 3'(cfg_i.qg_depth);
+  assign next_starts_qg = ((next_x & 5'((1 << qg_log2) - 1)) == '0) &&
+      ((next_y & 5'((1 << qg_log2) - 1)) == '0);
+  assign cu_starts_qg = ((cu.x & 5'((1 << qg_log2) - 1)) == '0) &&
+      ((cu.y & 5'((1 << qg_log2) - 1)) == '0);
+  assign handover_ok = (cu_idx + 5'd1 < num_cu_i) && !next_starts_qg &&
+      !(next_y[4] && !cu.y[4]) && (cu.intra_only || one_cand || cand_done_i);
+
+  cu_snap_t live_snap;
+
+  assign live_snap = '{
+          idx: cu_idx[3:0],
+          cu: cu,
+          choice: choice,
+          choice_merge: choice_merge,
+          two_pus: two_pus,
+          luma_split: luma_split,
+          pu_box: pu_box,
+          skip_idx: skip_idx,
+          merge_list: merge_list,
+          merge_flag: merge_flag,
+          merge_idx: merge_idx,
+          mvp_flag: mvp_flag,
+          mvd: mvd,
+          mv: mv,
+          best_mode: best_mode,
+          prev_flag: prev_flag,
+          mpm_idx: mpm_idx,
+          rem: rem,
+          guard_level: cg_level
+      };
+
+  alr_md_tail u_tail (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .handover_i  (handover),
+      .snap_i      (live_snap),
+      .cbf_luma_i  (fin_keep),
+      .cbf_cb_i    (fin_cb),
+      .cbf_cr_i    (fin_cr),
+      .tu_idle_i   (tu_idle_i),
+      .done_valid_i(done_valid_i),
+      .done_tag_i  (done_tag_i),
+      .done_keep_i (done_keep_i),
+      .busy_o      (tail_busy),
+      .pending_o   (tail_pending),
+      .retire_o    (tail_retire),
+      .snap_o      (tail_snap),
+      .cbf_luma_o  (tail_cbf_luma),
+      .cbf_cb_o    (tail_cbf_cb),
+      .cbf_cr_o    (tail_cbf_cr)
+  );
+
+  // Syntax record and 4x4 facts, of the CU under way or, while it retires,
+  // of the CU in its tail
+  cu_snap_t       rec_snap;
+  logic     [3:0] rec_cbf_luma;
+  logic     [3:0] rec_cbf_cb;
+  logic     [3:0] rec_cbf_cr;
+
+  assign rec_snap = tail_pending ? tail_snap : live_snap;
+  assign rec_cbf_luma = tail_pending ? tail_cbf_luma : fin_keep;
+  assign rec_cbf_cb = tail_pending ? tail_cbf_cb : fin_cb;
+  assign rec_cbf_cr = tail_pending ? tail_cbf_cr : fin_cr;
+
   alr_md_record u_record (
-      .cu_i            (cu),
-      .choice_i        (choice),
-      .choice_merge_i  (choice_merge),
-      .two_pus_i       (two_pus),
-      .luma_split_i    (luma_split),
-      .pu_box_i        (pu_box),
-      .skip_idx_i      (skip_idx),
-      .merge_list_i    (merge_list),
-      .merge_flag_i    (merge_flag),
-      .merge_idx_i     (merge_idx),
-      .mvp_flag_i      (mvp_flag),
-      .mvd_i           (mvd),
-      .mv_i            (mv),
-      .best_mode_i     (best_mode),
-      .prev_flag_i     (prev_flag),
-      .mpm_idx_i       (mpm_idx),
-      .rem_i           (rem),
-      .cbf_luma_i      (fin_keep),
-      .cbf_cb_i        (fin_cb),
-      .cbf_cr_i        (fin_cr),
-      .guard_level_i   (cg_level),
+      .cu_i            (rec_snap.cu),
+      .choice_i        (rec_snap.choice),
+      .choice_merge_i  (rec_snap.choice_merge),
+      .two_pus_i       (rec_snap.two_pus),
+      .luma_split_i    (rec_snap.luma_split),
+      .pu_box_i        (rec_snap.pu_box),
+      .skip_idx_i      (rec_snap.skip_idx),
+      .merge_list_i    (rec_snap.merge_list),
+      .merge_flag_i    (rec_snap.merge_flag),
+      .merge_idx_i     (rec_snap.merge_idx),
+      .mvp_flag_i      (rec_snap.mvp_flag),
+      .mvd_i           (rec_snap.mvd),
+      .mv_i            (rec_snap.mv),
+      .best_mode_i     (rec_snap.best_mode),
+      .prev_flag_i     (rec_snap.prev_flag),
+      .mpm_idx_i       (rec_snap.mpm_idx),
+      .rem_i           (rec_snap.rem),
+      .cbf_luma_i      (rec_cbf_luma),
+      .cbf_cb_i        (rec_cbf_cb),
+      .cbf_cr_i        (rec_cbf_cr),
+      .guard_level_i   (rec_snap.guard_level),
       .qp_delta_coded_i(qp_delta_coded_i),
       .qp_delta_i      (qp_delta_i),
       .qp_y_i          (qp_y_i),
@@ -639,6 +739,30 @@ module alr_md_seq
       .info_o          (info_o),
       .info_mask_o     (info_mask_o)
   );
+
+  // Records of serial CUs at their end, of a CU in its tail as it retires;
+  // neighbour facts also at the handover, for the next CU's lists and MPMs
+  assign syn_wr_o  = cu_done || tail_retire;
+  assign syn_idx_o = rec_snap.idx;
+  assign info_wr_o = cu_done || handover || tail_retire;
+
+  // The guards open a CU only once the CU before it has retired, so they see
+  // the CUs strictly one after another
+  logic [4:0] open_idx_q;
+  logic [4:0] open_idx;
+
+  assign guard_cu_start_o = ((state_q == SCuStart) && !tail_busy) || tail_retire;
+  assign open_idx = guard_cu_start_o ? cu_idx : open_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_idx_q <= '0;
+    end else if (guard_cu_start_o) begin
+      open_idx_q <= cu_idx;
+    end
+  end
+
+  assign fg_final_o = decide_final && !tail_busy;
 
   // CTU start and end
   assign load_start_o = (state_q == SPrep);
@@ -649,15 +773,14 @@ module alr_md_seq
   assign above_avail_o = (pic_y != '0);
   assign right_exists_o = (pic_x + PicDimW'(CtuSize)) < cfg_i.width;
   assign qp_frame_start_o = (state_q == SPrep) && token_i.frame_first;
-  assign qp_cu_start_o = (state_q == SCuStart);
+  assign qp_cu_start_o = (state_q == SCuStart) && !tail_busy;
+  assign qp_x_o = tail_pending ? tail_snap.cu.x : cu.x;
+  assign qp_y_o = tail_pending ? tail_snap.cu.y : cu.y;
+  assign qp_log2_o = tail_pending ? tail_snap.cu.log2_size : cu.log2_size;
   assign qp_target_o = rc_i.qg_qp[{cu.y[4], cu.x[4], cu.y[3], cu.x[3]}];
-  assign qp_cu_end_o = cu_done;
+  assign qp_cu_end_o = cu_done || tail_retire;
   assign guard_ctu_start_o = (state_q == SPrep);
-  assign guard_cu_start_o = (state_q == SCuStart);
-  assign cus_after_o = num_cu_i - cu_idx - 5'd1;
-  assign syn_wr_o = cu_done;
-  assign syn_idx_o = cu_idx[3:0];
-  assign info_wr_o = cu_done;
+  assign cus_after_o = num_cu_i - open_idx - 5'd1;
   assign ctu_syn_wr_o = ctu_end_o;
   assign ctu_syn_o = '{
           split32: split32_i,
@@ -675,6 +798,15 @@ module alr_md_seq
   assign unused_inputs = ^{cfg_i, token_i, ime_i, rc_i, pred_stat_i, info_i, luma_tu_log2};
 
   `ALR_ASSERT(seq_done_pulse, done_o |=> !done_o)
+  `ALR_ASSERT(seq_one_record, !(cu_done && tail_retire))
+  // Every keep of a CU in its tail is made before the next CU offers a job
+  `ALR_ASSERT(seq_no_job_in_tail, job_valid_o |-> !tail_busy)
+  `ALR_ASSERT(
+      seq_no_pred_in_tail,
+      fme_cmd_valid_o && (fme_cmd_o.op inside {FmeOpPredLuma, FmeOpPredChroma}) |-> !tail_busy)
+  `ALR_ASSERT(seq_ctu_end_no_tail, ctu_end_o |-> !tail_busy)
+  // A CU that starts a quantization group needs the QpY of the CU before it
+  `ALR_ASSERT(seq_qg_start_serial, (state_q == SCuStart) && tail_busy |-> !cu_starts_qg)
   `ALR_ASSERT(seq_skip_index, state_q == SSkipIssue |-> fin_cmd < 3'(alr_mrg_pkg::NumMergeCand))
   `ALR_ASSERT(
       seq_merge_index,
