@@ -174,10 +174,13 @@ run that covers it, or says that it is still to be written.
        decision document, Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the first
        drop.
      - ``make test-top-s2_inter_8x8_64x64``, ``s2_amp_128x64`` and
-       ``bins_noise_p010_64x64`` report the longest S2 (2,606, 2,437 and
-       2,637 cycles against charges of 2,791, 2,836 and 2,845) with the guard
+       ``bins_noise_p010_64x64`` report the longest S2 with the guard
        levels in the trace, and an assertion checks every CTU against its
-       charge. The charges rest on measurement, not on a derivation.
+       charge. With the tail overlap of S2 the longest is an I CTU of N×N
+       CUs in each (2,437 cycles against 2,836), and the longest P CTUs take
+       2,193, 2,153 and 2,279 cycles against 2,846, 2,836 and 2,845 (2,606
+       and 2,637 in the first and last before the overlap). The charges
+       rest on measurement, not on a derivation.
    * - RR-3
      - An I CTU of sixteen 8×8 N×N CUs charged per candidate is charged
        about 2,700 cycles for loops that take about 1,400, so every IDR
@@ -264,15 +267,19 @@ run that covers it, or says that it is still to be written.
        so neither can move.
      - high
      - Keep decisions are made strictly in coding order, and CU i+1 issues
-       no job that needs a keep until every keep of CU i is made. S2 still
-       works on one CU at a time and starts a CU only once every transform
-       job of the one before has returned, so the case cannot arise in the
-       RTL as it stands. The two-CU sequencer that needs the rule is not
-       built (Known issues, Features not built yet).
-     - Not covered. The test it needs, an I picture of N×N CUs at the
-       lowest QP in Main 10 with the bin guard acting and the cycle
-       watchdog on, is still to be written, and it only means something
-       once two CUs are in flight.
+       no job that needs a keep until every keep of CU i is made. As built,
+       CU i+1 starts while the transforms of an inter or merge CU i finish,
+       but it offers alr_tq no job at all, evaluation or final, until CU i
+       has retired, and the guards take its start only then (Mode decision
+       document, Two CUs in flight). Intra-only CUs, as in this case, still
+       start only after the CU before them has ended.
+     - ``make test-top-s2_intra_nxn_p010_qpmin_64x64``, an I picture of N×N
+       CUs at the lowest QP of Main 10 with the bin guard dropping blocks,
+       under its cycle watchdog. In I pictures nothing overlaps, so the test
+       shows that the rule holds there and not more. In P pictures the
+       assertions ``tail_one_at_a_time`` and ``seq_qg_start_serial`` and the
+       stream and trace of every top-level test against the model check
+       the order.
    * - RS-5
      - An I CTU of sixteen 8×8 N×N CUs has no inter work to overlap, and the
        4×4 loop of CU i+1 needs the luma reconstruction of CU i, released
@@ -281,10 +288,13 @@ run that covers it, or says that it is still to be written.
      - medium
      - Not built. The plan releases the luma reconstruction of CU i at its
        luma keep, charges its chroma to the bin guard at its worst case, and
-       gives the I CTU its own row in the budget table. Today an N×N CU
-       quantizes its chroma before its luma TUs and the next CU starts after
-       the last luma TU. The budget table's row for this CTU codes its last
-       seven CUs 2N×2N (Mode decision document, Cycle budget).
-     - Not covered as planned. ``make test-top-s2_intra_nxn_64x64`` reports
-       the guard levels and the cycles measured and charged of the serial
-       sequencer (Mode decision document, Cycle budget).
+       gives the I CTU its own row in the budget table. The overlap that is
+       built covers only the tail of inter and merge final passes, so in an
+       I CTU an N×N CU quantizes its chroma before its luma TUs and the next
+       CU starts after the last luma TU, as before. The budget table's row
+       for this CTU codes its last seven CUs 2N×2N (Mode decision document,
+       Cycle budget).
+     - Not covered as planned. ``make test-top-s2_intra_nxn_64x64`` and
+       ``make test-top-s2_intra_nxn_ctu_32x32`` report the guard levels and
+       the cycles measured and charged of the sequencer as built (Mode
+       decision document, Cycle budget).

@@ -184,33 +184,35 @@ jobs. No ``make ci`` run measured this.
 Features not built yet
 ----------------------
 
-- S2 still works on one CU at a time. The plan has CU i+1 evaluated (lists,
-  skip check, refinement, intra candidates and check, residual costs) while
-  CU i takes its final pass, with keep decisions in coding order (design
-  review RS-4) and CU i's luma reconstruction released at its luma keep
-  (RS-5). None of it is built. The sequencer is one state machine whose
-  state every block of alr_md decodes, and each block keeps the data of one
-  CU, so the overlap needs a second state machine for the CU under
-  evaluation, a second set of per-CU data in every block and an order of
-  issue on alr_tq, the SATD engine and the store's write port. No part of
-  it is in the design. Without the overlap a 4×4 PU takes its candidates and
-  the winner's transform one after the other (Loop4 of 49 cycles), so the
-  cycle guard codes the last seven CUs of an I CTU of sixteen N×N CUs as
-  2N×2N (design review RR-3 is not met), and most 8×8 CUs of a dense P CTU
-  run at level 6 with no refinement, intra check or merge residual (the
-  level histograms are under Targets and budgets).
+- S2 overlaps two CUs only in part. An inter or merge CU hands its last
+  transforms and its reconstruction to the tail block, and the next CU runs
+  its lists, skip check and refinement steps meanwhile (Mode decision
+  document, Two CUs in flight). The rest of the plan is not built: the final
+  pass's predictions and job issue still run before the next CU starts, so
+  there is no arbitration at alr_fme's command port, alr_tq's job port or
+  the store's write port, and the next CU's intra candidates, predictions
+  and residual passes wait for the tail to end. Skip CUs, inter-allowed CUs
+  that end intra, CUs that start a quantization group (every 8×8 CU with
+  ``qg_depth`` 2), the first CU of a CTU's bottom half and every intra-only
+  CU still run one after another, so an I CTU gains nothing. The luma
+  reconstruction of an N×N CU is not released at its luma keep (design
+  review RS-5), and a 4×4 PU still takes its candidates and the winner's
+  transform one after the other (Loop4 of 49 cycles). The cycle guard
+  therefore still codes the last seven CUs of an I CTU of sixteen N×N CUs
+  as 2N×2N (design review RR-3 is not met). Its charges are unchanged, so
+  the guard drops exactly what it dropped before, and most 8×8 CUs of a
+  dense P CTU still run at level 6 (the level histograms are under Targets
+  and budgets).
 - The charges of the cycle guard are still the largest cycles measured per
   CU kind with a margin (Mode decision document, Cycle guard), not a
   derivation from the engines' worst-case latency and occupancy stage by
-  stage. A derivation only pays with the overlap above, because the worst
-  P CTUs of the budget table can fit with every CU at level 2 or lower only
-  when CU i+1's evaluation runs under CU i's final pass. For the serial
-  sequencer a bound derived from worst cases can be no smaller than the
-  largest cycles measured, which today's charges already hold with margins
-  of a few cycles, so it could only make the guard drop as much or more.
-  The table was raised only by the cycles that the inverse beat register,
-  the split cost sum and alr_fme's one-read refinement added (Mode decision
-  document, Cycle guard), and the model takes the same table.
+  stage, and they were not lowered for the overlap. The overlap hides a CU's
+  tail only under the next CU's lists, skip check and refinement, and only
+  when the CU before hands over, so a charge that depends on the CU alone,
+  as the guard's rule requires, cannot take credit for it. Lowering the
+  table needs a rule that credits a CU with the tail of the CU before, in
+  the document, the RTL and the model alike, and that was not written. The
+  model takes the same table as before.
 - The speculative 4×4 intra loop (the three candidates of a 4×4 PU through
   alr_tq's short path back to back while their SATDs are compared, keep
   decided per TU, design review RR-1 and RR-3) is not built. It needs the
@@ -387,17 +389,25 @@ Targets and budgets
 - With the charges of the Mode decision document (Cycle guard), S2 stayed
   within its charge on every CTU and every CU of the top-level tests below,
   each run under Verilator and the event simulator with every assertion on
-  (``make test-top-NAME`` with ``TOP_SIM=both``). ``seq_cu_within_charge``
-  checks each CU and ``seq_cycles_within_charge`` each CTU. Most charges are
+  (``make test-top-NAME`` with ``TOP_SIM=both``). With the tail overlap of
+  the Mode decision document (Two CUs in flight) the same holds in every
+  test of ``make test-top`` under Verilator, and under both simulators in
+  s2_inter_8x8_64x64, s2_intra_nxn_64x64, s2_intra_nxn_ctu_32x32,
+  s2_intra_nxn_p010_qpmin_64x64 and s2_amp_128x64, whose cycles were the
+  same in both. ``seq_cu_within_charge`` checks
+  each CU, from the end of the CU before it to its own end, and
+  ``seq_cycles_within_charge`` each CTU. Most charges are
   still the largest cycles measured per CU kind with a margin. The register
   on alr_tq's inverse beats, the split cost sum and the one-read skip check
   are added to them exactly, but the allowance for the one-read prediction
   of the searched vectors (InterRes) is measured, and at 16×16 and 32×32 it
   is an estimate that no test has checked at levels 1 to 5. The closest
-  margins measured are 2 cycles (a 16×16 nL×2N CU at level 6, 227 against
-  229, in ``s2_amp_128x64``) and 3 cycles (8×8 2N×2N and 2N×N CUs at level
-  6). A CU kind or engine path that no test has measured could still take
-  more than its charge, which the per-CU assertion would then report.
+  margins measured with the overlap are 3 cycles (a 16×16 nL×2N CU at level
+  6, 226 against 229, in ``s2_amp_128x64``) and 4 cycles (8×8 2N×2N CUs at
+  level 6, 146 against 150, and 8×8 two-PU CUs, 152 against 156). Without
+  the overlap they were 2 and 3 cycles. A CU kind or engine path that no
+  test has measured could still take more than its charge, which the per-CU
+  assertion would then report.
 - Before the charges were raised, ``seq_cu_within_charge`` failed in
   ``make test-top-s2_inter_8x8_64x64`` on this design, and had been reported
   failing in main_nv12_64x64, aq_p010_64x64, sao_nv12_40x1080,
@@ -413,8 +423,14 @@ Targets and budgets
   first cost cycle, which is harmless because the cost unit takes the sum
   two cycles later. The assertion now states the rule of the Mode decision
   document (Engine order), and the RTL is unchanged.
-- The cycle guard still drops most of the work of dense CTUs. The guard
-  levels of the CUs in those runs (level: CUs) are:
+- The cycle guard still drops most of the work of dense CTUs, because its
+  charges did not change with the overlap. The guard levels of the CUs in
+  those runs (level: CUs) are as below, the same with and without the
+  overlap. The longest S2 of s2_inter_8x8_64x64 is now that of its I
+  picture, 2,437 cycles, and its longest P CTU takes 2,193 (2,606 before
+  the overlap, ``make test-top-s2_inter_8x8_64x64``). Over the 72 tests of
+  ``make test-top`` the levels 0 to 6 hold 16,304, 644, 1,404, 180, 33, 24
+  and 2,796 CUs, as before the overlap.
 
   .. list-table::
      :header-rows: 1
@@ -438,7 +454,7 @@ Targets and budgets
        - 0
        - 1
        - 102
-       - 2,606
+       - 2,437
      * - tall_32x1088_p010
        - 194
        - 187

@@ -95,7 +95,8 @@ Inter-allowed CUs
 
 Skip and merge use the 2N×2N PU of the CU. The steps below are numbered in
 the order of the decision. The hardware starts the intra refinement of step 5
-as soon as the CU starts and runs the residual passes of steps 3 to 5 without
+as soon as the CU starts (or, when the CU before is still in its tail, as
+soon as that tail ends) and runs the residual passes of steps 3 to 5 without
 waiting for each other's results, but that order never changes a choice,
 because every cost is compared only in step 6.
 
@@ -621,10 +622,16 @@ charges, 8×8 2N×2N CUs at level 5 took up to 214 cycles against 204 in
 5 of the 10. The 15 and 30 cycles of the larger sizes are an estimate,
 because no test has measured a 16×16 or 32×32 CU at level 5 with the
 one-read refinement. A CU kind or an engine timing that no test has
-measured could therefore exceed its charge, so every simulation asserts that each CU's cycles, from
-its first state to its last, stay within the charge the guard added for it
+measured could therefore exceed its charge, so every simulation asserts that
+each CU's cycles stay within the charge the guard added for it
 (``seq_cu_within_charge``), and that a CTU's cycles in S2 stay within its
-final U (``seq_cycles_within_charge``).
+final U (``seq_cycles_within_charge``). Because a CU can start while the one
+before it finishes (Two CUs in flight), a CU's cycles are counted from the
+end of the CU before it to its own end, where a CU ends at its retire or,
+without a tail, in its last state. The first CU counts from the cycle
+before it starts. The sum of these counts over a CTU is its cycles from the
+first CU's start to the last CU's end, so the per-CU check still bounds the
+CTU.
 
 The level of each CU goes into its syntax record as ``guard_level`` and into
 the decision trace, whose CU line ends with ``guard L``. The hardware must
@@ -763,9 +770,16 @@ FME and intra prediction beats share the write port of the working store.
 FME beats take the port, and an intra beat that meets one waits in a
 four-entry buffer, because neither engine can be stalled. The sequencer does
 not overlap FME and intra prediction work yet, so the buffer stays empty
-today. An overlap of more than four intra beats with FME beats would
+today. Residual beats of a CU in its tail cannot be stalled either, so the
+next CU writes no prediction until the tail has ended, and the port has one
+writer in every cycle (``md_one_store_writer``). An overlap of more than four intra beats with FME beats would
 overflow it, and an assertion (``pred_ip_wait_room``) checks that it never
 does.
+
+With two CUs in flight (see below) the job order of alr_tq stays the coding
+order, because a CU offers no transform job until the CU before it has
+retired. The bin guard therefore decides every TU of CU i before any TU of
+CU i+1, and the release handshake above needs no change.
 
 The coefficient store writes a strip of four level rows in as many cycles as
 the strip took beats. A wide TU followed at once by a narrower one leaves
@@ -775,10 +789,12 @@ strip of a 32×32 TU followed by 4×4 blocks).
 Sequencer blocks
 ----------------
 
-The S2 sequencer (``alr_md_seq``) is one state machine whose state every
-other block of the sequencer decodes. The state machine owns the CU's choice
-and the counters that pace the engine commands and transform jobs. The
-other blocks keep the data of their own step and follow the state.
+The S2 sequencer (``alr_md_seq``) has one state machine for the CU under
+way, whose state every other block of the sequencer decodes, and a tail
+block that finishes the transforms of the CU before it. The state machine
+owns the CU's choice and the counters that pace the engine commands and
+transform jobs. The other blocks keep the data of their own step and follow
+the state.
 
 ===================  =====================================================
 Block                Work
@@ -794,8 +810,72 @@ Block                Work
 ``alr_md_budget``    Cycle guard level of each CU and what it drops, and in
                      simulation the cycles of each CU against its charge
 ``alr_md_cmd``       FME commands and transform jobs of the current state
-``alr_md_record``    Syntax record and 4×4 facts of the finished CU
+``alr_md_record``    Syntax record and 4×4 facts of a CU, once for the CU
+                     under way and once for the CU in its tail
+``alr_md_tail``      Copy of a decided CU whose transforms still run, its
+                     coded block flags and the time it retires
 ===================  =====================================================
+
+The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
+the rate that the guard sees is always the rate of the choice that the costs
+make.
+
+Two CUs in flight
+-----------------
+
+An inter or merge CU spends most of its final pass waiting for alr_tq and
+the reconstruction of its last TUs. We let the next CU start in that time.
+When such a CU has had its last final-pass job accepted by alr_md_tu, and its
+intra candidates are back, the state machine *hands it over*: it goes on to
+the next CU in z-order, and ``alr_md_tail`` keeps a copy of the decided CU
+(``cu_snap_t``: choice, vectors and their coding, intra modes, merge list,
+guard level). The tail collects the CU's coded block flags as alr_md_tu
+finishes each TU, and the CU *retires* in the first cycle in which alr_md_tu
+is idle. Its syntax record, its 4×4 facts and its QpY are written then,
+from the copy, by a second instance of ``alr_md_record``.
+
+Everything of CU i+1 that needs CU i's results waits for them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Work of CU i+1
+     - Waits for
+   * - Cycle guard level
+     - nothing, because CU i is charged at its handover
+   * - Merge and AMVP lists, MPM list
+     - nothing more, because CU i's vectors, inter bits and modes go into
+       the 4×4 facts at the handover (its cbf bits follow at the retire)
+   * - Skip check SATDs and refinement steps
+     - nothing, because they only read the reference and the source
+   * - Intra candidates, every prediction into the working store (merge,
+       searched vectors, intra check, final pass) and every transform job
+     - the end of CU i's tail, five cycles after its retire
+   * - Start of a quantization group
+     - CU i's retire: such a CU is never handed to (its QP prediction needs
+       CU i's QpY)
+   * - First CU of the bottom half of the CTU
+     - CU i's retire, because its start releases the top half for the copy
+       into the reconstruction bank
+
+Predictions wait because the residual beats of CU i own the store's write
+port and neither they nor alr_fme's beats can be stalled, and intra work
+because it reads CU i's reconstruction as neighbours. Transform jobs wait so
+that alr_tq serves CU i's jobs first and every keep of CU i is made before
+CU i+1 offers a job (design review RS-4). The bin guard and the frame-bit
+guard take the start of CU i+1 only at CU i's retire, and count the later
+CUs from the CU they have started, so they see the CUs one after another
+exactly as without the overlap. The QP unit has nothing to do at the start
+of a CU inside a quantization group, and takes CU i's end at its retire. The five cycles after the
+retire cover the three register stages through which the frame-bit guard
+forms its room for a CU, before CU i+1 can reach its decision.
+
+Only inter and merge final passes hand over. Skip CUs have no transform
+jobs, an inter-allowed CU that ends intra and every intra-only CU still run
+their final pass before the next CU starts, and the last CU of a CTU ends
+before the CTU does. In an I CTU the next CU's candidates need the
+reconstruction of the one before, so nothing overlaps there.
 
 The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
 the rate that the guard sees is always the rate of the choice that the costs
@@ -892,7 +972,11 @@ later CU. The guard acts on I CTUs of sixteen N×N CUs too,
 because the 4×4 loop runs its candidates and the winner's transform one
 after another (Intra refinement), so the last seven CUs are coded 2N×2N.
 
-The worst CTUs measured so far, with the final charge U of the same CTU:
+The worst CTUs measured so far, with the final charge U of the same CTU.
+The top-level rows were measured with the tail overlap of Two CUs in flight,
+and in I pictures, where nothing overlaps, the worst CTU is the N×N CTU of
+every test. The P rows give the worst P CTU of the test, and the serial
+column the same test before the overlap.
 
 .. list-table::
    :header-rows: 1
@@ -900,56 +984,67 @@ The worst CTUs measured so far, with the final charge U of the same CTU:
    * - Run
      - Measured
      - Charged
+     - Serial sequencer
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
+     - 2,296
+     - 2,836
      - 2,283
-     - 2,836
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
-     - 1,789
+     - 1,755
      - 2,799
-   * - ``make test-top-s2_inter_8x8_64x64``
-     - 2,606
-     - 2,791
-   * - ``make test-top-s2_intra_nxn_64x64``
+     - 1,789
+   * - ``make test-top-s2_inter_8x8_64x64``, P
+     - 2,193
+     - 2,846
+     - 2,606 (charged 2,791)
+   * - ``make test-top-s2_intra_nxn_64x64``, I
      - 2,437
      - 2,836
-   * - ``make test-top-bins_noise_p010_64x64``
-     - 2,637
+     - 2,437
+   * - ``make test-top-bins_noise_p010_64x64``, P
+     - 2,279
      - 2,845
-   * - ``make test-top-s2_amp_128x64``
-     - 2,437
+     - 2,637
+   * - ``make test-top-s2_amp_128x64``, P
+     - 2,153
      - 2,836
+     - not recorded
 
 The unit test's engine models answer sooner than alr_tq and alr_fme, so its
-figures are lower than the top level's for the same kind of CTU. Its two
-rows come from its Verilator run, and its event simulator run gives up to
-2,298 cycles in picture 3. The four top-level rows were measured with the charges
-of the Cycle guard section, on alr_md with the register for alr_tq's
-residual beats and the split cost sum, and on alr_fme reading each
-reference area once, under Verilator and the event simulator alike. Per
-CU, the closest margins in them and in ``s2_intra_nxn_ctu_32x32`` and
-``s2_intra_nxn_p010_qpmin_64x64`` are a 16×16 nL×2N CU at level 6 (227
-cycles against 229), 8×8 2N×2N and 2N×N CUs at level 6 (147 against 150
-and 153 against 156) and 8×8 N×2N CUs at level 6 (151 against 156).
-``seq_cu_within_charge`` and ``seq_cycles_within_charge`` held in every top-level test named in the Known issues
-document under Targets and budgets.
+figures are lower than the top level's for the same kind of CTU. Its rows
+come from its Verilator run, and its event simulator run gives up to 2,285
+cycles in picture 3 and 1,750 in picture 4. Its serial figures were taken
+on an earlier state of the design and not measured again on the one the
+overlap was built on, so the change in picture 3, where nothing overlaps,
+is not explained by the overlap. The top-level rows were measured with the
+charges of the Cycle guard section under Verilator, and the S2 tests also
+under the event simulator, with the same cycles. Per CU, the closest margins
+in them and in ``s2_intra_nxn_ctu_32x32`` and
+``s2_intra_nxn_p010_qpmin_64x64`` are a 16×16 nL×2N CU at level 6 (226
+cycles against 229), 8×8 2N×2N CUs at level 6 (146 against 150) and 8×8
+two-PU CUs at level 6 (152 against 156). ``seq_cu_within_charge`` and
+``seq_cycles_within_charge`` held in every top-level test named in the Known
+issues document under Targets and budgets.
 
-Most of an 8×8 CU at level 6 is serial engine latency. Before alr_fme read
-each reference area once, the worst P CTU of ``s2_inter_8x8_64x64`` took
-2,561 cycles, and there (run with ``+md_states``) a CU spent about 45
-cycles in the skip check, 17 predicting the searched vectors, 16 predicting
-the chroma of the final pass and 42 in the final pass's transform and
-reconstruction, which the next CU waits for. These figures were taken before
-the register for alr_tq's residual beats, which adds a cycle to the last
-one. The unit test's engine models are faster, mostly in the skip check,
-whose five alr_fme commands took about 43 cycles per CU at the top level
-against 15 in the unit test. An N×N CU spends most of its 197 to 212 cycles
-in the candidate comparison and in the transform and reconstruction of each
-4×4 PU, one after the other.
+Most of an 8×8 CU at level 6 is serial engine latency. In a P CTU of
+``s2_inter_8x8_64x64`` that took 2,587 cycles without the overlap (picture
+1, CTU 0, run with ``+md_states``), a CU spent about 41 cycles in the skip
+check, 21 predicting the searched vectors, 24 predicting the final pass, 12
+issuing its transform jobs and 37 waiting for their transform and
+reconstruction. The overlap hides most of the last 37 under the next CU's
+skip check, and that CTU now takes 2,073 cycles. The worst P CTU of the
+test took 2,606 cycles (picture 2, CTU 0) and now takes 2,126, and the
+worst P CTU with the overlap is CTU 3 of picture 1 (2,193, from 2,341).
+The unit test's engine models are faster, mostly in the skip
+check, whose five alr_fme commands took about 43 cycles per CU at the top
+level against 15 in the unit test. An N×N CU spends most of its 197 to 212
+cycles in the candidate comparison and in the transform and reconstruction
+of each 4×4 PU, one after the other.
 
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M charged
 U`` for every CTU in S2, and for every CU a line ``md_cu`` with its size,
-PartMode, level, measured cycles (from its first state to its last) and
-charge. ``+md_states`` adds the cycles the sequencer spent in each
+PartMode, level, measured cycles (from the end of the CU before it to its
+own end, as ``seq_cu_within_charge`` counts them) and charge. ``+md_states`` adds the cycles the sequencer spent in each
 state over the CTU.
 
 Before the cycle guard and the fractional refinement, the unit test

@@ -52,7 +52,9 @@ What the RTL does today:
   once and costs the points one 8×8 block per cycle (alr_fme); merge and AMVP lists with the
   temporal candidate and the skip check (alr_mrg); the S2 sequencer with
   half- and quarter-sample refinement, RD choice, chroma residual of split
-  inter CUs, reconstruction, QpY derivation, the S2 cycle guard, the S4
+  inter CUs, reconstruction, the next CU's lists, skip check and
+  refinement run while an inter CU's last transforms finish, QpY
+  derivation, the S2 cycle guard, the S4
   bin guard and the frame-bit guard, an upper bound that forces CUs into
   skip or DC intra, or a whole CTU into its inferred split, before a
   picture can pass its cap (alr_md).
@@ -75,8 +77,9 @@ model is written from the same specification, including the S2 cycle guard,
 the S4 bin guard, the frame-bit guard and column intra refresh, and the
 top-level tests compare the stream byte for byte, the decision trace and
 ffmpeg's decode of the stream against the reconstruction in memory. Which
-tests fail today, and what is not built yet (the speculative 4×4 intra loop
-and the layout of three units), is in the Known issues document.
+tests fail today, and what is not built yet (most of the two-CU overlap in
+S2, the speculative 4×4 intra loop and the layout of three units), is in the
+Known issues document.
 
 ## Measured results
 
@@ -90,8 +93,8 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,606 | `make test-top-s2_inter_8x8_64x64` |
-| S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,283 | `make test-unit-md` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,437, an I CTU of N×N CUs; the worst P CTU takes 2,193 with the tail overlap of S2 (2,606 before it) | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,296 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
@@ -154,8 +157,11 @@ split in alr_tq and the NAL path in alr_cabac widened.
 The units of S2, alr_lf and alr_rc were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
 unit as 500 ps. alr_md was run on the design as it stands, with the
-frame-bit guard as a bound and the raised cycle guard charges, and alr_rc
-with the bound. Every one meets the clock, by the margins below that
+tail block of S2's two-CU overlap, and alr_rc with the frame-bit guard as a
+bound. alr_md's latest path runs from `fme_pred_valid_i` into the
+reconstruction flops of the working store (`u_store.rec_q`). Before the
+overlap it had 562,468 cells, 79,997 registers and an area of 100,358, and
+met the clock by 6 ps. Every one meets the clock, by the margins below that
 synthesis leaves after its area recovery. The other units met it alone by
 similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
 10 ps). Before its work store moved into register files, alr_lf alone had
@@ -164,7 +170,7 @@ similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 562,468 | 79,997 | 43 | 100,358 | 6 ps |
+| alr_md | 546,495 | 80,407 | 43 | 99,439 | 15 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
