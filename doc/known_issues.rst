@@ -884,6 +884,20 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
+- A CU started under the tail of the CU before and running intra
+  candidates (an inter-allowed CU at level 0 or 1) starts them six cycles
+  after that CU retires, because the tail holds the store for five more
+  cycles, until the frame-bit guard's rooms have settled. Without the
+  overlap they would have started two cycles sooner, so such a CU counts up
+  to three cycles more against its charge than before, while the CU before
+  it counts fewer. Only the decision needs the settled rooms, so the
+  candidates could start at the retire. The margins of these CUs are about 100 cycles
+  in ``make test-top-s2_inter_8x8_64x64``, and the change was not made.
+- ``make test-unit-md`` gives 2,296 cycles for its worst I CTU against the
+  2,283 recorded in the Mode decision document (Cycle budget) on an earlier
+  state of the design. Nothing overlaps in I pictures, and the top-level I
+  CTUs take 2,437 cycles with and without the overlap, but the unit test
+  was not run on the design without the overlap to find the cause.
 - ``bin_amp`` of alr_cabac_bin waits for ``part_mode`` bin index 3 in its own
   step. ``make test-top-s2_amp_128x64`` codes 14 AMP CUs (2N×nU, nL×2N and
   nR×2N at 16×16, 2N×nU and nR×2N at 32×32) and does not hit it. The Entropy
