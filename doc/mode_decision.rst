@@ -810,8 +810,8 @@ Block                Work
 ``alr_md_budget``    Cycle guard level of each CU and what it drops, and in
                      simulation the cycles of each CU against its charge
 ``alr_md_cmd``       FME commands and transform jobs of the current state
-``alr_md_record``    Syntax record and 4×4 facts of a CU, once for the CU
-                     under way and once for the CU in its tail
+``alr_md_record``    Syntax record and 4×4 facts of the CU under way, or of
+                     the CU in its tail as it retires
 ``alr_md_tail``      Copy of a decided CU whose transforms still run, its
                      coded block flags and the time it retires
 ===================  =====================================================
@@ -831,8 +831,8 @@ the next CU in z-order, and ``alr_md_tail`` keeps a copy of the decided CU
 (``cu_snap_t``: choice, vectors and their coding, intra modes, merge list,
 guard level). The tail collects the CU's coded block flags as alr_md_tu
 finishes each TU, and the CU *retires* in the first cycle in which alr_md_tu
-is idle. Its syntax record, its 4×4 facts and its QpY are written then,
-from the copy, by a second instance of ``alr_md_record``.
+is idle. Its syntax record, its 4×4 facts and its QpY are written then.
+``alr_md_record`` takes its inputs from the copy while the CU retires.
 
 Everything of CU i+1 that needs CU i's results waits for them:
 
@@ -867,19 +867,16 @@ CU i+1 offers a job (design review RS-4). The bin guard and the frame-bit
 guard take the start of CU i+1 only at CU i's retire, and count the later
 CUs from the CU they have started, so they see the CUs one after another
 exactly as without the overlap. The QP unit has nothing to do at the start
-of a CU inside a quantization group, and takes CU i's end at its retire. The five cycles after the
-retire cover the three register stages through which the frame-bit guard
-forms its room for a CU, before CU i+1 can reach its decision.
+of a CU inside a quantization group, and takes CU i's end at its retire.
+The five cycles after the retire cover the three register stages through
+which the frame-bit guard forms its room for a CU, before CU i+1 can reach
+its decision.
 
 Only inter and merge final passes hand over. Skip CUs have no transform
 jobs, an inter-allowed CU that ends intra and every intra-only CU still run
 their final pass before the next CU starts, and the last CU of a CTU ends
 before the CTU does. In an I CTU the next CU's candidates need the
 reconstruction of the one before, so nothing overlaps there.
-
-The frame-bit guard and step 6 read the same pick in ``alr_md_decide``, so
-the rate that the guard sees is always the rate of the choice that the costs
-make.
 
 Working store
 -------------
