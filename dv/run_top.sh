@@ -171,6 +171,8 @@ EOF
   (cd "$dir" &&
     timeout "$wall_limit" $command $plusargs > rtl.log 2>&1)
   finish_run $? "$dir"
+  # The compiled model of a run takes about 550 MB and is never reused, so drop it
+  rm -rf "$dir/sim-cache"
 }
 
 status=0
