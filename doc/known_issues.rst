@@ -71,6 +71,51 @@ Failing tests
        (``make ci`` in a fresh clone). Under the earlier charges both also
        failed ``seq_cu_within_charge``, as camera_lead_64x64 did, which now
        passes.
+   * - top-guard_whole_edge_88x32
+     - ``trace`` fails under both simulators, with stream and decode equal to
+       the model (``make test-top-guard_whole_edge_88x32``). Picture 1, in
+       CBR, forces its partial right CTU (24×32) as a whole. The Rate control
+       document has the CUs of such a CTU take their cycle guard charges and
+       levels from the forced list, and the model gives the last two 8×8 CUs
+       of the inferred split levels 3 and 6. The RTL gives every CU of that
+       CTU level 0. The first difference is at line 68 of the trace (CTU 2,
+       CU 2 2 3). The CUs are coded in the forced form either way, so the
+       stream is unchanged, but the levels decide which evaluations alr_md
+       runs and so its S2 cycles. Found by random seed 172 (Random seeds).
+   * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
+     - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
+       with stream, trace, ring contents and decode equal to the model. The
+       first test has a 32-byte ring, which holds 16 bytes, as the only
+       output and reads it every 300 cycles. The second has a 48-byte ring
+       read every 1,500 cycles beside 60% backpressure on the stream port.
+       A full ring stalls the pipeline as the Interface specification
+       requires, and the stall counts in the slot. The check has no setting
+       that leaves out slots stretched by the output.
+   * - top-rc_cbr_reset_idr_64x32
+     - ``rate`` fails, with stream, trace and decode equal to the model.
+       Picture 1 is coded again after a soft reset, so it is the first
+       picture after a reset, which the frame-bit guard leaves alone. It
+       takes 510 bytes against a cap of 750 bits (544%). The check exempts
+       only picture 0. Random seeds 157, 167 and 168 fail the same way.
+   * - top-rc_cbr_forced_idr_32x16
+     - ``rate`` fails, with stream, trace and decode equal to the model. The
+       IDR picture forced in frame 1 of a 32×16 picture with a budget of 149
+       bits takes 82 bytes against a cap of 186 bits (353%), because its
+       parameter sets and slice segment header alone pass the cap, as in
+       rc_cbr_error_idr_4m. Random seeds 165 and 167 fail the same way.
+   * - top-latency_fast_rows_96x256
+     - ``latency`` fails (43,730 cycles against a bound of 35,200), with
+       stream, trace and decode equal to the model. The row pulses come
+       every 1,000 cycles, far faster than a row of three CTUs is coded, so
+       the rows queue. The bound of (CTU columns + 8) slots holds only for
+       rows that arrive no faster than the pipeline takes them. The same
+       test at 96×192 stayed within the bound (34,120 cycles). Random seed
+       170 fails the same way.
+   * - top-latency_ring_only_32x64
+     - ``latency`` fails with no row latency measured, and every other check
+       passes. The testbench measures row latency at the ``tlast`` of each
+       slice segment on the stream port, which is off when the ring is the
+       only output. Random seed 175 fails the same way.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
