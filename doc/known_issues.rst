@@ -81,7 +81,11 @@ Failing tests
        CTU level 0. The first difference is at line 68 of the trace (CTU 2,
        CU 2 2 3). The CUs are coded in the forced form either way, so the
        stream is unchanged, but the levels decide which evaluations alr_md
-       runs and so its S2 cycles. Found by random seed 172 (Random seeds).
+       runs and so its S2 cycles. With ``report_s2 = 1`` alr_md reports
+       each CU of that CTU as 2N×2N, charged 563 cycles (16×16) and 391
+       (8×8), 2,810 in all. The Search document has S1 give every node inside
+       the picture its own PartMode, which the model uses for the charges of
+       the forced list. Found by random seeds 172 and 184 (Random seeds).
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
