@@ -95,6 +95,14 @@ Failing tests
        A full ring stalls the pipeline as the Interface specification
        requires, and the stall counts in the slot. The check has no setting
        that leaves out slots stretched by the output.
+   * - top-soft_reset_slow_reads_p010_64x64
+     - ``max_slot`` fails (``MAX_SLOT`` 4,479 against 3,200), and every
+       other check passes against the model, the soft reset with 15 read
+       bursts open included. The test gives the memory model
+       ``read_rate = 1/4``, below the 0.6 beats per cycle that the Search
+       window document asks of memory for S0 to fit its slot, so the slots
+       of the P010 window loads stretch. The rate was chosen to keep many
+       beats outstanding at the reset, without regard to the slot.
    * - top-rc_cbr_reset_idr_64x32
      - ``rate`` fails, with stream, trace and decode equal to the model.
        Picture 1 is coded again after a soft reset, so it is the first
