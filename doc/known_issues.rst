@@ -103,6 +103,15 @@ Failing tests
        window document asks of memory for S0 to fit its slot, so the slots
        of the P010 window loads stretch. The rate was chosen to keep many
        beats outstanding at the reset, without regard to the slot.
+   * - top-slot_read_gaps_p010_152x96
+     - ``max_slot`` fails (``MAX_SLOT`` 3,640 against 3,200), with stream,
+       trace and decode equal to the model under both simulators. S0 takes
+       3,639 cycles for a CTU of picture 2 that loads its whole search
+       window (1,512 beats). The memory model leaves a gap of up to 8
+       cycles after a quarter of the read beats, about 0.5 beats per cycle,
+       below the 0.6 that the Search window document asks of memory. Random
+       seed 174, of which this is a cut, passes with gaps of up to 4
+       (``MAX_SLOT`` 2,649).
    * - top-rc_cbr_reset_idr_64x32
      - ``rate`` fails, with stream, trace and decode equal to the model.
        Picture 1 is coded again after a soft reset, so it is the first
@@ -237,6 +246,51 @@ against 40 to 541 s for Verilator. By these figures the nine tests that now
 run both add 15 to 45 minutes of CPU time to ``make ci``, 2 to 6 minutes on 8
 cores, and random_19, whose job took 876 s, may become one of the longest
 jobs. No ``make ci`` run measured this.
+
+New seeds from 155 on were run under Verilator alone, each drawn file
+through ``dv/run_top.sh`` as ``make test-random`` runs it, with
+``TOP_SIM=verilator``, two at a time beside other jobs. Each took 8 to
+105 s. Every seed that failed was run again with ``TOP_SIM=both``, and in
+every one of them the event simulator's stream, trace and reconstruction
+equal Verilator's and the same checks fail. The failures fall into six
+kinds, and each kind has a short test of its own among the failing tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Seeds
+     - Result
+   * - 155, 156, 158 to 164, 166, 169, 171, 173, 176 to 183, 185, 187, 188, 190 to 192, 194, 196 to 201, 203 to 209, 213 to 218, 220, 222 to 226
+     - every check passes
+   * - 172, 184, 193, 202, 211, 219
+     - ``trace`` differs from the model in the cycle guard levels of the
+       CUs of a CTU forced whole at the right or bottom picture edge, with
+       stream and decode equal to the model
+       (``guard_whole_edge_88x32``). This is the one difference between
+       the RTL and the model that the new seeds found.
+   * - 157, 167, 168, 195, 210, 211, 219, 221
+     - ``rate`` fails on the picture coded again after a soft or hard
+       reset, which the frame-bit guard leaves alone
+       (``rc_cbr_reset_idr_64x32``)
+   * - 165, 212
+     - ``rate`` fails on an IDR picture forced by ``FORCE_IDR`` (165) or
+       by an ``IDR_PERIOD`` of 1 (212), whose parameter sets pass a cap of
+       a few hundred bits (``rc_cbr_forced_idr_32x16``). 157 and 167 show
+       the same in picture 1, behind their larger miss after the reset
+   * - 170, 186, 189
+     - ``latency`` fails because the drawn row pacing (1,077 to 6,191
+       cycles) is faster than a row of five to eight CTUs is coded
+       (``latency_fast_rows_96x256``)
+   * - 175
+     - ``latency`` fails with no latency measured, with the ring as the
+       only output (``latency_ring_only_32x64``)
+   * - 174
+     - ``max_slot`` fails (3,587) on S0 window loads of 1,512 beats with
+       read beat gaps of up to 8 cycles, about 0.5 beats per cycle. The
+       same seed with gaps of up to 4 or none passes (``MAX_SLOT`` 2,649),
+       and so do two-picture cuts of it. The 152×96 cut of three pictures
+       fails (``slot_read_gaps_p010_152x96``)
 
 Features not built yet
 ----------------------
@@ -1101,3 +1155,28 @@ Weaknesses found by probes or by reasoning
   refresh limit, which shows that the content asks for motion from the
   unrefreshed area. It does not show which vector the encoder chose for
   them, which ``rtl_vectors`` and the comparison with the model cover.
+- The testbench follows every reset with a register read at once, a
+  reset-value read after ``rst_ni`` and a ``CTRL`` read after the soft
+  reset, but its next doorbell comes only after ``STATUS`` shows the
+  pipeline clear and the camera has opened the next source frame. A
+  doorbell in the first cycle after either reset, which the Interface
+  specification has held by the handshake after ``rst_ni`` and pending
+  while ``CLEARING`` after the soft reset, is therefore not tested. The
+  test file format has no key for it.
+- The Simultaneous requests table of the Interface specification does not
+  say what happens when the soft reset takes effect at the edge at which a
+  picture drains, and the testbench fails a run that sees ``FRAME_DONE``
+  after a soft reset. No test aims at that edge.
+- The ``rate`` check takes each picture's size from the bytes on the stream
+  port. With the ring as the only output it sees none, so only the buffer
+  half of the check is made (random seed 212).
+- The random draw reaches conditions outside those the targets assume:
+  budgets of a few hundred bits, below the parameter sets of an IDR
+  picture, row pulses faster than a row of CTUs is coded, the ring as the
+  only output with row pacing, and random gaps of up to 8 cycles between
+  read beats, which give about 0.5 beats per cycle against the 0.6 of the
+  Search window document. The checks still apply there, so about a quarter
+  of the drawn seeds from 155 on fail for the checks' own reasons (Random
+  seeds). A design failure in such a seed shows only as one more failed
+  check, as in random seeds 211 and 219, which fail both ``rate`` and
+  ``trace``.
