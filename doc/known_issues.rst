@@ -86,6 +86,20 @@ Failing tests
        (8×8), 2,810 in all. The Search document has S1 give every node inside
        the picture its own PartMode, which the model uses for the charges of
        the forced list. Found by random seeds 172 and 184 (Random seeds).
+   * - top-soft_reset_sao_stat_p010_64x48
+     - The assertion ``stat_src_latency`` of alr_lf_sao_stat fails under
+       both simulators about five cycles after the testbench starts the
+       ``CMD`` write of a soft reset in picture 1, 4,961 cycles after its
+       doorbell (Verilator cycles 18,470 and 18,471, the event simulator
+       cycle 18,511, whose memory timing differs). The outputs of the two
+       simulators are equal, and the pictures after the reset equal the
+       model. Whether the SAO statistics misbehave in the clear or the
+       assertion states a rule that the clear breaks, as ``fme_place_settled``
+       did for random_6, is not known, because the RTL was not read. The
+       test also fails ``rate`` for the reason of rc_cbr_reset_idr_64x32.
+       Random seed 268, of which this is a cut, fires the assertion under
+       Verilator only, because its reset falls elsewhere in the event
+       simulator's run.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
