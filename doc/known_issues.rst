@@ -98,8 +98,9 @@ Failing tests
        did for random_6, is not known, because the RTL was not read. The
        test also fails ``rate`` for the reason of rc_cbr_reset_idr_64x32.
        Random seed 268, of which this is a cut, fires the assertion under
-       Verilator only, because its reset falls elsewhere in the event
-       simulator's run.
+       Verilator only. The memory model draws its delays differently in
+       the event simulator, so there the reset meets the picture at
+       another point (7 read bursts open against 4).
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
