@@ -101,6 +101,15 @@ Failing tests
        Verilator only. The memory model draws its delays differently in
        the event simulator, so there the reset meets the picture at
        another point (7 read bursts open against 4).
+   * - top-soft_reset_s1_done_p010_64x48
+     - The assertion ``sched_s1_done_needs_token`` of alr_ctl_sched fails
+       under Verilator at cycle 20,303, four cycles after the testbench
+       starts the ``CMD`` write of a soft reset 6,795 cycles after the
+       doorbell of picture 1, so S1 reports done after the clear for a CTU
+       whose token is gone. Stream, trace and decode equal the model. The
+       event simulator's run draws other memory delays, meets the picture
+       at another point with the same delay, and passes. It came from a
+       sweep of soft reset delays over this configuration (below).
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
