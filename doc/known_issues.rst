@@ -70,6 +70,96 @@ Failing tests
        never acts. A copy of the model with every charge cut by 30% gave
        the two failing tests other traces again, in which both hit every
        point they name.
+   * - top-guard_whole_edge_88x32
+     - ``trace`` fails under both simulators, with stream and decode equal to
+       the model (``make test-top-guard_whole_edge_88x32``). Picture 1, in
+       CBR, forces its partial right CTU (24×32) as a whole. The Rate control
+       document has the CUs of such a CTU take their cycle guard charges and
+       levels from the forced list, and the model gives the last two 8×8 CUs
+       of the inferred split levels 3 and 6. The RTL gives every CU of that
+       CTU level 0. The first difference is at line 68 of the trace (CTU 2,
+       CU 2 2 3). The CUs are coded in the forced form either way, so the
+       stream is unchanged, but the levels decide which evaluations alr_md
+       runs and so its S2 cycles. With ``report_s2 = 1`` alr_md reports
+       each CU of that CTU as 2N×2N, charged 563 cycles (16×16) and 391
+       (8×8), 2,810 in all. The Search document has S1 give every node inside
+       the picture its own PartMode, which the model uses for the charges of
+       the forced list. Found by random seeds 172 and 184 (Random seeds).
+   * - top-soft_reset_sao_stat_p010_64x48
+     - The assertion ``stat_src_latency`` of alr_lf_sao_stat fails under
+       both simulators about five cycles after the testbench starts the
+       ``CMD`` write of a soft reset in picture 1, 4,961 cycles after its
+       doorbell (Verilator cycles 18,470 and 18,471, the event simulator
+       cycle 18,511, whose memory timing differs). The outputs of the two
+       simulators are equal, and the pictures after the reset equal the
+       model. Whether the SAO statistics misbehave in the clear or the
+       assertion states a rule that the clear breaks, as ``fme_place_settled``
+       did for random_6, is not known, because the RTL was not read. The
+       test also fails ``rate`` for the reason of rc_cbr_reset_idr_64x32.
+       Random seed 268, of which this is a cut, fires the assertion under
+       Verilator only. The memory model draws its delays differently in
+       the event simulator, so there the reset meets the picture at
+       another point (7 read bursts open against 4).
+   * - top-soft_reset_s1_done_p010_64x48
+     - The assertion ``sched_s1_done_needs_token`` of alr_ctl_sched fails
+       under Verilator at cycle 20,303, four cycles after the testbench
+       starts the ``CMD`` write of a soft reset 6,795 cycles after the
+       doorbell of picture 1, so S1 reports done after the clear for a CTU
+       whose token is gone. Stream, trace and decode equal the model. The
+       event simulator's run draws other memory delays, meets the picture
+       at another point with the same delay, and passes. It came from a
+       sweep of soft reset delays over this configuration (below).
+   * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
+     - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
+       with stream, trace, ring contents and decode equal to the model. The
+       first test has a 32-byte ring, which holds 16 bytes, as the only
+       output and reads it every 300 cycles. The second has a 48-byte ring
+       read every 1,500 cycles beside 60% backpressure on the stream port.
+       A full ring stalls the pipeline as the Interface specification
+       requires, and the stall counts in the slot. The check has no setting
+       that leaves out slots stretched by the output.
+   * - top-soft_reset_slow_reads_p010_64x64
+     - ``max_slot`` fails (``MAX_SLOT`` 4,479 against 3,200), and every
+       other check passes against the model, the soft reset with 15 read
+       bursts open included. The test gives the memory model
+       ``read_rate = 1/4``, below the 0.6 beats per cycle that the Search
+       window document asks of memory for S0 to fit its slot, so the slots
+       of the P010 window loads stretch. The rate was chosen to keep many
+       beats outstanding at the reset, without regard to the slot.
+   * - top-slot_read_gaps_p010_152x96
+     - ``max_slot`` fails (``MAX_SLOT`` 3,640 against 3,200), with stream,
+       trace and decode equal to the model under both simulators. S0 takes
+       3,639 cycles for a CTU of picture 2 that loads its whole search
+       window (1,512 beats). The memory model leaves a gap of up to 8
+       cycles after a quarter of the read beats, about 0.5 beats per cycle,
+       below the 0.6 that the Search window document asks of memory. Random
+       seed 174, of which this is a cut, passes with gaps of up to 4
+       (``MAX_SLOT`` 2,649).
+   * - top-rc_cbr_reset_idr_64x32
+     - ``rate`` fails, with stream, trace and decode equal to the model.
+       Picture 1 is coded again after a soft reset, so it is the first
+       picture after a reset, which the frame-bit guard leaves alone. It
+       takes 510 bytes against a cap of 750 bits (544%). The check exempts
+       only picture 0. Random seeds 157, 167 and 168 fail the same way.
+   * - top-rc_cbr_forced_idr_32x16
+     - ``rate`` fails, with stream, trace and decode equal to the model. The
+       IDR picture forced in frame 1 of a 32×16 picture with a budget of 149
+       bits takes 82 bytes against a cap of 186 bits (353%), because its
+       parameter sets and slice segment header alone pass the cap, as in
+       rc_cbr_error_idr_4m. Random seeds 165 and 167 fail the same way.
+   * - top-latency_fast_rows_96x256
+     - ``latency`` fails (43,730 cycles against a bound of 35,200), with
+       stream, trace and decode equal to the model. The row pulses come
+       every 1,000 cycles, far faster than a row of three CTUs is coded, so
+       the rows queue. The bound of (CTU columns + 8) slots holds only for
+       rows that arrive no faster than the pipeline takes them. The same
+       test at 96×192 stayed within the bound (34,120 cycles). Random seed
+       170 fails the same way.
+   * - top-latency_ring_only_32x64
+     - ``latency`` fails with no row latency measured, and every other check
+       passes. The testbench measures row latency at the ``tlast`` of each
+       slice segment on the stream port, which is off when the ring is the
+       only output. Random seed 175 fails the same way.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -179,6 +269,51 @@ against 40 to 541 s for Verilator. By these figures the nine tests that now
 run both add 15 to 45 minutes of CPU time to ``make ci``, 2 to 6 minutes on 8
 cores, and random_19, whose job took 876 s, may become one of the longest
 jobs. No ``make ci`` run measured this.
+
+New seeds from 155 on were run under Verilator alone, each drawn file
+through ``dv/run_top.sh`` as ``make test-random`` runs it, with
+``TOP_SIM=verilator``, two at a time beside other jobs. Each took 8 to
+105 s. Every seed that failed was run again with ``TOP_SIM=both``, and in
+every one of them the event simulator's stream, trace and reconstruction
+equal Verilator's and the same checks fail. The failures fall into six
+kinds, and each kind has a short test of its own among the failing tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Seeds
+     - Result
+   * - 155, 156, 158 to 164, 166, 169, 171, 173, 176 to 183, 185, 187, 188, 190 to 192, 194, 196 to 201, 203 to 209, 213 to 218, 220, 222 to 226
+     - every check passes
+   * - 172, 184, 193, 202, 211, 219
+     - ``trace`` differs from the model in the cycle guard levels of the
+       CUs of a CTU forced whole at the right or bottom picture edge, with
+       stream and decode equal to the model
+       (``guard_whole_edge_88x32``). This is the one difference between
+       the RTL and the model that the new seeds found.
+   * - 157, 167, 168, 195, 210, 211, 219, 221
+     - ``rate`` fails on the picture coded again after a soft or hard
+       reset, which the frame-bit guard leaves alone
+       (``rc_cbr_reset_idr_64x32``)
+   * - 165, 212
+     - ``rate`` fails on an IDR picture forced by ``FORCE_IDR`` (165) or
+       by an ``IDR_PERIOD`` of 1 (212), whose parameter sets pass a cap of
+       a few hundred bits (``rc_cbr_forced_idr_32x16``). 157 and 167 show
+       the same in picture 1, behind their larger miss after the reset
+   * - 170, 186, 189
+     - ``latency`` fails because the drawn row pacing (1,077 to 6,191
+       cycles) is faster than a row of five to eight CTUs is coded
+       (``latency_fast_rows_96x256``)
+   * - 175
+     - ``latency`` fails with no latency measured, with the ring as the
+       only output (``latency_ring_only_32x64``)
+   * - 174
+     - ``max_slot`` fails (3,587) on S0 window loads of 1,512 beats with
+       read beat gaps of up to 8 cycles, about 0.5 beats per cycle. The
+       same seed with gaps of up to 4 or none passes (``MAX_SLOT`` 2,649),
+       and so do two-picture cuts of it. The 152×96 cut of three pictures
+       fails (``slot_read_gaps_p010_152x96``)
 
 Features not built yet
 ----------------------
@@ -1174,3 +1309,28 @@ Weaknesses found by probes or by reasoning
   refresh limit, which shows that the content asks for motion from the
   unrefreshed area. It does not show which vector the encoder chose for
   them, which ``rtl_vectors`` and the comparison with the model cover.
+- The testbench follows every reset with a register read at once, a
+  reset-value read after ``rst_ni`` and a ``CTRL`` read after the soft
+  reset, but its next doorbell comes only after ``STATUS`` shows the
+  pipeline clear and the camera has opened the next source frame. A
+  doorbell in the first cycle after either reset, which the Interface
+  specification has held by the handshake after ``rst_ni`` and pending
+  while ``CLEARING`` after the soft reset, is therefore not tested. The
+  test file format has no key for it.
+- The Simultaneous requests table of the Interface specification does not
+  say what happens when the soft reset takes effect at the edge at which a
+  picture drains, and the testbench fails a run that sees ``FRAME_DONE``
+  after a soft reset. No test aims at that edge.
+- The ``rate`` check takes each picture's size from the bytes on the stream
+  port. With the ring as the only output it sees none, so only the buffer
+  half of the check is made (random seed 212).
+- The random draw reaches conditions outside those the targets assume:
+  budgets of a few hundred bits, below the parameter sets of an IDR
+  picture, row pulses faster than a row of CTUs is coded, the ring as the
+  only output with row pacing, and random gaps of up to 8 cycles between
+  read beats, which give about 0.5 beats per cycle against the 0.6 of the
+  Search window document. The checks still apply there, so about a quarter
+  of the drawn seeds from 155 on fail for the checks' own reasons (Random
+  seeds). A design failure in such a seed shows only as one more failed
+  check, as in random seeds 211 and 219, which fail both ``rate`` and
+  ``trace``.
