@@ -78,6 +78,13 @@ module alr_fme_filter
 
   // Stage 1: the block's reference samples
   logic [SelSize-1:0][SelSize-1:0][PixW-1:0] sel_q;
+  tap_set_t hori_tap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      hori_tap_q <= tap_set(tag_q[0].chroma, tag_q[0].frac.fx);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
@@ -114,8 +121,7 @@ module alr_fme_filter
             logic signed [PartW-1:0] sum;
             sum = '0;
             for (int t = 4 * half; t < 4 * half + 4; t++) begin
-              sum = sum + PartW'(tap(tag_q[1].chroma, tag_q[1].frac.fx, t)) *
-                  PartW'($signed({1'b0, sel_q[r][c+t]}));
+              sum = sum + PartW'($signed(hori_tap_q[t])) * PartW'($signed({1'b0, sel_q[r][c+t]}));
             end
             hpart_q[r][c][half] <= sum;
           end
@@ -126,6 +132,13 @@ module alr_fme_filter
 
   // Stage 3: intermediate values, shifted by bit depth minus 8
   logic signed [SelSize-1:0][BlkSize-1:0][HoriW-1:0] hori_q;
+  tap_set_t vert_tap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      vert_tap_q <= tap_set(tag_q[2].chroma, tag_q[2].frac.fy);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
@@ -150,8 +163,7 @@ module alr_fme_filter
             logic signed [VertW-1:0] sum;
             sum = '0;
             for (int t = 4 * half; t < 4 * half + 4; t++) begin
-              sum = sum + VertW'(tap(tag_q[3].chroma, tag_q[3].frac.fy, t)) *
-                  VertW'($signed(hori_q[r+t][c]));
+              sum = sum + VertW'($signed(vert_tap_q[t])) * VertW'($signed(hori_q[r+t][c]));
             end
             vpart_q[r][c][half] <= sum;
           end

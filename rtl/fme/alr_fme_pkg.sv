@@ -103,10 +103,11 @@ package alr_fme_pkg;
     logic [SeqW-1:0]   seq;
   } satd_tag_t;
 
+  typedef logic signed [7:0][7:0] tap_set_t;
+
   // Filter taps of a fraction; chroma taps sit in positions 0 to 3
-  function automatic logic signed [7:0] tap(input logic chroma, input logic [2:0] frac,
-                                            input int t);
-    logic signed [7:0][7:0] taps;
+  function automatic tap_set_t tap_set(input logic chroma, input logic [2:0] frac);
+    tap_set_t taps;
     if (chroma) begin
       case (frac)
         3'd1: taps = {32'd0, -8'sd2, 8'sd10, 8'sd58, -8'sd2};
@@ -126,7 +127,7 @@ package alr_fme_pkg;
         default: taps = {8'sd0, 8'sd0, 8'sd0, 8'sd0, 8'sd64, 8'sd0, 8'sd0, 8'sd0};
       endcase
     end
-    return taps[t];
+    return taps;
   endfunction
 
 endpackage
