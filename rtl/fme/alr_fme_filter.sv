@@ -32,6 +32,14 @@ module alr_fme_filter
   localparam int unsigned PartW = 20;
   localparam int unsigned VertW = 26;
 
+  // One digit's share of a product. A negative digit gives the ones'
+  // complement here, and its one is added with the sum.
+  function automatic logic [VertW-1:0] product(input tap_digit_t digit,
+                                               input logic [VertW-1:0] value);
+    return ({VertW{digit.plus_one}} & value) | ({VertW{digit.plus_two}} & (value << 1))
+        | ({VertW{digit.minus_one}} & ~value) | ({VertW{digit.minus_two}} & ~(value << 1));
+  endfunction
+
   logic [Depth-1:0] valid_q;
   blk_tag_t [Depth-1:0] tag_q;
 
@@ -78,11 +86,11 @@ module alr_fme_filter
 
   // Stage 1: the block's reference samples
   logic [SelSize-1:0][SelSize-1:0][PixW-1:0] sel_q;
-  tap_set_t hori_tap_q;
+  tap_codes_t hori_code_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      hori_tap_q <= tap_set(tag_q[0].chroma, tag_q[0].frac.fx);
+      hori_code_q <= tap_codes(tag_q[0].chroma, tag_q[0].frac.fx);
     end
   end
 
@@ -121,7 +129,12 @@ module alr_fme_filter
             logic signed [PartW-1:0] sum;
             sum = '0;
             for (int t = 4 * half; t < 4 * half + 4; t++) begin
-              sum = sum + PartW'($signed(hori_tap_q[t])) * PartW'($signed({1'b0, sel_q[r][c+t]}));
+              for (int d = 0; d < int'(TapDigits); d++) begin
+                tap_digit_t digit;
+                digit = hori_code_q[t][d];
+                sum = sum + (PartW'(product(digit, VertW'(sel_q[r][c+t]))) << (2 * d)) +
+                    (PartW'(digit.minus_one || digit.minus_two) << (2 * d));
+              end
             end
             hpart_q[r][c][half] <= sum;
           end
@@ -132,11 +145,11 @@ module alr_fme_filter
 
   // Stage 3: intermediate values, shifted by bit depth minus 8
   logic signed [SelSize-1:0][BlkSize-1:0][HoriW-1:0] hori_q;
-  tap_set_t vert_tap_q;
+  tap_codes_t vert_code_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      vert_tap_q <= tap_set(tag_q[2].chroma, tag_q[2].frac.fy);
+      vert_code_q <= tap_codes(tag_q[2].chroma, tag_q[2].frac.fy);
     end
   end
 
@@ -163,7 +176,12 @@ module alr_fme_filter
             logic signed [VertW-1:0] sum;
             sum = '0;
             for (int t = 4 * half; t < 4 * half + 4; t++) begin
-              sum = sum + VertW'($signed(vert_tap_q[t])) * VertW'($signed(hori_q[r+t][c]));
+              for (int d = 0; d < int'(TapDigits); d++) begin
+                tap_digit_t digit;
+                digit = vert_code_q[t][d];
+                sum = sum + (product(digit, VertW'($signed(hori_q[r+t][c]))) << (2 * d)) +
+                    (VertW'(digit.minus_one || digit.minus_two) << (2 * d));
+              end
             end
             vpart_q[r][c][half] <= sum;
           end

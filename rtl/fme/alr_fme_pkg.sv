@@ -103,7 +103,22 @@ package alr_fme_pkg;
     logic [SeqW-1:0]   seq;
   } satd_tag_t;
 
-  typedef logic signed [7:0][7:0] tap_set_t;
+  // Taps are held as radix-4 digits, one-hot from -2 to +2, so that a
+  // product needs no recoding behind the register that fans out to it.
+  localparam int unsigned FilterTaps = 8;
+  localparam int unsigned TapDigits = 4;
+
+  typedef logic signed [FilterTaps-1:0][7:0] tap_set_t;
+
+  typedef struct packed {
+    logic minus_two;
+    logic minus_one;
+    logic plus_two;
+    logic plus_one;
+  } tap_digit_t;
+
+  typedef tap_digit_t [TapDigits-1:0] tap_code_t;
+  typedef tap_code_t [FilterTaps-1:0] tap_codes_t;
 
   // Filter taps of a fraction; chroma taps sit in positions 0 to 3
   function automatic tap_set_t tap_set(input logic chroma, input logic [2:0] frac);
@@ -128,6 +143,25 @@ package alr_fme_pkg;
       endcase
     end
     return taps;
+  endfunction
+
+  function automatic tap_codes_t tap_codes(input logic chroma, input logic [2:0] frac);
+    tap_set_t   taps;
+    tap_codes_t codes;
+    taps = tap_set(chroma, frac);
+    for (int t = 0; t < int'(FilterTaps); t++) begin
+      logic [8:0] padded;
+      padded = {taps[t], 1'b0};
+      for (int d = 0; d < int'(TapDigits); d++) begin
+        logic [2:0] bits;
+        bits = padded[2*d+:3];
+        codes[t][d].plus_one = bits == 3'b001 || bits == 3'b010;
+        codes[t][d].plus_two = bits == 3'b011;
+        codes[t][d].minus_one = bits == 3'b101 || bits == 3'b110;
+        codes[t][d].minus_two = bits == 3'b100;
+      end
+    end
+    return codes;
   endfunction
 
 endpackage
