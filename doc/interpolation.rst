@@ -82,6 +82,16 @@ from its 15×15 reference samples: fifteen rows of eight horizontal results,
 then the eight rows of the block. A chroma block uses the first four taps
 of each filter and the first 11×11 samples.
 
+Every tap is used by one product of each of the 120 horizontal and 64
+vertical results, so the taps come from registers that are loaded one stage
+ahead: the horizontal taps while
+the samples are selected, and the vertical taps while shift1 is applied.
+They are held as the four radix-4 digits of the tap, each one of −2, −1, 0,
++1 and +2 in one-hot form, and a product is the sum of the sample shifted by
+0, 2, 4 and 6 bits, times its digit. For example, the luma tap 58 is held as
+−2, −1, 0 and +1, which is −2 − 4 + 64. A negative digit takes the ones'
+complement of the sample, and its one is added with the sum of the taps.
+
 SATD
 ----
 

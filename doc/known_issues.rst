@@ -619,6 +619,25 @@ Targets and budgets
   decisions, and it was not made. When one path misses by far, synthesis
   relaxes the whole clock, so the other paths of this run were not timed at
   2,500 ps.
+  Since that run, alr_fme's filter loads the taps of each block into
+  registers one stage ahead of the products, as radix-4 digits (Interpolation
+  and SATD, Filters), and every cycle of alr_fme stays as it was. The decode
+  of the tag and the recoding of the taps no longer lie between a register
+  and the buffer tree that takes a tap to its products. By synthesis's report
+  of the path, the first adder of a product now follows the clock at the
+  register by about 550 ps, against about 1,070 ps on the tag register
+  before.
+  alr_fme alone meets the clock by 50 ps (``make synth SYN_TOP=alr_fme``,
+  341,773 cells, 42,614 registers, 55,848 µm²), on a path from a vertical tap
+  digit into the vertical parts (``u_filter.vert_code_q`` to
+  ``u_filter.vpart_q``). That is short of the 100 ps aimed at. Synthesis
+  spends the time a path has to spare on area until little is left, so the
+  slack of a unit alone says little about its margin. By the same run's note
+  a build for speed would have 761 ps to spare, against 622 ps before. The
+  next paths of alr_fme alone are other vertical parts (51 to 56 ps), the
+  prediction beats from the band select of ``u_out`` to ``pred_o`` (90 ps)
+  and the command's vector into ``u_issue`` (438 ps). The whole design has
+  not been synthesized again, so whether it now meets 2,500 ps is open.
   Synthesized alone with 500 ps input and output delays, alr_md met the
   clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
   index of the sequencer to the frame-bit guard's room register), and with
@@ -629,16 +648,21 @@ Targets and budgets
   flops). alr_tq meets it
   by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
   statistics of the forward path, whose sum of the 32 squares of a beat
-  takes two stages). On the way alr_md missed by 18 ps, 108 ps and 6 ps on
+  takes two stages, from ``u_fwd_quant_long.meta_q`` to
+  ``u_stats_long.scaled_q``), with the same figures when it was run again
+  on the RTL as it stands. On the way alr_md missed by 18 ps, 108 ps and 6 ps on
   three other paths (the bit allowance into the earlier frame-bit guard,
   the cost unit's 48-bit sum and the 40-bit sum of the searched vectors'
   distortion), each then split by a register. The cost unit's sum was the
   same in the first two runs, which differed only by the allowance
   register, yet it missed by at most 18 ps in one and by 108 ps in the
   other, so the estimate of a path can move by about 90 ps between small
-  changes elsewhere. alr_mrg (5 ps) was not synthesized again. alr_fme
-  meets by 1 ps alone after the one-read refinement (70 ps before), on a
-  path from a block's fraction into the horizontal taps.
+  changes elsewhere. alr_mrg meets it by 107 ps alone (``make synth
+  SYN_TOP=alr_mrg``, 2,679 cells, latest path from ``skip_cfg_i`` into
+  ``best_cost_q``), where an earlier run on older RTL gave 5 ps.
+  alr_fme met it by 1 ps alone after the one-read refinement (70 ps
+  before), on a path from a block's fraction into the horizontal taps, and
+  now meets it by the 50 ps above.
 - Registers: 306,397 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the fourth attempt at the figure (326,086 in the run before). The largest

@@ -114,21 +114,24 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (10,554 of 10,777), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,877 of 4,985), every unit at 96.0% or more | `make coverage` |
 | Cover points of the test plan hit | all | 312 of 315 (missed): intra luma 32×32 mode 24, `soft_reset_packet` and `bin_amp` are not hit (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 132 ps, inside alr_fme's filter (47 ps in the previous run, from alr_tq into alr_md) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 132 ps, inside alr_fme's filter (47 ps in the previous run, from alr_tq into alr_md), before the filter's taps were registered | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 306,397 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 60.5 min (missed), with two full-size simulations, a synthesis of alr_md and equivalence checks running beside it; 139 min of CPU time in all | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
-gives the figures below for the design as it stands. Area is in µm² and
-includes the macros. It misses the 2,500 ps clock by 132 ps, by synthesis's
-own layout estimate, on a path inside alr_fme's filter from a tag register
-to the vertical part of the filtered area (`u_fme/u_filter.tag_q` to
-`u_fme/u_filter.vpart_q`). alr_fme alone met the clock by 1 ps on the same
-RTL. The previous run, before alr_md registered alr_tq's inverse beats and
-before the one-read refinement, missed by 47 ps from alr_tq into alr_md.
-The miss is listed in the Known issues document.
+gives the figures below for the design before alr_fme's filter took its taps
+from registers. Area is in µm² and includes the macros. It misses the
+2,500 ps clock by 132 ps, by synthesis's own layout estimate, on a path
+inside alr_fme's filter from a tag register to the vertical part of the
+filtered area (`u_fme/u_filter.tag_q` to `u_fme/u_filter.vpart_q`). alr_fme
+alone met the clock by 1 ps on the same RTL. The previous run, before alr_md
+registered alr_tq's inverse beats and before the one-read refinement, missed
+by 47 ps from alr_tq into alr_md. The filter now loads the taps of each
+block into registers a stage ahead of its products, with no change of
+latency, and alr_fme alone meets the clock by 50 ps. The whole design has
+not been synthesized again. The miss is listed in the Known issues document.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
@@ -155,7 +158,8 @@ The units of S2, alr_lf and alr_rc were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
 unit as 500 ps. alr_md was run on the design as it stands, with the
 frame-bit guard as a bound and the raised cycle guard charges, and alr_rc
-with the bound. Every one meets the clock, by the margins below that
+with the bound. alr_fme, alr_mrg and alr_tq were run again on the RTL as it
+stands, and alr_tq gave the same figures as before. Every one meets the clock, by the margins below that
 synthesis leaves after its area recovery. The other units met it alone by
 similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
 10 ps). Before its work store moved into register files, alr_lf alone had
@@ -166,8 +170,8 @@ similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
 |---|---|---|---|---|---|
 | alr_md | 562,468 | 79,997 | 43 | 100,358 | 6 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
-| alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
-| alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
+| alr_fme | 341,773 | 42,614 | 30 | 55,848 | 50 ps |
+| alr_mrg | 2,679 | 530 | 0 | 381 | 107 ps |
 | alr_lf | 142,446 | 23,188 | 28 | 33,367 | 36 ps |
 | alr_rc | 21,247 | 3,480 | 1 | 6,326 | 3 ps |
 
