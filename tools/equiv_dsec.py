@@ -47,7 +47,9 @@ def macro_names():
 
 def gold_script(job, module, params):
     words = " ".join(f"-G {param}" for param in params)
-    return (f"read_slang -D SYNTHESIS {words} -F {os.path.abspath('rtl/alr_venc.f')} "
+    # The filters' loops unroll further than the reader allows by default
+    return (f"read_slang -D SYNTHESIS --unroll-limit=1000000 {words} "
+            f"-F {os.path.abspath('rtl/alr_venc.f')} "
             f"--top {module}\n" +
             LOWER.format(top=module, init="-zero", aig=os.path.join(job, "gold.aig")))
 
