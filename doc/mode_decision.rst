@@ -838,6 +838,23 @@ stored, so that sample (r, c) of the store takes lane
 block width. A residual beat reads its prediction rows first, as a TU beat
 does, and adds to them lane by lane.
 
+A transform pass reads the reconstruction in two steps. The rows of a beat
+are consecutive, so its one to four rows fall into the four row banks of the
+store (the rows with the same row mod 4), one row each. Every column first
+picks one row of each bank, a choice of 16, and every lane then picks its
+bank and one of eight columns. A TU is at least 4×4 and aligned to its size,
+so lane i always reads a column that is i mod 4. For example, a 4×4 Cb TU at
+x = 4, y = 8 reads store rows 40 to 43, which are row 10 of banks 0 to 3,
+and lane 6 (row 41, column 6) picks bank 1 and column 6 of the second group
+of four. The bank rows are worked out from the generator's next beat, as the
+source addresses are, and every column registers its own copy of them, so
+no select of the read drives more than the muxes of one column. With one
+copy of the row selects for the whole array, the layout built a tree of
+about 20 buffers from each select bit to the read muxes, and the path into
+alr_md_tu's residual queue missed the clock by 1,124 ps at the slow corner.
+The copies carry the ``keep`` attribute, because synthesis would otherwise
+merge registers that always hold the same value.
+
 Cycle budget
 ------------
 

@@ -294,46 +294,66 @@ module alr_md_store
     end
   end
 
-  // TU beat gather: rows first, then lanes; the source lanes pick their bank.
-  // Rows, columns and banks of the lanes are worked out from the generator's
+  // TU beat gather. The four rows of a beat fall into four row banks (row
+  // mod 4), and every lane's column is its own index mod 4 plus a multiple of
+  // four, because TUs are at least 4x4 and aligned. Each column first picks
+  // one row of every bank, then each lane picks its bank and column. Bank
+  // rows, lane selects and source banks are worked out from the generator's
   // next beat and registered, so the residual path starts at the selects.
-  logic [3:0][5:0] tu_rows_q;
-  logic [CtuSize-1:0][1:0] tu_k_q;
-  logic [CtuSize-1:0][4:0] tu_col_q;
+  localparam int unsigned RowBanks = 4;
+  localparam int unsigned BankRows = StoreRows / RowBanks;
+  localparam int unsigned ColGroups = CtuSize / 4;
+
+  logic [RowBanks-1:0][$clog2(BankRows)-1:0] next_bank_row;
+
+  always_comb begin
+    for (int m = 0; m < RowBanks; m++) begin
+      next_bank_row[m] = 4'((next_row0 + 6'(2'(2'(m) - next_row0[1:0]))) >> 2);
+    end
+  end
+
+  // Every column keeps its own copy of the bank rows. One shared copy fanned
+  // out to the read muxes of the whole array, through a buffer tree that cost
+  // the layout over a nanosecond, so the copies must not be merged.
+  (* keep *) logic [CtuSize-1:0][RowBanks-1:0][$clog2(BankRows)-1:0] tu_bank_row_q;
+  logic [CtuSize-1:0][1:0] tu_row_bank_q;
+  logic [CtuSize-1:0][$clog2(ColGroups)-1:0] tu_col_group_q;
   logic [CtuSize-1:0][3:0] tu_bank_q;
   logic [CtuSize-1:0] tu_lane_q;
-  logic [3:0][CtuSize-1:0][PixW-1:0] tu_rec_rows;
+  logic [RowBanks-1:0][CtuSize-1:0][PixW-1:0] tu_bank_pix;
 
   always_ff @(posedge clk_i) begin
     logic [2:0] tu_log2;
     logic [1:0] k;
-    logic [4:0] col;
+    logic [3:0] pair;
     logic [2:0] row;
     tu_log2 = tu_next_place_i.log2_w;
-    for (int j = 0; j < 4; j++) begin
-      tu_rows_q[j] <= next_row0 + 6'(j);
+    for (int c = 0; c < CtuSize; c++) begin
+      tu_bank_row_q[c] <= next_bank_row;
     end
     for (int i = 0; i < CtuSize; i++) begin
-      k   = 2'(i >> tu_log2);
-      col = tu_next_place_i.x + 5'(i & ((1 << tu_log2) - 1));
+      k = 2'(i >> tu_log2);
+      pair = 4'((tu_next_place_i.x + 5'(i & ((1 << tu_log2) - 1))) >> 1);
       row = next_row0[2:0] + 3'(k);
-      tu_k_q[i] <= k;
-      tu_col_q[i] <= col;
-      tu_bank_q[i] <= src_bank(row, col[4:1]);
+      tu_row_bank_q[i] <= row[1:0];
+      tu_col_group_q[i] <= pair[3:1];
+      tu_bank_q[i] <= src_bank(row, pair);
       tu_lane_q[i] <= !(tu_log2 == 3'd2 && i >= 16);
     end
   end
 
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      tu_rec_rows[j] = rec_q[tu_rows_q[j]];
+    for (int m = 0; m < RowBanks; m++) begin
+      for (int c = 0; c < CtuSize; c++) begin
+        tu_bank_pix[m][c] = rec_q[{tu_bank_row_q[c][m], 2'(m)}][c];
+      end
     end
     tu_src_o  = '0;
     tu_pred_o = '0;
     for (int i = 0; i < CtuSize; i++) begin
       if (tu_lane_q[i]) begin
-        tu_src_o[i]  = src_rdata[tu_bank_q[i]][tu_col_q[i][0]];
-        tu_pred_o[i] = tu_rec_rows[tu_k_q[i]][tu_col_q[i]];
+        tu_src_o[i]  = src_rdata[tu_bank_q[i]][i%SrcPair];
+        tu_pred_o[i] = tu_bank_pix[tu_row_bank_q[i]][{tu_col_group_q[i], 2'(i)}];
       end
     end
   end
@@ -477,10 +497,15 @@ module alr_md_store
   assign unused_inputs = ^{tu_place_i.h, tu_next_place_i.h, sd_x_i[1:0], sd_y_i[1:0]};
 
   `ALR_ASSERT(store_load_no_overrun, src_data_valid_i |-> loading_q)
-  `ALR_ASSERT(store_tu_beat_ahead,
-              rst_ni && !$isunknown(tu_place_i)
-              |-> tu_col_q[0] == tu_place_i.x && tu_rows_q[0] == row_base(tu_place_i.comp
-              ) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_place_i.log2_w)))
+  `ALR_ASSERT(
+      store_tu_beat_ahead,
+      rst_ni && !$isunknown(tu_place_i)
+      |-> tu_col_group_q[0] == tu_place_i.x[4:2] && {tu_bank_row_q[0][tu_row_bank_q[0]], tu_row_bank_q[0]} == row_base(
+      tu_place_i.comp) + 6'(tu_place_i.y) + 6'(tu_beat_i * 5'(6'd32 >> tu_place_i.log2_w)))
+  // Lane i reads a column that is i mod 4
+  `ALR_ASSERT(
+      store_tu_aligned,
+      rst_ni && tu_place_i.log2_w != '0 |-> tu_place_i.log2_w >= 3'd2 && tu_place_i.x[1:0] == '0)
   // A residual beat reads at most four rows of the prediction
   `ALR_ASSERT(
       store_add_rows,
