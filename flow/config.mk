@@ -46,5 +46,12 @@ ifeq ($(PNR_UNIT),alr_intra)
   export HOLD_SLACK_MARGIN = 25
 endif
 
+# alr_md's largest die puts its macros furthest from the registers that take their read
+# data, and with 10 ps the path from alr_md_line's RAM into right_c_q missed hold at the slow
+# corner by 20 ps after detailed routing, so alr_md is repaired with 40 ps.
+ifeq ($(PNR_UNIT),alr_md)
+  export HOLD_SLACK_MARGIN = 40
+endif
+
 # Figures of the finished layout for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/flow/signoff.tcl

@@ -21,10 +21,18 @@ set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 # corner, where the tree is 300 ps late.
 set leaf [lindex [all_registers -clock_pins] 0]
 
-# Inside the encoder each unit's rst_ni comes from the register of the reset synchronizer, so
-# its release is timed here like any data input. The flow buffers the reset net, which
-# synthesis leaves unbuffered and takes off timing (syn/alr_venc.sdc).
 set_input_delay -max $io_max -clock clk -reference_pin $leaf $inputs
 set_input_delay -min $io_min -clock clk -reference_pin $leaf $inputs
+
+# Inside the encoder each unit's rst_ni is the output of the top's reset synchronizer, with
+# no logic of another unit in between, so its release is timed from that register's clock to
+# output (up to about 130 ps at the slow corner) and a short wire, not from the 500 ps budget
+# of a neighbour's logic. The unit's own reset tree then gets the rest of the cycle, which
+# alr_md's large tree needs. The top's part of the tree, from the synchronizer to the
+# ports of every unit, must be timed when the units are put together. The flow buffers the
+# reset net, which synthesis leaves unbuffered and takes off timing (syn/alr_venc.sdc).
+set reset_max 150
+set_input_delay -max $reset_max -clock clk -reference_pin $leaf [get_ports rst_ni]
+
 set_output_delay -max $io_max -clock clk -reference_pin $leaf [all_outputs]
 set_output_delay -min $io_min -clock clk -reference_pin $leaf [all_outputs]

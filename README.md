@@ -243,10 +243,14 @@ The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
 uncertainty for setup and 20 ps for hold. Hold compares two registers on the
 same clock edge, which the period jitter does not move, so its uncertainty
 covers only on-chip variation and the skew that routing adds to the tree.
-Every other input, the reset included, has a maximum delay of 500 ps and a
-minimum of 50 ps, and every output the same. The reset is timed
-because inside the encoder it comes from the register of the reset
-synchronizer. The ports face registers of other units that sit on the same
+Every input but the clock and the reset has a maximum delay of 500 ps and a
+minimum of 50 ps, and every output the same. The reset is timed too,
+because inside the encoder it comes straight from the register of the top's
+reset synchronizer. It has the same minimum and a maximum of 150 ps, that
+register's clock to output at the slow corner and a short wire, so that the
+unit's own reset tree gets the rest of the cycle. With the 500 ps of a data
+input, the release of alr_md's reset missed recovery by 122 ps at the slow
+corner. The ports face registers of other units that sit on the same
 balanced clock tree, so their delays count from the clock's arrival at one
 register of the unit (`-reference_pin`), not from the ideal edge at the
 clock port. There is no timing exception. The core is square at 40%
@@ -260,7 +264,9 @@ tree, about 290 ps ahead of the registers that take their read data at the
 slow corner, and with 10 ps one such path missed hold there by 5.4 ps after
 detailed routing. On the same netlist the wider margin took the hold
 buffers from 2,014 to 7,218, and the layout of alr_intra as it stands takes
-6,893.
+6,893. alr_md is repaired with 40 ps, because with 10 ps the read data of
+alr_md_line's RAM missed hold by 20 ps at the slow corner after detailed
+routing.
 
 The table gives each unit's figures from its own `make pnr-NAME` run on the
 RTL as it stands, with the layout constraints and flow settings described
