@@ -838,6 +838,21 @@ stored, so that sample (r, c) of the store takes lane
 block width. A residual beat reads its prediction rows first, as a TU beat
 does, and adds to them lane by lane.
 
+A beat is written into the array one cycle after it arrives. It is
+registered whole, with its row and column enables and its width, and the
+write enables and the lane choice of each of the 2,048 samples therefore
+start at registers, not at the sequencer's or alr_tq's outputs. Until the
+beat is written, every reader (the transform passes, the residual add, the
+intra neighbours, the left column and the copy into the reconstruction
+bank) sees the array with the pending beat laid over it. That view holds
+exactly what the array would hold had the beat been written in its own
+cycle, so no reader and no cycle of S2 sees the register. The width is
+kept in 16 copies, one for each row mod 16, because it chooses the lane of
+every sample. Without the register, the path from alr_fme's prediction
+valid through the write arbitration, the residual add and the scatter into
+the array missed the clock by 1,479 ps at the slow corner after detailed
+placement.
+
 A transform pass reads the reconstruction in two steps. The rows of a beat
 are consecutive, so its one to four rows fall into the four row banks of the
 store (the rows with the same row mod 4), one row each. Every column first
@@ -852,8 +867,10 @@ no select of the read drives more than the muxes of one column. With one
 copy of the row selects for the whole array, the layout built a tree of
 about 20 buffers from each select bit to the read muxes, and the path into
 alr_md_tu's residual queue missed the clock by 1,124 ps at the slow corner.
-The copies carry the ``keep`` attribute, because synthesis would otherwise
-merge registers that always hold the same value.
+A residual beat reads its prediction rows in the same two steps, with the
+bank rows worked out in its own cycle. The copies of the bank rows and of
+the pending width carry the ``keep`` attribute, because synthesis would
+otherwise merge registers that always hold the same value.
 
 Cycle budget
 ------------

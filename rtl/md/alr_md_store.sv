@@ -71,9 +71,21 @@ module alr_md_store
 
   typedef logic [StoreRows-1:0][CtuSize-1:0][PixW-1:0] store_t;
 
+  // Row banks of the reconstruction: the rows with the same row mod 4
+  localparam int unsigned RowBanks = 4;
+  localparam int unsigned BankRowW = $clog2(StoreRows / RowBanks);
+  localparam int unsigned ColGroupW = $clog2(CtuSize / 4);
+  localparam int unsigned Residues = 16;
+
   store_t rec_q;
+  store_t rec_view;
   logic [LumaRows-1:0][CtuSize-1:0][PixW-1:0] luma_q;
   logic [63:0][PixW-1:0] left_q;
+
+  // Row of bank m among the four rows from first on
+  function automatic logic [BankRowW-1:0] bank_row(input logic [5:0] first, input logic [1:0] m);
+    return BankRowW'((first + 6'(2'(m - first[1:0]))) >> 2);
+  endfunction
 
   function automatic logic [5:0] row_base(input comp_e comp);
     unique case (comp)
@@ -210,21 +222,23 @@ module alr_md_store
   always_ff @(posedge clk_i) begin
     if (load_start_i) begin
       for (int r = 0; r < StoreRows; r++) begin
-        left_q[r] <= (r < LumaRows) ? rec_q[r][CtuSize-1] : rec_q[r][ChromaRows-1];
+        left_q[r] <= (r < LumaRows) ? rec_view[r][CtuSize-1] : rec_view[r][ChromaRows-1];
       end
     end
   end
 
-  // Beat scatter. A residual beat first gathers its stored prediction, rows
-  // first as the TU gather does, and adds to it lane by lane. The beat is
-  // then rotated by its first row, so that store sample (r, c) always takes
-  // lane ((r mod rows per beat) << log2 w) + (c mod w), one lane per width.
+  // Beat scatter. A residual beat first gathers its stored prediction, one
+  // row from each row bank as the TU gather does, and adds to it lane by
+  // lane. The beat is then rotated by its first row, so that store sample
+  // (r, c) always takes lane ((r mod rows per beat) << log2 w) + (c mod w),
+  // one lane per width.
   logic [4:0] wr_rows_per_beat;
   logic [5:0] wr_row0;
   logic [5:0] wr_base;
+  logic [5:0] wr_first;
   logic [5:0] wr_end;
   logic [PixW:0] max_value;
-  logic [3:0][CtuSize-1:0][PixW-1:0] wr_rec_rows;
+  logic [RowBanks-1:0][CtuSize-1:0][PixW-1:0] wr_bank_pix;
   pix_row_t wr_value;
   pix_row_t wr_rotated;
   logic [4:0] wr_turn;
@@ -234,21 +248,24 @@ module alr_md_store
   assign wr_rows_per_beat = 5'(6'd32 >> wr_place_i.log2_w);
   assign wr_row0 = 6'(wr_place_i.y) + 6'(wr_beat_i * wr_rows_per_beat);
   assign wr_base = row_base(wr_place_i.comp);
+  assign wr_first = wr_base + wr_row0;
   assign wr_end = 6'(wr_place_i.y) + wr_place_i.h;
   assign max_value = (PixW + 1)'((1 << bit_depth_i) - 1);
   assign wr_turn = 5'(wr_row0 << wr_place_i.log2_w);
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      wr_rec_rows[k] = rec_q[6'(wr_base+wr_row0+6'(k))];
+    for (int m = 0; m < RowBanks; m++) begin
+      for (int c = 0; c < CtuSize; c++) begin
+        wr_bank_pix[m][c] = rec_view[{bank_row(wr_first, 2'(m)), 2'(m)}][c];
+      end
     end
     for (int i = 0; i < CtuSize; i++) begin
-      logic [1:0] k;
-      logic [4:0] col;
+      logic [1:0] bank;
+      logic [ColGroupW-1:0] group;
       logic signed [CoefW:0] sum;
-      k = 2'(i >> wr_place_i.log2_w);
-      col = wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1));
-      sum = $signed({1'b0, 6'd0, wr_rec_rows[k][col]}) +
+      bank = wr_first[1:0] + 2'(i >> wr_place_i.log2_w);
+      group = ColGroupW'((wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1))) >> 2);
+      sum = $signed({1'b0, 6'd0, wr_bank_pix[bank][{group, 2'(i)}]}) +
           $signed({wr_data_i[i][CoefW-1], wr_data_i[i]});
       if (!wr_add_i) begin
         wr_value[i] = wr_data_i[i][PixW-1:0];
@@ -276,19 +293,62 @@ module alr_md_store
     end
   end
 
+  // Pending beat. A beat is registered whole and written into the array in
+  // the next cycle, so the write enables and the lane choice of every sample
+  // start at registers. Until then every reader sees the array through the
+  // pending beat (rec_view), which holds exactly what the array would hold
+  // had the beat been written in its own cycle.
+  logic [StoreRows-1:0] pend_rows_q;
+  logic [CtuSize-1:0] pend_cols_q;
+  pix_row_t pend_beat_q;
+  logic [Residues-1:0][CtuSize-1:0][PixW-1:0] pend_pix;
+
+  // The lane choice goes to every sample of the array, so each residue of
+  // the row mod 16 keeps its own copy of the width, which must not be merged
+  (* keep *) logic [Residues-1:0][2:0] pend_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_rows_q <= '0;
+    end else begin
+      pend_rows_q <= wr_valid_i ? wr_row_en : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (wr_valid_i) begin
-      for (int r = 0; r < StoreRows; r++) begin
-        for (int c = 0; c < CtuSize; c++) begin
-          if (wr_row_en[r] && wr_col_en[c]) begin
-            unique case (wr_place_i.log2_w)
-              3'd1: rec_q[r][c] <= wr_rotated[{r[3:0], c[0]}];
-              3'd2: rec_q[r][c] <= wr_rotated[{r[2:0], c[1:0]}];
-              3'd3: rec_q[r][c] <= wr_rotated[{r[1:0], c[2:0]}];
-              3'd4: rec_q[r][c] <= wr_rotated[{r[0], c[3:0]}];
-              default: rec_q[r][c] <= wr_rotated[c];
-            endcase
-          end
+      pend_cols_q <= wr_col_en;
+      pend_beat_q <= wr_rotated;
+      for (int q = 0; q < Residues; q++) begin
+        pend_log2_q[q] <= wr_place_i.log2_w;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < Residues; q++) begin
+      for (int c = 0; c < CtuSize; c++) begin
+        case (pend_log2_q[q])
+          3'd1: pend_pix[q][c] = pend_beat_q[{4'(q), c[0]}];
+          3'd2: pend_pix[q][c] = pend_beat_q[{3'(q), c[1:0]}];
+          3'd3: pend_pix[q][c] = pend_beat_q[{2'(q), c[2:0]}];
+          3'd4: pend_pix[q][c] = pend_beat_q[{1'(q), c[3:0]}];
+          default: pend_pix[q][c] = pend_beat_q[c];
+        endcase
+      end
+    end
+    for (int r = 0; r < StoreRows; r++) begin
+      for (int c = 0; c < CtuSize; c++) begin
+        rec_view[r][c] = (pend_rows_q[r] && pend_cols_q[c]) ? pend_pix[r%Residues][c] : rec_q[r][c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < StoreRows; r++) begin
+      for (int c = 0; c < CtuSize; c++) begin
+        if (pend_rows_q[r] && pend_cols_q[c]) begin
+          rec_q[r][c] <= pend_pix[r%Residues][c];
         end
       end
     end
@@ -300,24 +360,20 @@ module alr_md_store
   // one row of every bank, then each lane picks its bank and column. Bank
   // rows, lane selects and source banks are worked out from the generator's
   // next beat and registered, so the residual path starts at the selects.
-  localparam int unsigned RowBanks = 4;
-  localparam int unsigned BankRows = StoreRows / RowBanks;
-  localparam int unsigned ColGroups = CtuSize / 4;
-
-  logic [RowBanks-1:0][$clog2(BankRows)-1:0] next_bank_row;
+  logic [RowBanks-1:0][BankRowW-1:0] next_bank_row;
 
   always_comb begin
     for (int m = 0; m < RowBanks; m++) begin
-      next_bank_row[m] = 4'((next_row0 + 6'(2'(2'(m) - next_row0[1:0]))) >> 2);
+      next_bank_row[m] = bank_row(next_row0, 2'(m));
     end
   end
 
   // Every column keeps its own copy of the bank rows. One shared copy fanned
   // out to the read muxes of the whole array, through a buffer tree that cost
   // the layout over a nanosecond, so the copies must not be merged.
-  (* keep *) logic [CtuSize-1:0][RowBanks-1:0][$clog2(BankRows)-1:0] tu_bank_row_q;
+  (* keep *) logic [CtuSize-1:0][RowBanks-1:0][BankRowW-1:0] tu_bank_row_q;
   logic [CtuSize-1:0][1:0] tu_row_bank_q;
-  logic [CtuSize-1:0][$clog2(ColGroups)-1:0] tu_col_group_q;
+  logic [CtuSize-1:0][ColGroupW-1:0] tu_col_group_q;
   logic [CtuSize-1:0][3:0] tu_bank_q;
   logic [CtuSize-1:0] tu_lane_q;
   logic [RowBanks-1:0][CtuSize-1:0][PixW-1:0] tu_bank_pix;
@@ -345,7 +401,7 @@ module alr_md_store
   always_comb begin
     for (int m = 0; m < RowBanks; m++) begin
       for (int c = 0; c < CtuSize; c++) begin
-        tu_bank_pix[m][c] = rec_q[{tu_bank_row_q[c][m], 2'(m)}][c];
+        tu_bank_pix[m][c] = rec_view[{tu_bank_row_q[c][m], 2'(m)}][c];
       end
     end
     tu_src_o  = '0;
@@ -425,9 +481,9 @@ module alr_md_store
 
     // The column left of the block is taken from every row first, and each
     // neighbour then picks its row among the three components
-    above_row = rec_q[base+6'(nb_y_i)-6'd1];
+    above_row = rec_view[base+6'(nb_y_i)-6'd1];
     for (int r = 0; r < StoreRows; r++) begin
-      rec_col[r] = rec_q[r][5'(nb_x_i-5'd1)];
+      rec_col[r] = rec_view[r][5'(nb_x_i-5'd1)];
     end
     for (int r = 0; r < CtuSize; r++) begin
       left_col[r] = rec_col[6'(base+6'(r))];
@@ -490,7 +546,7 @@ module alr_md_store
     nb_pix_o   <= nb_pix_d;
   end
 
-  assign row_o = rec_q[row_idx_i];
+  assign row_o = rec_view[row_idx_i];
 
   // Heights of TU beats and the low bits of aligned tiles are implied
   logic unused_inputs;
@@ -506,6 +562,8 @@ module alr_md_store
   `ALR_ASSERT(
       store_tu_aligned,
       rst_ni && tu_place_i.log2_w != '0 |-> tu_place_i.log2_w >= 3'd2 && tu_place_i.x[1:0] == '0)
+  // A residual beat reads column i mod 4 in lane i, as the TU gather does
+  `ALR_ASSERT(store_add_aligned, wr_valid_i && wr_add_i |-> wr_place_i.x[1:0] == '0)
   // A residual beat reads at most four rows of the prediction
   `ALR_ASSERT(
       store_add_rows,
