@@ -829,13 +829,34 @@ Layout and gate-level runs
   registers' was not tried.
   alr_intra's first global route also left 5.1% of the die over the
   router's capacity at 40% utilization, which detailed routing cleared.
-- alr_fme and alr_tq have been laid out whole (``make pnr-layout-alr_fme``
-  and ``make pnr-layout-alr_tq``, 7 and 6 cores), each in about 10 minutes,
-  with every net routed, no router DRC violation and positive setup and hold
-  slack at both corners (README, Place and route). The equivalence check of
-  alr_fme's routed netlist (``make pnr-equiv-alr_fme``, one-way from any
-  power-up of the netlist) ended with no answer in its hour, and alr_tq's
-  was not run, so neither unit passes ``make pnr``. alr_md's layout (``make pnr-layout-alr_md``,
+- alr_tq has been laid out whole (``make pnr-layout-alr_tq``, 6 cores) in
+  about 10 minutes, with every net routed, no router DRC violation and
+  positive setup and hold slack at both corners (README, Place and route).
+  Its equivalence check was not run, so it does not pass ``make pnr``.
+- alr_fme was laid out again on the RTL with the registered filter taps
+  (``make pnr-layout-alr_fme``, three cores, 23 minutes from the netlist to
+  GDS beside other jobs at a load of 18 to 25 on eight cores, at most 6.4 GB
+  in detailed routing). Every net is routed, the router reports no DRC
+  violation, there is no slew or capacitance violation, and setup and hold
+  slack are 265 ps and 31.1 ps at WC and 1,186 ps and 8.7 ps at BC, with
+  395,291 cells and 60,034 µm² (README, Place and route). The
+  equivalence check of its routed netlist (``make pnr-equiv-alr_fme`` on
+  one thread, one-way from any power-up of the netlist) had no answer. It
+  was stopped after 36 of its 60 minutes by the kernel, when the machine
+  ran out of memory, with 8.0 GB in use by the checker, so alr_fme still
+  fails ``make pnr`` (``flow/check_layout.py`` prints FAIL on the
+  equivalence line alone).
+  Checked part by part with ten minutes each (tools notes), alr_fme_satd,
+  alr_fme_walk, alr_fme_issue, alr_fme_src and alr_fme_out passed, each in
+  under two minutes, and the interpolation filter alr_fme_filter had no
+  answer. The filter was then tried with Yosys and ABC's sequential
+  equivalence check (``tools/equiv_dsec.py``), which passed on alr_fme_walk
+  and found a planted cell change in its netlist. On the filter Yosys alone
+  took 5.4 GB within two minutes, before ABC started, and the run was
+  stopped to keep within the memory of the shared machine, so it gave no
+  verdict either. The earlier layout of alr_fme (445,751 cells, before the
+  taps were registered) had no answer in its hour as well.
+- alr_md's layout (``make pnr-layout-alr_md``,
   723,216 cells) routes every net with no router DRC violation but fails
   at the slow corner by 1,124 ps of setup and 20 ps of hold, with one slew
   violation. Its worst setup path starts at ``rst_ni`` and ends at the

@@ -285,7 +285,7 @@ violations after the last iteration.
 | alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
 | alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
 | alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
-| alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_fme`) |
+| alr_fme | whole | 395,291 | 30 | 60,034 | 265 | 31.1 | 1,186 | 8.7 | 0 | no answer, from any power-up of the netlist: stopped by the machine running out of memory after 36 minutes, at 8 GB | fails on the equivalence check (`make pnr-layout-alr_fme`, `make pnr-equiv-alr_fme`) |
 | alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
 | alr_md | whole | 723,216 | 43 | 115,439 | −1,124 | −20.0 | 344 | 9.8 | 0 | not run | fails on setup and hold at WC (`make pnr-layout-alr_md`) |
 
@@ -294,10 +294,12 @@ machine shared with other jobs. alr_intra, the largest unit laid out, took
 18 minutes from its netlist to GDS and at most 6.9 GB, in detailed routing.
 alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 
-alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 554,000 cells
-when synthesized alone, so each is laid out whole, one at a time. alr_fme
-and alr_tq took about 10 minutes each on 7 and 6 cores of a machine with
-little else running, and alr_md about 25 minutes. The equivalence checks are the larger risk for these
+alr_fme, alr_tq and alr_md have about 342,000, 549,000 and 554,000 cells
+when synthesized alone, so each is laid out whole, one at a time. alr_tq
+took about 10 minutes on 6 cores of a machine with little else running, and
+alr_md about 25 minutes. alr_fme took 23 minutes on 3 cores beside other
+jobs, at most 6.4 GB in detailed routing, and about 10 minutes on 7 cores
+before its filter taps were registered. The equivalence checks are the larger risk for these
 units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
