@@ -106,10 +106,21 @@ Failing tests
        under Verilator at cycle 20,303, four cycles after the testbench
        starts the ``CMD`` write of a soft reset 6,795 cycles after the
        doorbell of picture 1, so S1 reports done after the clear for a CTU
-       whose token is gone. Stream, trace and decode equal the model. The
-       event simulator's run draws other memory delays, meets the picture
-       at another point with the same delay, and passes. It came from a
-       sweep of soft reset delays over this configuration (below).
+       whose token is gone, as the assertion's name reads. Stream, trace
+       and decode equal the model. Under Verilator the delays 6,789, 6,792,
+       6,798 and 6,801 pass, so the window is a few cycles wide. The event
+       simulator draws other memory delays, and none of the delays 6,765
+       to 6,831 in steps of 6 fired it there, which does not tell a design
+       fault from a simulator difference. It came from a sweep of soft
+       reset delays (Random seeds).
+   * - top-soft_reset_bin_cmd_p010_64x48
+     - The assertion ``bin_cmd_hold`` of alr_cabac_bin fails under both
+       simulators four cycles after the testbench starts the ``CMD`` write
+       of a soft reset 9,826 cycles after the doorbell of picture 1, while
+       a slice segment of that picture is on the stream port (Verilator
+       cycle 23,334, the event simulator cycle 23,374). Stream, trace and
+       decode equal the model, and the cut NAL unit ends with ``tlast``. It
+       came from the same sweep of soft reset delays.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
