@@ -71,7 +71,7 @@ Failing tests
        (``make ci`` in a fresh clone). Under the earlier charges both also
        failed ``seq_cu_within_charge``, as camera_lead_64x64 did, which now
        passes.
-   * - top-guard_whole_edge_88x32
+   * - top-guard_whole_edge_88x32, top-guard_whole_edge_p010_24x32
      - ``trace`` fails under both simulators, with stream and decode equal to
        the model (``make test-top-guard_whole_edge_88x32``). Picture 1, in
        CBR, forces its partial right CTU (24×32) as a whole. The Rate control
@@ -85,7 +85,10 @@ Failing tests
        each CU of that CTU as 2N×2N, charged 563 cycles (16×16) and 391
        (8×8), 2,810 in all. The Search document has S1 give every node inside
        the picture its own PartMode, which the model uses for the charges of
-       the forced list. Found by random seeds 172 and 184 (Random seeds).
+       the forced list. guard_whole_edge_p010_24x32 shows the same in a
+       picture of one partial CTU, where the model gives the last three CUs
+       levels 3, 4 and 6 (trace line 19). Found by random seeds 172 and 326
+       and the others of Random seeds.
    * - top-soft_reset_sao_stat_p010_64x48
      - The assertion ``stat_src_latency`` of alr_lf_sao_stat fails under
        both simulators about five cycles after the testbench starts the
