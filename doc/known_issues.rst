@@ -100,8 +100,9 @@ Failing tests
        assertion states a rule that the clear breaks, as ``fme_place_settled``
        did for random_6, is not known, because the RTL was not read. The
        test also fails ``rate`` for the reason of rc_cbr_reset_idr_64x32.
-       Random seed 268, of which this is a cut, fires the assertion under
-       Verilator only. The memory model draws its delays differently in
+       A sweep of soft reset delays in fixed QP fired it again at a delay
+       of 10,259 (Random seeds). Random seed 268, of which this test is a
+       cut, fires the assertion under Verilator only. The memory model draws its delays differently in
        the event simulator, so there the reset meets the picture at
        another point (7 read bursts open against 4).
    * - top-soft_reset_s1_done_p010_64x48
@@ -124,6 +125,16 @@ Failing tests
        cycle 23,334, the event simulator cycle 23,374). Stream, trace and
        decode equal the model, and the cut NAL unit ends with ``tlast``. It
        came from the same sweep of soft reset delays.
+   * - top-random_348
+     - The assertion ``wb_beat_hold`` of alr_lf_wb fails in the event
+       simulator at cycle 116,703, five cycles after the testbench starts
+       the ``CMD`` write of the soft reset in picture 2, with two write
+       bursts and a NAL unit open. Verilator's run draws other memory
+       delays, puts the reset at cycle 116,779 and does not fire it. The
+       outputs of the two simulators are equal outside picture 2, which
+       also has a write error. ``rate`` fails too, for the reason of
+       rc_cbr_reset_idr_64x32. The seed is kept as drawn, because it was
+       found at the end of the run and not cut down.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
@@ -287,11 +298,15 @@ jobs. No ``make ci`` run measured this.
 
 New seeds from 155 on were run under Verilator alone, each drawn file
 through ``dv/run_top.sh`` as ``make test-random`` runs it, with
-``TOP_SIM=verilator``, two at a time beside other jobs. Each took 8 to
-105 s. Every seed that failed was run again with ``TOP_SIM=both``, and in
-every one of them the event simulator's stream, trace and reconstruction
-equal Verilator's and the same checks fail. The failures fall into six
-kinds, and each kind has a short test of its own among the failing tests:
+``TOP_SIM=verilator``, two at a time beside other jobs. The 220 seeds 155 to
+374 took 8 to 105 s each. Every seed that failed was run again with
+``TOP_SIM=both``, and in every one the event simulator's stream, trace and
+reconstruction equal Verilator's and the same checks fail, except random
+seed 268, whose assertion fires under Verilator alone (Failing tests,
+soft_reset_sao_stat_p010_64x48). One kind of failure is a difference
+between the RTL and the specification, one is an assertion, and the rest
+come from drawn conditions outside those that the checks assume. Each kind
+has a short test of its own among the failing tests:
 
 .. list-table::
    :header-rows: 1
@@ -299,36 +314,51 @@ kinds, and each kind has a short test of its own among the failing tests:
 
    * - Seeds
      - Result
-   * - 155, 156, 158 to 164, 166, 169, 171, 173, 176 to 183, 185, 187, 188, 190 to 192, 194, 196 to 201, 203 to 209, 213 to 218, 220, 222 to 226
+   * - 182 others: SEEDS_PASSED
      - every check passes
-   * - 172, 184, 193, 202, 211, 219
+   * - 172, 184, 193, 202, 211, 219, 276, 326
      - ``trace`` differs from the model in the cycle guard levels of the
        CUs of a CTU forced whole at the right or bottom picture edge, with
-       stream and decode equal to the model
-       (``guard_whole_edge_88x32``). This is the one difference between
-       the RTL and the model that the new seeds found.
-   * - 157, 167, 168, 195, 210, 211, 219, 221
+       stream and decode equal to the model (guard_whole_edge_88x32,
+       guard_whole_edge_p010_24x32)
+   * - 268
+     - alr_lf's ``stat_src_latency`` assertion fires just after a soft
+       reset (soft_reset_sao_stat_p010_64x48)
+   * - 157, 167, 168, 195, 210, 211, 219, 221, 268, 309, 311, 326, 348,
+       361, 363
      - ``rate`` fails on the picture coded again after a soft or hard
        reset, which the frame-bit guard leaves alone
-       (``rc_cbr_reset_idr_64x32``)
-   * - 165, 212
-     - ``rate`` fails on an IDR picture forced by ``FORCE_IDR`` (165) or
-       by an ``IDR_PERIOD`` of 1 (212), whose parameter sets pass a cap of
-       a few hundred bits (``rc_cbr_forced_idr_32x16``). 157 and 167 show
-       the same in picture 1, behind their larger miss after the reset
-   * - 170, 186, 189
-     - ``latency`` fails because the drawn row pacing (1,077 to 6,191
+       (rc_cbr_reset_idr_64x32)
+   * - 165, 212, 232, 314
+     - ``rate`` fails on an IDR picture forced by ``FORCE_IDR`` (165), an
+       ``IDR_PERIOD`` of 1 (212) or an error response in the picture before
+       (232, 314), whose parameter sets pass a cap of a few hundred bits
+       (rc_cbr_forced_idr_32x16). 157 and 167 show the same in picture 1,
+       behind their larger miss after the reset
+   * - 170, 186, 189, 227, 248, 282, 324
+     - ``latency`` fails because the drawn row pacing (1,077 to 8,589
        cycles) is faster than a row of five to eight CTUs is coded
-       (``latency_fast_rows_96x256``)
-   * - 175
+       (latency_fast_rows_96x256)
+   * - 175, 270, 300, 338
      - ``latency`` fails with no latency measured, with the ring as the
-       only output (``latency_ring_only_32x64``)
-   * - 174
-     - ``max_slot`` fails (3,587) on S0 window loads of 1,512 beats with
-       read beat gaps of up to 8 cycles, about 0.5 beats per cycle. The
-       same seed with gaps of up to 4 or none passes (``MAX_SLOT`` 2,649),
-       and so do two-picture cuts of it. The 152×96 cut of three pictures
-       fails (``slot_read_gaps_p010_152x96``)
+       only output (latency_ring_only_32x64)
+   * - 174, 334, 356
+     - ``max_slot`` fails (3,587, 3,632 and 3,282) in Main 10 with random
+       gaps of up to 7 or 8 cycles between read beats. Seed 174 with gaps of
+       up to 4 or none passes (``MAX_SLOT`` 2,649), and a 152×96 cut of it
+       fails (slot_read_gaps_p010_152x96). SEEDS_SLOT_NOTE
+
+Random seed 268 fired its assertion in a soft reset, so the delay of the
+soft reset was swept over a cut of its configuration (64×48 Main 10 in
+fixed QP, ``soft_reset = 1:N`` for N from 300 to 13,723 in steps of 433,
+32 runs under Verilator). Three delays fired an assertion just after the
+clear: 6,795 (``sched_s1_done_needs_token`` of alr_ctl_sched), 9,826
+(``bin_cmd_hold`` of alr_cabac_bin) and 10,259 (``stat_src_latency``
+again, this time without CBR). The first two are failing tests of their
+own. In every run the pictures after the reset equal the model. A second
+sweep over the configuration of soft_reset with 30% output backpressure
+(64×64, delays 211 to 13,321 in steps of 690, 20 runs) fired none. Ten of
+the first sweep's resets and five of the second's fell inside a NAL unit.
 
 Features not built yet
 ----------------------
