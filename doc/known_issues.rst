@@ -83,9 +83,9 @@ Failing tests
        stream is unchanged, but the levels decide which evaluations alr_md
        runs and so its S2 cycles. With ``report_s2 = 1`` alr_md reports
        each CU of that CTU as 2N×2N, charged 563 cycles (16×16) and 391
-       (8×8), 2,810 in all. The Search document has S1 give every node inside
-       the picture its own PartMode, which the model uses for the charges of
-       the forced list. guard_whole_edge_p010_24x32 shows the same in a
+       (8×8), 2,810 in all. The Integer motion search document has S1 give
+       every node inside the picture its own PartMode, which the model uses
+       for the charges of the forced list. guard_whole_edge_p010_24x32 shows the same in a
        picture of one partial CTU, where the model gives the last three CUs
        levels 3, 4 and 6 (trace line 19). Found by random seeds 172 and 326
        and the others of Random seeds.
@@ -102,16 +102,16 @@ Failing tests
        test also fails ``rate`` for the reason of rc_cbr_reset_idr_64x32.
        A sweep of soft reset delays in fixed QP fired it again at a delay
        of 10,259 (Random seeds). Random seed 268, of which this test is a
-       cut, fires the assertion under Verilator only. The memory model draws its delays differently in
-       the event simulator, so there the reset meets the picture at
-       another point (7 read bursts open against 4).
+       cut, fires the assertion under Verilator only. The memory model
+       draws its delays differently in the event simulator, so there the
+       reset meets the picture at another point (7 read bursts open
+       against 4).
    * - top-soft_reset_s1_done_p010_64x48
      - The assertion ``sched_s1_done_needs_token`` of alr_ctl_sched fails
        under Verilator at cycle 20,303, four cycles after the testbench
        starts the ``CMD`` write of a soft reset 6,795 cycles after the
-       doorbell of picture 1, so S1 reports done after the clear for a CTU
-       whose token is gone, as the assertion's name reads. Stream, trace
-       and decode equal the model. Under Verilator the delays 6,789, 6,792,
+       doorbell of picture 1. By its name, S1 reported done without a
+       token. Stream, trace and decode equal the model. Under Verilator the delays 6,789, 6,792,
        6,798 and 6,801 pass, so the window is a few cycles wide. The event
        simulator draws other memory delays, and none of the delays 6,765
        to 6,831 in steps of 6 fired it there, which does not tell a design
@@ -166,26 +166,28 @@ Failing tests
        Picture 1 is coded again after a soft reset, so it is the first
        picture after a reset, which the frame-bit guard leaves alone. It
        takes 510 bytes against a cap of 750 bits (544%). The check exempts
-       only picture 0. Random seeds 157, 167 and 168 fail the same way.
+       only picture 0. Fifteen of the new random seeds fail the same way
+       (Random seeds).
    * - top-rc_cbr_forced_idr_32x16
      - ``rate`` fails, with stream, trace and decode equal to the model. The
        IDR picture forced in frame 1 of a 32×16 picture with a budget of 149
        bits takes 82 bytes against a cap of 186 bits (353%), because its
        parameter sets and slice segment header alone pass the cap, as in
-       rc_cbr_error_idr_4m. Random seeds 165 and 167 fail the same way.
+       rc_cbr_error_idr_4m. Random seeds 165, 212, 232 and 314 fail the
+       same way.
    * - top-latency_fast_rows_96x256
      - ``latency`` fails (43,730 cycles against a bound of 35,200), with
        stream, trace and decode equal to the model. The row pulses come
        every 1,000 cycles, far faster than a row of three CTUs is coded, so
        the rows queue. The bound of (CTU columns + 8) slots holds only for
        rows that arrive no faster than the pipeline takes them. The same
-       test at 96×192 stayed within the bound (34,120 cycles). Random seed
-       170 fails the same way.
+       test at 96×192 stayed within the bound (34,120 cycles). Seven of the
+       new random seeds fail the same way (Random seeds).
    * - top-latency_ring_only_32x64
      - ``latency`` fails with no row latency measured, and every other check
        passes. The testbench measures row latency at the ``tlast`` of each
        slice segment on the stream port, which is off when the ring is the
-       only output. Random seed 175 fails the same way.
+       only output. Random seeds 175, 270, 300 and 338 fail the same way.
    * - mutant-M16
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
@@ -298,15 +300,17 @@ jobs. No ``make ci`` run measured this.
 
 New seeds from 155 on were run under Verilator alone, each drawn file
 through ``dv/run_top.sh`` as ``make test-random`` runs it, with
-``TOP_SIM=verilator``, two at a time beside other jobs. The 220 seeds 155 to
-374 took 8 to 105 s each. Every seed that failed was run again with
-``TOP_SIM=both``, and in every one the event simulator's stream, trace and
-reconstruction equal Verilator's and the same checks fail, except random
-seed 268, whose assertion fires under Verilator alone (Failing tests,
-soft_reset_sao_stat_p010_64x48). One kind of failure is a difference
-between the RTL and the specification, one is an assertion, and the rest
-come from drawn conditions outside those that the checks assume. Each kind
-has a short test of its own among the failing tests:
+``TOP_SIM=verilator``, two at a time beside other jobs, until 21:00 UTC.
+The 221 seeds 155 to 375 took 8 to 105 s each, and 182 of them passed.
+Every seed that failed was run again with ``TOP_SIM=both``. In every one
+the event simulator's stream, trace and reconstruction equal Verilator's
+(outside the pictures with an error response) and the same checks fail,
+except that an assertion fires in one simulator only in two seeds: 268
+under Verilator and 348 under the event simulator. One kind of failure is
+a difference between the RTL and the specification, one is a set of
+assertions that fire just after a soft reset, and the rest come from drawn
+conditions outside those that the checks assume. Each kind has a short
+test of its own among the failing tests:
 
 .. list-table::
    :header-rows: 1
@@ -314,18 +318,24 @@ has a short test of its own among the failing tests:
 
    * - Seeds
      - Result
-   * - 182 others: SEEDS_PASSED
+   * - 155, 156, 158 to 164, 166, 169, 171, 173, 176 to 183, 185, 187,
+       188, 190 to 192, 194, 196 to 201, 203 to 209, 213 to 218, 220, 222
+       to 226, 228 to 231, 233 to 247, 249 to 267, 269, 271 to 275, 277 to
+       281, 283 to 299, 301 to 308, 310, 312, 313, 315 to 323, 325, 327 to
+       333, 335 to 337, 339 to 347, 349 to 355, 357 to 360, 362, 364 to 373,
+       375
      - every check passes
    * - 172, 184, 193, 202, 211, 219, 276, 326
      - ``trace`` differs from the model in the cycle guard levels of the
        CUs of a CTU forced whole at the right or bottom picture edge, with
        stream and decode equal to the model (guard_whole_edge_88x32,
        guard_whole_edge_p010_24x32)
-   * - 268
-     - alr_lf's ``stat_src_latency`` assertion fires just after a soft
-       reset (soft_reset_sao_stat_p010_64x48)
+   * - 268, 348
+     - an assertion fires just after a soft reset, alr_lf's
+       ``stat_src_latency`` in 268 (soft_reset_sao_stat_p010_64x48) and
+       alr_lf_wb's ``wb_beat_hold`` in 348 (random_348, as drawn)
    * - 157, 167, 168, 195, 210, 211, 219, 221, 268, 309, 311, 326, 348,
-       361, 363
+       361, 363, 374
      - ``rate`` fails on the picture coded again after a soft or hard
        reset, which the frame-bit guard leaves alone
        (rc_cbr_reset_idr_64x32)
@@ -346,7 +356,8 @@ has a short test of its own among the failing tests:
      - ``max_slot`` fails (3,587, 3,632 and 3,282) in Main 10 with random
        gaps of up to 7 or 8 cycles between read beats. Seed 174 with gaps of
        up to 4 or none passes (``MAX_SLOT`` 2,649), and a 152×96 cut of it
-       fails (slot_read_gaps_p010_152x96). SEEDS_SLOT_NOTE
+       fails (slot_read_gaps_p010_152x96). Seeds 334 and 356 without the
+       gaps pass (``MAX_SLOT`` 2,438)
 
 Random seed 268 fired its assertion in a soft reset, so the delay of the
 soft reset was swept over a cut of its configuration (64×48 Main 10 in
