@@ -436,6 +436,8 @@ module alr_md
       .end_busy_i       (end_busy)
   );
 
+  // A CTU forced whole keeps S1's PartMode and N×N bit for each CU of the
+  // inferred split, because the cycle guard charges them as if S1 had chosen it
   alr_md_walk u_walk (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -447,10 +449,10 @@ module alr_md
       .height_i       (cfg_i.height),
       .ime_split32_i  (ime.split32 && !fg_whole),
       .ime_split16_i  (fg_whole ? '0 : ime.split16),
-      .ime_part_i     (fg_whole ? '0 : ime.part),
+      .ime_part_i     (ime.part),
       .intra_split32_i(intra.split32 && !fg_whole),
       .intra_split16_i(fg_whole ? '0 : intra.split16),
-      .intra_nxn_i    (fg_whole ? '0 : intra.nxn),
+      .intra_nxn_i    (intra.nxn),
       .cu_o           (cu_list),
       .num_cu_o       (num_cu),
       .split32_o      (split32),
