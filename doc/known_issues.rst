@@ -70,21 +70,6 @@ Failing tests
        never acts. A copy of the model with every charge cut by 30% gave
        the two failing tests other traces again, in which both hit every
        point they name.
-   * - top-guard_whole_edge_88x32
-     - ``trace`` fails under both simulators, with stream and decode equal to
-       the model (``make test-top-guard_whole_edge_88x32``). Picture 1, in
-       CBR, forces its partial right CTU (24×32) as a whole. The Rate control
-       document has the CUs of such a CTU take their cycle guard charges and
-       levels from the forced list, and the model gives the last two 8×8 CUs
-       of the inferred split levels 3 and 6. The RTL gives every CU of that
-       CTU level 0. The first difference is at line 68 of the trace (CTU 2,
-       CU 2 2 3). The CUs are coded in the forced form either way, so the
-       stream is unchanged, but the levels decide which evaluations alr_md
-       runs and so its S2 cycles. With ``report_s2 = 1`` alr_md reports
-       each CU of that CTU as 2N×2N, charged 563 cycles (16×16) and 391
-       (8×8), 2,810 in all. The Search document has S1 give every node inside
-       the picture its own PartMode, which the model uses for the charges of
-       the forced list. Found by random seeds 172 and 184 (Random seeds).
    * - top-soft_reset_sao_stat_p010_64x48
      - The assertion ``stat_src_latency`` of alr_lf_sao_stat fails under
        both simulators about five cycles after the testbench starts the
@@ -287,11 +272,20 @@ kinds, and each kind has a short test of its own among the failing tests:
    * - 155, 156, 158 to 164, 166, 169, 171, 173, 176 to 183, 185, 187, 188, 190 to 192, 194, 196 to 201, 203 to 209, 213 to 218, 220, 222 to 226
      - every check passes
    * - 172, 184, 193, 202, 211, 219
-     - ``trace`` differs from the model in the cycle guard levels of the
+     - ``trace`` differed from the model in the cycle guard levels of the
        CUs of a CTU forced whole at the right or bottom picture edge, with
        stream and decode equal to the model
-       (``guard_whole_edge_88x32``). This is the one difference between
-       the RTL and the model that the new seeds found.
+       (``guard_whole_edge_88x32``). This was the one difference between
+       the RTL and the model that the new seeds found. alr_md walked such
+       a CTU with every CU 2N×2N and without N×N, where the cycle guard
+       must charge each CU with the PartMode and ``nxn`` bit that S1 gave
+       its node. With the walk fixed, ``make test-random SEEDS="172 184 193
+       202 211 219"`` (run as two calls) passes every check in 172, 184,
+       193 and 202, and 211 and 219 fail ``rate`` alone, as in the row
+       below. A copy of the model that printed every CTU forced whole found
+       the ``nxn`` case in random_33 alone among the suite's tests (seven
+       intra-only CTUs), which passes under both simulators
+       (``make test-top-random_33``)
    * - 157, 167, 168, 195, 210, 211, 219, 221
      - ``rate`` fails on the picture coded again after a soft or hard
        reset, which the frame-bit guard leaves alone
