@@ -52,7 +52,9 @@ slot pulse and has no backpressure, so every S1 reader keeps what it needs.
 In S2 and S3 the readers (alr_md, alr_fme and alr_lf, each on its own port)
 request one row with ``*_rd_valid`` and a ``src_rd_t``. The row comes back
 exactly two cycles later with ``*_data_valid``. A reader may request every
-cycle.
+cycle. A request made in the cycle of ``clear_i`` or in the cycle before gets
+no row back, because alr_fetch forgets its reads in flight with the clear,
+so a reader forgets its outstanding requests at the same edge.
 
 Search rings
 ------------

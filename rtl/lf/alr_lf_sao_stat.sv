@@ -343,12 +343,15 @@ module alr_lf_sao_stat
   assign done_o = busy_d3_q && !busy_d2_q;
   assign stat_o = stat_q;
 
-  // Source rows come exactly two cycles after their request, also across a
-  // soft reset
+  // Source rows come exactly two cycles after their request. alr_fetch drops
+  // the rows of requests made in the clear cycle and the cycle before, so the
+  // clear empties the expected ones too.
   logic [1:0] src_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      src_pend_q <= '0;
+    end else if (clear_i) begin
       src_pend_q <= '0;
     end else begin
       src_pend_q <= {src_pend_q[0], src_rd_valid_o};
