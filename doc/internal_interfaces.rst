@@ -34,6 +34,18 @@ enters S0, so a bank is never rewritten between its write and its last read.
 the active configuration ``cfg`` changes. ``cfg`` is constant from that pulse
 until the frame has drained.
 
+A soft reset reaches the units one cycle after the edge at which it takes
+effect, because alr_ctl registers ``clear_i`` before it fans out. At that edge
+alr_ctl stops its walk, so no slot starts in the cycle of ``clear_i``, but it
+keeps the tokens until the edge that ends the ``clear_i`` pulse. A unit that
+finished its work just before the edge raises ``done_o`` in the cycle of
+``clear_i``, and it still finds its token there. alr_ctl takes that done but
+completes no slot in that cycle, so it neither ends the picture nor records a
+slot length in ``MAX_SLOT``. For example, with the soft reset taking effect at
+the end of cycle 100, ``clear_i`` is high in cycle 101, ``done_o`` may still
+pulse in cycle 101 with ``tokens`` unchanged, and from cycle 102 every token
+is invalid and no unit raises ``done_o``.
+
 Source CTU
 ----------
 

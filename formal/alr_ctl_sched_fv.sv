@@ -5,6 +5,7 @@ module alr_ctl_sched_fv
 (
     input logic               clk_i,
     input logic               rst_ni,
+    input logic               soft_reset_i,
     input logic               clear_i,
     input logic               frame_start_i,
     input logic [CtuColW-1:0] ctu_cols_i,
@@ -32,6 +33,7 @@ module alr_ctl_sched_fv
   alr_ctl_sched u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .soft_reset_i    (soft_reset_i),
       .clear_i         (clear_i),
       .frame_start_i   (frame_start_i),
       .ctu_cols_i      (ctu_cols_i),
@@ -61,6 +63,25 @@ module alr_ctl_sched_fv
 
   always_comb begin
     if (first_q) assume (!rst_ni);
+  end
+
+  // Soft reset: alr_ctl pulses clear_i in the cycle after the soft reset edge,
+  // and register writes are never back to back
+  logic soft_reset_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_reset_prev_q <= 1'b0;
+    end else begin
+      soft_reset_prev_q <= soft_reset_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (clear_i == soft_reset_prev_q);
+      assume (!(soft_reset_i && soft_reset_prev_q));
+    end
   end
 
   // Environment state: a picture in flight and the done pulses of this slot

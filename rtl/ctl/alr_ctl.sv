@@ -608,7 +608,8 @@ module alr_ctl
   alr_ctl_sched u_sched (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (pipe_clear),
+      .soft_reset_i    (soft_reset),
+      .clear_i         (clear_q),
       .frame_start_i   (frame_start_q),
       .ctu_cols_i      (cfg_q.ctu_cols),
       .ctu_rows_i      (cfg_q.ctu_rows),

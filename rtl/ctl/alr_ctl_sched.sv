@@ -3,6 +3,9 @@
 // reported done. CTUs of a picture enter stage 0 in raster order while their
 // row has a credit, and otherwise a bubble enters so that the CTUs in flight
 // keep moving. Bank fields count modulo their bank count per CTU entering.
+// A soft reset stops the walk at its own edge, but the tokens are dropped only
+// with the units' clear pulse a cycle later, so a unit that finished in the
+// edge's cycle still reports done against its token.
 `include "alr_assert.svh"
 
 module alr_ctl_sched
@@ -11,6 +14,7 @@ module alr_ctl_sched
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic soft_reset_i,
     input logic clear_i,
 
     // Picture
@@ -93,7 +97,7 @@ module alr_ctl_sched
       in_flight |= tokens_q[s].valid;
     end
   end
-  assign advance = between_slots && (can_enter || in_flight);
+  assign advance = between_slots && (can_enter || in_flight) && !soft_reset_i;
 
   always_comb begin
     new_token = '0;
@@ -165,7 +169,7 @@ module alr_ctl_sched
       rec_bank_q <= 1'b0;
       syn_bank_q <= '0;
       sao_bank_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (soft_reset_i || clear_i) begin
       walking_q <= 1'b0;
       last_col_q <= '0;
       last_row_q <= '0;
@@ -205,9 +209,9 @@ module alr_ctl_sched
 
   assign slot_start_o = slot_start_q;
   assign tokens_o = tokens_q;
-  assign tail_done_o = slot_complete && tokens_q[NumStages-1].valid &&
+  assign tail_done_o = slot_complete && !clear_i && tokens_q[NumStages-1].valid &&
                        tokens_q[NumStages-1].frame_last;
-  assign slot_len_valid_o = slot_complete;
+  assign slot_len_valid_o = slot_complete && !clear_i;
   assign slot_len_o = slot_cnt_q;
   assign next_row_o = next_y_q;
 
