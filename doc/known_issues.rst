@@ -86,29 +86,12 @@ Failing tests
        the picture its own PartMode, which the model uses for the charges of
        the forced list. Found by random seeds 172 and 184 (Random seeds).
    * - top-soft_reset_sao_stat_p010_64x48
-     - The assertion ``stat_src_latency`` of alr_lf_sao_stat fails under
-       both simulators about five cycles after the testbench starts the
-       ``CMD`` write of a soft reset in picture 1, 4,961 cycles after its
-       doorbell (Verilator cycles 18,470 and 18,471, the event simulator
-       cycle 18,511, whose memory timing differs). The outputs of the two
-       simulators are equal, and the pictures after the reset equal the
-       model. Whether the SAO statistics misbehave in the clear or the
-       assertion states a rule that the clear breaks, as ``fme_place_settled``
-       did for random_6, is not known, because the RTL was not read. The
-       test also fails ``rate`` for the reason of rc_cbr_reset_idr_64x32.
-       Random seed 268, of which this is a cut, fires the assertion under
-       Verilator only. The memory model draws its delays differently in
-       the event simulator, so there the reset meets the picture at
-       another point (7 read bursts open against 4).
-   * - top-soft_reset_s1_done_p010_64x48
-     - The assertion ``sched_s1_done_needs_token`` of alr_ctl_sched fails
-       under Verilator at cycle 20,303, four cycles after the testbench
-       starts the ``CMD`` write of a soft reset 6,795 cycles after the
-       doorbell of picture 1, so S1 reports done after the clear for a CTU
-       whose token is gone. Stream, trace and decode equal the model. The
-       event simulator's run draws other memory delays, meets the picture
-       at another point with the same delay, and passes. It came from a
-       sweep of soft reset delays over this configuration (below).
+     - ``rate`` fails for the reason of rc_cbr_reset_idr_64x32, with
+       stream, trace and decode equal to the model. Picture 1 is coded
+       again after a soft reset 4,961 cycles after its doorbell, so it is
+       the first picture after a reset, which the frame-bit guard leaves
+       alone. It takes 531% of 1.25 times its budget, and the buffer reaches
+       627% of the budget. The check exempts only picture 0.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
@@ -249,6 +232,30 @@ random data that each simulator draws in its own way. The stream of each
 simulator equals the model's outside that frame, so the runner now leaves
 the frames of ``error_ranges`` out of the comparison between the simulators,
 as it does in the comparison with the model.
+
+Two cuts of random seed 268 fired assertions just after a soft reset in
+mid-picture. In soft_reset_sao_stat_p010_64x48 the latency check of the SAO
+statistics still expected the source rows of the requests made in the clear
+cycle and the cycle before, which alr_fetch drops with the clear. The check
+stated the wrong rule and now follows the one given under Source CTU in the
+Internal interfaces document. In soft_reset_s1_done_p010_64x48 alr_ime
+finished in the cycle in which the soft reset took effect and raised done in
+the next one, the cycle of the units' clear, after the scheduler had already
+dropped its tokens. The scheduler now keeps its tokens until that clear
+(Internal interfaces, Slots and tokens), and the scheduler proofs
+(``make formal-sched-order formal-sched-banks formal-sched-reach
+formal-ctl-bounded``) pass with the two reset inputs tied as alr_ctl drives
+them. Both tests now pass every assertion and every check against the model
+under both simulators (``make test-top-NAME TOP_SIM=both``), except ``rate``
+in the first (Failing tests). After the change, ``make test-top-NAME`` for
+soft_reset, soft_reset_stream, soft_reset_packet_64x256,
+soft_reset_doorbell_64x64, soft_reset_rows_wait_64x160,
+soft_reset_writes_packet_64x128, hard_reset, hard_reset_reads,
+hard_reset_doorbell_64x64 and hard_reset_rows_wait_64x160 passed every check,
+and soft_reset_slow_reads_p010_64x64 and rc_cbr_reset_idr_64x32 failed only
+``max_slot`` and ``rate`` with the figures given under Failing tests.
+``make test-unit-ctl`` and ``make test-unit-lf`` passed under both
+simulators.
 
 The nine rate tests name Verilator alone in their test files. With the
 frame-bit guard as a bound they were also run in the event simulator alone
