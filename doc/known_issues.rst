@@ -253,7 +253,9 @@ soft_reset_doorbell_64x64, soft_reset_rows_wait_64x160,
 soft_reset_writes_packet_64x128, hard_reset, hard_reset_reads,
 hard_reset_doorbell_64x64 and hard_reset_rows_wait_64x160 passed every check,
 and soft_reset_slow_reads_p010_64x64 and rc_cbr_reset_idr_64x32 failed only
-``max_slot`` and ``rate`` with the figures given under Failing tests.
+``max_slot`` and ``rate`` with the figures given under Failing tests. These
+ran under the simulators that their test files name, which is Verilator alone
+for all but soft_reset_packet_64x256.
 ``make test-unit-ctl`` and ``make test-unit-lf`` passed under both
 simulators.
 

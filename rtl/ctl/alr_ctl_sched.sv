@@ -3,9 +3,6 @@
 // reported done. CTUs of a picture enter stage 0 in raster order while their
 // row has a credit, and otherwise a bubble enters so that the CTUs in flight
 // keep moving. Bank fields count modulo their bank count per CTU entering.
-// A soft reset stops the walk at its own edge, but the tokens are dropped only
-// with the units' clear pulse a cycle later, so a unit that finished in the
-// edge's cycle still reports done against its token.
 `include "alr_assert.svh"
 
 module alr_ctl_sched
@@ -97,6 +94,9 @@ module alr_ctl_sched
       in_flight |= tokens_q[s].valid;
     end
   end
+  // A soft reset stops the slots at its own edge, but the tokens stay until the
+  // units' clear a cycle later, so a unit that finished just before the edge
+  // still reports done against its token.
   assign advance = between_slots && (can_enter || in_flight) && !soft_reset_i;
 
   always_comb begin
