@@ -255,7 +255,10 @@ hard_reset_doorbell_64x64 and hard_reset_rows_wait_64x160 passed every check,
 and soft_reset_slow_reads_p010_64x64 and rc_cbr_reset_idr_64x32 failed only
 ``max_slot`` and ``rate`` with the figures given under Failing tests. These
 ran under the simulators that their test files name, which is Verilator alone
-for all but soft_reset_packet_64x256.
+for all but soft_reset_packet_64x256. soft_reset, soft_reset_stream,
+hard_reset and soft_reset_doorbell_64x64 were also run with ``TOP_SIM=both``
+and passed every check, with the event simulator's outputs equal to
+Verilator's.
 ``make test-unit-ctl`` and ``make test-unit-lf`` passed under both
 simulators.
 
