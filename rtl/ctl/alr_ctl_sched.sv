@@ -11,6 +11,7 @@ module alr_ctl_sched
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic soft_reset_i,
     input logic clear_i,
 
     // Picture
@@ -93,7 +94,10 @@ module alr_ctl_sched
       in_flight |= tokens_q[s].valid;
     end
   end
-  assign advance = between_slots && (can_enter || in_flight);
+  // A soft reset stops the slots at its own edge, but the tokens stay until the
+  // units' clear a cycle later, so a unit that finished just before the edge
+  // still reports done against its token.
+  assign advance = between_slots && (can_enter || in_flight) && !soft_reset_i;
 
   always_comb begin
     new_token = '0;
@@ -165,7 +169,7 @@ module alr_ctl_sched
       rec_bank_q <= 1'b0;
       syn_bank_q <= '0;
       sao_bank_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (soft_reset_i || clear_i) begin
       walking_q <= 1'b0;
       last_col_q <= '0;
       last_row_q <= '0;
@@ -205,9 +209,9 @@ module alr_ctl_sched
 
   assign slot_start_o = slot_start_q;
   assign tokens_o = tokens_q;
-  assign tail_done_o = slot_complete && tokens_q[NumStages-1].valid &&
+  assign tail_done_o = slot_complete && !clear_i && tokens_q[NumStages-1].valid &&
                        tokens_q[NumStages-1].frame_last;
-  assign slot_len_valid_o = slot_complete;
+  assign slot_len_valid_o = slot_complete && !clear_i;
   assign slot_len_o = slot_cnt_q;
   assign next_row_o = next_y_q;
 
