@@ -317,15 +317,15 @@ test of its own among the failing tests:
    * - 172, 184, 193, 202, 211, 219, 276, 326
      - ``trace`` differed from the model in the cycle guard levels of the
        CUs of a CTU forced whole at the right or bottom picture edge, with
-       stream and decode equal to the model
-       (``guard_whole_edge_88x32``, ``guard_whole_edge_p010_24x32``). This was the one difference between
-       the RTL and the model that the new seeds found. alr_md walked such
+       stream and decode equal to the model (``guard_whole_edge_88x32``,
+       ``guard_whole_edge_p010_24x32``). This was the one difference
+       between the RTL and the model that the new seeds found. alr_md walked such
        a CTU with every CU 2N×2N and without N×N, where the cycle guard
        must charge each CU with the PartMode and ``nxn`` bit that S1 gave
-       its node. With the walk fixed, ``make test-random SEEDS="172 184 193
-       202 211 219"`` (run as two calls) passes every check in 172, 184,
-       193 and 202, and 211 and 219 fail ``rate`` alone, as in the row
-       below. A copy of the model that printed every CTU forced whole found
+       its node. With the walk fixed, ``make test-random`` passes every
+       check in 172, 184, 193, 202 and 276, 211, 219 and 326 fail ``rate``
+       alone, as in the row below, and guard_whole_edge_88x32 and
+       guard_whole_edge_p010_24x32 pass. A copy of the model that printed every CTU forced whole found
        the ``nxn`` case in random_33 alone among the suite's tests (seven
        intra-only CTUs), which passes under both simulators
        (``make test-top-random_33``)
