@@ -811,16 +811,58 @@ Layout and gate-level runs
   slack at both corners (README, Place and route). The equivalence check of
   alr_fme's routed netlist (``make pnr-equiv-alr_fme``, one-way from any
   power-up of the netlist) ended with no answer in its hour, and alr_tq's
-  was not run, so neither unit passes ``make pnr``. alr_md's layout (``make pnr-layout-alr_md``,
-  723,216 cells) routes every net with no router DRC violation but fails
-  at the slow corner by 1,124 ps of setup and 20 ps of hold, with one slew
-  violation. Its worst setup path starts at ``rst_ni`` and ends at the
-  data input of a register of the cycle guard (``u_guard.after_q``), so
-  the reset reaches that register's logic as data through the buffer tree
-  of a net that also reaches the unit's 80,000 registers. That use of the
-  reset, and the hold paths, were not analysed or mended. Its equivalence check was not run.
-  An earlier layout of alr_fme and the first of alr_md stopped when the
-  machine's disk filled.
+  was not run, so neither unit passes ``make pnr``. An earlier layout of
+  alr_fme and the first of alr_md stopped when the machine's disk filled.
+- alr_md's first whole layout (723,216 cells) routed every net with no
+  router DRC violation but failed at the slow corner. Its worst setup path
+  (−1,124 ps) ran from the row select of the working store's TU read
+  (``u_store.tu_rows_q``) through about 20 inverters and buffers into the
+  read muxes of the reconstruction and on into alr_md_tu's residual queue.
+  The release of ``rst_ni`` missed recovery at ``u_rec.count_q`` by
+  122 ps, the read data of alr_md_line's RAM missed hold at
+  ``u_line.right_c_q`` by 20 ps, and one net broke its slew limit. This
+  list named the path from ``rst_ni`` to ``u_guard.after_q`` as the worst
+  before, but that path, the first that the report printed, met setup by
+  92 ps.
+- The TU read now keeps a copy of its bank rows in every column, the reset
+  is timed from the register of the top's synchronizer (README, Place and
+  route), and alr_md's hold is repaired with 40 ps. A layout with these
+  changes alone was stopped in clock tree synthesis, where the timing
+  repair ended at −1,037 ps, because the path from alr_fme's prediction
+  valid through the write arbitration, the residual add and the scatter
+  into the reconstruction had taken the lead (−1,479 ps after detailed
+  placement). The store then took a register for the pending beat (Mode
+  decision, Working store), with the add still in front of it.
+- ``make pnr-layout-alr_md`` on that RTL synthesized alr_md alone to
+  426,651 cells and 80,989 registers (82,899 µm², 14 ps to spare by
+  synthesis's own estimate), against 562,468 cells before the store
+  changes. After detailed placement the worst setup path, from alr_fme's
+  prediction valid through the write arbitration and the residual add into
+  the pending beat (``u_store.pend_beat_q``), missed by 803 ps. After clock
+  tree synthesis it missed by 309 ps at the slow corner, on 320 endpoints
+  that all lie in the pending beat, and the worst register-to-register
+  path (from alr_md_tu's inverse FIFO into the pending beat) by 130 ps.
+  The release of ``rst_ni`` then had 737 ps of recovery slack, and there
+  was no hold, slew or capacitance violation. In global routing the repair
+  inserted 8,351 hold buffers and took the worst setup slack from −59 ps to
+  +3 ps, with four endpoints still counted as violating (−10 ps in all),
+  when the kernel's out-of-memory killer stopped the router at about
+  5.9 GB while other jobs filled the machine's memory. Two more starts of
+  global routing from the clock tree result were stopped the same way, so
+  this layout has no routed figures: the cells, area and slack at both
+  corners after routing and the router's DRC count were not measured, and
+  the layout fails.
+- The last change to the store, which moves the residual add and the clip
+  behind the pending register and gathers the prediction in the rotated
+  order, takes the add, the clip and the rotation (about 800 ps after
+  detailed placement) off the path above. It was neither synthesized nor
+  laid out. Every change to the store keeps the cycles of S2: the unit
+  test's CTU cycles and the ``md_cycles`` and ``md_cu`` lines of
+  s2_inter_8x8_64x64, s2_intra_nxn_64x64, main_nv12_64x64,
+  main10_p010_64x64, bins_noise_p010_64x64, ring_wrap, soft_reset and
+  hard_reset (with ``report_s2 = 1`` added where the test lacks it) are
+  the same as before, line for line. The equivalence check of alr_md's
+  routed netlist was not run.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL
@@ -832,6 +874,13 @@ Layout and gate-level runs
   for 60 ps more than the library's hold time. The hold uncertainty is now
   20 ps (README, Place and route), and the layout of alr_ime takes 1,904
   hold buffers, with 8.3 ps of hold slack left at the fast corner.
+- The layout constraints time ``rst_ni`` from the register of the top's
+  reset synchronizer, at 150 ps, so that each unit's own reset tree gets
+  the rest of the cycle. The top's part of the tree, from that register to
+  the ports of all eleven units, is in no unit's layout and must be timed
+  when the units are put together. If it does not fit, each unit can
+  release its reset through a synchronizer stage of its own, at the cost
+  of a later release than its neighbours.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
