@@ -841,12 +841,7 @@ does, and adds to them lane by lane.
 A beat is written into the array one cycle after it arrives. It is
 registered whole, with its row and column enables and its width, and the
 write enables and the lane choice of each of the 2,048 samples therefore
-start at registers, not at the sequencer's or alr_tq's outputs. A residual
-beat registers its stored prediction beside the residual, and the add and
-the clip to the bit depth are made from these registers in the next cycle.
-The prediction is gathered straight into the rotated order of the beat, so
-the selects of the rotation are worked out beside the prediction read and
-not after it. Until the
+start at registers, not at the sequencer's or alr_tq's outputs. Until the
 beat is written, every reader (the transform passes, the residual add, the
 intra neighbours, the left column and the copy into the reconstruction
 bank) sees the array with the pending beat laid over it. That view holds
@@ -856,8 +851,7 @@ kept in 16 copies, one for each row mod 16, because it chooses the lane of
 every sample. Without the register, the path from alr_fme's prediction
 valid through the write arbitration, the residual add and the scatter into
 the array missed the clock by 1,479 ps at the slow corner after detailed
-placement. With the register but with the add and the rotation still in
-front of it, that path missed by 309 ps after clock tree synthesis.
+placement.
 
 A transform pass reads the reconstruction in two steps. The rows of a beat
 are consecutive, so its one to four rows fall into the four row banks of the

@@ -227,19 +227,20 @@ module alr_md_store
     end
   end
 
-  // Beat scatter. A beat is rotated by its first row, so that store sample
+  // Beat scatter. A residual beat first gathers its stored prediction, one
+  // row from each row bank as the TU gather does, and adds to it lane by
+  // lane. The beat is then rotated by its first row, so that store sample
   // (r, c) always takes lane ((r mod rows per beat) << log2 w) + (c mod w),
-  // one lane per width. A residual beat also gathers its stored prediction,
-  // one row from each row bank as the TU gather does, straight into the
-  // rotated order, and adds to it lane by lane in the next cycle.
+  // one lane per width.
   logic [4:0] wr_rows_per_beat;
   logic [5:0] wr_row0;
   logic [5:0] wr_base;
   logic [5:0] wr_first;
   logic [5:0] wr_end;
+  logic [PixW:0] max_value;
   logic [RowBanks-1:0][CtuSize-1:0][PixW-1:0] wr_bank_pix;
-  pix_row_t wr_pred;
-  coef_beat_t wr_rotated;
+  pix_row_t wr_value;
+  pix_row_t wr_rotated;
   logic [4:0] wr_turn;
   logic [StoreRows-1:0] wr_row_en;
   logic [CtuSize-1:0] wr_col_en;
@@ -249,6 +250,7 @@ module alr_md_store
   assign wr_base = row_base(wr_place_i.comp);
   assign wr_first = wr_base + wr_row0;
   assign wr_end = 6'(wr_place_i.y) + wr_place_i.h;
+  assign max_value = (PixW + 1)'((1 << bit_depth_i) - 1);
   assign wr_turn = 5'(wr_row0 << wr_place_i.log2_w);
 
   always_comb begin
@@ -257,17 +259,26 @@ module alr_md_store
         wr_bank_pix[m][c] = rec_view[{bank_row(wr_first, 2'(m)), 2'(m)}][c];
       end
     end
-    // Rotated lane j takes beat lane j - turn. The turn of an added beat is
-    // a multiple of 4, so its column is still j mod 4.
-    for (int j = 0; j < CtuSize; j++) begin
-      logic [4:0] lane;
+    for (int i = 0; i < CtuSize; i++) begin
       logic [1:0] bank;
       logic [ColGroupW-1:0] group;
-      lane = 5'(j) - wr_turn;
-      bank = wr_first[1:0] + 2'(lane >> wr_place_i.log2_w);
-      group = ColGroupW'((wr_place_i.x + (lane & 5'((1 << wr_place_i.log2_w) - 1))) >> 2);
-      wr_pred[j] = wr_bank_pix[bank][{group, 2'(j)}];
-      wr_rotated[j] = wr_data_i[lane];
+      logic signed [CoefW:0] sum;
+      bank = wr_first[1:0] + 2'(i >> wr_place_i.log2_w);
+      group = ColGroupW'((wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1))) >> 2);
+      sum = $signed({1'b0, 6'd0, wr_bank_pix[bank][{group, 2'(i)}]}) +
+          $signed({wr_data_i[i][CoefW-1], wr_data_i[i]});
+      if (!wr_add_i) begin
+        wr_value[i] = wr_data_i[i][PixW-1:0];
+      end else if (sum < 0) begin
+        wr_value[i] = '0;
+      end else if (sum > $signed({6'd0, max_value})) begin
+        wr_value[i] = max_value[PixW-1:0];
+      end else begin
+        wr_value[i] = sum[PixW-1:0];
+      end
+    end
+    for (int j = 0; j < CtuSize; j++) begin
+      wr_rotated[j] = wr_value[5'(5'(j)-wr_turn)];
     end
     for (int r = 0; r < StoreRows; r++) begin
       logic [5:0] row;
@@ -283,17 +294,13 @@ module alr_md_store
   end
 
   // Pending beat. A beat is registered whole and written into the array in
-  // the next cycle, so the write enables, the residual add and the lane
-  // choice of every sample start at registers. Until then every reader sees
-  // the array through the pending beat (rec_view), which holds exactly what
-  // the array would hold had the beat been written in its own cycle.
+  // the next cycle, so the write enables and the lane choice of every sample
+  // start at registers. Until then every reader sees the array through the
+  // pending beat (rec_view), which holds exactly what the array would hold
+  // had the beat been written in its own cycle.
   logic [StoreRows-1:0] pend_rows_q;
   logic [CtuSize-1:0] pend_cols_q;
-  logic pend_add_q;
-  logic [PixW:0] pend_max_q;
-  coef_beat_t pend_data_q;
-  pix_row_t pend_pred_q;
-  pix_row_t pend_beat;
+  pix_row_t pend_beat_q;
   logic [Residues-1:0][CtuSize-1:0][PixW-1:0] pend_pix;
 
   // The lane choice goes to every sample of the array, so each residue of
@@ -311,10 +318,7 @@ module alr_md_store
   always_ff @(posedge clk_i) begin
     if (wr_valid_i) begin
       pend_cols_q <= wr_col_en;
-      pend_add_q  <= wr_add_i;
-      pend_max_q  <= (PixW + 1)'((1 << bit_depth_i) - 1);
-      pend_data_q <= wr_rotated;
-      pend_pred_q <= wr_pred;
+      pend_beat_q <= wr_rotated;
       for (int q = 0; q < Residues; q++) begin
         pend_log2_q[q] <= wr_place_i.log2_w;
       end
@@ -322,28 +326,14 @@ module alr_md_store
   end
 
   always_comb begin
-    for (int j = 0; j < CtuSize; j++) begin
-      logic signed [CoefW:0] sum;
-      sum = $signed({1'b0, 6'd0, pend_pred_q[j]}) +
-          $signed({pend_data_q[j][CoefW-1], pend_data_q[j]});
-      if (!pend_add_q) begin
-        pend_beat[j] = pend_data_q[j][PixW-1:0];
-      end else if (sum < 0) begin
-        pend_beat[j] = '0;
-      end else if (sum > $signed({6'd0, pend_max_q})) begin
-        pend_beat[j] = pend_max_q[PixW-1:0];
-      end else begin
-        pend_beat[j] = sum[PixW-1:0];
-      end
-    end
     for (int q = 0; q < Residues; q++) begin
       for (int c = 0; c < CtuSize; c++) begin
         case (pend_log2_q[q])
-          3'd1: pend_pix[q][c] = pend_beat[{4'(q), c[0]}];
-          3'd2: pend_pix[q][c] = pend_beat[{3'(q), c[1:0]}];
-          3'd3: pend_pix[q][c] = pend_beat[{2'(q), c[2:0]}];
-          3'd4: pend_pix[q][c] = pend_beat[{1'(q), c[3:0]}];
-          default: pend_pix[q][c] = pend_beat[c];
+          3'd1: pend_pix[q][c] = pend_beat_q[{4'(q), c[0]}];
+          3'd2: pend_pix[q][c] = pend_beat_q[{3'(q), c[1:0]}];
+          3'd3: pend_pix[q][c] = pend_beat_q[{2'(q), c[2:0]}];
+          3'd4: pend_pix[q][c] = pend_beat_q[{1'(q), c[3:0]}];
+          default: pend_pix[q][c] = pend_beat_q[c];
         endcase
       end
     end
@@ -573,8 +563,7 @@ module alr_md_store
       store_tu_aligned,
       rst_ni && tu_place_i.log2_w != '0 |-> tu_place_i.log2_w >= 3'd2 && tu_place_i.x[1:0] == '0)
   // A residual beat reads column i mod 4 in lane i, as the TU gather does
-  `ALR_ASSERT(store_add_aligned,
-              wr_valid_i && wr_add_i |-> wr_place_i.x[1:0] == '0 && wr_turn[1:0] == '0)
+  `ALR_ASSERT(store_add_aligned, wr_valid_i && wr_add_i |-> wr_place_i.x[1:0] == '0)
   // A residual beat reads at most four rows of the prediction
   `ALR_ASSERT(
       store_add_rows,
