@@ -833,36 +833,43 @@ Layout and gate-level runs
   into the reconstruction had taken the lead (−1,479 ps after detailed
   placement). The store then took a register for the pending beat (Mode
   decision, Working store), with the add still in front of it.
-- ``make pnr-layout-alr_md`` on that RTL synthesized alr_md alone to
-  426,651 cells and 80,989 registers (82,899 µm², 14 ps to spare by
-  synthesis's own estimate), against 562,468 cells before the store
-  changes. After detailed placement the worst setup path, from alr_fme's
-  prediction valid through the write arbitration and the residual add into
-  the pending beat (``u_store.pend_beat_q``), missed by 803 ps. After clock
-  tree synthesis it missed by 309 ps at the slow corner, on 320 endpoints
-  that all lie in the pending beat, and the worst register-to-register
-  path (from alr_md_tu's inverse FIFO into the pending beat) by 130 ps.
-  The release of ``rst_ni`` then had 737 ps of recovery slack, and there
-  was no hold, slew or capacitance violation. In global routing the repair
-  inserted 8,351 hold buffers and took the worst setup slack from −59 ps to
-  +3 ps, with four endpoints still counted as violating (−10 ps in all),
-  when the kernel's out-of-memory killer stopped the router at about
-  5.9 GB while other jobs filled the machine's memory. Two more starts of
-  global routing from the clock tree result were stopped the same way, so
-  this layout has no routed figures: the cells, area and slack at both
-  corners after routing and the router's DRC count were not measured, and
-  the layout fails.
-- The last change to the store, which moves the residual add and the clip
-  behind the pending register and gathers the prediction in the rotated
-  order, takes the add, the clip and the rotation (about 800 ps after
-  detailed placement) off the path above. It was neither synthesized nor
-  laid out. Every change to the store keeps the cycles of S2: the unit
-  test's CTU cycles and the ``md_cycles`` and ``md_cu`` lines of
-  s2_inter_8x8_64x64, s2_intra_nxn_64x64, main_nv12_64x64,
-  main10_p010_64x64, bins_noise_p010_64x64, ring_wrap, soft_reset and
-  hard_reset (with ``report_s2 = 1`` added where the test lacks it) are
-  the same as before, line for line. The equivalence check of alr_md's
-  routed netlist was not run.
+- ``make pnr-layout-alr_md`` on that RTL, the RTL as it stands,
+  synthesized alr_md alone to 426,651 cells and 80,989 registers
+  (82,899 µm², 14 ps to spare by synthesis's own estimate), against
+  562,468 cells before the store changes. Its global routing was stopped
+  three times by the kernel's out-of-memory killer (the router held about
+  6 GB while other jobs filled the machine's memory), and the flow was
+  started again by its own make from the clock tree result each time. The
+  fourth try ran to the end. The routed layout has 586,500 cells and 43 macros in
+  97,178 µm², every net routed and no router DRC violation. Hold is met
+  at both corners (38.0 ps at WC, 32.6 ps at BC), and setup at BC
+  (840.5 ps), but setup misses by 209.7 ps at WC, and three nets of the
+  flow's buffering exceed the slew limit of 320 ps by up to 10.6 ps. The
+  release of ``rst_ni`` has 905.9 ps of recovery slack. The worst setup
+  paths run from alr_fme's prediction valid (``fme_pred_valid_i``, 500 ps
+  of input delay) through the write arbitration, the add read and the
+  residual add, the clip and the rotation of the beat into the pending
+  beat (``u_store.pend_beat_q``). The worst path between two registers
+  runs from the pending beat through the TU read into alr_md_tu's residual
+  queue and meets setup by 13.1 ps. So the unit still fails: on setup at
+  WC, on slew, and because the equivalence check of its routed netlist
+  was not run (``python3 flow/check_layout.py`` reports the missing
+  verdict). After detailed placement and clock tree synthesis the worst
+  setup slack had been −803 ps and −309 ps.
+- Every change to the store keeps the cycles of S2: the unit test's CTU
+  cycles and the ``md_cycles`` and ``md_cu`` lines of s2_inter_8x8_64x64,
+  s2_intra_nxn_64x64, main_nv12_64x64, main10_p010_64x64,
+  bins_noise_p010_64x64, ring_wrap, soft_reset and hard_reset (with
+  ``report_s2 = 1`` added where the test lacks it) are the same as before,
+  line for line.
+- Moving the residual add behind the pending register would shorten the
+  input path by the add and the clip, but would put them on the TU read's
+  path, which has only 13 ps to spare, so it was tried in the RTL and
+  taken back. Gathering the prediction straight into the rotated order of
+  the beat, so that the rotation's selects are worked out beside the read,
+  would take the rotation (about 380 ps after detailed placement) off the
+  input path without touching the readers. That is the next step for this
+  path, and it has not been laid out.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL

@@ -289,7 +289,7 @@ violations after the last iteration.
 | alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
 | alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_fme`) |
 | alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
-| alr_md | whole | not routed | 43 | not routed | −309 after clock tree synthesis | met after clock tree synthesis | not routed | not routed | not routed | not run | fails: global routing was stopped three times for lack of memory, and the last store change was not laid out (`make pnr-layout-alr_md`, Known issues) |
+| alr_md | whole | 586,500 | 43 | 97,178 | −209.7 | 38.0 | 840.5 | 32.6 | 0 | not run | fails on setup at WC and on 3 slew violations (`make pnr-layout-alr_md`, resumed after global routing ran out of memory, Known issues) |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
 machine shared with other jobs. alr_intra, the largest unit laid out, took
@@ -301,8 +301,9 @@ when synthesized alone, so each is laid out whole, one at a time. alr_fme
 and alr_tq took about 10 minutes each on 7 and 6 cores of a machine with
 little else running, and alr_md about 25 minutes before its working store
 changed. On three cores of a machine full of other jobs, alr_md then took
-40 minutes from its RTL to the end of clock tree synthesis, and its
-global routing needed about 6 GB. The equivalence checks are the larger
+40 minutes from its RTL to the end of clock tree synthesis, and 14 minutes
+from there to the end, once its global routing, which needs about 6 GB,
+had memory to run. The equivalence checks are the larger
 risk for these units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
