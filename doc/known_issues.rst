@@ -833,8 +833,7 @@ Layout and gate-level runs
   into the reconstruction had taken the lead (−1,479 ps after detailed
   placement). The store then took a register for the pending beat (Mode
   decision, Working store), with the add still in front of it.
-- ``make pnr-layout-alr_md`` on that RTL, the RTL as it stands,
-  synthesized alr_md alone to 426,651 cells and 80,989 registers
+- ``make pnr-layout-alr_md`` on that RTL synthesized alr_md alone to 426,651 cells and 80,989 registers
   (82,899 µm², 14 ps to spare by synthesis's own estimate), against
   562,468 cells before the store changes. Its global routing was stopped
   three times by the kernel's out-of-memory killer (the router held about
@@ -865,11 +864,13 @@ Layout and gate-level runs
 - Moving the residual add behind the pending register would shorten the
   input path by the add and the clip, but would put them on the TU read's
   path, which has only 13 ps to spare, so it was tried in the RTL and
-  taken back. Gathering the prediction straight into the rotated order of
-  the beat, so that the rotation's selects are worked out beside the read,
-  would take the rotation (about 380 ps after detailed placement) off the
-  input path without touching the readers. That is the next step for this
-  path, and it has not been laid out.
+  taken back. The store now gathers the prediction straight into the
+  rotated order of the beat, so that the rotation's selects are worked out
+  beside the read. That takes the rotation (about 380 ps after detailed
+  placement) off the input path without touching the readers. The layout
+  above was made before this change, which was simulated (``make
+  test-unit-md`` and the eight top-level tests above, all as before) but
+  neither synthesized nor laid out.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL

@@ -836,7 +836,9 @@ Architecture document). A beat is rotated by its first row before it is
 stored, so that sample (r, c) of the store takes lane
 ((r mod rows per beat) · w) + (c mod w) of the rotated beat, where w is the
 block width. A residual beat reads its prediction rows first, as a TU beat
-does, and adds to them lane by lane.
+does, and adds to them lane by lane. It gathers the prediction straight
+into the rotated order of the beat, so that the selects of the rotation
+are worked out beside the prediction read and not after the add.
 
 A beat is written into the array one cycle after it arrives. It is
 registered whole, with its row and column enables and its width, and the

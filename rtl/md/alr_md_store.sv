@@ -227,11 +227,12 @@ module alr_md_store
     end
   end
 
-  // Beat scatter. A residual beat first gathers its stored prediction, one
-  // row from each row bank as the TU gather does, and adds to it lane by
-  // lane. The beat is then rotated by its first row, so that store sample
+  // Beat scatter. A beat is rotated by its first row, so that store sample
   // (r, c) always takes lane ((r mod rows per beat) << log2 w) + (c mod w),
-  // one lane per width.
+  // one lane per width. A residual beat adds its stored prediction lane by
+  // lane, and gathers it, one row from each row bank as the TU gather does,
+  // straight into the rotated order, so the rotation's selects are worked
+  // out beside the prediction read and not after the add.
   logic [4:0] wr_rows_per_beat;
   logic [5:0] wr_row0;
   logic [5:0] wr_base;
@@ -239,7 +240,6 @@ module alr_md_store
   logic [5:0] wr_end;
   logic [PixW:0] max_value;
   logic [RowBanks-1:0][CtuSize-1:0][PixW-1:0] wr_bank_pix;
-  pix_row_t wr_value;
   pix_row_t wr_rotated;
   logic [4:0] wr_turn;
   logic [StoreRows-1:0] wr_row_en;
@@ -259,26 +259,27 @@ module alr_md_store
         wr_bank_pix[m][c] = rec_view[{bank_row(wr_first, 2'(m)), 2'(m)}][c];
       end
     end
-    for (int i = 0; i < CtuSize; i++) begin
+    // Rotated lane j takes beat lane j - turn. The turn of an added beat is
+    // a multiple of 4, so its column is still j mod 4.
+    for (int j = 0; j < CtuSize; j++) begin
+      logic [4:0] lane;
       logic [1:0] bank;
       logic [ColGroupW-1:0] group;
       logic signed [CoefW:0] sum;
-      bank = wr_first[1:0] + 2'(i >> wr_place_i.log2_w);
-      group = ColGroupW'((wr_place_i.x + 5'(i & ((1 << wr_place_i.log2_w) - 1))) >> 2);
-      sum = $signed({1'b0, 6'd0, wr_bank_pix[bank][{group, 2'(i)}]}) +
-          $signed({wr_data_i[i][CoefW-1], wr_data_i[i]});
+      lane = 5'(j) - wr_turn;
+      bank = wr_first[1:0] + 2'(lane >> wr_place_i.log2_w);
+      group = ColGroupW'((wr_place_i.x + (lane & 5'((1 << wr_place_i.log2_w) - 1))) >> 2);
+      sum = $signed({1'b0, 6'd0, wr_bank_pix[bank][{group, 2'(j)}]}) +
+          $signed({wr_data_i[lane][CoefW-1], wr_data_i[lane]});
       if (!wr_add_i) begin
-        wr_value[i] = wr_data_i[i][PixW-1:0];
+        wr_rotated[j] = wr_data_i[lane][PixW-1:0];
       end else if (sum < 0) begin
-        wr_value[i] = '0;
+        wr_rotated[j] = '0;
       end else if (sum > $signed({6'd0, max_value})) begin
-        wr_value[i] = max_value[PixW-1:0];
+        wr_rotated[j] = max_value[PixW-1:0];
       end else begin
-        wr_value[i] = sum[PixW-1:0];
+        wr_rotated[j] = sum[PixW-1:0];
       end
-    end
-    for (int j = 0; j < CtuSize; j++) begin
-      wr_rotated[j] = wr_value[5'(5'(j)-wr_turn)];
     end
     for (int r = 0; r < StoreRows; r++) begin
       logic [5:0] row;
@@ -563,7 +564,8 @@ module alr_md_store
       store_tu_aligned,
       rst_ni && tu_place_i.log2_w != '0 |-> tu_place_i.log2_w >= 3'd2 && tu_place_i.x[1:0] == '0)
   // A residual beat reads column i mod 4 in lane i, as the TU gather does
-  `ALR_ASSERT(store_add_aligned, wr_valid_i && wr_add_i |-> wr_place_i.x[1:0] == '0)
+  `ALR_ASSERT(store_add_aligned,
+              wr_valid_i && wr_add_i |-> wr_place_i.x[1:0] == '0 && wr_turn[1:0] == '0)
   // A residual beat reads at most four rows of the prediction
   `ALR_ASSERT(
       store_add_rows,

@@ -289,7 +289,7 @@ violations after the last iteration.
 | alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
 | alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_fme`) |
 | alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
-| alr_md | whole | 586,500 | 43 | 97,178 | −209.7 | 38.0 | 840.5 | 32.6 | 0 | not run | fails on setup at WC and on 3 slew violations (`make pnr-layout-alr_md`, resumed after global routing ran out of memory, Known issues) |
+| alr_md | whole | 586,500 | 43 | 97,178 | −209.7 | 38.0 | 840.5 | 32.6 | 0 | not run | fails on setup at WC and on 3 slew violations (`make pnr-layout-alr_md` before the last store change, resumed after global routing ran out of memory, Known issues) |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
 machine shared with other jobs. alr_intra, the largest unit laid out, took
