@@ -869,8 +869,10 @@ Layout and gate-level runs
   beside the read. That takes the rotation (about 380 ps after detailed
   placement) off the input path without touching the readers. The layout
   above was made before this change, which was simulated (``make
-  test-unit-md`` and the eight top-level tests above, all as before) but
-  neither synthesized nor laid out.
+  test-unit-md`` and the eight top-level tests above, all as before) and
+  synthesized alone (``make synth SYN_TOP=alr_md``: 425,532 cells, 80,989
+  registers, 82,719 µm², 7 ps to spare by synthesis's estimate, which does
+  not see the fanout) but not laid out.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL

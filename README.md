@@ -160,11 +160,13 @@ synthesis leaves after its area recovery. The other units met it alone by
 similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
 10 ps). Before its work store moved into register files, alr_lf alone had
 257,487 cells and 43,087 registers, took 4 macros and met the clock by
-98 ps.
+98 ps. Before the working store read its reconstruction by row banks and
+wrote it through a pending beat, alr_md alone had 562,468 cells and 79,997
+registers in 100,358 µm² and met the clock by 6 ps.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 562,468 | 79,997 | 43 | 100,358 | 6 ps |
+| alr_md | 425,532 | 80,989 | 43 | 82,719 | 7 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 361,278 | 42,590 | 30 | 57,430 | 1 ps |
 | alr_mrg | 2,606 | 526 | 0 | 379 | 5 ps |
@@ -296,7 +298,7 @@ machine shared with other jobs. alr_intra, the largest unit laid out, took
 18 minutes from its netlist to GDS and at most 6.9 GB, in detailed routing.
 alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 
-alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 427,000 cells
+alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 426,000 cells
 when synthesized alone, so each is laid out whole, one at a time. alr_fme
 and alr_tq took about 10 minutes each on 7 and 6 cores of a machine with
 little else running, and alr_md about 25 minutes before its working store
