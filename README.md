@@ -149,7 +149,10 @@ The miss is listed in the Known issues document.
 The previous run was made before ring B's write queues grew to 16 entries
 and its rings became circular in rows (alr_fetch), before alr_md's syntax
 banks and level FIFO moved into register files, and before the statistics
-split in alr_tq and the NAL path in alr_cabac widened.
+split in alr_tq and the NAL path in alr_cabac widened. The whole design
+was not synthesized again after alr_md's working store changed, so its
+alr_md row is from before the change (the unit alone is in the next
+table).
 
 The units of S2, alr_lf and alr_rc were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
