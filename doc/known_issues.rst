@@ -1148,16 +1148,68 @@ Layout and gate-level runs
   stopped to keep within the memory of the shared machine, so it gave no
   verdict either. The earlier layout of alr_fme (445,751 cells, before the
   taps were registered) had no answer in its hour as well.
-- alr_md's layout (``make pnr-layout-alr_md``,
-  723,216 cells) routes every net with no router DRC violation but fails
-  at the slow corner by 1,124 ps of setup and 20 ps of hold, with one slew
-  violation. Its worst setup path starts at ``rst_ni`` and ends at the
-  data input of a register of the cycle guard (``u_guard.after_q``), so
-  the reset reaches that register's logic as data through the buffer tree
-  of a net that also reaches the unit's 80,000 registers. That use of the
-  reset, and the hold paths, were not analysed or mended. Its equivalence check was not run.
-  An earlier layout of alr_fme and the first of alr_md stopped when the
+- An earlier layout of alr_fme and the first of alr_md stopped when the
   machine's disk filled.
+- alr_md's first whole layout (723,216 cells) routed every net with no
+  router DRC violation but failed at the slow corner. Its worst setup path
+  (−1,124 ps) ran from the row select of the working store's TU read
+  (``u_store.tu_rows_q``) through about 20 inverters and buffers into the
+  read muxes of the reconstruction and on into alr_md_tu's residual queue.
+  The release of ``rst_ni`` missed recovery at ``u_rec.count_q`` by
+  122 ps, the read data of alr_md_line's RAM missed hold at
+  ``u_line.right_c_q`` by 20 ps, and one net broke its slew limit. This
+  list named the path from ``rst_ni`` to ``u_guard.after_q`` as the worst
+  before, but that path, the first that the report printed, met setup by
+  92 ps.
+- The TU read now keeps a copy of its bank rows in every column, the reset
+  is timed from the register of the top's synchronizer (README, Place and
+  route), and alr_md's hold is repaired with 40 ps. A layout with these
+  changes alone was stopped in clock tree synthesis, where the timing
+  repair ended at −1,037 ps, because the path from alr_fme's prediction
+  valid through the write arbitration, the residual add and the scatter
+  into the reconstruction had taken the lead (−1,479 ps after detailed
+  placement). The store then took a register for the pending beat (Mode
+  decision, Working store), with the add still in front of it.
+- ``make pnr-layout-alr_md`` on that RTL synthesized alr_md alone to 426,651 cells and 80,989 registers
+  (82,899 µm², 14 ps to spare by synthesis's own estimate), against
+  562,468 cells before the store changes. Its global routing was stopped
+  three times by the kernel's out-of-memory killer (the router held about
+  6 GB while other jobs filled the machine's memory), and the flow was
+  started again by its own make from the clock tree result each time. The
+  fourth try ran to the end. The routed layout has 586,500 cells and 43 macros in
+  97,178 µm², every net routed and no router DRC violation. Hold is met
+  at both corners (38.0 ps at WC, 32.6 ps at BC), and setup at BC
+  (840.5 ps), but setup misses by 209.7 ps at WC, and three nets of the
+  flow's buffering exceed the slew limit of 320 ps by up to 10.6 ps. The
+  release of ``rst_ni`` has 905.9 ps of recovery slack. The worst setup
+  paths run from alr_fme's prediction valid (``fme_pred_valid_i``, 500 ps
+  of input delay) through the write arbitration, the add read and the
+  residual add, the clip and the rotation of the beat into the pending
+  beat (``u_store.pend_beat_q``). The worst path between two registers
+  runs from the pending beat through the TU read into alr_md_tu's residual
+  queue and meets setup by 13.1 ps. So the unit still fails: on setup at
+  WC, on slew, and because the equivalence check of its routed netlist
+  was not run (``python3 flow/check_layout.py`` reports the missing
+  verdict). After detailed placement and clock tree synthesis the worst
+  setup slack had been −803 ps and −309 ps.
+- Every change to the store keeps the cycles of S2: the unit test's CTU
+  cycles and the ``md_cycles`` and ``md_cu`` lines of s2_inter_8x8_64x64,
+  s2_intra_nxn_64x64, main_nv12_64x64, main10_p010_64x64,
+  bins_noise_p010_64x64, ring_wrap, soft_reset and hard_reset (with
+  ``report_s2 = 1`` added where the test lacks it) are the same as before,
+  line for line.
+- Moving the residual add behind the pending register would shorten the
+  input path by the add and the clip, but would put them on the TU read's
+  path, which has only 13 ps to spare, so it was tried in the RTL and
+  taken back. The store now gathers the prediction straight into the
+  rotated order of the beat, so that the rotation's selects are worked out
+  beside the read. That takes the rotation (about 380 ps after detailed
+  placement) off the input path without touching the readers. The layout
+  above was made before this change, which was simulated (``make
+  test-unit-md`` and the eight top-level tests above, all as before) and
+  synthesized alone (``make synth SYN_TOP=alr_md``: 425,532 cells, 80,989
+  registers, 82,719 µm², 7 ps to spare by synthesis's estimate, which does
+  not see the fanout) but not laid out.
 - The layouts of alr_ctl and alr_cabac were made before the last merge of
   the RTL, which changed neither unit's RTL but widened a package type. The
   equivalence check of both routed netlists was repeated against the RTL
@@ -1169,6 +1221,13 @@ Layout and gate-level runs
   for 60 ps more than the library's hold time. The hold uncertainty is now
   20 ps (README, Place and route), and the layout of alr_ime takes 1,904
   hold buffers, with 8.3 ps of hold slack left at the fast corner.
+- The layout constraints time ``rst_ni`` from the register of the top's
+  reset synchronizer, at 150 ps, so that each unit's own reset tree gets
+  the rest of the cycle. The top's part of the tree, from that register to
+  the ports of all eleven units, is in no unit's layout and must be timed
+  when the units are put together. If it does not fit, each unit can
+  release its reset through a synchronizer stage of its own, at the cost
+  of a later release than its neighbours.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which

@@ -155,7 +155,10 @@ not been synthesized again. The miss is listed in the Known issues document.
 The previous run was made before ring B's write queues grew to 16 entries
 and its rings became circular in rows (alr_fetch), before alr_md's syntax
 banks and level FIFO moved into register files, and before the statistics
-split in alr_tq and the NAL path in alr_cabac widened.
+split in alr_tq and the NAL path in alr_cabac widened. The whole design
+was not synthesized again after alr_md's working store changed, so its
+alr_md row is from before the change (the unit alone is in the next
+table).
 
 The units of S2, alr_lf and alr_rc were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
@@ -171,11 +174,13 @@ synthesis leaves after its area recovery. The other units met it alone by
 similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
 10 ps). Before its work store moved into register files, alr_lf alone had
 257,487 cells and 43,087 registers, took 4 macros and met the clock by
-98 ps.
+98 ps. Before the working store read its reconstruction by row banks and
+wrote it through a pending beat, alr_md alone had 562,468 cells and 79,997
+registers in 100,358 µm² and met the clock by 6 ps.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 546,495 | 80,407 | 43 | 99,439 | 15 ps |
+| alr_md | 425,532 | 80,989 | 43 | 82,719 | 7 ps |
 | alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
 | alr_fme | 341,773 | 42,614 | 30 | 55,848 | 50 ps |
 | alr_mrg | 2,679 | 530 | 0 | 381 | 107 ps |
@@ -300,20 +305,23 @@ violations after the last iteration.
 | alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
 | alr_fme | whole | 395,291 | 30 | 60,034 | 265 | 31.1 | 1,186 | 8.7 | 0 | no answer, from any power-up of the netlist: stopped by the machine running out of memory after 36 minutes, at 8 GB | fails on the equivalence check (`make pnr-layout-alr_fme`, `make pnr-equiv-alr_fme`) |
 | alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
-| alr_md | whole | 723,216 | 43 | 115,439 | −1,124 | −20.0 | 344 | 9.8 | 0 | not run | fails on setup and hold at WC (`make pnr-layout-alr_md`) |
+| alr_md | whole | 586,500 | 43 | 97,178 | −209.7 | 38.0 | 840.5 | 32.6 | 0 | not run | fails on setup at WC and on 3 slew violations (`make pnr-layout-alr_md` before the last store change, resumed after global routing ran out of memory, Known issues) |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
 machine shared with other jobs. alr_intra, the largest unit laid out, took
 18 minutes from its netlist to GDS and at most 6.9 GB, in detailed routing.
 alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 
-alr_fme, alr_tq and alr_md have about 342,000, 549,000 and 554,000 cells
+alr_fme, alr_tq and alr_md have about 342,000, 549,000 and 426,000 cells
 when synthesized alone, so each is laid out whole, one at a time. alr_tq
 took about 10 minutes on 6 cores of a machine with little else running, and
-alr_md about 25 minutes. alr_fme took 23 minutes on 3 cores beside other
-jobs, at most 6.4 GB in detailed routing, and about 10 minutes on 7 cores
-before its filter taps were registered. The equivalence checks are the larger risk for these
-units (Known issues).
+alr_md about 25 minutes before its working store changed. alr_fme took 23
+minutes on 3 cores beside other jobs, at most 6.4 GB in detailed routing.
+On three cores of a machine full of other jobs, alr_md then took 40 minutes
+from its RTL to the end of clock tree synthesis, and 14 minutes from there
+to the end, once its global routing, which needs about 6 GB, had memory to
+run. The equivalence checks are the larger risk for these units (Known
+issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
 in the event simulator. `make gate-reset` starts it from unknown values with
