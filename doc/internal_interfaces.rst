@@ -9,6 +9,30 @@ one-cycle pulse after which a unit holds no token, no pending work and no
 partial output, exactly as after ``rst_ni``, except where the interface
 specification says otherwise (the AXI4 port stage of alr_fetch).
 
+Handshakes
+----------
+
+A channel with valid and ready transfers at every edge at which both are high.
+A sender that raises valid keeps it high, with the payload unchanged, until
+that edge. The soft reset is the one exception, because ``clear_i`` reaches
+both ends of an internal channel in the same cycle and both forget the
+transfer. In the cycle in which ``clear_i`` is high a sender may change or drop
+its offer, and an offer that stood in that cycle need not stand after it. For
+example, alr_cabac_bin may have a bin command waiting for alr_cabac_arith when
+the pulse comes, and drops it at the edge that ends the pulse. The stream port
+and the AXI4 port stage of alr_fetch keep the rules of the Interface
+specification instead: a cut NAL unit ends with ``tlast``, and a write burst
+whose address was accepted is completed.
+
+Every channel carries the assertions ``ALR_ASSERT_HANDSHAKE`` with the soft
+reset passed as its clear. They check the hold at every edge at which
+``clear_i`` was low and valid was high without ready, and they check nothing at
+the edge of the pulse. The clear is part of the property and not of its
+``disable iff``, because ``disable iff`` reads the current value of
+``clear_i``, not the sampled one. An event simulator then sees the pulse
+already gone at the edge that ends it and checks an offer that the clear has
+just dropped.
+
 Slots and tokens
 ----------------
 

@@ -554,8 +554,7 @@ module alr_cabac_arith
   `ALR_ASSERT(arith_row_end_term,
               a_valid_q && a_cmd_q.row_end |-> a_cmd_q.kind == CmdTerm && a_cmd_q.bin)
   `ALR_ASSERT(arith_init_quiet, init_stage_q |-> !(adv && b_ctx_we))
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(arith_evt, evt_valid_o && !clear_i, evt_ready_i, evt_o)
+  `ALR_ASSERT_HANDSHAKE(arith_evt, evt_valid_o, evt_ready_i, evt_o, clk_i, rst_ni, clear_i)
   `ALR_ASSERT_KNOWN(arith_cmd_ready_known, cmd_ready_o)
   `ALR_COVER(arith_long_run, d_valid_q && d_lead_q == 9'h0FF && held_count_q > RunW'(8))
   `ALR_COVER(arith_carry_run, d_valid_q && d_lead_q[8] && held_count_q > RunW'(4))

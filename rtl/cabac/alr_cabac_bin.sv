@@ -500,8 +500,7 @@ module alr_cabac_bin
   `ALR_ASSERT(bin_intra_part,
               state_q == BPart && is_intra |-> log2_size == 3'd3 || cu_q.part == Part2Nx2N)
   `ALR_ASSERT(bin_cu_inside, state_q == BSplit32 |-> cu_x0 < cfg_i.width && cu_y0 < cfg_i.height)
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(bin_cmd, cmd_valid_o && !clear_i, cmd_ready_i, cmd_o)
+  `ALR_ASSERT_HANDSHAKE(bin_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni, clear_i)
   `ALR_COVER(bin_amp, state_q == BPart && bin_index_q == 3'd3 && cmd_ready_i)
 
 endmodule

@@ -476,7 +476,6 @@ module alr_cabac_hdr
   `ALR_ASSERT(hdr_acc_bound, acc_count_q <= 6'(AccW))
   `ALR_ASSERT(hdr_no_start_while_busy, start_i |-> state_q == HdrIdle)
   `ALR_ASSERT(hdr_align_at_end, done_o |-> !flag_no_ep_q)
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(hdr_byte, byte_valid_o && !clear_i, byte_ready_i, byte_o)
+  `ALR_ASSERT_HANDSHAKE(hdr_byte, byte_valid_o, byte_ready_i, byte_o, clk_i, rst_ni, clear_i)
 
 endmodule

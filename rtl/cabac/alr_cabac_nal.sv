@@ -312,8 +312,7 @@ module alr_cabac_nal
   assign word_o = out_word_q;
   assign idle_o = !run_valid_q && !ep_valid_q && (acc_count_q == '0) && !spill_q && !out_valid_q;
 
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(nal_word, word_valid_o && !clear_i, word_ready_i, word_o)
+  `ALR_ASSERT_HANDSHAKE(nal_word, word_valid_o, word_ready_i, word_o, clk_i, rst_ni, clear_i)
   `ALR_ASSERT(nal_count_range, acc_count_q <= 4'd7)
   `ALR_ASSERT(nal_spill_short, spill_q |-> acc_count_q != '0 && acc_count_q <= 4'd4)
   `ALR_ASSERT(nal_ep_count, ep_valid_q |-> ep_count_q != '0 && ep_count_q <= EpCountW'(EpBytes))

@@ -616,7 +616,6 @@ module alr_cabac_resid
   `ALR_ASSERT(resid_gt2_flag, state_q == RGt2 |-> gt2_valid_q)
   `ALR_COVER(resid_sign_pair_done,
              state_q == RGt1 && emit_take && gt1_to_sign && sign_rest.len == '0)
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(resid_cmd, cmd_valid_o && !clear_i, cmd_ready_i, cmd_o)
+  `ALR_ASSERT_HANDSHAKE(resid_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni, clear_i)
 
 endmodule

@@ -272,9 +272,8 @@ module alr_cabac_ring
   assign row_evt_o = (resp_valid_i && rec_valid && rec_out.row_end) || (drop && head_i.row_end);
   assign idle_o = (line_strb_q == '0) && issue_free && !rec_valid && (consumed_q == '0);
 
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(ring_req, req_valid_o && !clear_i, req_ready_i, req_o)
-  `ALR_ASSERT_HANDSHAKE(ring_beat, beat_valid_o && !clear_i, beat_ready_i, beat_o)
+  `ALR_ASSERT_HANDSHAKE(ring_req, req_valid_o, req_ready_i, req_o, clk_i, rst_ni, clear_i)
+  `ALR_ASSERT_HANDSHAKE(ring_beat, beat_valid_o, beat_ready_i, beat_o, clk_i, rst_ni, clear_i)
   `ALR_ASSERT(ring_resp_expected, resp_valid_i |-> rec_valid)
   `ALR_ASSERT(ring_ptr_range, enable_i && size_i != '0 |-> issue_ptr_q < size_i && wrptr_q < size_i)
   `ALR_ASSERT(ring_no_overfill, place |-> space_q >= 34'(take))

@@ -382,8 +382,7 @@ module alr_cabac_tu
 
   `ALR_ASSERT(tu_start_idle, start_i |-> state_q == TIdle)
   `ALR_ASSERT(tu_done_idle, done_o |-> state_q == TIdle)
-  // A soft reset clears both sides of these internal handshakes, so it may withdraw an offer
-  `ALR_ASSERT_HANDSHAKE(tu_cmd, cmd_valid_o && !clear_i, cmd_ready_i, cmd_o)
+  `ALR_ASSERT_HANDSHAKE(tu_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni, clear_i)
   `ALR_COVER(tu_child_chroma, state_q == TCbfCb1 && emit_valid && cmd_ready_i)
   `ALR_COVER(tu_dqp_suffix, state_q == TDqp && dqp_needed && dqp_abs >= 7'd5)
 

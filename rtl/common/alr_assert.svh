@@ -16,14 +16,17 @@
 `define ALR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
   `ALR_ASSERT(name, !$isunknown(sig), clk, rst_n)
 
-// Valid must hold with stable payload until ready. A synchronous clear may
-// withdraw an offer, so pass it as clear and only these two checks pause.
+// Valid must hold with stable payload until ready. Pass the soft reset as clear:
+// an offer may change or go in the cycle of the clear, and one standing in that
+// cycle need not be there after it. The clear sits in the property and not in
+// disable iff, because disable iff reads the current value and an event
+// simulator would then check the edge after the clear.
 `define ALR_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni, clear = 1'b0) \
-  name``_hold : assert property (@(posedge clk) disable iff (!(rst_n) || (clear)) \
-      (valid) && !(ready) |=> (valid)) \
+  name``_hold : assert property (@(posedge clk) disable iff (!(rst_n)) \
+      (valid) && !(ready) && !(clear) |=> (valid) || (clear)) \
     else $error("%m: %s_hold", `"name`"); \
-  name``_stable : assert property (@(posedge clk) disable iff (!(rst_n) || (clear)) \
-      (valid) && !(ready) |=> $stable(payload)) \
+  name``_stable : assert property (@(posedge clk) disable iff (!(rst_n)) \
+      (valid) && !(ready) && !(clear) |=> (clear) || $stable(payload)) \
     else $error("%m: %s_stable", `"name`");
 
 `define ALR_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \

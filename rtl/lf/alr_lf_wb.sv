@@ -387,8 +387,8 @@ module alr_lf_wb
 
   // The soft reset withdraws a pending request or beat, and the port stage of
   // alr_fetch completes the burst
-  `ALR_ASSERT_HANDSHAKE(wb_req, req_valid_o, req_ready_i, req_o, clk_i, (rst_ni && !clear_i))
-  `ALR_ASSERT_HANDSHAKE(wb_beat, beat_valid_o, beat_ready_i, beat_o, clk_i, (rst_ni && !clear_i))
+  `ALR_ASSERT_HANDSHAKE(wb_req, req_valid_o, req_ready_i, req_o, clk_i, rst_ni, clear_i)
+  `ALR_ASSERT_HANDSHAKE(wb_beat, beat_valid_o, beat_ready_i, beat_o, clk_i, rst_ni, clear_i)
   `ALR_ASSERT(wb_burst_len, req_valid_o |-> burst_beats != '0 && burst_beats <= 8'(AxiMaxBurst))
   `ALR_ASSERT(wb_no_4k_cross,
               req_valid_o |-> (req_o.addr[11:0] + 13'({req_o.len, 4'd0})) < 13'h1000)
