@@ -116,24 +116,12 @@ Failing tests
        to 6,831 in steps of 6 fired it there, which does not tell a design
        fault from a simulator difference. It came from a sweep of soft
        reset delays (Random seeds).
-   * - top-soft_reset_bin_cmd_p010_64x48
-     - The assertion ``bin_cmd_hold`` of alr_cabac_bin fails under both
-       simulators four cycles after the testbench starts the ``CMD`` write
-       of a soft reset 9,826 cycles after the doorbell of picture 1, while
-       a slice segment of that picture is on the stream port (Verilator
-       cycle 23,334, the event simulator cycle 23,374). Stream, trace and
-       decode equal the model, and the cut NAL unit ends with ``tlast``. It
-       came from the same sweep of soft reset delays.
    * - top-random_348
-     - The assertion ``wb_beat_hold`` of alr_lf_wb fails in the event
-       simulator at cycle 116,703, five cycles after the testbench starts
-       the ``CMD`` write of the soft reset in picture 2, with two write
-       bursts and a NAL unit open. Verilator's run draws other memory
-       delays, puts the reset at cycle 116,779 and does not fire it. The
-       outputs of the two simulators are equal outside picture 2, which
-       also has a write error. ``rate`` fails too, for the reason of
-       rc_cbr_reset_idr_64x32. The seed is kept as drawn, because it was
-       found at the end of the run and not cut down.
+     - ``rate`` fails for the reason of rc_cbr_reset_idr_64x32, on picture
+       2 coded again after the soft reset. Every other check passes under
+       both simulators, and their outputs are equal outside picture 2,
+       which also has a write error. The seed is kept as drawn, because it
+       was found at the end of the run and not cut down.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
@@ -329,10 +317,9 @@ test of its own among the failing tests:
        CUs of a CTU forced whole at the right or bottom picture edge, with
        stream and decode equal to the model (guard_whole_edge_88x32,
        guard_whole_edge_p010_24x32)
-   * - 268, 348
-     - an assertion fires just after a soft reset, alr_lf's
-       ``stat_src_latency`` in 268 (soft_reset_sao_stat_p010_64x48) and
-       alr_lf_wb's ``wb_beat_hold`` in 348 (random_348, as drawn)
+   * - 268
+     - alr_lf's ``stat_src_latency`` fires just after a soft reset
+       (soft_reset_sao_stat_p010_64x48)
    * - 157, 167, 168, 195, 210, 211, 219, 221, 268, 309, 311, 326, 348,
        361, 363, 374
      - ``rate`` fails on the picture coded again after a soft or hard
@@ -364,8 +351,29 @@ fixed QP, ``soft_reset = 1:N`` for N from 300 to 13,723 in steps of 433,
 32 runs under Verilator). Three delays fired an assertion just after the
 clear: 6,795 (``sched_s1_done_needs_token`` of alr_ctl_sched), 9,826
 (``bin_cmd_hold`` of alr_cabac_bin) and 10,259 (``stat_src_latency``
-again, this time without CBR). The first two are failing tests of their
-own. In every run the pictures after the reset equal the model. A second
+again, this time without CBR). The first two became tests of their own
+(soft_reset_s1_done_p010_64x48, soft_reset_bin_cmd_p010_64x48). In every
+run the pictures after the reset equal the model.
+
+Seed 348 also fired an assertion, alr_lf_wb's ``wb_beat_hold``, in the event
+simulator only, at the edge after the clear pulse. Neither it nor
+``bin_cmd_hold`` found a fault of the design. alr_cabac's handshake
+assertions took the clear out of valid on both sides of the implication, so
+they failed whenever an offer was waiting when the pulse came. alr_lf_wb put
+the clear in ``disable iff``, which reads current values, so the event
+simulator checked the edge after the pulse against the offer that the clear
+had just dropped, while Verilator took the sampled clear and skipped it. A
+small testbench of the old and new assertions with one waiting offer and one
+clear pulse, run under both simulators and not kept in the repository,
+showed exactly this: the old alr_cabac form failed at the edge of the pulse
+in both, the old alr_lf_wb form one edge later in the event simulator only,
+and the new form in neither, while all three failed on an offer dropped
+without a clear. Both units now pass
+the clear to the handshake macro, which checks the rule of the Internal
+interfaces document (Handshakes), and random_348 no longer fires under the
+event simulator with the reset at the same cycle. soft_reset_bin_cmd_p010_64x48
+passes with the old and the new assertions on the current design, whose
+reset at 9,826 cycles no longer meets a waiting bin command. A second
 sweep over the configuration of soft_reset with 30% output backpressure
 (64×64, delays 211 to 13,321 in steps of 690, 20 runs) fired none. Ten of
 the first sweep's resets and five of the second's fell inside a NAL unit.
@@ -1205,6 +1213,13 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
+- alr_tq, alr_tq_inv and alr_fme_issue check their command and data
+  channels with the soft reset in ``disable iff`` (through the reset
+  argument of ``ALR_ASSERT_HANDSHAKE``). By the reasoning behind random_348
+  (Random seeds), an event simulator checks the edge after the clear pulse
+  there too and fails if a command was waiting at the pulse. No run has
+  shown it, and these units were not changed. Passing the clear as the
+  macro's own argument would follow the Internal interfaces document.
 - A CU started under the tail of the CU before and running intra
   candidates (an inter-allowed CU at level 0 or 1) starts them six cycles
   after that CU retires, because the tail holds the store for five more
