@@ -515,6 +515,12 @@ drops the CTU in progress. A beat already offered on the stream stays until it
 is accepted, and if the NAL unit it belongs to was not finished, the closing
 beat above follows it.
 
+The channels inside the unit (bin commands, coder events, header bytes and NAL
+words) are cleared at both ends, so an offer that waits at the pulse is
+dropped with it, as the Internal interfaces document allows (Handshakes). The
+ring writer's requests and beats go to alr_fetch, whose port stage completes
+a burst that it accepted.
+
 Cycle costs
 -----------
 
