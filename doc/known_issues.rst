@@ -353,30 +353,37 @@ clear: 6,795 (``sched_s1_done_needs_token`` of alr_ctl_sched), 9,826
 (``bin_cmd_hold`` of alr_cabac_bin) and 10,259 (``stat_src_latency``
 again, this time without CBR). The first two became tests of their own
 (soft_reset_s1_done_p010_64x48, soft_reset_bin_cmd_p010_64x48). In every
-run the pictures after the reset equal the model.
+run the pictures after the reset equal the model. A second sweep over the
+configuration of soft_reset with 30% output backpressure (64×64, delays 211
+to 13,321 in steps of 690, 20 runs) fired none. Ten of the first sweep's
+resets and five of the second's fell inside a NAL unit.
 
-Seed 348 also fired an assertion, alr_lf_wb's ``wb_beat_hold``, in the event
-simulator only, at the edge after the clear pulse. Neither it nor
+Seed 348 also fired an assertion, alr_lf_wb's ``wb_beat_hold``, under the
+event simulator only and one edge after the clear pulse. Neither it nor
 ``bin_cmd_hold`` found a fault of the design. alr_cabac's handshake
 assertions took the clear out of valid on both sides of the implication, so
-they failed whenever an offer was waiting when the pulse came. alr_lf_wb put
-the clear in ``disable iff``, which reads current values, so the event
-simulator checked the edge after the pulse against the offer that the clear
-had just dropped, while Verilator took the sampled clear and skipped it. A
-small testbench of the old and new assertions with one waiting offer and one
-clear pulse, run under both simulators and not kept in the repository,
-showed exactly this: the old alr_cabac form failed at the edge of the pulse
-in both, the old alr_lf_wb form one edge later in the event simulator only,
-and the new form in neither, while all three failed on an offer dropped
-without a clear. Both units now pass
-the clear to the handshake macro, which checks the rule of the Internal
-interfaces document (Handshakes), and random_348 no longer fires under the
-event simulator with the reset at the same cycle. soft_reset_bin_cmd_p010_64x48
-passes with the old and the new assertions on the current design, whose
-reset at 9,826 cycles no longer meets a waiting bin command. A second
-sweep over the configuration of soft_reset with 30% output backpressure
-(64×64, delays 211 to 13,321 in steps of 690, 20 runs) fired none. Ten of
-the first sweep's resets and five of the second's fell inside a NAL unit.
+they failed at the edge of the pulse whenever an offer was waiting when it
+came. alr_lf_wb put the clear in ``disable iff``, which reads current values,
+so the event simulator checked the edge after the pulse against the offer
+that the clear had just dropped, while Verilator took the sampled clear and
+skipped it. A small testbench of the three assertion forms with one waiting
+offer and one clear pulse, run under both simulators and not kept in the
+repository, showed exactly this. The old alr_cabac form failed at the edge of
+the pulse in both, the old alr_lf_wb form one edge later in the event
+simulator only, and the new form in neither, while all three failed on an
+offer dropped without a clear. Both units now pass the clear to the handshake
+macro, which checks the rule of the Internal interfaces document
+(Handshakes). With that change random_348 passes the event simulator with the
+reset at the same cycle (116,698).
+
+soft_reset_bin_cmd_p010_64x48 passes on the current design with the old
+assertions too, so its reset at 9,826 cycles no longer meets a waiting bin
+command there. Fifteen more runs of it under Verilator with the old
+assertions fired nothing: eight with delays of 9,818 to 9,850 in steps of 4,
+all inside a NAL unit, and seven with 90% stream backpressure and delays of
+3,001 to 13,001, two of them inside a NAL unit. A delay of 15,001 with that
+backpressure comes after picture 1 has ended, so that run did not test the
+reset.
 
 Features not built yet
 ----------------------
