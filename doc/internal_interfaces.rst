@@ -24,11 +24,11 @@ and the AXI4 port stage of alr_fetch keep the rules of the Interface
 specification instead: a cut NAL unit ends with ``tlast``, and a write burst
 whose address was accepted is completed.
 
-Every channel carries the assertions ``ALR_ASSERT_HANDSHAKE`` with the soft
-reset passed as its clear. They check the hold at every edge at which
-``clear_i`` was low and valid was high without ready, and they check nothing at
-the edge of the pulse. The clear is part of the property and not of its
-``disable iff``, because ``disable iff`` reads the current value of
+The assertion macro ``ALR_ASSERT_HANDSHAKE`` checks this rule when the soft
+reset is passed as its clear argument. It checks the hold after every edge at
+which ``clear_i`` was low and valid was high without ready, and it checks
+nothing after the edge of the pulse. The clear is part of the property and
+not of its ``disable iff``, because ``disable iff`` reads the current value of
 ``clear_i``, not the sampled one. An event simulator then sees the pulse
 already gone at the edge that ends it and checks an offer that the clear has
 just dropped.
