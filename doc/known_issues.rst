@@ -379,14 +379,14 @@ reset at the same cycle (116,698).
 On the design of the commit that added soft_reset_bin_cmd_p010_64x48, the
 test still fires ``bin_cmd_hold`` under Verilator at cycle 23,334, and with
 only the new assertions put in it passes, with stream, trace and decode
-equal to the model. On the current design, whose mode decision has changed since,
-it passes with the old assertions too, so its reset no longer meets a
-waiting bin command. Fifteen more runs of its configuration under Verilator with the old
-assertions fired nothing: eight with delays of 9,818 to 9,850 in steps of 4,
-all inside a NAL unit, and seven with 90% stream backpressure and delays of
-3,001 to 13,001, two of them inside a NAL unit. A delay of 15,001 with that
-backpressure comes after picture 1 has ended, so that run did not test the
-reset.
+equal to the model. On the current design, whose mode decision has changed
+since, it passes with the old assertions too, so its reset no longer meets a
+waiting bin command. Fifteen more runs of its configuration under Verilator
+with the old assertions fired nothing: eight with delays of 9,818 to 9,850
+in steps of 4, all inside a NAL unit, and seven with 90% stream backpressure
+and delays of 3,001 to 13,001, two of them inside a NAL unit. A delay of
+15,001 with that backpressure comes after picture 1 has ended, so that run
+did not test the reset.
 
 Features not built yet
 ----------------------
