@@ -77,24 +77,12 @@ Failing tests
        the first picture after a reset, which the frame-bit guard leaves
        alone. It takes 531% of 1.25 times its budget, and the buffer reaches
        627% of the budget. The check exempts only picture 0.
-   * - top-soft_reset_bin_cmd_p010_64x48
-     - The assertion ``bin_cmd_hold`` of alr_cabac_bin fails under both
-       simulators four cycles after the testbench starts the ``CMD`` write
-       of a soft reset 9,826 cycles after the doorbell of picture 1, while
-       a slice segment of that picture is on the stream port (Verilator
-       cycle 23,334, the event simulator cycle 23,374). Stream, trace and
-       decode equal the model, and the cut NAL unit ends with ``tlast``. It
-       came from the same sweep of soft reset delays.
    * - top-random_348
-     - The assertion ``wb_beat_hold`` of alr_lf_wb fails in the event
-       simulator at cycle 116,703, five cycles after the testbench starts
-       the ``CMD`` write of the soft reset in picture 2, with two write
-       bursts and a NAL unit open. Verilator's run draws other memory
-       delays, puts the reset at cycle 116,779 and does not fire it. The
-       outputs of the two simulators are equal outside picture 2, which
-       also has a write error. ``rate`` fails too, for the reason of
-       rc_cbr_reset_idr_64x32. The seed is kept as drawn, because it was
-       found at the end of the run and not cut down.
+     - ``rate`` fails for the reason of rc_cbr_reset_idr_64x32, on picture
+       2 coded again after the soft reset. Every other check passes under
+       both simulators, and their outputs are equal outside picture 2,
+       which also has a write error. The seed is kept as drawn, because it
+       was found at the end of the run and not cut down.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
@@ -330,9 +318,12 @@ test of its own among the failing tests:
        intra-only CTUs), which passes under both simulators
        (``make test-top-random_33``)
    * - 268, 348
-     - an assertion fires just after a soft reset, alr_lf's
+     - an assertion fired just after a soft reset, alr_lf's
        ``stat_src_latency`` in 268 (soft_reset_sao_stat_p010_64x48) and
-       alr_lf_wb's ``wb_beat_hold`` in 348 (random_348, as drawn)
+       alr_lf_wb's ``wb_beat_hold`` in 348 (random_348, as drawn). Both
+       checks stated a rule that the soft reset's clear may break, and both
+       now state the rule of the Internal interfaces document (Source CTU,
+       Handshakes). With them, both tests fail ``rate`` alone
    * - 157, 167, 168, 195, 210, 211, 219, 221, 268, 309, 311, 326, 348,
        361, 363, 374
      - ``rate`` fails on the picture coded again after a soft or hard
@@ -364,11 +355,42 @@ fixed QP, ``soft_reset = 1:N`` for N from 300 to 13,723 in steps of 433,
 32 runs under Verilator). Three delays fired an assertion just after the
 clear: 6,795 (``sched_s1_done_needs_token`` of alr_ctl_sched), 9,826
 (``bin_cmd_hold`` of alr_cabac_bin) and 10,259 (``stat_src_latency``
-again, this time without CBR). The first two are failing tests of their
-own. In every run the pictures after the reset equal the model. A second
-sweep over the configuration of soft_reset with 30% output backpressure
-(64×64, delays 211 to 13,321 in steps of 690, 20 runs) fired none. Ten of
-the first sweep's resets and five of the second's fell inside a NAL unit.
+again, this time without CBR). The first two became tests of their own
+(soft_reset_s1_done_p010_64x48, soft_reset_bin_cmd_p010_64x48). In every
+run the pictures after the reset equal the model. A second sweep over the
+configuration of soft_reset with 30% output backpressure (64×64, delays 211
+to 13,321 in steps of 690, 20 runs) fired none. Ten of the first sweep's
+resets and five of the second's fell inside a NAL unit.
+
+Seed 348 also fired an assertion, alr_lf_wb's ``wb_beat_hold``, under the
+event simulator only and one edge after the clear pulse. Neither it nor
+``bin_cmd_hold`` found a fault of the design. alr_cabac's handshake
+assertions took the clear out of valid on both sides of the implication, so
+they failed at the edge of the pulse whenever an offer was waiting when it
+came. alr_lf_wb put the clear in ``disable iff``, which reads current values,
+so the event simulator checked the edge after the pulse against the offer
+that the clear had just dropped, while Verilator took the sampled clear and
+skipped it. A small testbench of the three assertion forms with one waiting
+offer and one clear pulse, run under both simulators and not kept in the
+repository, showed exactly this. The old alr_cabac form failed at the edge of
+the pulse in both, the old alr_lf_wb form one edge later in the event
+simulator only, and the new form in neither, while all three failed on an
+offer dropped without a clear. Both units now pass the clear to the handshake
+macro, which checks the rule of the Internal interfaces document
+(Handshakes). With that change random_348 passes the event simulator with the
+reset at the same cycle (116,698).
+
+On the design of the commit that added soft_reset_bin_cmd_p010_64x48, the
+test still fires ``bin_cmd_hold`` under Verilator at cycle 23,334, and with
+only the new assertions put in it passes, with stream, trace and decode
+equal to the model. On the current design, whose mode decision has changed
+since, it passes with the old assertions too, so its reset no longer meets a
+waiting bin command. Fifteen more runs of its configuration under Verilator
+with the old assertions fired nothing: eight with delays of 9,818 to 9,850
+in steps of 4, all inside a NAL unit, and seven with 90% stream backpressure
+and delays of 3,001 to 13,001, two of them inside a NAL unit. A delay of
+15,001 with that backpressure comes after picture 1 has ended, so that run
+did not test the reset.
 
 Features not built yet
 ----------------------
@@ -1264,6 +1286,13 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
+- alr_tq, alr_tq_inv and alr_fme_issue check their command and data
+  channels with the soft reset in ``disable iff`` (through the reset
+  argument of ``ALR_ASSERT_HANDSHAKE``). By the reasoning behind random_348
+  (Random seeds), an event simulator checks the edge after the clear pulse
+  there too and fails if a command was waiting at the pulse. No run has
+  shown it, and these units were not changed. Passing the clear as the
+  macro's own argument would follow the Internal interfaces document.
 - A CU started under the tail of the CU before and running intra
   candidates (an inter-allowed CU at level 0 or 1) starts them six cycles
   after that CU retires, because the tail holds the store for five more
