@@ -918,65 +918,19 @@ Targets and budgets
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
   that wait.
-- The whole design misses 2,500 ps at the slow corner by 132 ps by
-  synthesis's own layout estimate (``make synth``, README), on a path inside
-  alr_fme's filter from a tag register to the vertical part of the filtered
-  area (``u_fme/u_filter.tag_q`` to ``u_fme/u_filter.vpart_q``). This is the
-  second attempt at the whole design's clock. The first ended 47 ps late on
-  the path from alr_tq's inverse transform into alr_md's working store,
-  which alr_md now registers at its input. alr_fme alone meets the clock by
-  1 ps on the same RTL, and alr_md by 6 ps, so the estimate of one path
-  moves by more than a hundred picoseconds between a unit alone and the
-  whole design, and the units' margins of a few picoseconds are no margin.
-  A further register in alr_fme's filter changes the cycle tables of the
-  refinement and the skip check, and so the cycle guard's charges and the
-  decisions, and it was not made. When one path misses by far, synthesis
-  relaxes the whole clock, so the other paths of this run were not timed at
-  2,500 ps.
-  Since that run, alr_fme's filter loads the taps of each block into
-  registers one stage ahead of the products, as radix-4 digits (Interpolation
-  and SATD, Filters), and every cycle of alr_fme stays as it was. The decode
-  of the tag and the recoding of the taps no longer lie between a register
-  and the buffer tree that takes a tap to its products. By synthesis's report
-  of the path, the first adder of a product now follows the clock at the
-  register by about 550 ps, against about 1,070 ps on the tag register
-  before.
-  alr_fme alone meets the clock by 50 ps (``make synth SYN_TOP=alr_fme``,
-  341,773 cells, 42,614 registers, 55,848 µm²), on a path from a vertical tap
-  digit into the vertical parts (``u_filter.vert_code_q`` to
-  ``u_filter.vpart_q``). That is short of the 100 ps aimed at. Synthesis
-  spends the time a path has to spare on area until little is left, so the
-  slack of a unit alone says little about its margin. By the same run's note
-  a build for speed would have 761 ps to spare, against 622 ps before. The
-  next paths of alr_fme alone are other vertical parts (51 to 56 ps), the
-  prediction beats from the band select of ``u_out`` to ``pred_o`` (90 ps)
-  and the command's vector into ``u_issue`` (438 ps). The whole design has
-  not been synthesized again, so whether it now meets 2,500 ps is open.
-  Synthesized alone with 500 ps input and output delays, alr_md met the
-  clock by 7 ps (``make synth SYN_TOP=alr_md``, latest path from the CU
-  index of the sequencer to the frame-bit guard's room register), and with
-  the raised cycle guard charges alone it met it by 24 ps (latest path from the
-  tokens into the refinement's point register). The design as it stands,
-  with the frame-bit guard as a bound as well, meets it by 6 ps (latest
-  path from the sequencer's state into the working store's reconstruction
-  flops). alr_tq meets it
-  by 37 ps (``make synth SYN_TOP=alr_tq``, latest path inside the
-  statistics of the forward path, whose sum of the 32 squares of a beat
-  takes two stages, from ``u_fwd_quant_long.meta_q`` to
-  ``u_stats_long.scaled_q``), with the same figures when it was run again
-  on the RTL as it stands. On the way alr_md missed by 18 ps, 108 ps and 6 ps on
-  three other paths (the bit allowance into the earlier frame-bit guard,
-  the cost unit's 48-bit sum and the 40-bit sum of the searched vectors'
-  distortion), each then split by a register. The cost unit's sum was the
-  same in the first two runs, which differed only by the allowance
-  register, yet it missed by at most 18 ps in one and by 108 ps in the
-  other, so the estimate of a path can move by about 90 ps between small
-  changes elsewhere. alr_mrg meets it by 107 ps alone (``make synth
-  SYN_TOP=alr_mrg``, 2,679 cells, latest path from ``skip_cfg_i`` into
-  ``best_cost_q``), where an earlier run on older RTL gave 5 ps.
-  alr_fme met it by 1 ps alone after the one-read refinement (70 ps
-  before), on a path from a block's fraction into the horizontal taps, and
-  now meets it by the 50 ps above.
+- The whole design meets 2,500 ps at the slow corner with 71 ps to spare,
+  by synthesis's own layout estimate (``make synth``, README), on its third
+  attempt. The first ended 47 ps late from alr_tq's inverse transform into
+  alr_md's working store, which alr_md now registers at its input, and the
+  second 132 ps late inside alr_fme's filter, whose taps are now loaded into
+  registers a stage ahead of the products as radix-4 digits (Interpolation
+  and SATD, Filters) with every cycle of alr_fme as it was. The units alone
+  meet the clock by a few tens of picoseconds (README), and synthesis spends
+  what a path has to spare on area, so a unit's slack alone says little of
+  its margin. The estimate of one path moved by more than a hundred
+  picoseconds between a unit alone and the whole design before, so only
+  the layouts (Layout and gate-level runs) tell whether each unit holds the
+  clock.
 - Registers: 306,397 in the whole design against the aim of fewer than half
   of the 458,000 before the area work, 229,000 (``make synth``). This is
   the fourth attempt at the figure (326,086 in the run before). The largest

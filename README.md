@@ -117,48 +117,45 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (10,554 of 10,777), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,877 of 4,985), every unit at 96.0% or more | `make coverage` |
 | Cover points of the test plan hit | all | 312 of 315 (missed): intra luma 32×32 mode 24, `soft_reset_packet` and `bin_amp` are not hit (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | missed by 132 ps, inside alr_fme's filter (47 ps in the previous run, from alr_tq into alr_md), before the filter's taps were registered | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 306,397 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 71 ps to spare (132 ps missed in the previous run, inside alr_fme's filter) | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 307,960 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 60.5 min (missed), with two full-size simulations, a synthesis of alr_md and equivalence checks running beside it; 139 min of CPU time in all | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
-gives the figures below for the design before alr_fme's filter took its taps
-from registers. Area is in µm² and includes the macros. It misses the
-2,500 ps clock by 132 ps, by synthesis's own layout estimate, on a path
-inside alr_fme's filter from a tag register to the vertical part of the
-filtered area (`u_fme/u_filter.tag_q` to `u_fme/u_filter.vpart_q`). alr_fme
-alone met the clock by 1 ps on the same RTL. The previous run, before alr_md
-registered alr_tq's inverse beats and before the one-read refinement, missed
-by 47 ps from alr_tq into alr_md. The filter now loads the taps of each
-block into registers a stage ahead of its products, with no change of
-latency, and alr_fme alone meets the clock by 50 ps. The whole design has
-not been synthesized again. The miss is listed in the Known issues document.
+gives the figures below for the design as it stands. Area is in µm² and
+includes the macros. It meets the 2,500 ps clock with 71 ps to spare, by
+synthesis's own layout estimate, and its latest path lies inside alr_lf's
+SAO decision (`u_lf/u_sao_decide.merge_cand_q` to `merge_dist_q`). The
+previous run missed by 132 ps inside alr_fme's filter, before the filter
+took its taps from registers a stage ahead of its products. alr_md is
+smaller by about 178,000 cells since its working store reads the
+reconstruction by row banks for the transform passes. Synthesis names 16
+nets that drive many register pins, such as the copies of the store's bank
+rows, and leaves their buffers to layout.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 7,575 | 1,848 | 0 | 1,237 | 7,495, 1,848 |
-| alr_fetch | 132,216 | 28,894 | 58 | 92,022 | 127,965, 28,821 |
-| alr_ime | 124,261 | 32,541 | 0 | 19,751 | 123,715, 32,541 |
-| alr_intra | 311,272 | 35,531 | 5 | 43,788 | 311,406, 35,531 |
-| alr_rc | 20,804 | 3,418 | 1 | 6,292 | 19,788, 3,367 |
-| alr_fme | 344,265 | 42,551 | 30 | 54,776 | 321,979, 43,585 |
-| alr_mrg | 2,842 | 530 | 0 | 400 | 2,930, 526 |
-| alr_tq | 530,194 | 52,894 | 128 | 86,399 | 534,463, 52,894 |
-| alr_md | 602,433 | 79,232 | 43 | 104,296 | 586,082, 78,116 |
-| alr_lf | 145,366 | 23,164 | 28 | 33,686 | 257,083, 43,063 |
-| alr_cabac | 31,314 | 5,792 | 0 | 4,444 | 30,943, 5,792 |
-| Top level | 430 | 2 | 0 | 79 | 507, 2 |
-| Whole design | 2,252,972 | 306,397 | 293 | 447,169 | 2,324,356, 326,086 |
+| alr_ctl | 7,549 | 1,848 | 0 | 1,235 | 7,575, 1,848 |
+| alr_fetch | 132,235 | 28,894 | 58 | 92,016 | 132,216, 28,894 |
+| alr_ime | 125,970 | 32,541 | 0 | 19,802 | 124,261, 32,541 |
+| alr_intra | 316,695 | 35,671 | 5 | 44,629 | 311,272, 35,531 |
+| alr_rc | 21,006 | 3,417 | 1 | 6,305 | 20,804, 3,418 |
+| alr_fme | 335,616 | 42,575 | 30 | 54,755 | 344,265, 42,551 |
+| alr_mrg | 3,267 | 530 | 0 | 429 | 2,842, 530 |
+| alr_tq | 539,102 | 52,894 | 128 | 87,223 | 530,194, 52,894 |
+| alr_md | 424,280 | 80,632 | 43 | 82,576 | 602,433, 79,232 |
+| alr_lf | 149,856 | 23,164 | 28 | 34,104 | 145,366, 23,164 |
+| alr_cabac | 31,112 | 5,792 | 0 | 4,452 | 31,314, 5,792 |
+| Top level | 379 | 2 | 0 | 52 | 430, 2 |
+| Whole design | 2,087,067 | 307,960 | 293 | 427,577 | 2,252,972, 306,397 |
 
-The previous run was made before ring B's write queues grew to 16 entries
-and its rings became circular in rows (alr_fetch), before alr_md's syntax
-banks and level FIFO moved into register files, and before the statistics
-split in alr_tq and the NAL path in alr_cabac widened. The whole design
-was not synthesized again after alr_md's working store changed, so its
-alr_md row is from before the change (the unit alone is in the next
-table).
+The previous run was made before alr_fme's filter registered its taps,
+before the tail block of S2's two-CU overlap, and before alr_md's working
+store took its banked transform reads and its pending write beat. It is
+from the same tree as the synthesis figures of the units alone below except
+for alr_md, whose row there has the pending beat too.
 
 The units of S2, alr_lf and alr_rc were synthesized alone with
 `make synth SYN_TOP=NAME`, which takes the input and output delays of the
