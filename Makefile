@@ -397,26 +397,23 @@ $(addprefix pnr-equiv-,$(SYN_UNITS)): pnr-equiv-%:
 
 # Gate-level runs of the netlist of make synth (SYN_TOP=alr_venc), outside CI. gate-reset
 # starts the whole netlist from unknown values and checks its handshake and interrupt outputs
-# after reset. gate-top runs GATE_TEST with the netlists of the eleven units under the RTL
-# of the top level, whose nets the testbench's trace probe reads.
+# after reset. gate-top runs GATE_TEST on the whole netlist under the top-level testbench,
+# whose trace probe is left out because the netlist keeps none of the nets it reads, and
+# checks the model, the stream and ffmpeg's decode.
 GATE_NETLIST ?= $(BUILD)/synth/alr_venc.v
-GATE_TEST ?= carry_noise_p010_64x64
+GATE_TEST ?= main_nv12_32x32
 GATE_DIR := $(abspath $(BUILD))/gate
+GATE_SOURCES = $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
+  +incdir+$(CURDIR)/rtl/common $(CURDIR)/rtl/pkg/alr_pkg.sv $(abspath $(GATE_NETLIST))
+GATE_TB = $(addprefix $(CURDIR)/dv/tb/,$(filter-out alr_tb_cover.sv,$(filter %.sv,$(shell cat dv/tb/tb.f))))
 .PHONY: gate-reset gate-top gate-netlist
 
 gate-netlist:
 	@test -s $(GATE_NETLIST) || { echo "FAIL: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@grep -q "^module alr_venc(" $(GATE_NETLIST) || { echo "FAIL: no alr_venc in $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	@awk '/^module alr_venc\(/ { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' \
-	  $(GATE_NETLIST) > $(GATE_DIR)/units.v
-	@grep -q "^module alr_cabac(" $(GATE_DIR)/units.v
-	@printf '%s\n' $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
-	  $(CURDIR)/rtl/pkg/alr_pkg.sv $(abspath $(GATE_NETLIST)) $(CURDIR)/dv/gate/tb_reset.sv \
-	  > $(GATE_DIR)/reset.f
-	@printf '%s\n' $(SIM_GATE_OPTIONS) $(GATE_CELL_MODELS) $(abspath $(wildcard rtl/macros/*.sv)) \
-	  +incdir+$(CURDIR)/rtl/common $(CURDIR)/rtl/pkg/alr_pkg.sv $(CURDIR)/rtl/common/alr_rst_sync.sv \
-	  $(CURDIR)/rtl/top/alr_venc.sv $(GATE_DIR)/units.v \
-	  $(addprefix $(CURDIR)/dv/tb/,$(filter %.sv,$(shell cat dv/tb/tb.f))) +incdir+$(CURDIR)/dv/tb \
+	@printf '%s\n' $(GATE_SOURCES) $(CURDIR)/dv/gate/tb_reset.sv > $(GATE_DIR)/reset.f
+	@printf '%s\n' $(GATE_SOURCES) +define+ALR_GATE_LEVEL +incdir+$(CURDIR)/dv/tb $(GATE_TB) \
 	  > $(GATE_DIR)/top.f
 
 gate-reset: gate-netlist
@@ -426,9 +423,13 @@ gate-reset: gate-netlist
 	  then echo "PASS gate-reset"; \
 	  else tail -20 $(GATE_DIR)/reset/run.log; echo "FAIL gate-reset"; exit 1; fi
 
+# The wall-clock time and the last cycle the testbench logged give the run's speed
 gate-top: gate-netlist
 	@mkdir -p $(GATE_DIR)/top
-	@if TB_FILELIST=$(GATE_DIR)/top.f TOP_SIM=simulator \
+	@start=$$SECONDS; \
+	if TB_FILELIST=$(GATE_DIR)/top.f TOP_SIM=simulator TOP_CHECK=$(CURDIR)/dv/gate/check_gate.py \
 	    bash dv/run_top.sh $(GATE_TEST) $(GATE_DIR)/top/$(GATE_TEST) > $(GATE_DIR)/top/run.log 2>&1; \
-	  then echo "PASS gate-top $(GATE_TEST)"; \
-	  else tail -20 $(GATE_DIR)/top/run.log; echo "FAIL gate-top $(GATE_TEST)"; exit 1; fi
+	  then verdict=PASS; else verdict=FAIL; tail -20 $(GATE_DIR)/top/run.log; fi; \
+	cycles=$$(grep -o '^\[[0-9]*\]' $(GATE_DIR)/top/$(GATE_TEST)/rtl.log | tail -1 | tr -d '[]'); \
+	echo "$$verdict gate-top $(GATE_TEST) $${cycles:-no} cycles in $$((SECONDS - start)) s"; \
+	[ $$verdict = PASS ]

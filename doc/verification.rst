@@ -837,6 +837,9 @@ Test                                 What it covers
 ``main_nv12_64x64``                  IDR and three P pictures, Main, fixed QP, also run
                                      in the event simulator
 ``main10_p010_64x64``                The same in Main 10 from P010
+``main_nv12_32x32``                  An IDR and a P picture of one CTU each, Main,
+                                     fixed QP, also run in the event simulator and at
+                                     gate level (``make gate-top``)
 ``pan_96x64``                        Quarter-sample pan over three CTU columns, slower
                                      memory
 ``edge_72x40``                       Width and height not multiples of 32, conformance

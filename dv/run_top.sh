@@ -191,8 +191,9 @@ case "$sim" in
     ;;
 esac
 
+# TOP_CHECK replaces the checks, for the gate-level run, which writes no trace
 echo "== checks"
-python3 "$cases/check.py" "$outdir" "$test_file" "$model_state" || status=1
+python3 "${TOP_CHECK:-$cases/check.py}" "$outdir" "$test_file" "$model_state" || status=1
 
 # With both simulators, the second must give the same outputs and its own pass
 if [ "$sim" = both ]; then

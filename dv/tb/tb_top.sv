@@ -227,6 +227,22 @@ module tb_top;
       .src_row_ready_o  (src_row_ready)
   );
 
+`ifdef ALR_GATE_LEVEL
+  // The netlist keeps none of the probe's nets, so the gate-level run ties the probe off and
+  // writes an empty trace
+  alr_tb_trace u_trace (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .slot_start_i  (1'b0),
+      .token_valid_i (1'b0),
+      .syn_rd_valid_i(1'b0),
+      .syn_rd_idx_i  ('0),
+      .syn_rd_cu_i   ('0),
+      .ctu_syn_i     ('0),
+      .sao_param_i   ('0),
+      .flush_i       (trace_flush)
+  );
+`else
   // The probe reads the syntax buffer at the nets named on the Verification page. The CTU
   // position is counted here, never taken from the token.
   alr_tb_trace u_trace (
@@ -241,6 +257,7 @@ module tb_top;
       .sao_param_i   (u_dut.sao_param[u_dut.tokens[4].sao_bank]),
       .flush_i       (trace_flush)
   );
+`endif
 
   // Slot monitor: count and longest slot seen from the pulses
   longint slot_count = 0;
@@ -249,7 +266,9 @@ module tb_top;
 
   // A slot of length L (start cycle counted as 0) is followed by the next pulse L + 1 cycles
   // later. When the new slot holds no CTU past S0, the pipeline may have sat empty waiting for
-  // a row credit, so that gap is not taken as a slot length.
+  // a row credit, so that gap is not taken as a slot length. The gate-level run has no slot
+  // pulse to watch and relies on MAX_SLOT alone.
+`ifndef ALR_GATE_LEVEL
   always @(posedge clk) begin
     if (!rst_n) begin
       last_slot_cycle = -1;
@@ -263,6 +282,7 @@ module tb_top;
       slot_count++;
     end
   end
+`endif
 
   // Frame in flight, for the progress notes
   int                  frame_first_nal = 0;

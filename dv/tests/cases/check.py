@@ -241,6 +241,26 @@ def same_outputs(outdir, other, test_path):
     return status
 
 
+def testbench_verdict(outdir, checks):
+    """The testbench's own pass, with no error line and exit code 0; returns its log."""
+    path = lambda name: os.path.join(outdir, name)
+    log = read_bytes(path("rtl.log")).decode(errors="replace") if os.path.exists(
+        path("rtl.log")) else ""
+    errors = [line for line in log.splitlines() if "ERROR" in line or "%Error" in line
+              or "Assertion failed" in line or "FATAL" in line]
+    exit_code = open(path("rtl.exit")).read().strip() if os.path.exists(
+        path("rtl.exit")) else "missing"
+    passed = "TEST PASSED" in log and not errors and exit_code == "0"
+    if passed:
+        detail = "TEST PASSED"
+    elif errors:
+        detail = errors[0].strip()
+    else:
+        detail = f"no verdict in rtl.log, exit code {exit_code}"
+    checks.verdict("tb", passed, detail)
+    return log
+
+
 def main():
     if sys.argv[1] == "--same":
         sys.exit(same_outputs(sys.argv[2], sys.argv[3], sys.argv[4]))
@@ -262,21 +282,7 @@ def main():
     else:
         checks.verdict("model_decode", False, f"model {model_state}")
 
-    # Testbench verdict
-    log = read_bytes(path("rtl.log")).decode(errors="replace") if os.path.exists(
-        path("rtl.log")) else ""
-    errors = [line for line in log.splitlines() if "ERROR" in line or "%Error" in line
-              or "Assertion failed" in line or "FATAL" in line]
-    exit_code = open(path("rtl.exit")).read().strip() if os.path.exists(
-        path("rtl.exit")) else "missing"
-    passed = "TEST PASSED" in log and not errors and exit_code == "0"
-    if passed:
-        detail = "TEST PASSED"
-    elif errors:
-        detail = errors[0].strip()
-    else:
-        detail = f"no verdict in rtl.log, exit code {exit_code}"
-    checks.verdict("tb", passed, detail)
+    log = testbench_verdict(outdir, checks)
 
     rtl_stream = read_bytes(path("rtl.hevc")) if os.path.exists(path("rtl.hevc")) else b""
     rtl_trace = open(path("rtl.trace")).read().splitlines() if os.path.exists(
