@@ -223,8 +223,8 @@ Features not built yet
 - An inter-allowed CU that the frame-bit guard forces at its decision has
   already run its whole evaluation (searches, intra check), and only its
   coding changes.
-- Not every unit passes ``make pnr`` yet, and ``make gate-top`` has no
-  verdict (see Layout and gate-level runs below).
+- Not every unit passes ``make pnr`` yet (see Layout and gate-level runs
+  below).
 
 Targets and budgets
 -------------------
@@ -836,28 +836,30 @@ Layout and gate-level runs
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
   must be checked when the units are put together.
-- ``make gate-reset`` passes on the whole-design netlist of the design as it
-  stands (2,252,972 cells, ``make synth`` then ``make gate-reset``): started
-  from unknown values, the netlist leaves reset with every checked control
-  output known.
-- ``make gate-top`` has no verdict. It was run once on the same netlist and
-  did not elaborate, because synthesis splits every struct port of a unit
-  into single bits named after the bit (``cfg_i[4]``), drops the bits the
-  unit never reads, and adds ports of its own (``_port0_`` and up, 329 in
-  all across the units) through which the top level's netlist hands the
-  units its tie cells and some buffered nets. The RTL of the top level can
-  connect to none of these by name. A wrapper that gave each unit netlist
-  its RTL port list back was tried outside the repository. The run then
-  elaborated, but every output of alr_ctl stayed unknown after reset,
-  because the added ports were left open, and their drivers in the top
-  level's netlist would have to be rebuilt beside the RTL. The harness was
-  not kept. Running the whole netlist instead needs a testbench whose trace
-  probe can do without the top level's internal nets.
-- ``make gate-top`` runs the netlists of the eleven units under the RTL of
-  the top level, because the testbench's trace probe reads nets of the top
-  level that the netlist does not keep. The top level's own 463 cells (the
-  reset synchronizer and the glue between units) are therefore run as RTL
-  there, and only ``make gate-reset`` runs them as gates.
+- ``make gate-reset`` and ``make gate-top`` pass on the whole-design netlist
+  of the design as it stands (2,252,972 cells, ``make synth``, then each
+  target). Started from unknown values, the netlist leaves reset with every
+  checked control output known, and it codes main_nv12_32x32 (an IDR and a
+  P picture of one CTU each) to the model's stream, byte for byte, with
+  ffmpeg's decode equal to the reconstruction in memory.
+- The gate-level top-level run compares no decision trace and makes no
+  slot measurement of its own. The testbench's trace probe and slot monitor
+  read nets inside the top level (the slot start, the tokens and the syntax
+  buffer), which synthesis does not keep under their RTL names, so the
+  gate-level build ties the probe off and leaves the monitor out. MAX_SLOT
+  is still read from the netlist's register. A fault of the netlist that
+  changed a decision would still change the stream, but the run cannot say
+  where the decisions part.
+- ``make gate-top`` codes two CTUs of one small NV12 test, at about 37
+  cycles a second on two threads. Main 10, pictures of several CTUs, rate
+  control and the error paths were not run at gate level.
+- The gate-level run used to put the unit netlists under the RTL of the
+  top level, which did not elaborate. With each unit kept as a module,
+  synthesis splits its struct ports into single bits, drops the bits that
+  the unit never reads and adds ports of its own (``_port0_`` and up) for
+  the tie cells and buffered nets of the top level, so the RTL top level
+  can connect none of them. The whole netlist, whose top-level ports are the
+  RTL's, replaced that harness.
 
 - alr_fme keeps its two prediction band registers (5,120 bits) in flops,
   for the reason on the Interpolation and SATD page, and its copy of the

@@ -301,12 +301,18 @@ in the event simulator. `make gate-reset` starts it from unknown values with
 idle inputs, releases the reset and checks that every handshake output and
 the interrupt are known in the 64 cycles after the synchronizer lets go.
 `make gate-top` runs one top-level test (`GATE_TEST`, by default
-carry_noise_p010_64x64, an I and a P picture) with the model, stream and
-decode checks of `make test-top-NAME`, on the netlists of the eleven units
-under the RTL of the top level, whose nets the testbench's trace probe
-reads. `make gate-reset` passes on the netlist of the design as it stands
-(2,252,972 cells, 306,397 registers). `make gate-top` does not elaborate,
-because the unit netlists have lost their RTL port names (Known issues).
+main_nv12_32x32, an IDR and a P picture of one CTU each) on the same netlist
+under the top-level testbench. The stream is compared byte for byte with the
+model's, and ffmpeg's decode of it with the reconstruction in memory. The
+decision trace is not compared at gate level. The testbench's trace probe
+reads nets inside the top level that the netlist does not keep under their
+RTL names, so the gate-level build (`ALR_GATE_LEVEL`) ties the probe off and
+leaves out the slot monitor beside it.
+
+Both targets pass on the netlist of the design as it stands (2,252,972
+cells, 306,397 registers). `make gate-top` simulated the 15,960 cycles of
+main_nv12_32x32 in 430 s after 34 s of elaboration, about 37 cycles a second
+on two threads, and took 472 s in all (`make gate-top JOBS=2`).
 
 ## Repository
 
