@@ -293,7 +293,12 @@ alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 554,000 cells
 when synthesized alone, so each is laid out whole, one at a time. alr_fme
 and alr_tq took about 10 minutes each on 7 and 6 cores of a machine with
-little else running, and alr_md about 25 minutes. The equivalence checks are the larger risk for these
+little else running, and alr_md about 25 minutes. alr_tq was laid out again on
+three cores beside two other layouts and gave the same figures. It took 54
+minutes from its netlist to GDS, with no step using much more than one
+core. Its first detailed routing was stopped by the kernel when the machine
+ran out of memory (the router peaks at 8.6 GB on this unit), and the flow
+was resumed from global routing. The equivalence checks are the larger risk for these
 units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
