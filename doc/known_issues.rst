@@ -765,11 +765,30 @@ Layout and gate-level runs
 --------------------------
 
 - ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
-  alr_fetch and alr_lf (README, Place and route). alr_intra's layout meets
-  every other check, but the equivalence check of its routed netlist, with
-  the unknown values of the next item let go, had no answer when it was
-  stopped after 36 of its 60 minutes, so alr_intra fails ``make pnr``. Its
-  parts were not checked one by one.
+  alr_fetch and alr_lf (README, Place and route). alr_intra and alr_tq meet
+  every layout check, but the equivalence checks of their routed netlists
+  have no answer, so both fail ``make pnr``. alr_intra was laid out again
+  (``make pnr-layout-alr_intra``) with the same figures, and the check of
+  its routed netlist (``make pnr-equiv-alr_intra``, with the RTL's unknown
+  values taken as any value, as below, on two threads) ended with no answer
+  when its budget of 35 minutes ran out (2,250 s of CPU time, at most
+  9.5 GB). Its two parts had been checked alone with the same settings
+  on one thread (tools notes).
+  alr_intra_rough had 24,878 compare points undecided when its 20 minutes
+  ran out, and the check of alr_intra_pred was stopped after 10 minutes to
+  free memory for the layouts. The parts inside alr_intra_rough were not
+  checked one by one.
+- A second checker was tried for these units. ``flow/equiv_dsec.py``
+  flattens the RTL (by Yosys's own synthesis) and the netlist (with the
+  functions of the Liberty files) to AIGER, cuts out the RAM macros and runs
+  ABC's ``dsec`` from the state that the reset leaves, with every register
+  that no reset sets at zero. That claim is narrower than the one-way check
+  of the next item, because it covers one power-up state only, and Yosys's
+  synthesis fixes each unknown value of the RTL as it likes. It proved the synthesized netlist of
+  alr_mrg equal to its RTL and found a gate changed in a copy of that
+  netlist. On alr_intra_rough, Yosys had not finished synthesizing the RTL
+  after 58 minutes and was stopped to free memory for the layout of
+  alr_intra, so ``dsec`` was run on no part of alr_intra or alr_tq.
 - Every unit but alr_ctl and alr_mrg is proved equal to its RTL only in
   one direction: every power-up state of the routed netlist behaves as some
   power-up state of the RTL, with registers that no reset sets chosen after
@@ -810,8 +829,11 @@ Layout and gate-level runs
   with every net routed, no router DRC violation and positive setup and hold
   slack at both corners (README, Place and route). The equivalence check of
   alr_fme's routed netlist (``make pnr-equiv-alr_fme``, one-way from any
-  power-up of the netlist) ended with no answer in its hour, and alr_tq's
-  was not run, so neither unit passes ``make pnr``. alr_md's layout (``make pnr-layout-alr_md``,
+  power-up of the netlist) ended with no answer in its hour, so it does not
+  pass ``make pnr``. alr_tq was laid out again with the same figures, and
+  the check of its routed netlist (``make pnr-equiv-alr_tq``, the same
+  claim, on two threads) also ended with no answer when its hour ran out,
+  after 2,247 s of CPU time and at most 14.3 GB. alr_md's layout (``make pnr-layout-alr_md``,
   723,216 cells) routes every net with no router DRC violation but fails
   at the slow corner by 1,124 ps of setup and 20 ps of hold, with one slew
   violation. Its worst setup path starts at ``rst_ni`` and ends at the

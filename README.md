@@ -236,8 +236,11 @@ check found a difference on alr_ime's `res_o` while `res_valid_o` was low
 and had no answer on alr_rc and alr_cabac. The checks of alr_fetch, alr_lf
 and alr_intra also take an unknown value of the RTL, such as a read past
 the end of an array, as any value that serves, because without that they
-had no answer. alr_intra's check had none with it either (Known issues). The settings and verdicts are in the tools
-notes.
+had no answer. alr_intra's check had none with it either, nor had
+alr_tq's or alr_fme's (Known issues). The settings and verdicts are in the
+tools notes. Where the checker has no answer, `flow/equiv_dsec.py` compares
+a netlist with its RTL through Yosys and ABC's `dsec`, from the state that
+the reset leaves. It has been run on alr_mrg's synthesized netlist only.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
 uncertainty for setup and 20 ps for hold. Hold compares two registers on the
@@ -280,9 +283,9 @@ violations after the last iteration.
 | alr_ime | whole | 138,912 | 0 | 21,212 | 588 | 31.8 | 1,305 | 8.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_ime`) |
 | alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
 | alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
-| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
+| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer in 35 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check (`make pnr-alr_intra`) |
 | alr_fme | whole | 445,751 | 30 | 64,198 | 163 | 43.1 | 1,017 | 10.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_fme`) |
-| alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
+| alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_tq`) |
 | alr_md | whole | 723,216 | 43 | 115,439 | −1,124 | −20.0 | 344 | 9.8 | 0 | not run | fails on setup and hold at WC (`make pnr-layout-alr_md`) |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
@@ -293,12 +296,14 @@ alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
 alr_fme, alr_tq and alr_md have about 361,000, 549,000 and 554,000 cells
 when synthesized alone, so each is laid out whole, one at a time. alr_fme
 and alr_tq took about 10 minutes each on 7 and 6 cores of a machine with
-little else running, and alr_md about 25 minutes. alr_tq was laid out again on
-three cores beside two other layouts and gave the same figures. It took 54
-minutes from its netlist to GDS, with no step using much more than one
-core. Its first detailed routing was stopped by the kernel when the machine
-ran out of memory (the router peaks at 8.6 GB on this unit), and the flow
-was resumed from global routing. The equivalence checks are the larger risk for these
+little else running, and alr_md about 25 minutes. alr_tq and alr_intra were laid
+out again one after the other on three cores, beside two other layouts,
+and gave the same figures as before. alr_tq took 54 minutes from its
+netlist to GDS and alr_intra 34, with no step
+using much more than one core. The first detailed routing of each was
+stopped by the kernel when the machine ran out of memory (the router peaks
+at 8.6 GB on alr_tq and 6.8 GB on alr_intra), and the flow was resumed from
+global routing, alr_intra's on two cores. The equivalence checks are the larger risk for these
 units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
