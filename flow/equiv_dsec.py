@@ -57,6 +57,7 @@ def unpacked(path, work):
     return target
 
 
+# ABC inside Yosys was seen to hang where TMPDIR is a long path, so it gets /tmp
 def yosys(script, name, work):
     path = os.path.join(work, f"{name}.ys")
     open(path, "w").write(script)
