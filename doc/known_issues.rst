@@ -436,8 +436,8 @@ Features not built yet
 - An inter-allowed CU that the frame-bit guard forces at its decision has
   already run its whole evaluation (searches, intra check), and only its
   coding changes.
-- Not every unit passes ``make pnr`` yet, and ``make gate-top`` has no
-  verdict (see Layout and gate-level runs below).
+- Not every unit passes ``make pnr`` yet (see Layout and gate-level runs
+  below).
 
 Targets and budgets
 -------------------
@@ -1057,11 +1057,30 @@ Layout and gate-level runs
 --------------------------
 
 - ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
-  alr_fetch and alr_lf (README, Place and route). alr_intra's layout meets
-  every other check, but the equivalence check of its routed netlist, with
-  the unknown values of the next item let go, had no answer when it was
-  stopped after 36 of its 60 minutes, so alr_intra fails ``make pnr``. Its
-  parts were not checked one by one.
+  alr_fetch and alr_lf (README, Place and route). alr_intra and alr_tq meet
+  every layout check, but the equivalence checks of their routed netlists
+  have no answer, so both fail ``make pnr``. alr_intra was laid out again
+  (``make pnr-layout-alr_intra``) with the same figures, and the check of
+  its routed netlist (``make pnr-equiv-alr_intra``, with the RTL's unknown
+  values taken as any value, as below, on two threads) ended with no answer
+  when its budget of 35 minutes ran out (2,250 s of CPU time, at most
+  9.5 GB). Its two parts had been checked alone with the same settings
+  on one thread (tools notes).
+  alr_intra_rough had 24,878 compare points undecided when its 20 minutes
+  ran out, and the check of alr_intra_pred was stopped after 10 minutes to
+  free memory for the layouts. The parts inside alr_intra_rough were not
+  checked one by one.
+- A second checker was tried for these units. ``flow/equiv_dsec.py``
+  flattens the RTL (by Yosys's own synthesis) and the netlist (with the
+  functions of the Liberty files) to AIGER, cuts out the RAM macros and runs
+  ABC's ``dsec`` from the state that the reset leaves, with every register
+  that no reset sets at zero. That claim is narrower than the one-way check
+  of the next item, because it covers one power-up state only, and Yosys's
+  synthesis fixes each unknown value of the RTL as it likes. It proved the synthesized netlist of
+  alr_mrg equal to its RTL and found a gate changed in a copy of that
+  netlist. On alr_intra_rough, Yosys had not finished synthesizing the RTL
+  after 58 minutes and was stopped to free memory for the layout of
+  alr_intra, so ``dsec`` was run on no part of alr_intra or alr_tq.
 - Every unit but alr_ctl and alr_mrg is proved equal to its RTL only in
   one direction: every power-up state of the routed netlist behaves as some
   power-up state of the RTL, with registers that no reset sets chosen after
@@ -1100,7 +1119,11 @@ Layout and gate-level runs
 - alr_tq has been laid out whole (``make pnr-layout-alr_tq``, 6 cores) in
   about 10 minutes, with every net routed, no router DRC violation and
   positive setup and hold slack at both corners (README, Place and route).
-  Its equivalence check was not run, so it does not pass ``make pnr``.
+  It was laid out again with the same figures, and the check of its routed
+  netlist (``make pnr-equiv-alr_tq``, one-way from any power-up of the
+  netlist, on two threads) ended with no answer when its hour ran out,
+  after 2,247 s of CPU time and at most 14.3 GB, so it does not pass
+  ``make pnr``.
 - alr_fme was laid out again on the RTL with the registered filter taps
   (``make pnr-layout-alr_fme``, three cores, 23 minutes from the netlist to
   GDS beside other jobs at a load of 18 to 25 on eight cores, at most 6.4 GB
@@ -1118,7 +1141,8 @@ Layout and gate-level runs
   alr_fme_walk, alr_fme_issue, alr_fme_src and alr_fme_out passed, each in
   under two minutes, and the interpolation filter alr_fme_filter had no
   answer. The filter was then tried with Yosys and ABC's sequential
-  equivalence check (``tools/equiv_dsec.py``), which passed on alr_fme_walk
+  equivalence check (by a script that ``flow/equiv_dsec.py`` has since
+  replaced), which passed on alr_fme_walk
   and found a planted cell change in its netlist. On the filter Yosys alone
   took 5.4 GB within two minutes, before ABC started, and the run was
   stopped to keep within the memory of the shared machine, so it gave no
@@ -1208,28 +1232,30 @@ Layout and gate-level runs
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
   must be checked when the units are put together.
-- ``make gate-reset`` passes on the whole-design netlist of the design as it
-  stands (2,252,972 cells, ``make synth`` then ``make gate-reset``): started
-  from unknown values, the netlist leaves reset with every checked control
-  output known.
-- ``make gate-top`` has no verdict. It was run once on the same netlist and
-  did not elaborate, because synthesis splits every struct port of a unit
-  into single bits named after the bit (``cfg_i[4]``), drops the bits the
-  unit never reads, and adds ports of its own (``_port0_`` and up, 329 in
-  all across the units) through which the top level's netlist hands the
-  units its tie cells and some buffered nets. The RTL of the top level can
-  connect to none of these by name. A wrapper that gave each unit netlist
-  its RTL port list back was tried outside the repository. The run then
-  elaborated, but every output of alr_ctl stayed unknown after reset,
-  because the added ports were left open, and their drivers in the top
-  level's netlist would have to be rebuilt beside the RTL. The harness was
-  not kept. Running the whole netlist instead needs a testbench whose trace
-  probe can do without the top level's internal nets.
-- ``make gate-top`` runs the netlists of the eleven units under the RTL of
-  the top level, because the testbench's trace probe reads nets of the top
-  level that the netlist does not keep. The top level's own 463 cells (the
-  reset synchronizer and the glue between units) are therefore run as RTL
-  there, and only ``make gate-reset`` runs them as gates.
+- ``make gate-reset`` and ``make gate-top`` pass on the whole-design netlist
+  of the design as it stands (2,252,972 cells, ``make synth``, then each
+  target). Started from unknown values, the netlist leaves reset with every
+  checked control output known, and it codes main_nv12_32x32 (an IDR and a
+  P picture of one CTU each) to the model's stream, byte for byte, with
+  ffmpeg's decode equal to the reconstruction in memory.
+- The gate-level top-level run compares no decision trace and makes no
+  slot measurement of its own. The testbench's trace probe and slot monitor
+  read nets inside the top level (the slot start, the tokens and the syntax
+  buffer), which synthesis does not keep under their RTL names, so the
+  gate-level build ties the probe off and leaves the monitor out. MAX_SLOT
+  is still read from the netlist's register. A fault of the netlist that
+  changed a decision would still change the stream, but the run cannot say
+  where the decisions part.
+- ``make gate-top`` codes two CTUs of one small NV12 test, at about 37
+  cycles a second on two threads. Main 10, pictures of several CTUs, rate
+  control and the error paths were not run at gate level.
+- The gate-level run used to put the unit netlists under the RTL of the
+  top level, which did not elaborate. With each unit kept as a module,
+  synthesis splits its struct ports into single bits, drops the bits that
+  the unit never reads and adds ports of its own (``_port0_`` and up) for
+  the tie cells and buffered nets of the top level, so the RTL top level
+  can connect none of them. The whole netlist, whose top-level ports are the
+  RTL's, replaced that harness.
 
 - alr_fme keeps its two prediction band registers (5,120 bits) in flops,
   for the reason on the Interpolation and SATD page, and its copy of the

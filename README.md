@@ -249,8 +249,11 @@ check found a difference on alr_ime's `res_o` while `res_valid_o` was low
 and had no answer on alr_rc and alr_cabac. The checks of alr_fetch, alr_lf
 and alr_intra also take an unknown value of the RTL, such as a read past
 the end of an array, as any value that serves, because without that they
-had no answer. alr_intra's check had none with it either (Known issues). The settings and verdicts are in the tools
-notes.
+had no answer. alr_intra's check had none with it either, nor had
+alr_tq's or alr_fme's (Known issues). The settings and verdicts are in the
+tools notes. Where the checker has no answer, `flow/equiv_dsec.py` compares
+a netlist with its RTL through Yosys and ABC's `dsec`, from the state that
+the reset leaves. It has been run on alr_mrg's synthesized netlist only.
 
 The constraints have one 2,500 ps clock on `clk_i` with 50 ps of
 uncertainty for setup and 20 ps for hold. Hold compares two registers on the
@@ -299,9 +302,9 @@ violations after the last iteration.
 | alr_ime | whole | 138,912 | 0 | 21,212 | 588 | 31.8 | 1,305 | 8.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_ime`) |
 | alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
 | alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
-| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer, stopped after 36 minutes | fails on the equivalence check (`make pnr-alr_intra`) |
+| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer in 35 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check (`make pnr-alr_intra`) |
 | alr_fme | whole | 395,291 | 30 | 60,034 | 265 | 31.1 | 1,186 | 8.7 | 0 | no answer, from any power-up of the netlist: stopped by the machine running out of memory after 36 minutes, at 8 GB | fails on the equivalence check (`make pnr-layout-alr_fme`, `make pnr-equiv-alr_fme`) |
-| alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | not run | no verdict (`make pnr-layout-alr_tq`) |
+| alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_tq`) |
 | alr_md | whole | 586,500 | 43 | 97,178 | −209.7 | 38.0 | 840.5 | 32.6 | 0 | not run | fails on setup at WC and on 3 slew violations (`make pnr-layout-alr_md` before the last store change, resumed after global routing ran out of memory, Known issues) |
 
 The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
@@ -317,20 +320,31 @@ minutes on 3 cores beside other jobs, at most 6.4 GB in detailed routing.
 On three cores of a machine full of other jobs, alr_md then took 40 minutes
 from its RTL to the end of clock tree synthesis, and 14 minutes from there
 to the end, once its global routing, which needs about 6 GB, had memory to
-run. The equivalence checks are the larger risk for these units (Known
-issues).
+run. alr_tq and alr_intra were laid out again one after the other on three
+cores, beside two other layouts, and gave the same figures as before.
+alr_tq took 54 minutes from its netlist to GDS and alr_intra 34. The first
+detailed routing of each was stopped by the kernel when the machine ran out
+of memory (the router peaks at 8.6 GB on alr_tq and 6.8 GB on alr_intra),
+and the flow was resumed from global routing. The equivalence checks are
+the larger risk for these units (Known issues).
 
 Two gate-level targets run the netlist of the whole design from `make synth`
 in the event simulator. `make gate-reset` starts it from unknown values with
 idle inputs, releases the reset and checks that every handshake output and
 the interrupt are known in the 64 cycles after the synchronizer lets go.
 `make gate-top` runs one top-level test (`GATE_TEST`, by default
-carry_noise_p010_64x64, an I and a P picture) with the model, stream and
-decode checks of `make test-top-NAME`, on the netlists of the eleven units
-under the RTL of the top level, whose nets the testbench's trace probe
-reads. `make gate-reset` passes on the netlist of the design as it stands
-(2,252,972 cells, 306,397 registers). `make gate-top` does not elaborate,
-because the unit netlists have lost their RTL port names (Known issues).
+main_nv12_32x32, an IDR and a P picture of one CTU each) on the same netlist
+under the top-level testbench. The stream is compared byte for byte with the
+model's, and ffmpeg's decode of it with the reconstruction in memory. The
+decision trace is not compared at gate level. The testbench's trace probe
+reads nets inside the top level that the netlist does not keep under their
+RTL names, so the gate-level build (`ALR_GATE_LEVEL`) ties the probe off and
+leaves out the slot monitor beside it.
+
+Both targets pass on the netlist of the design as it stands (2,252,972
+cells, 306,397 registers). `make gate-top` simulated the 15,960 cycles of
+main_nv12_32x32 in 430 s after 34 s of elaboration, about 37 cycles a second
+on two threads, and took 472 s in all (`make gate-top JOBS=2`).
 
 ## Repository
 
