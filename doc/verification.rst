@@ -839,174 +839,257 @@ The four refresh tests are:
 
 The suite holds these tests:
 
-===================================  ================================================
-Test                                 What it covers
-===================================  ================================================
-``main_nv12_64x64``                  IDR and three P pictures, Main, fixed QP, also run
-                                     in the event simulator
-``main10_p010_64x64``                The same in Main 10 from P010
-``main_nv12_32x32``                  An IDR and a P picture of one CTU each, Main,
-                                     fixed QP, also run in the event simulator and at
-                                     gate level (``make gate-top``)
-``pan_96x64``                        Quarter-sample pan over three CTU columns, slower
-                                     memory
-``edge_72x40``                       Width and height not multiples of 32, conformance
-                                     window cropping both
-``tall_64x1080``                     1080 lines, a 24-line last CTU row
-``tall_32x1088_p010``                1088 lines cropped to 1080, one CTU column, P010
-``wide_noise_1024x64``               Noise at QP 4 over 32 CTU columns and two rows,
-                                     an IDR and two P pictures, so columns from
-                                     sample 512 on need ten bits, also run in the
-                                     event simulator
-``pan_rows_p010_1024x64``            Main 10 over 32 CTU columns, a pan across with
-                                     columns moving two rows up and down in turn, so
-                                     windows of the second CTU row step by a few rows
-                                     and reuse groups and rows while the rings wrap,
-                                     also run in the event simulator
-``soft_reset``                       Soft reset from 3,000 cycles into frame 1, once
-                                     reads and writes are both in flight, then an
-                                     IDR from the next source frame
-``soft_reset_stream``                Soft reset from 30,000 cycles into frame 1 of a
-                                     64×256 picture with 30% backpressure, once a
-                                     NAL unit is on the stream, so it is cut
-``hard_reset``                       Block reset with the memory model in frame 2,
-                                     once writes and a NAL unit are in flight
-                                     (30% backpressure), reset values,
-                                     reprogramming and an IDR
-``hard_reset_reads``                 The same in frame 1, once reads and writes
-                                     are in flight
-``read_error``                       ``SLVERR`` on luma source reads of frame 1, the
-                                     stream stays decodable and frame 2 is IDR
-``ring_wrap``                        Stream port and a 256-byte ring together, so the
-                                     1,771 bytes of the stream wrap the ring and
-                                     fill it between two polls, 20% backpressure
-``latency_64x256``                   Row pacing, 150-cycle reads, 20% backpressure,
-                                     latency bound
-``bottom_64x80``                     A last CTU row of 16 lines
-``bottom_96x48``                     A last CTU row of 16 lines under flat bars, IDR
-                                     every other picture (for mutant M18)
-``sao_nv12_40x1080``                 SAO and deblocking, 1080 lines, a width that is
-                                     not a multiple of 32, Main
-``sao_p010_40x1080``                 The same in Main 10
-``sao_no_dbk_64x64``                 SAO with deblocking disabled
-``dbk_no_sao_64x64``                 Deblocking with SAO disabled, Main 10
-``pan_whole_128x64``                 Whole-sample pan, 95% of inter PUs with the true
-                                     vector
-``pan_quarter_128x64``               Quarter-sample pan (5, −3), the same target
-``pan_quarter_256x128``              The same pan over 256×128 and eight pictures,
-                                     224 inter PUs
-``pan_hevc_quarter_128x64``          The first picture of pan_quarter_128x64, then
-                                     the same pan made with HEVC's filters, the
-                                     same target, S2 cycles against the charge
-``pan_hevc_quarter_256x128``         The same for pan_quarter_256x128
-``s2_intra_nxn_64x64``               Two I pictures of noise at QP 12, where CUs are
-                                     8×8 with N×N PUs, longest S2 reported
-``s2_inter_8x8_64x64``               ``blocks`` source asking for 8×8 CUs with two
-                                     inter PUs, longest S2 reported
-``s2_amp_128x64``                    ``blocks`` source asking for 2N×nU, longest S2
-                                     reported
-``s2_intra_nxn_p010_qpmin_64x64``    Two I pictures of noise at QP −12 in Main 10,
-                                     where the CU lists hold sixteen N×N CUs and the
-                                     bin guard drops blocks (``bin_drops``,
-                                     ``nxn_cus``), under a watchdog of 120,000
-                                     cycles, four times the run
-``s2_intra_nxn_ctu_32x32``           One I CTU of noise at QP 12 whose CU list holds
-                                     sixteen 8×8 N×N CUs, in two pictures, with each
-                                     CTU's S2 cycles against its cycle guard charge
-                                     (``s2_charge``) and the guard levels in the
-                                     result line
-``tmvp_halves_96x64``                ``blocks`` source whose 16-row halves of every
-                                     32×32 block move apart, so the two motion-field
-                                     rows of a CTU differ and the temporal
-                                     candidates of the next picture read both, also
-                                     run in the event simulator
-``bins_noise_p010_64x64``            Noise at QP −12 in Main 10, the most bins per CTU
-``rc_cbr_static_20m``                CBR on a static picture at the per-CTU rate of
-                                     20 Mbit/s at 1080p60 (163 bits a CTU)
-``rc_cbr_pan_10m``                   CBR on a pan at the rate of 10 Mbit/s (82 bits)
-``rc_cbr_noise_cut_4m``              CBR at the rate of 4 Mbit/s (33 bits), cut to
-                                     noise at frame 3
-``rc_cbr_mosaic_cut_4m``             CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
-``rc_cbr_mosaic_cut_10m``            The same cut at 10 Mbit/s
-``rc_cbr_error_idr_4m``              CBR at 4 Mbit/s with ``SLVERR`` on the luma
-                                     source of frame 1, so frame 2 is an IDR
-                                     picture that the frame-bit guard must hold to
-                                     its cap
-``rc_cbr_sao_p010_cut_256x72``       CBR at 4 Mbit/s in Main 10 with SAO on 72
-                                     lines, so the last CTU row has 8, cut to the
-                                     8×8 mosaic at frame 3, which drives the
-                                     frame-bit guard onto its reserve
-                                     (``guard_reserve``)
-``rc_cbr_refresh_pan_4m``            Refresh band of two columns on a pan at CBR
-                                     4 Mbit/s, with CUs forced in band CTUs and in
-                                     the refreshed column next to the band
-                                     (``forced_refresh``) and the recovery check
-``aq_nv12_64x64``                    Adaptive quantization with 8×8 quantization
-                                     groups at QP 50 (offsets clamped at 51), Main
-``aq_p010_64x64``                    Adaptive quantization with 16×16 groups at
-                                     QP −10 (offsets clamped at −12), Main 10
-``roi_nv12_96x64``                   ROI offsets of −128 to 127 (clamped to ±51) with
-                                     AQ, Main
-``roi_p010_96x64``                   ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
-                                     groups, Main 10
-``roi_read_error``                   ``DECERR`` on the ROI read of frame 1, frame 2
-                                     IDR
-``read_slverr_clients``              ``SLVERR`` on the reference luma and chroma, the
-                                     co-located motion and the ROI reads of frame 1
-                                     (both buffers of each, whichever is read)
-``read_decerr_clients``              ``DECERR`` on the same reads and on the source
-                                     luma and chroma of frame 1, Main 10
-``write_error_clients``              ``SLVERR`` on the reconstruction luma and the
-                                     motion-field writes of frame 0, ``DECERR``
-                                     on the reconstruction luma and chroma writes
-                                     of frame 2 and ``SLVERR`` on the ring lines
-                                     of frame 4, the first two followed by an IDR
-                                     picture
-``unaligned_64x64``                  Every base and stride register written with bits
-                                     3:0 set, P010, ring and ROI read on
-``rows_down_nv12_256x96``            Columns moving two rows more than the column to
-                                     their left, so search windows step down from
-                                     CTU to CTU and reuse rows, 150-cycle reads, S0
-                                     within 2,400 cycles
-``rows_up_p010_192x96``              The same one row up with a horizontal pan, Main
-                                     10
-``reload_jump_p010_192x96``          Columns 28 rows apart, so windows are fetched
-                                     whole, with the read channel at 3 beats in 5
-                                     cycles (the limit of the Search window page)
-``intra_angles_192x96``              Two I pictures of ``angular`` CTUs predicted by the
-                                     20 modes that no other test codes in a 32×32 PU,
-                                     and a CTU of 16×16 PUs of modes 17, 20, 8 and 17
-``sao_bands_top_nv12_128x64``        ``bilevel`` blobs at levels 244 and 10 at QP 32,
-                                     an I and two P pictures, where SAO chooses the
-                                     band positions 29 to 31 in luma and chroma, Main
-``sao_bands_top_p010_128x64``        The same at QP 26 in Main 10, band positions 29
-                                     and 31 in luma, 29 and 30 in chroma
-``sao_band29_nv12_128x64``           Three I pictures of blobs at levels 244 and 0,
-                                     where SAO takes band position 29 in luma and
-                                     chroma with every CU at cycle guard level 0, Main
-``sao_band29_p010_128x64``           The same with levels 240 and 0 in Main 10
-``intra_mode24_128x64``              Two I pictures of ``angular`` CTUs of mode 24 in
-                                     32×32 PUs under a coarse texture, every CU at
-                                     cycle guard level 0
-``soft_reset_packet_64x256``         The soft reset of ``soft_reset_stream`` under 90%
-                                     backpressure, so the cut NAL unit is still open
-                                     when the reset takes effect
-``camera_lead_64x64``                ``camera_lead = 1``: the start of source frame 1
-                                     comes in the cycle of frame 0's last row pulse,
-                                     while picture 0 runs
-``camera_again_64x64``               ``camera_lead = 2``: source frame 0 twice before
-                                     the first doorbell, the second copy opening in the
-                                     cycle of the first copy's last row pulse, so
-                                     picture 0 binds the newer frame and drops the older
-``random_*``                         The eight drawn configurations of Random tests,
-                                     also run in the event simulator
-``long_latency_1080p``               Full-size latency run at camera pacing (outside
-                                     CI)
-``long_throughput_1080p``            Full-size run of two pictures of noise at QP 4
-                                     with every row ready, for the longest slot
-                                     (outside CI)
-``long_pan_p010_256x128``            Eight Main 10 pictures of a pan (outside CI)
-===================================  ================================================
+====================================  ================================================
+Test                                  What it covers
+====================================  ================================================
+``main_nv12_64x64``                   IDR and three P pictures, Main, fixed QP, also run
+                                      in the event simulator
+``main10_p010_64x64``                 The same in Main 10 from P010
+``main_nv12_32x32``                   An IDR and a P picture of one CTU each, Main,
+                                      fixed QP, also run in the event simulator and at
+                                      gate level (``make gate-top``)
+``pan_96x64``                         Quarter-sample pan over three CTU columns, slower
+                                      memory
+``edge_72x40``                        Width and height not multiples of 32, conformance
+                                      window cropping both
+``tall_64x1080``                      1080 lines, a 24-line last CTU row
+``tall_32x1088_p010``                 1088 lines cropped to 1080, one CTU column, P010
+``wide_noise_1024x64``                Noise at QP 4 over 32 CTU columns and two rows,
+                                      an IDR and two P pictures, so columns from
+                                      sample 512 on need ten bits, also run in the
+                                      event simulator
+``pan_rows_p010_1024x64``             Main 10 over 32 CTU columns, a pan across with
+                                      columns moving two rows up and down in turn, so
+                                      windows of the second CTU row step by a few rows
+                                      and reuse groups and rows while the rings wrap,
+                                      also run in the event simulator
+``soft_reset``                        Soft reset from 3,000 cycles into frame 1, once
+                                      reads and writes are both in flight, then an
+                                      IDR from the next source frame
+``soft_reset_stream``                 Soft reset from 30,000 cycles into frame 1 of a
+                                      64×256 picture with 30% backpressure, once a
+                                      NAL unit is on the stream, so it is cut
+``hard_reset``                        Block reset with the memory model in frame 2,
+                                      once writes and a NAL unit are in flight
+                                      (30% backpressure), reset values,
+                                      reprogramming and an IDR
+``hard_reset_reads``                  The same in frame 1, once reads and writes
+                                      are in flight
+``soft_reset_doorbell_64x64``         Soft reset written right after the doorbell of
+                                      frame 1, while the picture starts
+``hard_reset_doorbell_64x64``         Block reset right after the first doorbell,
+                                      before picture 0 has read anything back, Main 10
+``soft_reset_rows_wait_64x160``       Soft reset 30,000 cycles into frame 1, while the
+                                      picture waits for row credits between pulses
+                                      20,000 cycles apart, then an IDR
+``hard_reset_rows_wait_64x160``       The same with a block reset at 50,000 cycles
+``soft_reset_writes_packet_64x128``   Soft reset once write bursts and a NAL unit are
+                                      both in flight, with 50% backpressure and slow
+                                      write responses
+``soft_reset_slow_reads_p010_64x64``  Soft reset with read bursts open on a memory
+                                      that gives one beat in four cycles, so many
+                                      beats arrive after the reset, Main 10, failing
+                                      ``max_slot`` today (Known issues)
+``soft_reset_s1_done_p010_64x48``     Soft reset 6,795 cycles into frame 1, where the
+                                      scheduler sees S1 report done just after the
+                                      clear, Main 10, also run in the event simulator
+``soft_reset_bin_cmd_p010_64x48``     The same at 9,826 cycles, while a slice segment
+                                      is being coded
+``soft_reset_sao_stat_p010_64x48``    The same at 4,961 cycles in CBR with SAO and
+                                      ``FORCE_IDR``, for the latency check of the SAO
+                                      statistics across the clear, failing ``rate``
+                                      today (Known issues)
+``read_error``                        ``SLVERR`` on luma source reads of frame 1, the
+                                      stream stays decodable and frame 2 is IDR
+``ring_wrap``                         Stream port and a 256-byte ring together, so the
+                                      1,771 bytes of the stream wrap the ring and
+                                      fill it between two polls, 20% backpressure
+``ring_only_full_64x64``              A 32-byte ring as the only output, full after
+                                      one line and read every 300 cycles, Main 10,
+                                      failing ``max_slot`` today (Known issues)
+``ring_full_backpressure_64x64``      Stream port at 60% backpressure beside a 48-byte
+                                      ring read every 1,500 cycles, failing
+                                      ``max_slot`` today (Known issues)
+``latency_64x256``                    Row pacing, 150-cycle reads, 20% backpressure,
+                                      latency bound
+``latency_fast_rows_96x256``          Row pulses every 1,000 cycles, far faster than a
+                                      row of three CTUs is coded, so the rows queue
+                                      past the latency bound, failing ``latency``
+                                      today (Known issues)
+``latency_ring_only_32x64``           Row pacing with the ring as the only output, so
+                                      no slice segment leaves on the stream port where
+                                      row latency is measured, failing ``latency``
+                                      today (Known issues)
+``rows_late_p010_32x200``             One CTU column with row pulses 7,000 cycles
+                                      apart, so bubbles fill the pipeline between
+                                      rows, and a last CTU row of 8 lines, Main 10
+``bottom_64x80``                      A last CTU row of 16 lines
+``bottom_96x48``                      A last CTU row of 16 lines under flat bars, IDR
+                                      every other picture (for mutant M18)
+``sao_nv12_40x1080``                  SAO and deblocking, 1080 lines, a width that is
+                                      not a multiple of 32, Main
+``sao_p010_40x1080``                  The same in Main 10
+``sao_no_dbk_64x64``                  SAO with deblocking disabled
+``dbk_no_sao_64x64``                  Deblocking with SAO disabled, Main 10
+``pan_whole_128x64``                  Whole-sample pan, 95% of inter PUs with the true
+                                      vector
+``pan_quarter_128x64``                Quarter-sample pan (5, −3), the same target
+``pan_quarter_256x128``               The same pan over 256×128 and eight pictures,
+                                      224 inter PUs
+``pan_hevc_quarter_128x64``           The first picture of pan_quarter_128x64, then
+                                      the same pan made with HEVC's filters, the
+                                      same target, S2 cycles against the charge
+``pan_hevc_quarter_256x128``          The same for pan_quarter_256x128
+``s2_intra_nxn_64x64``                Two I pictures of noise at QP 12, where CUs are
+                                      8×8 with N×N PUs, longest S2 reported
+``s2_inter_8x8_64x64``                ``blocks`` source asking for 8×8 CUs with two
+                                      inter PUs, longest S2 reported
+``s2_amp_128x64``                     ``blocks`` source asking for 2N×nU, longest S2
+                                      reported
+``s2_intra_nxn_p010_qpmin_64x64``     Two I pictures of noise at QP −12 in Main 10,
+                                      where the CU lists hold sixteen N×N CUs and the
+                                      bin guard drops blocks (``bin_drops``,
+                                      ``nxn_cus``), under a watchdog of 120,000
+                                      cycles, four times the run
+``s2_intra_nxn_ctu_32x32``            One I CTU of noise at QP 12 whose CU list holds
+                                      sixteen 8×8 N×N CUs, in two pictures, with each
+                                      CTU's S2 cycles against its cycle guard charge
+                                      (``s2_charge``) and the guard levels in the
+                                      result line
+``tmvp_halves_96x64``                 ``blocks`` source whose 16-row halves of every
+                                      32×32 block move apart, so the two motion-field
+                                      rows of a CTU differ and the temporal
+                                      candidates of the next picture read both, also
+                                      run in the event simulator
+``bins_noise_p010_64x64``             Noise at QP −12 in Main 10, the most bins per CTU
+``rc_cbr_static_20m``                 CBR on a static picture at the per-CTU rate of
+                                      20 Mbit/s at 1080p60 (163 bits a CTU)
+``rc_cbr_pan_10m``                    CBR on a pan at the rate of 10 Mbit/s (82 bits)
+``rc_cbr_noise_cut_4m``               CBR at the rate of 4 Mbit/s (33 bits), cut to
+                                      noise at frame 3
+``rc_cbr_mosaic_cut_4m``              CBR at 4 Mbit/s, cut to the 8×8 mosaic at frame 3
+``rc_cbr_mosaic_cut_10m``             The same cut at 10 Mbit/s
+``rc_cbr_error_idr_4m``               CBR at 4 Mbit/s with ``SLVERR`` on the luma
+                                      source of frame 1, so frame 2 is an IDR
+                                      picture that the frame-bit guard must hold to
+                                      its cap
+``rc_cbr_sao_p010_cut_256x72``        CBR at 4 Mbit/s in Main 10 with SAO on 72
+                                      lines, so the last CTU row has 8, cut to the
+                                      8×8 mosaic at frame 3, which drives the
+                                      frame-bit guard onto its reserve
+                                      (``guard_reserve``)
+``rc_cbr_refresh_pan_4m``             Refresh band of two columns on a pan at CBR
+                                      4 Mbit/s, with CUs forced in band CTUs and in
+                                      the refreshed column next to the band
+                                      (``forced_refresh``) and the recovery check
+``rc_vbr_mosaic_cut_4m``              The cut of ``rc_cbr_mosaic_cut_4m`` in capped
+                                      VBR with a peak of 1.5 pictures (792 bits)
+``rc_cbr_reset_idr_64x32``            CBR with a soft reset in frame 1, so the picture
+                                      coded again is the first after a reset, which
+                                      the frame-bit guard leaves alone, failing
+                                      ``rate`` today (Known issues)
+``rc_cbr_forced_idr_32x16``           CBR at 149 bits a picture with ``FORCE_IDR`` on
+                                      frame 1, whose parameter sets and slice segment
+                                      header alone pass the cap of 186 bits, failing
+                                      ``rate`` today (Known issues)
+``guard_whole_edge_88x32``            CBR where picture 1 forces the partial CTU at
+                                      the right edge as a whole, so its inferred split
+                                      takes the cycle guard levels of the forced list,
+                                      with ROI, also run in the event simulator
+``guard_whole_edge_p010_24x32``       The same in a picture of one partial CTU, which
+                                      splits into two 16×16 and four 8×8 CUs, Main 10
+``aq_nv12_64x64``                     Adaptive quantization with 8×8 quantization
+                                      groups at QP 50 (offsets clamped at 51), Main
+``aq_p010_64x64``                     Adaptive quantization with 16×16 groups at
+                                      QP −10 (offsets clamped at −12), Main 10
+``roi_nv12_96x64``                    ROI offsets of −128 to 127 (clamped to ±51) with
+                                      AQ, Main
+``roi_p010_96x64``                    ROI offsets of −20 to 20 at QP 0 with AQ on 8×8
+                                      groups, Main 10
+``roi_read_error``                    ``DECERR`` on the ROI read of frame 1, frame 2
+                                      IDR
+``read_slverr_clients``               ``SLVERR`` on the reference luma and chroma, the
+                                      co-located motion and the ROI reads of frame 1
+                                      (both buffers of each, whichever is read)
+``read_decerr_clients``               ``DECERR`` on the same reads and on the source
+                                      luma and chroma of frame 1, Main 10
+``read_slverr_src_c_64x64``           ``SLVERR`` on the chroma source reads of frame 1
+                                      alone, which must set ``AXI_READ`` and make
+                                      frame 2 IDR
+``read_decerr_src_c_64x64``           The same with ``DECERR``
+``read_decerr_src_y_p010_64x64``      ``DECERR`` on the luma source reads of frame 1
+                                      alone, Main 10
+``read_slverr_ref_y_64x64``           ``SLVERR`` on the reference luma reads of frame
+                                      1 alone, under a pan
+``read_decerr_ref_y_64x64``           The same with ``DECERR``, so the search rings
+                                      fill with random data
+``read_slverr_ref_c_p010_64x64``      ``SLVERR`` on the reference chroma reads of
+                                      frame 1 alone, Main 10
+``read_decerr_ref_c_64x64``           The same with ``DECERR`` in Main
+``read_slverr_mv_64x64``              ``SLVERR`` on the co-located motion reads of
+                                      frame 2 alone, whose reference picture is P, so
+                                      the temporal candidates come from the returned
+                                      data
+``read_decerr_mv_64x64``              The same with ``DECERR``
+``read_slverr_roi_64x64``             ``SLVERR`` on the ROI read of frame 1 alone,
+                                      whose offsets are used as returned and clamped
+``write_error_clients``               ``SLVERR`` on the reconstruction luma and the
+                                      motion-field writes of frame 0, ``DECERR``
+                                      on the reconstruction luma and chroma writes
+                                      of frame 2 and ``SLVERR`` on the ring lines
+                                      of frame 4, the first two followed by an IDR
+                                      picture
+``unaligned_64x64``                   Every base and stride register written with bits
+                                      3:0 set, P010, ring and ROI read on
+``rows_down_nv12_256x96``             Columns moving two rows more than the column to
+                                      their left, so search windows step down from
+                                      CTU to CTU and reuse rows, 150-cycle reads, S0
+                                      within 2,400 cycles
+``rows_up_p010_192x96``               The same one row up with a horizontal pan, Main
+                                      10
+``reload_jump_p010_192x96``           Columns 28 rows apart, so windows are fetched
+                                      whole, with the read channel at 3 beats in 5
+                                      cycles (the limit of the Search window page)
+``slot_read_gaps_p010_152x96``        Noise at QP −4 in Main 10, where half of the
+                                      CTUs load their whole search window, with gaps
+                                      of up to 8 cycles after a quarter of the read
+                                      beats (about 0.5 beats a cycle), failing
+                                      ``max_slot`` today (Known issues)
+``intra_angles_192x96``               Two I pictures of ``angular`` CTUs predicted by the
+                                      20 modes that no other test codes in a 32×32 PU,
+                                      and a CTU of 16×16 PUs of modes 17, 20, 8 and 17
+``sao_bands_top_nv12_128x64``         ``bilevel`` blobs at levels 244 and 10 at QP 32,
+                                      an I and two P pictures, where SAO chooses the
+                                      band positions 29 to 31 in luma and chroma, Main
+``sao_bands_top_p010_128x64``         The same at QP 26 in Main 10, band positions 29
+                                      and 31 in luma, 29 and 30 in chroma
+``sao_band29_nv12_128x64``            Three I pictures of blobs at levels 244 and 0,
+                                      where SAO takes band position 29 in luma and
+                                      chroma with every CU at cycle guard level 0, Main
+``sao_band29_p010_128x64``            The same with levels 240 and 0 in Main 10
+``intra_mode24_128x64``               Two I pictures of ``angular`` CTUs of mode 24 in
+                                      32×32 PUs under a coarse texture, every CU at
+                                      cycle guard level 0
+``soft_reset_packet_64x256``          The soft reset of ``soft_reset_stream`` under 90%
+                                      backpressure, so the cut NAL unit is still open
+                                      when the reset takes effect
+``camera_lead_64x64``                 ``camera_lead = 1``: the start of source frame 1
+                                      comes in the cycle of frame 0's last row pulse,
+                                      while picture 0 runs
+``camera_again_64x64``                ``camera_lead = 2``: source frame 0 twice before
+                                      the first doorbell, the second copy opening in the
+                                      cycle of the first copy's last row pulse, so
+                                      picture 0 binds the newer frame and drops the older
+``random_*``                          The nine drawn configurations of Random tests,
+                                      also run in the event simulator, ``random_348``
+                                      failing ``rate`` today (Known issues)
+``long_latency_1080p``                Full-size latency run at camera pacing (outside
+                                      CI)
+``long_throughput_1080p``             Full-size run of two pictures of noise at QP 4
+                                      with every row ready, for the longest slot
+                                      (outside CI)
+``long_pan_p010_256x128``             Eight Main 10 pictures of a pan (outside CI)
+====================================  ================================================
 
 The CBR tests code 256×64 pictures (16 CTUs), six of them, and give each CTU
 the bits that a 1920×1080 picture gets per CTU at the named rate and 60
