@@ -692,7 +692,7 @@ failed line (at most 15 bytes before F begins, because a line can start in
 the previous picture) and then continues with the access unit after F. The
 testbench checks exactly that, and the stream port carries every byte.
 
-The suite runs eight seeds, chosen for what they draw: ``random_6`` (a soft
+The suite runs nine seeds, chosen for what they draw: ``random_6`` (a soft
 reset in a 248×24 picture, QP 0, SAO and ROI), ``random_14`` (``DECERR`` on
 motion-field writes in a 16×104 Main 10 picture at QP −3 with AQ),
 ``random_19`` (a hard reset with AQ, ROI and row pacing), ``random_33`` (CBR
@@ -701,12 +701,15 @@ source reads of frame 1), ``random_38`` (capped VBR, ``DECERR`` on the ROI
 read of frame 0 and a soft reset in frame 1), ``random_69`` (a ``DECERR``
 on every ring line of frame 0 in Main 10, with AQ and ROI), ``random_138``
 (a refresh band of 2 columns in a 32×112 picture, wider than the picture,
-with the recovery check) and ``random_153`` (a random ROI map of −128 to 127
+with the recovery check), ``random_153`` (a random ROI map of −128 to 127
 in a 56×32 Main 10 picture at QP 42, with ``SLVERR`` on reconstruction
-writes of frame 0). More
-seeds run outside CI with ``make test-random SEEDS="101 102 103"`` (101 to
-110 by default), under both simulators as well, which writes the drawn files
-to ``build/random/``.
+writes of frame 0) and ``random_348`` (CBR in a 232×88 picture with every
+ROI offset at 51, a soft reset in frame 2 and ``SLVERR`` on chroma
+reconstruction writes of the same frame). ``random_348`` is kept as drawn
+and fails ``rate`` today (Known issues, Failing tests). More seeds run
+outside CI with ``make test-random SEEDS="101 102 103"`` (101 to 110 by
+default), under both simulators as well, which writes the drawn files to
+``build/random/``.
 ``python3 dv/tests/cases/testfile.py show FILE`` prints the keys of any test
 file, drawn ones included.
 
@@ -1091,26 +1094,30 @@ Test                                  What it covers
 ``long_pan_p010_256x128``             Eight Main 10 pictures of a pan (outside CI)
 ====================================  ================================================
 
-The CBR tests code 256×64 pictures (16 CTUs), six of them, and give each CTU
-the bits that a 1920×1080 picture gets per CTU at the named rate and 60
-frames/s. The slice segment header of each row therefore weighs more than at
-full size. ``rc_cbr_refresh_pan_4m`` codes nine such pictures, and
+The rate tests whose names end in a bit rate (``_4m``, for example) code
+256×64 pictures (16 CTUs), six of them, and give each CTU the bits that a
+1920×1080 picture gets per CTU at the named rate and 60 frames/s. The slice
+segment header of each row therefore weighs more than at full size.
+``rc_cbr_refresh_pan_4m`` codes nine such pictures, and
 ``rc_cbr_sao_p010_cut_256x72`` five pictures of 256×72 with the targets of the
 Register settings for CBR (Rate control document), ``F`` = 833 and ``C`` = 34.
 Under the frame-bit guard as first specified, the cut picture gave 8 of its 24
-CTUs no more than their reserve and took 1,040 bits against a cap of 1,041,
-in the model and the RTL alike (``make test-top-rc_cbr_sao_p010_cut_256x72``).
+CTUs no more than their reserve and took 1,040 bits against a cap of 1,041, in
+the model and the RTL alike (``make test-top-rc_cbr_sao_p010_cut_256x72``).
 With the guard as a bound, the forced forms of a 4 Mbit/s picture add up to
 more than its cap, and the model forces all 24 CTUs of every P picture as a
 whole (Known issues). The RTL of the bound gives the model's stream and trace
 in every CBR and capped VBR test, and all but ``rc_cbr_error_idr_4m`` meet the
-rate target (``make test-rate``).
+rate target (``make test-rate``). ``rc_cbr_reset_idr_64x32`` and
+``rc_cbr_forced_idr_32x16`` came later and miss it too (Known issues, Failing
+tests).
 
-The CBR tests are run by ``make test-rate``, which prints, per test, the largest
-picture after the first against 1.25 times ``rc_frame_bits`` and the fullest
-virtual buffer against ``rc_frame_bits``. ``make test-motion`` runs the five
-pans and prints the share of inter PUs that carry the true vector, in the RTL
-and in the model. Both fail when a figure misses its target.
+Every test whose name starts with ``rc_`` is run by ``make test-rate``, which
+prints, per test, the largest picture after the first against 1.25 times
+``rc_frame_bits`` and the fullest virtual buffer against ``rc_frame_bits``.
+``make test-motion`` runs the five pans and prints the share of inter PUs that
+carry the true vector, in the RTL and in the model. Both fail when a figure
+misses its target.
 
 The SAO tests require SAO to be on in some CTU, so they stand for the feature
 and fail until it is built. The CBR tests fail on the ``rate`` check until CBR
@@ -1698,8 +1705,8 @@ order:
 A unit test is two jobs, the Verilator run after its build and the simulator
 run, which needs no Verilator build and starts at once. The two write the
 stream of the CABAC unit test to folders of their own. The simulator runs
-every unit testbench and the top-level tests with ``sim = both``:
-``main_nv12_64x64``, ``tmvp_halves_96x64`` and the eight random seeds. Its
+every unit testbench and the top-level tests with ``sim = both``, among them
+``main_nv12_64x64``, ``tmvp_halves_96x64`` and the nine random seeds. Its
 run follows the Verilator run in the same job. In the ``make ci`` run of 50 minutes described in the Known
 issues document, its simulator run took 29 seconds with its own compile,
 against 44 seconds for the Verilator run of the same test, and the unit
