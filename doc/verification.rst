@@ -792,7 +792,8 @@ not occur in the run.
        and reaches 11 with the present cycle guard charges (Known issues).
    * - Reset in mid frame, encoding resuming on the next IDR
      - ``soft_reset``, ``soft_reset_stream``, ``soft_reset_packet_64x256``,
-       ``hard_reset``
+       ``hard_reset`` and the other ``soft_reset_*`` and ``hard_reset_*``
+       tests of the suite table
      - The testbench fails the run when the chosen frame finished before
        its reset or raised ``FRAME_DONE`` after it, and requires the next
        picture to be IDR (Picture sequence check). The stream after the
@@ -1119,11 +1120,11 @@ prints, per test, the largest picture after the first against 1.25 times
 carry the true vector, in the RTL and in the model. Both fail when a figure
 misses its target.
 
-The SAO tests require SAO to be on in some CTU, so they stand for the feature
-and fail until it is built. The CBR tests fail on the ``rate`` check until CBR
-is built, except ``rc_cbr_static_20m``, whose P pictures stay far inside the
-budget at the fixed QP of 32 as well (208 bits against a cap of 3,260 in the
-model's stream). The model's own decisions cap the residual of noise at low QP
+The SAO tests require SAO to be on in some CTU, and the CBR tests check the
+rate target, so each fails if its feature stops working. ``rc_cbr_static_20m``
+is the exception, because its P pictures stay far inside the budget at the
+fixed QP of 32 as well (208 bits against a cap of 3,260 in the model's
+stream). The model's own decisions cap the residual of noise at low QP
 through the S4 bin guard, so no test reaches a residual in every CU. In the
 model's trace of ``bins_noise_p010_64x64`` 8 of its 128 CUs carry a residual.
 
