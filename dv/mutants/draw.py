@@ -94,13 +94,18 @@ def main():
         with open(args.table) as handle:
             rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
     taken = {f"{row[2]}:{row[3]}" for row in rows}
-    # Rows whose line is gone leave the table, so new ids continue after the highest one
-    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
+    # Rows whose line is gone leave the table with a comment naming them, and new ids continue
+    # after the highest one ever used
+    with open(args.table) as handle:
+        used = [int(m.group(1)) for m in re.finditer(r"^#? ?M(\d+)\b", handle.read(), re.M)]
+    next_id = max(used, default=0) + 1
 
     control, data = candidate_lines(".")
     control = [e for e in shuf(control, args.seed + "-control") if e not in taken]
     data = [e for e in shuf(data, args.seed + "-data") if e not in taken]
-    want_control = args.count // 2
+    # Keep the table half control: a later draw replaces the kinds of the rows that left it
+    kept_control = sum(1 for row in rows if len(row) > 4 and row[4] == "control")
+    want_control = min(args.count, max(0, (len(rows) + args.count) // 2 - kept_control))
     picks = [("control", e) for e in control[:want_control]]
     picks += [("data", e) for e in data[:args.count - len(picks)]]
 
