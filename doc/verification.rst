@@ -1549,7 +1549,11 @@ exactly once in its file. Where it occurs more than once, the row gives the
 nearest unique line above it as an anchor (``ANCHOR @@ OLD``), and the line
 is the first one after the anchor with that text. A row whose text is gone,
 or not unique, fails, and a row leaves the table only when its line is gone
-from the design.
+from the design. Such a row is replaced by a new draw, which continues the
+ids after the highest one used and draws as many control rows as keep the
+table half control. M17 and M34 left it when alr_md's working store was
+rebuilt, and M35 and M36 were drawn in their place, each a datapath row as
+they were.
 ``make mutants MUTANT_IDS="M24 M10 M23"`` checked the runner after this
 change: M24 was killed by alr_ime's unit test in 41 s (19 s of CPU time,
 against 9 minutes 38 seconds before alr_ime's stimulus went into tables),
@@ -1590,9 +1594,6 @@ M13      ``aq_nv12_64x64``            The QP predictor is reset at the wrong
 M31      ``main_nv12_64x64``          ``skip_last_q`` set where it is cleared
                                       turns a skipped CU of a P picture into
                                       an intra CU (stream, trace)
-M34      ``main_nv12_64x64``          Samples of a block are placed left of
-                                      its column in alr_md's store (stream,
-                                      trace, ``rtl_decode``)
 =======  ===========================  =========================================
 
 The rows that no test catches yet are listed in the Known issues document

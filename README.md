@@ -98,29 +98,39 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96) | `make test` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96). Four tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (slot_read_gaps_p010_152x96, soft_reset_slow_reads_p010_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,622 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,535 (121,618 to 126,854 in the first picture, 137,176 to 137,535 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,653, every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
-| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 1,970 and 2,130 on average over the throughput and latency runs (10,285,743 cycles in 87 minutes and 13,590,503 in 106 minutes), beside a `make ci` run for the first hour; up to about 3,900 with cores free | `make test-top-long_throughput_1080p` |
-| CUs at each cycle guard level 0 to 6, over the 72 top-level tests | none above level 2 | 16,304, 644, 1,404, 180, 33, 24 and 2,796 (missed: 3,033 CUs above level 2, 13.1% at level 6) | `make test` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,396 (121,618 to 126,854 in the first picture, 137,176 to 137,396 in the second), MAX_SLOT 2,419, every check passing, on the design before its last four fixes (see below the table) | `make test-top-long_latency_1080p` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438 (2,653 before S2's tail overlap), every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction), on the design before its last four fixes | `make test-top-long_throughput_1080p` |
+| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 3,685 and 3,730 on average over the throughput and latency runs (9,547,039 cycles in 43 minutes and 13,590,554 in 61 minutes), beside other jobs | `make test-top-long_throughput_1080p` |
+| CUs at each cycle guard level 0 to 6, over the 107 top-level tests | none above level 2 | 20,452, 901, 2,042, 221, 50, 29 and 3,452 (missed: 3,752 CUs above level 2, 12.7% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan | 95% | 100% (23 of 23) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 72.7% (24 of 33) in 128×64, 71.0% (159 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 83.8% (31 of 37) in 128×64 (missed), 95.1% (213 of 224) in 256×128 | `make test-motion` |
-| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m (missed), whose forced IDR picture passes the cap on its parameter sets and slice header alone | `make test-rate` |
-| Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m | `make test-rate` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 544% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
+| Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 572% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 72 | 65. Every one of the 72 has its stream, trace and decode equal to the model with no assertion failing. Three pans miss the motion target, rc_cbr_error_idr_4m the rate target, bins_noise_p010_64x64 its carry run and the two SAO band tests their band position (Known issues, Failing tests) | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 107 | 90. Every one of the 107 has its stream, trace and decode equal to the model with no assertion failing. Three pans miss the motion target, five tests the rate target, four the slot target outside its conditions and two the latency check outside its conditions, bins_noise_p010_64x64 its carry run and the two SAO band tests their band position (Known issues, Failing tests) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 97.9% (10,554 of 10,777), every unit at 96.1% or more | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 97.8% (4,877 of 4,985), every unit at 96.0% or more | `make coverage` |
-| Cover points of the test plan hit | all | 312 of 315 (missed): intra luma 32×32 mode 24, `soft_reset_packet` and `bin_amp` are not hit (Verification document, Coverage) | `make coverage` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (10,652 of 10,874), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 98.0% (4,936 of 5,038), every unit at 96.7% or more | `make coverage` |
+| Cover points of the test plan hit | all | 314 of 314, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 71 ps to spare (132 ps missed in the previous run, inside alr_fme's filter) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 307,960 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 60.5 min (missed), with two full-size simulations, a synthesis of alr_md and equivalence checks running beside it; 139 min of CPU time in all | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 19.0 min, beside a full-size simulation and a gate-level run; 127 min of CPU time in all | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
+
+The two full-size runs were made on the design before its last four
+fixes: the walk of a CTU forced whole by the frame-bit guard, the
+scheduler's hold of its tokens until the units' clear, the handshake checks
+across a soft reset, and the gather of alr_md's residual add in the rotated
+order of the beat (their tree still had the add behind the store's pending
+beat, which was taken back). The first three change nothing that those runs
+use (fixed QP, no reset, and checks that are not synthesized). The last
+changes alr_md's working store, which the top-level suite of the `make ci`
+run above covers and the full-size runs did not.
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
