@@ -1553,7 +1553,9 @@ from the design. Such a row is replaced by a new draw, which continues the
 ids after the highest one used and draws as many control rows as keep the
 table half control. M17 and M34 left it when alr_md's working store was
 rebuilt, and M35 and M36 were drawn in their place, each a datapath row as
-they were.
+they were. M35 stops alr_fme's answers, and alr_fme's unit test, which had no
+watchdog and ran on until the wall-clock limit, now fails a run after ten
+times the cycles of a whole run, so the mutant is killed.
 ``make mutants MUTANT_IDS="M24 M10 M23"`` checked the runner after this
 change: M24 was killed by alr_ime's unit test in 41 s (19 s of CPU time,
 against 9 minutes 38 seconds before alr_ime's stimulus went into tables),

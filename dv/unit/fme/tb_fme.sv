@@ -746,6 +746,14 @@ module tb_fme;
     end
   end
 
+  // Watchdog, ten times the cycles of a whole run, so a hang fails the test
+  initial begin
+    #(10 * 400000);
+    $display("ERROR: watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
