@@ -1266,6 +1266,15 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
+- Most unit testbenches time out only their waits for results and have no
+  overall cycle watchdog (those of alr_cabac, alr_ctl, alr_lf, alr_fme and
+  the frame-bit guard have one). A mutant that hangs a handshake outside
+  those waits runs on to the wall-clock limit, which is no kill, as M35
+  did in alr_fme's unit test before its watchdog was added (Verification,
+  Mutants).
+- In one run of read_decerr_ref_y_64x64 the ``ERROR`` interrupt was set
+  while ``ERR_STATUS`` read 0. It fits the order of the write-one-to-clear
+  accesses of that test, but it was not followed up.
 - alr_tq, alr_tq_inv and alr_fme_issue check their command and data
   channels with the soft reset in ``disable iff`` (through the reset
   argument of ``ALR_ASSERT_HANDSHAKE``). By the reasoning behind random_348
