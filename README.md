@@ -119,7 +119,7 @@ otherwise. Misses are explained in the Known issues document.
 | Cover points of the test plan hit | all | 314 of 314, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 71 ps to spare (132 ps missed in the previous run, inside alr_fme's filter) | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 307,960 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 19.0 min, beside a full-size simulation and a gate-level run; 127 min of CPU time in all | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 13.5 min with the other cores free, 19.0 min in an earlier run of the same day beside a full-size simulation and a gate-level run; 98 min of CPU time in all. Both runs found the compiler cache of earlier builds, which an integrator's first run will not have | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 The two full-size runs were made on the design before its last four
