@@ -24,15 +24,11 @@ set leaf [lindex [all_registers -clock_pins] 0]
 set_input_delay -max $io_max -clock clk -reference_pin $leaf $inputs
 set_input_delay -min $io_min -clock clk -reference_pin $leaf $inputs
 
-# Inside the encoder each unit's rst_ni is the output of the top's reset synchronizer, with
-# no logic of another unit in between, so its release is timed from that register's clock to
-# output (up to about 130 ps at the slow corner) and a short wire, not from the 500 ps budget
-# of a neighbour's logic. The unit's own reset tree then gets the rest of the cycle, which
-# alr_md's large tree needs. The top's part of the tree, from the synchronizer to the
-# ports of every unit, must be timed when the units are put together. The flow buffers the
-# reset net, which synthesis leaves unbuffered and takes off timing (syn/alr_venc.sdc).
-set reset_max 150
-set_input_delay -max $reset_max -clock clk -reference_pin $leaf [get_ports rst_ni]
+# The unit releases its reset through a register of its own, so rst_ni reaches only that
+# register's clear pin and takes the budget of any other input. The net from the top's first
+# synchronizer stage across the die to every unit is then timed here, and the unit's reset
+# tree starts at its own register. The flow buffers that tree, which synthesis leaves
+# unbuffered (syn/alr_venc.sdc).
 
 set_output_delay -max $io_max -clock clk -reference_pin $leaf [all_outputs]
 set_output_delay -min $io_min -clock clk -reference_pin $leaf [all_outputs]

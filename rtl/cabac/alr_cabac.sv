@@ -57,6 +57,17 @@ module alr_cabac
     output logic               out_idle_o
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned BinFifoDepth = 32;
   localparam int unsigned OutFifoDepth = 8;
 
@@ -90,7 +101,7 @@ module alr_cabac
 
   alr_cabac_hdr u_hdr (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .cfg_i       (cfg_i),
       .start_i     (ctu_start && row_first),
@@ -117,7 +128,7 @@ module alr_cabac
 
   alr_cabac_bin u_bin (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (clear_i),
       .cfg_i          (cfg_i),
       .start_i        (ctu_start),
@@ -152,7 +163,7 @@ module alr_cabac
       .Depth(BinFifoDepth)
   ) u_bin_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .push_valid_i(bin_cmd_valid),
       .push_ready_o(bin_cmd_ready),
@@ -173,7 +184,7 @@ module alr_cabac
 
   alr_cabac_arith u_arith (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .init_p_slice_i(cfg_i.slice_type == SliceP),
       .slice_qp_i    (cfg_i.init_qp),
@@ -196,7 +207,7 @@ module alr_cabac
 
   alr_cabac_nal u_nal (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .hdr_valid_i (hdr_byte_valid),
       .hdr_ready_o (hdr_byte_ready),
@@ -228,7 +239,7 @@ module alr_cabac
       .Depth(OutFifoDepth)
   ) u_out_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .push_valid_i(word_valid),
       .push_ready_o(word_ready),
@@ -242,8 +253,8 @@ module alr_cabac
   assign head_pop = head_valid && (!cfg_i.stream_en || axis_taken_q || axis_load) &&
                     (!cfg_i.ring_en || ring_taken_q || ring_word_done);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       axis_taken_q <= 1'b0;
       ring_taken_q <= 1'b0;
     end else if (clear_i || head_pop) begin
@@ -263,7 +274,7 @@ module alr_cabac
 
   alr_cabac_axis u_axis (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .enable_i    (cfg_i.stream_en),
       .head_valid_i(head_valid && !axis_taken_q),
@@ -281,7 +292,7 @@ module alr_cabac
 
   alr_cabac_ring u_ring (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .enable_i    (cfg_i.ring_en),
       .base_i      (cfg_i.ring_base),
@@ -320,8 +331,8 @@ module alr_cabac
   assign ring_rows = ring_rows_q + 4'(ring_evt);
   assign row_fire  = (axis_rows != '0) && (ring_rows != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       axis_rows_q <= '0;
       ring_rows_q <= '0;
       row_done_q  <= 1'b0;
@@ -341,8 +352,8 @@ module alr_cabac
   // CTU done and bits
   assign ctu_finish = busy_q && coder_done_q && hdr_done_q && !bin_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       token_q <= '0;
       busy_q <= 1'b0;
       coder_done_q <= 1'b0;

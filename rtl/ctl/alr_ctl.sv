@@ -66,6 +66,17 @@ module alr_ctl
     input  logic      [31:0] ring_wrptr_i
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // Register slave front end
   logic                 reg_wr;
   logic [AxilAddrW-1:0] reg_wr_addr;
@@ -78,7 +89,7 @@ module alr_ctl
 
   alr_ctl_axil u_axil (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .s_axil_awaddr_i (s_axil_awaddr_i),
       .s_axil_awvalid_i(s_axil_awvalid_i),
       .s_axil_awready_o(s_axil_awready_o),
@@ -369,8 +380,8 @@ module alr_ctl
 
   // Registers written by software. Bits 3:0 of every base and stride are
   // dropped, so memory addresses stay on 16-byte beats whatever is written.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       ctrl_q <= '0;
       irq_enable_q <= '0;
       shadow_q <= '0;
@@ -442,8 +453,8 @@ module alr_ctl
   end
 
   // Ring read pointer, returned to 0 by the soft reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       ring_rdptr_q <= '0;
     end else if (soft_reset) begin
       ring_rdptr_q <= '0;
@@ -465,8 +476,8 @@ module alr_ctl
   assign irq_w1c = (reg_wr && wr_word == RegIrqStatus) ? wr_ones[NumIrq-1:0] : '0;
   assign err_w1c = (reg_wr && wr_word == RegErrStatus) ? wr_ones[NumErr-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q <= '0;
       err_status_q <= '0;
       irq_q <= 1'b0;
@@ -490,8 +501,8 @@ module alr_ctl
   end
 
   // Picture sequencing
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       clear_q <= 1'b0;
       clearing_q <= 1'b0;
       pending_q <= 1'b0;
@@ -587,7 +598,7 @@ module alr_ctl
 
   alr_ctl_credit u_credit (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .clear_i          (pipe_clear),
       .src_frame_start_i(src_frame_start),
       .src_row_ready_i  (src_row_ready),
@@ -607,7 +618,7 @@ module alr_ctl
   // Slot scheduler
   alr_ctl_sched u_sched (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .soft_reset_i    (soft_reset),
       .clear_i         (clear_q),
       .frame_start_i   (frame_start_q),

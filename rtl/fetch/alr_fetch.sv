@@ -119,6 +119,17 @@ module alr_fetch
     output logic wr_err_o
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned JobDepth = 16;
 
   logic [$clog2(JobDepth+1)-1:0] job_count;
@@ -161,7 +172,7 @@ module alr_fetch
 
   alr_fetch_seq u_seq (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .clear_i             (clear_i),
       .cfg_i               (cfg_i),
       .frame_start_i       (frame_start_i),
@@ -207,7 +218,7 @@ module alr_fetch
       .Depth(JobDepth)
   ) u_job_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .push_valid_i(job_valid),
       .push_ready_o(job_push_ready),
@@ -236,7 +247,7 @@ module alr_fetch
 
   alr_fetch_axi u_axi (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (clear_i),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
@@ -294,7 +305,7 @@ module alr_fetch
 
   alr_fetch_wr_arb u_wr_arb (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (clear_i),
       .req_valid_i    ({cabac_wr_req_valid_i, md_wr_req_valid_i, lf_wr_req_valid_i}),
       .req_ready_o    ({cabac_wr_req_ready_o, md_wr_req_ready_o, lf_wr_req_ready_o}),
@@ -342,7 +353,7 @@ module alr_fetch
 
   alr_fetch_unpack u_unpack (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .job_valid_i (job_pop_valid),
       .job_ready_o (job_pop_ready),
@@ -357,7 +368,7 @@ module alr_fetch
 
   alr_fetch_dispatch u_dispatch (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (clear_i),
       .unit_valid_i (unit_valid),
       .unit_ready_o (unit_ready),
@@ -389,7 +400,7 @@ module alr_fetch
       .RingB(1'b0)
   ) u_ring_a (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .clear_i            (clear_i),
       .alloc_valid_i      (alloc_valid),
       .alloc_base_i       (alloc_base_a),
@@ -422,7 +433,7 @@ module alr_fetch
       .RingB(1'b1)
   ) u_ring_b (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .clear_i            (clear_i),
       .alloc_valid_i      (alloc_valid),
       .alloc_base_i       (alloc_base_b),
@@ -453,7 +464,7 @@ module alr_fetch
   // Source CTU banks
   alr_fetch_src u_src (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .clear_i             (clear_i),
       .width_i             (cfg_i.width),
       .height_i            (cfg_i.height),
@@ -507,7 +518,7 @@ module alr_fetch
   assign window_beat = (job_head.dest == DestRingLuma) || (job_head.dest == DestRingChroma);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i || done_o) begin
+    if (!rst_n || clear_i || done_o) begin
       busy_q <= 1'b0;
     end else if (slot_start_i && tokens_i[0].valid) begin
       busy_q         <= 1'b1;

@@ -42,6 +42,17 @@ module alr_fme
     input  alr_pkg::pix_row_t src_data_i
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // Bit depth comes with each command
   logic unused_cfg;
   assign unused_cfg = ^cfg_i;
@@ -55,7 +66,7 @@ module alr_fme
 
   alr_fme_src u_src (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .clear_i         (clear_i),
       .token_i         (token_i),
       .ready_o         (src_ready),
@@ -84,7 +95,7 @@ module alr_fme
 
   alr_fme_issue u_issue (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .clear_i           (clear_i),
       .info_i            (info_s2_i),
       .token_i           (token_i),
@@ -121,7 +132,7 @@ module alr_fme
         .AddrW(AreaAddrW)
     ) u_area (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (rst_n),
         .we_i   (area_we && (area_bank == 1'(bank))),
         .waddr_i(area_waddr),
         .wdata_i(ringb_data_i),
@@ -141,7 +152,7 @@ module alr_fme
 
   alr_fme_walk u_walk (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .slot_busy_i   (slot_busy),
       .desc_i        (desc),
@@ -167,7 +178,7 @@ module alr_fme
 
   alr_fme_filter u_filter (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .in_valid_i  (blk_valid),
       .in_tag_i    (blk_tag),
@@ -184,7 +195,7 @@ module alr_fme
   // SATD, beats and results
   alr_fme_out u_out (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .take_i        (take),
       .take_desc_i   (take_desc),

@@ -41,6 +41,17 @@ module alr_ime
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned DrainCycles = 14;
   localparam logic [6:0] LastColumn = 7'(NumColumns - 1);
 
@@ -126,8 +137,8 @@ module alr_ime
   // margin before the first SAD reads row 31. The count checks that it kept up.
   logic [5:0] src_rows_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       src_rows_q <= '0;
     end else if (clear_i || slot_start_i) begin
       src_rows_q <= '0;
@@ -146,8 +157,8 @@ module alr_ime
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       src_seen_q <= 1'b0;
       rc_seen_q  <= 1'b0;
     end else if (clear_i || slot_start_i) begin
@@ -172,8 +183,8 @@ module alr_ime
   assign issue = (state_q == StSearch);
   assign last_issue = issue && (column_q == LastColumn) && (step_q == 7'd32);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       column_q <= '0;
       step_q   <= '0;
     end else if (state_q != StSearch) begin
@@ -228,8 +239,8 @@ module alr_ime
   logic   [1:0] last_pipe_q;
   point_t [1:0] point_pipe_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       step_pipe_q <= {StepNone, StepNone};
       eval_pipe_q <= '0;
       last_pipe_q <= '0;
@@ -283,8 +294,8 @@ module alr_ime
   point_t [TreeDepth-1:0] tree_point_q;
   logic [TreeDepth-1:0][MvCostW-1:0] tree_cost_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       eval_p0_q <= 1'b0;
     end else if (clear_i) begin
       eval_p0_q <= 1'b0;
@@ -306,7 +317,7 @@ module alr_ime
 
   alr_ime_sad u_sad (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .valid_i  (eval_p0_q),
       .ref_i    (ref_q),
       .src_i    (src_q),
@@ -331,7 +342,7 @@ module alr_ime
       .NumPus(16 * Pus8)
   ) u_best8 (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .init_i   (init_best),
       .dx_max_i (dx_max_q),
       .valid_i  (valid8),
@@ -345,7 +356,7 @@ module alr_ime
       .NumPus(4 * Pus16)
   ) u_best16 (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .init_i   (init_best),
       .dx_max_i (dx_max_q),
       .valid_i  (valid16),
@@ -359,7 +370,7 @@ module alr_ime
       .NumPus(Pus16)
   ) u_best32 (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .init_i   (init_best),
       .dx_max_i (dx_max_q),
       .valid_i  (valid32),
@@ -379,7 +390,7 @@ module alr_ime
 
   alr_ime_decide u_decide (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .clear_i   (clear_i),
       .start_i   (decide_start),
       .amp_en_i  (cfg_i.amp_en),
@@ -431,8 +442,8 @@ module alr_ime
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= StIdle;
       drain_q <= '0;
     end else if (clear_i) begin
@@ -461,8 +472,8 @@ module alr_ime
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       release_q <= 1'b0;
       done_q <= 1'b0;
     end else if (clear_i) begin

@@ -31,10 +31,21 @@ module alr_intra (
 
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // S1 rough search
   alr_intra_rough u_rough (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .cfg_i         (cfg_i),
       .slot_start_i  (slot_start_i),
@@ -52,7 +63,7 @@ module alr_intra (
   // S2 prediction engine
   alr_intra_pred u_pred (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .cmd_valid_i (ipred_cmd_valid_i),
       .cmd_ready_o (ipred_cmd_ready_o),

@@ -46,6 +46,17 @@ module alr_lf
     input  logic         rec_wr_resp_err_i
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   typedef enum logic [3:0] {
     LfIdle,
     LfLoad,
@@ -164,8 +175,8 @@ module alr_lf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_pend_q[0] <= 1'b0;
       rd_pend_q[1] <= 1'b0;
       rd_idx_q[0]  <= '0;
@@ -195,8 +206,8 @@ module alr_lf
 
   assign hold_take = rd_pend_q[1] && (rd_idx_q[1] < 7'd32 || rd_idx_q[1] >= 7'd48);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       hold_busy_q   <= 1'b0;
       hold_chroma_q <= 1'b0;
       hold_row_q    <= '0;
@@ -252,7 +263,7 @@ module alr_lf
 
   alr_lf_line u_line (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .clear_i   (clear_i),
       .load_i    (state_q == LfLoad),
       .write_i   (line_wr_q),
@@ -302,8 +313,8 @@ module alr_lf
   qp_t            chroma_qp_p_q;
   qp_t            chroma_qp_q_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       op_valid_q <= 1'b0;
     end else begin
       op_valid_q <= op_valid && !clear_i;
@@ -355,7 +366,7 @@ module alr_lf
 
   alr_lf_luma u_luma (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .ten_bit_i  (ten_bit_q),
       .in_valid_i (op_valid_q),
@@ -371,7 +382,7 @@ module alr_lf
 
   alr_lf_chroma u_chroma (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .ten_bit_i  (ten_bit_q),
       .in_valid_i (op_valid_q),
@@ -406,7 +417,7 @@ module alr_lf
 
   alr_lf_work u_work (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .load_start_i    (load_start),
       .rec_valid_i     (hold_busy_q),
       .rec_chroma_i    (hold_chroma_q),
@@ -465,7 +476,7 @@ module alr_lf
 
   alr_lf_window u_window (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .start_i    (win_start),
       .chroma_i   (win_chroma),
@@ -491,7 +502,7 @@ module alr_lf
 
   alr_lf_sao_stat u_sao_stat (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .clear_i         (clear_i),
       .start_i         (stat_start),
       .src_bank_i      (tok_q.src_bank),
@@ -540,8 +551,8 @@ module alr_lf
   // We register the index rather than the lambda so that synthesis can fold
   // the multiples of the lambda in the choice's costs into the table, which
   // keeps those paths within the clock.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lambda_idx_q <= '0;
     end else if (state_q == LfStat) begin
       lambda_idx_q <= lambda_idx;
@@ -552,7 +563,7 @@ module alr_lf
 
   alr_lf_sao_decide u_sao_decide (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .start_i     (stat_done),
       .sao_en_i    (cfg_i.sao_en && !edge_data.sao_off),
@@ -574,7 +585,7 @@ module alr_lf
 
   alr_lf_sao_apply u_sao_apply (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .capture_i   (wb_row_capture),
       .row_chroma_i(wb_row_chroma),
       .row_idx_i   (wb_row_idx),
@@ -607,7 +618,7 @@ module alr_lf
 
   alr_lf_wb u_wb (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (clear_i),
       .start_i      (wb_start),
       .ctu_x_i      (tok_q.ctu_x),
@@ -647,8 +658,8 @@ module alr_lf
 
   assign start_ctu = slot_start_i && tokens_i[3].valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= LfIdle;
       tok_q <= '0;
       last_row_q <= 1'b0;

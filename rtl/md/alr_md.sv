@@ -123,6 +123,17 @@ module alr_md
     input  alr_mrg_pkg::skip_res_t mrg_skip_res_i
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
 
   // Search results of S1, banked
   ime_res_t   ime;
@@ -131,7 +142,7 @@ module alr_md
 
   alr_md_sres u_sres (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .wr_bank_i    (tokens_i[1].sres_bank),
       .ime_valid_i  (ime_res_valid_i),
       .ime_i        (ime_res_i),
@@ -288,7 +299,7 @@ module alr_md
 
   alr_md_refine u_refine (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .ime_lambda_i  (rc.ime_lambda),
       .merge_i       (ref_merge),
@@ -304,7 +315,7 @@ module alr_md
 
   alr_md_seq u_seq (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .clear_i          (clear_i),
       .cfg_i            (cfg_i),
       .slot_start_i     (slot_start_i),
@@ -440,7 +451,7 @@ module alr_md
   // inferred split, because the cycle guard charges them as if S1 had chosen it
   alr_md_walk u_walk (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .start_i        (walk_start),
       .intra_only_i   (intra_only),
       .pic_x_i        (pic_x),
@@ -500,7 +511,7 @@ module alr_md
 
   alr_md_store u_store (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .clear_i         (clear_i),
       .load_start_i    (load_start),
       .src_bank_i      (tokens_i[2].src_bank),
@@ -562,8 +573,8 @@ module alr_md
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       copy_busy_q <= 1'b0;
     end else begin
       copy_busy_q <= copy_busy;
@@ -590,7 +601,7 @@ module alr_md
 
   alr_md_line u_line (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .rd_start_i    (load_start),
       .ctu_x_i       (tokens_i[2].ctu_x),
@@ -607,7 +618,7 @@ module alr_md
 
   alr_md_nbr u_nbr (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .ctu_start_i  (load_start),
       .pic_x_i      (pic_x),
       .pic_y_i      (pic_y),
@@ -639,7 +650,7 @@ module alr_md
   // Engine results and prediction placement
   alr_md_pred u_pred (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .clear_i           (clear_i),
       .fme_push_i        (fme_push),
       .fme_op_i          (fme_cmd_o.op),
@@ -685,7 +696,7 @@ module alr_md
 
   alr_md_icand u_icand (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .start_i     (cand_start),
       .x_i         (ip_x),
@@ -721,7 +732,7 @@ module alr_md
       .TagW(2)
   ) u_satd (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .in_valid_i (satd_in_valid),
       .in_4x4_i   (satd_in_4x4),
       .in_tag_i   (satd_in_tag),
@@ -749,7 +760,7 @@ module alr_md
 
   alr_md_tu u_tu (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .clear_i         (clear_i),
       .bit_depth_i     (cfg_i.bit_depth),
       .job_valid_i     (job_valid),
@@ -809,7 +820,7 @@ module alr_md
 
   alr_md_guard u_guard (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (clear_i),
       .intra_picture_i(cfg_i.slice_type == SliceI),
       .ctu_start_i    (guard_ctu_start),
@@ -828,7 +839,7 @@ module alr_md
   // A CTU forced whole is walked again with no split but the one the edges infer
   alr_md_fguard u_fguard (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .clear_i      (clear_i),
       .ctu_start_i  (guard_ctu_start),
       .frame_first_i(tokens_i[2].frame_first),
@@ -867,7 +878,7 @@ module alr_md
 
   alr_md_qp u_qp (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .clear_i       (clear_i),
       .frame_start_i (qp_frame_start),
       .slice_qp_i    (cfg_i.init_qp),
@@ -890,7 +901,7 @@ module alr_md
   // Buffers for S3 and S4
   alr_md_syn u_syn (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .clear_i   (clear_i),
       .wr_bank_i (tokens_i[2].syn_bank),
       .wr_i      (syn_wr),
@@ -907,7 +918,7 @@ module alr_md
 
   alr_md_coef u_coef (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .wr_bank_i   (tokens_i[2].syn_bank),
       .start_i     (coef_start),
@@ -938,7 +949,7 @@ module alr_md
 
   alr_md_bs u_bs (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .strobe_i       (ctu_end),
       .info_i         (info),
       .left_i         (left_info),
@@ -953,8 +964,8 @@ module alr_md
   );
 
   // The frame-bit guard's verdict is final when the CTU ends
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       sao_off_q <= 1'b0;
     end else if (ctu_end) begin
       sao_off_q <= fg_ctu_forced;
@@ -971,7 +982,7 @@ module alr_md
 
   alr_md_rec u_rec (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .copy_top_i  (copy_top),
       .copy_start_i(ctu_end),
@@ -989,7 +1000,7 @@ module alr_md
 
   alr_md_mvw u_mvw (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .start_i     (ctu_end),
       .base_i      (cfg_i.mv_wr_base),

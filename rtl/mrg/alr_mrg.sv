@@ -29,6 +29,17 @@ module alr_mrg
     output skip_res_t skip_res_o
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // Stage 1: availability, pruning and the temporal entry
   logic       excl_a1;
   logic       excl_b1;
@@ -151,8 +162,8 @@ module alr_mrg
   mv_t        amvp_a_q;
   mv_t        amvp_b_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stage1_valid_q <= 1'b0;
     end else if (clear_i) begin
       stage1_valid_q <= 1'b0;
@@ -220,8 +231,8 @@ module alr_mrg
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       res_valid_o <= 1'b0;
     end else if (clear_i) begin
       res_valid_o <= 1'b0;
@@ -255,8 +266,8 @@ module alr_mrg
   assign cand_cost = 32'(skip_stat_i.satd) +
       32'((32'(skip_cfg_i.ime_lambda) * 32'(index_bits)) >> 4);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       skip_block_q <= '0;
       stat_idx_q   <= '0;
       have_best_q  <= 1'b0;

@@ -33,6 +33,17 @@ module alr_rc
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned QpW = 9;
   localparam int unsigned SumW = 48;
   localparam int unsigned ActW = 15;
@@ -152,8 +163,8 @@ module alr_rc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       bits_full_q <= '0;
     end else if (clear_i) begin
       bits_full_q <= '0;
@@ -193,8 +204,8 @@ module alr_rc
 
   assign bits_step = use_bits ? step_q[read_slot] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frame_qp_q <= '0;
       start_fill_q <= '0;
       overrun_q <= '0;
@@ -269,8 +280,8 @@ module alr_rc
   // Stage 4: rate-control QP
   rc_qp_t rc_qp_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       prev_qp_q <= '0;
     end else if (clear_i) begin
       prev_qp_q <= '0;
@@ -309,8 +320,8 @@ module alr_rc
 
   assign lambda_index = 6'(ctu_qp_q + bd_offset);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_ctu_qp_q <= '0;
       out_md_lambda_q <= '0;
       out_ime_lambda_q <= '0;
@@ -343,8 +354,8 @@ module alr_rc
   logic [CtuIdxW:0] forced_ctus_q;
   logic close_forced_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       forced_ctus_q <= '0;
     end else if (clear_i) begin
       forced_ctus_q <= '0;
@@ -385,8 +396,8 @@ module alr_rc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       close_q <= '0;
       closed_q <= 1'b0;
       next_qp_q <= '0;
@@ -420,7 +431,7 @@ module alr_rc
       .ActW(ActW)
   ) u_activity (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .bit_depth_i(cfg_i.bit_depth),
       .src_valid_i(src_s1_valid_i),
@@ -435,7 +446,7 @@ module alr_rc
       .ActW(ActW)
   ) u_scene (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .start_i    (start),
       .first_i    (first),
@@ -455,7 +466,7 @@ module alr_rc
 
   alr_rc_guard u_guard (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .clear_i   (clear_i),
       .cfg_i     (cfg_i),
       .start_i   (start),
@@ -496,8 +507,8 @@ module alr_rc
   logic [31:0] out_allow_q;
   guard_terms_t out_terms_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_qg_qp_q <= '0;
       out_allow_q <= '0;
       out_terms_q <= '0;
@@ -511,8 +522,8 @@ module alr_rc
   end
 
   // Pipeline valids
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stage_q <= '0;
       aq_valid_q <= 1'b0;
       qg_valid_q <= 1'b0;

@@ -80,10 +80,14 @@ module alr_venc
     output logic                 irq_o
 );
 
-  // Reset release
+  // First stage of the reset synchronizer. Every unit releases its reset through a second
+  // stage of its own, so the net that crosses the die ends at one register per unit and is
+  // timed in each unit's layout like any other input.
   logic rst_n;
 
-  alr_rst_sync u_rst_sync (
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)

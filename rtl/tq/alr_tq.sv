@@ -43,6 +43,17 @@ module alr_tq
     output logic                inv_out_last_o
 );
 
+  // Reset release
+  logic rst_n;
+
+  alr_rst_sync #(
+      .Stages(1)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned CmdW = $bits(tq_cmd_t);
   localparam int unsigned FlightW = 4;
   localparam int unsigned StatDepth = 4;
@@ -66,7 +77,7 @@ module alr_tq
       .Depth(2)
   ) u_fwd_cmd_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .push_valid_i(fwd_cmd_valid_i),
       .push_ready_o(fwd_cmd_ready_o),
@@ -92,7 +103,7 @@ module alr_tq
       .Depth(2)
   ) u_fwd_beat_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .push_valid_i(fwd_in_valid_i),
       .push_ready_o(fwd_in_ready_o),
@@ -132,8 +143,8 @@ module alr_tq
       fwd_block_last
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fwd_path_short_q <= 1'b0;
       fwd_mid_block_q  <= 1'b0;
       fwd_beat_q       <= '0;
@@ -184,7 +195,7 @@ module alr_tq
       .InW    (ResidW)
   ) u_fwd_rows (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (fwd_fire && !fwd_short),
       .in_ready_o (fwd_long_ready),
@@ -198,7 +209,7 @@ module alr_tq
 
   alr_tq_tpose u_fwd_tpose_cols (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (f1_valid),
       .in_ready_o (f1_ready),
@@ -216,7 +227,7 @@ module alr_tq
       .InW    (CoefW)
   ) u_fwd_cols (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (t1_valid),
       .in_ready_o (t1_ready),
@@ -230,7 +241,7 @@ module alr_tq
 
   alr_tq_quant u_fwd_quant_long (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (f2_valid),
       .in_ready_o (f2_ready),
@@ -245,7 +256,7 @@ module alr_tq
 
   alr_tq_tpose u_fwd_tpose_raster (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (lq_valid),
       .in_ready_o (lq_ready),
@@ -269,7 +280,7 @@ module alr_tq
       .Inverse(1'b0)
   ) u_fwd_tr4 (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (fwd_fire && fwd_short),
       .in_i       (fwd_resid),
@@ -281,7 +292,7 @@ module alr_tq
 
   alr_tq_quant u_fwd_quant_short (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .clear_i    (clear_i),
       .in_valid_i (s4_valid),
       .in_ready_o (unused_short_quant_ready),
@@ -300,7 +311,7 @@ module alr_tq
 
   alr_tq_stats u_stats_long (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .in_valid_i  (lq_valid && lq_ready),
       .level_i     (lq_level),
@@ -312,7 +323,7 @@ module alr_tq
 
   alr_tq_stats u_stats_short (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .in_valid_i  (sq_valid),
       .level_i     (sq_level),
@@ -339,7 +350,7 @@ module alr_tq
       .Depth(StatDepth)
   ) u_stat_fifo (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .clear_i     (clear_i),
       .push_valid_i(long_stat_valid || short_stat_valid),
       .push_ready_o(stat_push_ready),
@@ -354,8 +365,8 @@ module alr_tq
   assign fwd_stat_valid_o = fwd_stat_pop;
   assign fwd_stat_o = tq_stat_t'(stat_head);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lasts_out_q <= '0;
     end else if (clear_i) begin
       lasts_out_q <= '0;
@@ -368,7 +379,7 @@ module alr_tq
   // Inverse path
   alr_tq_inv u_inv (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .clear_i        (clear_i),
       .cmd_valid_i    (inv_cmd_valid_i),
       .cmd_ready_o    (inv_cmd_ready_o),
@@ -389,7 +400,7 @@ module alr_tq
   // Assertions
   // A soft reset may withdraw a pending request
   logic active;
-  assign active = rst_ni && !clear_i;
+  assign active = rst_n && !clear_i;
 
   `ALR_ASSERT_HANDSHAKE(fwd_cmd_hs, fwd_cmd_valid_i, fwd_cmd_ready_o, fwd_cmd_i, clk_i, active)
   `ALR_ASSERT_HANDSHAKE(fwd_in_hs, fwd_in_valid_i, fwd_in_ready_o, {fwd_in_i, fwd_in_last_i},

@@ -1,5 +1,6 @@
 +incdir+../../../rtl/common
 ../../../rtl/pkg/alr_pkg.sv
+../../../rtl/common/alr_rst_sync.sv
 ../../../rtl/common/alr_fifo.sv
 ../../../rtl/common/alr_fifo_ram.sv
 ../../../rtl/common/alr_ram_sp.sv

@@ -1,4 +1,5 @@
 +incdir+../../../rtl/common
+../../../rtl/common/alr_rst_sync.sv
 -F ../../../rtl/macros_sim.f
 ../../../rtl/pkg/alr_pkg.sv
 ../../../rtl/rc/alr_rc_tables_pkg.sv
