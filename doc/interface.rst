@@ -326,6 +326,14 @@ only one 16-byte slot is left free, so equal pointers mean empty. A full ring
 stalls the pipeline until software moves ``RING_RDPTR``. Both pointers return to
 0 on either reset.
 
+``RING_LO``, ``RING_HI`` and ``RING_SIZE`` are shadow registers. A picture that
+starts with a ring base or size other than the previous picture's sets
+``ring_restart`` (Picture sequence), and at the edge at which it starts both
+``RING_WRPTR`` and ``RING_RDPTR`` return to 0. The ring then begins with that
+picture's first byte at the new RING base. Bytes that software had not taken
+from the old ring are dropped, so software moves the ring when it has taken
+every byte (``RING_RDPTR`` equal to ``RING_WRPTR``).
+
 The ring is written in 16-byte lines, and ``RING_WRPTR`` moves past a line's
 bytes only when the line's write response has returned without an error. An
 error response on a ring line sets ``ERR_STATUS.AXI_WRITE`` as every write
@@ -348,7 +356,9 @@ which a picture starts, and it stays constant until that picture has drained.
 The copy takes the register values held before that clock edge, so a write
 that takes effect at the same edge as the start goes to the next picture.
 Software can therefore program picture N+1 at any time after picture N has
-started.
+started. A change of a field that the parameter sets carry makes that picture
+IDR (rule 5 of Picture sequence), and a change of the ring base or size
+restarts the ring (Stream ring).
 
 Picture sequence
 ----------------
@@ -372,7 +382,17 @@ the IDR decision. A picture is IDR when any of the following holds:
 2. ``CMD.FORCE_IDR`` was written since the last picture started,
 3. an AXI error response was seen since the last picture started,
 4. ``GOP.IDR_PERIOD`` is not 0 and the POC the picture would get as a P
-   picture equals ``IDR_PERIOD``.
+   picture equals ``IDR_PERIOD``,
+5. a field that the parameter sets carry differs from the one of the
+   previous picture's active configuration: ``width``, ``height``,
+   ``conf_right``, ``conf_bottom``, ``fmt``, ``sao_en``, ``dbk_en``,
+   ``amp_en``, ``tmvp_en`` or ``qg_depth``.
+
+Rule 5 compares the active values, after the clamps of the table below, so
+writing ``PIC_SIZE`` with a width that clamps to the current one, or
+``RC_MODE.QG_DEPTH`` 3 while it is 2, starts no IDR picture. A new
+resolution, format or coding tool therefore takes effect in an IDR picture
+with new parameter sets.
 
 An IDR picture has POC 0 and slice type I. Any other picture is P with the POC
 of the previous picture plus one (16 bits, wrapping). With ``IDR_PERIOD`` 30,
@@ -420,6 +440,8 @@ Field                                                 Value
 ``mv_stride``                                         ``MV_STRIDE``
 ``roi_base``, ``roi_stride``                          ``ROI`` registers
 ``ring_base``, ``ring_size``                          ``RING`` registers, ring size with bits 3:0 clear
+``ring_restart``                                      1 when ``ring_base`` or ``ring_size`` differs from the previous
+                                                      picture's, 0 in the first picture after either reset
 ====================================================  ==============================================================
 
 Row credits
@@ -545,6 +567,8 @@ resource in the same cycle.
      - No effect.
    * - ``MAX_SLOT`` write at the edge at which a slot length is recorded
      - The register is cleared and that slot's length is lost.
+   * - ``RING_RDPTR`` written at the edge at which a picture with ``ring_restart`` starts
+     - The pointer returns to 0 and the written value is lost.
    * - ``RING_RDPTR`` written while the ring is full
      - The ring writer sees the new value from the next cycle and resumes. No byte is lost or written twice.
    * - Error response at the edge at which a picture starts

@@ -246,6 +246,7 @@ package alr_pkg;
     logic [15:0]          roi_stride;
     logic [AxiAddrW-1:0]  ring_base;
     logic [31:0]          ring_size;
+    logic                 ring_restart;
   } frame_cfg_t;
 
   // Internal memory write client (alr_lf, alr_md, alr_cabac into the alr_fetch arbiter)
