@@ -32,8 +32,9 @@ Register slave
 The slave takes one write and one read at a time. A write address and its
 write data may arrive in either order or together, and each channel holds at
 most one beat until the write is done. The write takes effect at the clock edge
-at which ``BVALID`` rises. A read returns the value held at the edge at which
-``RVALID`` rises, two cycles after the address is taken. The two low address
+at which ``BVALID`` rises. ``RVALID`` rises at the first clock edge after the
+one that takes the address, and the read returns the value held before that
+edge. The two low address
 bits and ``AxPROT`` are ignored. ``WSTRB`` is honoured byte by byte on every
 register, including the command and write-one-to-clear bits.
 
@@ -192,20 +193,22 @@ Bits    Field              Meaning
 ======  =================  =================================================================
 STATUS
 --------------------------------------------------------------------------------------------
-0       ``BUSY``           A picture has started and has not yet drained
+0       ``BUSY``           A picture has started and has not yet drained. Cleared at the
+                           edge at which a soft reset takes effect
 1       ``PENDING``        A doorbell is waiting for its picture to start
 3:2     ``SRC_OPEN``       Number of source frames tracked (0 to 2)
 4       ``CLEARING``       A soft reset was given and the memory and output sides have
                            not yet gone idle
 15:8    ``SRC_SEQ``        Sequence number of the newest source frame
 23:16   ``BOUND_SEQ``      Sequence number of the source frame that the current or last
-                           picture encodes, 0 when none was bound
+                           picture encodes, 0 when none was bound and after either reset
 IRQ_STATUS and IRQ_ENABLE
 --------------------------------------------------------------------------------------------
 0       ``FRAME_DONE``     A picture has drained
 1       ``ROW_DONE``       The slice segment of a CTU row has fully left every enabled
                            output
-2       ``ERROR``          A bit of ``ERR_STATUS`` was set by a new event
+2       ``ERROR``          An error event occurred, whether or not its ``ERR_STATUS`` bit
+                           was already set
 ERR_STATUS
 --------------------------------------------------------------------------------------------
 0       ``AXI_READ``       A read response carried an error
@@ -506,8 +509,9 @@ source frame. The release of ``rst_ni`` is synchronized inside the block, and
 the register slave raises ``AWREADY``, ``WREADY`` and ``ARREADY`` after the
 third rising edge of ``clk_i`` that follows the release. Until then no port
 accepts or offers a transfer: the slave's ready and valid outputs are low, the
-memory master raises no valid, the stream raises no ``tvalid``, pulses on the
-source inputs are ignored and ``irq_o`` is low. A register access that is
+memory master raises no valid, the stream raises no ``tvalid`` and ``irq_o`` is
+low. Pulses on the source inputs sampled at the first two rising edges after
+the release are ignored. A register access that is
 presented in the first cycle after the release is held by the AXI4-Lite
 handshake and completes normally. The memory system must be reset together
 with the block, because outstanding bursts are forgotten.
@@ -526,7 +530,9 @@ registers and the memory port running. It takes effect at the edge at which
   ``tlast``,
 * the memory port finishes every write burst whose address was accepted, with
   ``WSTRB`` zero on the remaining beats, and absorbs every outstanding read beat
-  and write response before it issues a new request.
+  and write response before it issues a new request. A request or beat
+  presented from the edge at which the soft reset takes effect was issued
+  before it and completes as usual.
 
 Every other register keeps its value, including ``IRQ_STATUS``,
 ``ERR_STATUS``, ``FRAME_COUNT`` and ``MAX_SLOT``. ``STATUS.CLEARING`` is set
@@ -570,7 +576,7 @@ resource in the same cycle.
    * - ``RING_RDPTR`` written at the edge at which a picture with ``ring_restart`` starts
      - The pointer returns to 0 and the written value is lost.
    * - ``RING_RDPTR`` written while the ring is full
-     - The ring writer sees the new value from the next cycle and resumes. No byte is lost or written twice.
+     - The ring writer sees the new value two cycles after the write and resumes. No byte is lost or written twice.
    * - Error response at the edge at which a picture starts
      - The error forces the following picture to IDR, not the one that starts.
    * - Soft reset while a doorbell is pending

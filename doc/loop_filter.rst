@@ -286,8 +286,10 @@ cost of magnitude m in a category with count N and a non-negative sum T is::
 
     C(m) = 64·(N·m² − 2·m·T) + λ·bins(m)
 
-and the chosen magnitude is the m in 0 to OffsetMax with the smallest C(m),
-the smallest m on a tie. The sign and T depend on the category:
+and the chosen magnitude is the m in 0 to OffsetMax with the smallest
+category cost (below), which is C(m) for an edge offset and includes the sign
+bin for a band offset, the smallest m on a tie. The sign and T depend on the
+category:
 
 =====================  ==================  ====================================
 Category               T                   Offset

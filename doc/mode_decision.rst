@@ -124,7 +124,7 @@ because every cost is compared only in step 6.
    PU 0's final vector and coding are fixed, with PU 0's motion visible as a
    neighbour, and PU 1 is then refined and coded the same way. The prediction
    of all PUs at their final vectors is transformed and quantized as the CU's
-   TUs (see Transform units), and J_inter uses the sum of their
+   TUs (see Transform units), and J_inter uses the sum of the luma TUs'
    ``distortion``. When alr_fme reports a PU out of the window, the candidate
    is dropped.
 5. **Intra.** The three candidates of the CU-sized PU are refined as for
