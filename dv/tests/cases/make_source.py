@@ -129,6 +129,44 @@ def pan_hevc(params, width, height, frames, p010, rng):
     return bytes(out)
 
 
+def cells(rng, height, width, largest):
+    """Random texture of square cells of 1, 2, 4 ... `largest` samples, each scale weighted by
+    its cell size."""
+    texture = np.zeros((height, width))
+    size = 1
+    while size <= largest:
+        coarse = rng.random((-(-height // size), -(-width // size)))
+        texture += np.kron(coarse, np.ones((size, size)))[:height, :width] * size
+        size *= 2
+    texture -= texture.min()
+    return texture / max(texture.max(), 1e-9)
+
+
+def pan_cells(params, width, height, frames, p010, rng):
+    """A texture of cells, picture i of it moved by i times (dx, dy) quarter samples straight
+    from the texture with HEVC's luma and chroma filters."""
+    dx, dy = int(params.get("dx", 4)), int(params.get("dy", 0))
+    margin = 2 * (-(-(frames - 1) * max(abs(dx), abs(dy)) // 8)) + 16
+    bit_depth = 10 if p010 else 8
+    peak = (1 << bit_depth) - 1
+    luma = np.rint(cells(rng, height + 2 * margin, width + 2 * margin, 32) * peak)
+    chroma = [np.rint((0.25 + 0.5 * cells(rng, height // 2 + margin, width // 2 + margin, 32))
+                      * peak) for _ in range(2)]
+    luma = luma.astype(np.int64)
+    chroma = [plane.astype(np.int64) for plane in chroma]
+
+    out = bytearray()
+    for frame in range(frames):
+        moved = hevc_shift(luma, frame * dx, frame * dy, LUMA_TAPS, 4, bit_depth)
+        crop = [moved[margin:margin + height, margin:margin + width]]
+        for plane in chroma:
+            moved = hevc_shift(plane, frame * dx, frame * dy, CHROMA_TAPS, 8, bit_depth)
+            crop.append(moved[margin // 2:margin // 2 + height // 2,
+                              margin // 2:margin // 2 + width // 2])
+        out += pack(*(plane / peak for plane in crop), p010)
+    return bytes(out)
+
+
 def noise(params, width, height, frames, p010, rng):
     """Uniform noise, new every frame, from frame `cut` on; testsrc2 before it."""
     cut = int(params.get("cut", 0))
@@ -314,6 +352,8 @@ def main():
         data = pan(params, width, height, frames, p010, rng)
     elif name == "pan_hevc":
         data = pan_hevc(params, width, height, frames, p010, rng)
+    elif name == "pan_cells":
+        data = pan_cells(params, width, height, frames, p010, rng)
     elif name == "noise":
         data = noise(params, width, height, frames, p010, rng)
     elif name == "blocks":
