@@ -347,11 +347,15 @@ def main():
     target = int(keys["true_vector"])
     if target:
         vector = measure.pan_vector(keys)
-        hits, total = measure.motion(rtl_trace, vector) if vector else (0, 0)
-        share = 100 * hits / total if total else 0.0
-        checks.verdict("true_vector", total > 0 and share >= target,
-                       f"{hits} of {total} inter PUs carry {vector} ({share:.1f}%), "
-                       f"target {target}%" if vector else "the source is not a pan")
+        try:
+            hits, total = vectors.motion(rtl_trace, keys) if vector else (0, 0)
+            share = 100 * hits / total if total else 0.0
+            checks.verdict("true_vector", total > 0 and share >= target,
+                           f"{hits} of {total} inter PUs with their true reference inside the "
+                           f"picture carry {vector} ({share:.1f}%), target {target}%"
+                           if vector else "the source is not a pan")
+        except (ValueError, KeyError, IndexError) as error:
+            checks.verdict("true_vector", False, f"unreadable trace: {error}")
     target = int(keys["edge_vectors"])
     if target:
         count = figures.get("true_past_edge", 0)

@@ -12,9 +12,7 @@ import sys
 
 sys.dont_write_bytecode = True
 import testfile  # noqa: E402
-
-PRED_INTRA = 2
-PART_2NX2N = 0
+import vectors  # noqa: E402
 
 
 def fields(line):
@@ -34,27 +32,10 @@ def fields(line):
 def pan_vector(keys):
     """The true vector of a pan source in quarter samples, or None for another source."""
     name, *rest = keys["source"].split(":")
-    if name not in ("pan", "pan_hevc"):
+    if name not in ("pan", "pan_hevc", "pan_cells"):
         return None
     params = dict(item.split("=", 1) for item in rest)
     return int(params.get("dx", 4)), int(params.get("dy", 0))
-
-
-def motion(trace_lines, vector):
-    """(inter PUs carrying the vector, all inter PUs), over every picture of the trace."""
-    hits = total = 0
-    for line in trace_lines:
-        if not line.startswith("cu ") or line.startswith("cu missing"):
-            continue
-        cu = fields(line)
-        if cu["pred"][0] == PRED_INTRA:
-            continue
-        mv = cu["mv"]
-        for pu in range(1 if cu["part"][0] == PART_2NX2N else 2):
-            total += 1
-            if (mv[2 * pu], mv[2 * pu + 1]) == vector:
-                hits += 1
-    return hits, total
 
 
 def sao_on(trace_lines):
@@ -196,9 +177,9 @@ def report(kind, outdir, test_path):
             if not os.path.exists(path):
                 line += f", {side} trace missing"
                 continue
-            hits, total = motion(open(path).read().splitlines(), vector)
+            hits, total = vectors.motion(open(path).read().splitlines(), keys)
             share = 100 * hits / total if total else 0.0
-            line += f", {side} {hits} of {total} inter PUs ({share:.1f}%)"
+            line += f", {side} {hits} of {total} inter PUs counted ({share:.1f}%)"
             if side == "rtl":
                 met = total > 0 and share >= MOTION_TARGET
         print(f"{line}, target {MOTION_TARGET}% {'met' if met else 'missed'}")

@@ -110,6 +110,37 @@ def past_edge(x, y, width, height, mv, picture_width, picture_height):
             or top + 4 * height > 4 * picture_height)
 
 
+def true_reference_inside(x, y, width, height, vector, picture_width, picture_height):
+    """The block at the true vector, with the 3 samples before and 4 after that the luma filter
+    reads along a fractional component, lies inside the picture."""
+    for start, size, component, extent in ((x, width, vector[0], picture_width),
+                                           (y, height, vector[1], picture_height)):
+        first, last = start + (component >> 2), start + (component >> 2) + size - 1
+        if component & 3:
+            first, last = first - 3, last + 4
+        if first < 0 or last > extent - 1:
+            return False
+    return True
+
+
+def motion(lines, keys):
+    """(inter PUs carrying the pan's true vector, inter PUs counted) over every picture of a
+    trace. A PU counts only when its true reference block lies inside the picture."""
+    vector = measure.pan_vector(keys)
+    picture_width, picture_height = int(keys["width"]), int(keys["height"])
+    hits = total = 0
+    for ctus in pictures(lines):
+        for ctu_x, ctu_y, cus in ctus:
+            for cu in cus:
+                for x, y, width, height, mv in prediction_units(ctu_x, ctu_y, cu):
+                    if not true_reference_inside(x, y, width, height, vector, picture_width,
+                                                 picture_height):
+                        continue
+                    total += 1
+                    hits += mv == vector
+    return hits, total
+
+
 def check(lines, keys):
     """(ok, message, figures) for one trace. figures holds the counts that the requirement
     keys of a test ask for."""
