@@ -80,8 +80,12 @@ module tb_top;
   logic                 irq;
   logic                 trace_flush = 1'b0;
 
-  // Two time units a cycle; results are counted in cycles
-  always #1 clk = ~clk;
+  // Two time units a cycle; results are counted in cycles. The clock starts after the falling
+  // edge of rst_ni at time 1 (see the main sequence).
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   always @(posedge clk) cycle++;
 
@@ -870,9 +874,9 @@ module tb_top;
       cfg = new;
       cfg.load();
     end
-    // A falling edge at time 0, so every asynchronously reset flop is reset before the first
-    // clock edge even when it starts from a random value
-    rst_n = 1'b0;
+    // A falling edge before the first clock edge, so every asynchronously reset flop is reset
+    // even when it starts from a random value. Verilator misses an edge at time 0.
+    #1 rst_n = 1'b0;
     void'($urandom(cfg.seed));
     latency_bound = longint'(cfg.ctu_cols + 8) * SlotCycles;
     if ($value$plusargs("soft_reset=%s", text) || $value$plusargs("hard_reset=%s", text)) begin
