@@ -273,7 +273,8 @@ top-build-long:
 	$(call job_time,top-build-long)
 
 # Top-level test: dv/tests/NAME.test holds the arguments of the top-level runner. The result
-# line carries the number of CUs at each cycle guard level of the RTL trace.
+# line carries the names of the failed checks and the number of CUs at each cycle guard level
+# of the RTL trace.
 $(addprefix test-top-,$(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))): test-top-%: top-build
 ifeq ($(LONG_BUILD),1)
 $(addprefix test-top-,$(LONG_TESTS)): test-top-%: top-build-long
@@ -287,7 +288,8 @@ $(addprefix test-top-,$(ALL_TOP_TESTS)): test-top-%:
 	@$(JOB_START); \
 	if bash dv/run_top.sh $* $(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1; \
 	  then verdict=PASS; else verdict=FAIL; fi; \
-	echo "$$verdict top-$* $$(python3 dv/tests/cases/measure.py guard $(BUILD)/top/$* || \
+	echo "$$verdict top-$* $$(python3 dv/tests/cases/measure.py failed $(BUILD)/top/$* || \
+	  echo failed log_unread) $$(python3 dv/tests/cases/measure.py guard $(BUILD)/top/$* || \
 	  echo guard missing)" \
 	  >> $(BUILD)/results.txt; \
 	$(call job_time,top-$*)

@@ -3,8 +3,9 @@
 
 Run as a script, it prints the figures of finished runs:
 measure.py motion|rate OUTDIR TEST_FILE [OUTDIR TEST_FILE ...]
-or the cycle guard levels of one run, as the result line of make test carries them:
-measure.py guard OUTDIR
+or the cycle guard levels and the failed checks of one run, as the result line of make test
+carries them:
+measure.py guard|failed OUTDIR
 """
 import os
 import re
@@ -220,8 +221,40 @@ def report(kind, outdir, test_path):
     return met
 
 
+def failed_checks(log_lines):
+    """Names of the checks that a runner log reports as FAILED. A check script that stops
+    before its closing count, or whose count disagrees with its lines, adds checks_incomplete."""
+    failed = []
+    in_checks = False
+    counted = None
+    for line in log_lines:
+        if line.startswith("== checks"):
+            in_checks, counted = True, 0
+            continue
+        match = re.match(r"^([A-Za-z_][\w.]*): (PASS|FAILED)\b", line)
+        if match:
+            if match.group(2) == "FAILED":
+                failed.append(match.group(1))
+                if in_checks:
+                    counted += 1
+            continue
+        match = re.match(r"^(\d+) checks failed$", line.strip())
+        if match and in_checks:
+            if int(match.group(1)) != counted:
+                failed.append("checks_incomplete")
+            in_checks = False
+    if in_checks:
+        failed.append("checks_incomplete")
+    return list(dict.fromkeys(failed))
+
+
 def main():
     kind, pairs = sys.argv[1], sys.argv[2:]
+    if kind == "failed":
+        path = os.path.join(pairs[0], "run.log")
+        lines = open(path, errors="replace").read().splitlines() if os.path.exists(path) else []
+        print("failed " + (",".join(failed_checks(lines)) or "none"))
+        return
     if kind == "guard":
         path = os.path.join(pairs[0], "rtl.trace")
         if not os.path.exists(path):
