@@ -4,7 +4,9 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built
 and weaknesses found by probes or by reasoning. Each line gives the reason.
 Tests named here stay in the suite and are listed in ``dv/known_failures.txt``
-so that the run reports them without failing. Test results come from one
+with the checks that fail. The run reports them as skipped while they fail
+exactly those checks, and fails on any other check, on an assertion or when a
+named check passes (Verification, Known failures). Test results come from one
 ``make ci`` run in a fresh clone of the design as it stands, unless a make
 target is named.
 
@@ -13,17 +15,20 @@ Failing tests
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 14 58
 
    * - Test
+     - Failing checks
      - Reason
    * - top-pan_quarter_128x64
+     - ``true_vector``
      - Motion target missed: 24 of 33 inter PUs (72.7%) carry the true
        quarter-sample vector (5, −3) against 95%, in the model as in the
        RTL. The source moves by bilinear interpolation rather than by HEVC's
        filters, and most misses are quarter steps won by a neighbouring point
        (see Targets and budgets, ``make test-top-pan_quarter_128x64``).
    * - top-bins_noise_p010_64x64
+     - ``carry_run``
      - ``carry_run`` fails: with the raised cycle guard charges the decisions
        change, and the model's stream carries through at most 11
        outstanding bits against the 16 required (17 before). Stream, trace,
@@ -32,11 +37,13 @@ Failing tests
        corner case now has its own test, carry_noise_p010_64x64, with a
        seed that gives 18 bits (Verification, Test plan).
    * - top-pan_quarter_256x128
+     - ``true_vector``
      - Motion target missed for the same reason: 159 of 224 inter PUs
        (71.0%) carry the true vector (5, −3) against 95%, as in the model
        (172 under the earlier cycle guard charges). Stream, trace and decode
        equal the model (``make ci``).
    * - top-pan_hevc_quarter_128x64
+     - ``true_vector``
      - Motion target missed: 31 of 37 inter PUs (83.8%) carry (5, −3), in
        the RTL and the model (``make ci``). Under the earlier cycle guard
        charges it was 31 of 33, and the two misses were the last two 8×8 CUs
@@ -47,6 +54,7 @@ Failing tests
        the bin guard dropped the residual (Targets and budgets). Stream,
        trace and decode equal the model.
    * - top-rc_cbr_error_idr_4m
+     - ``rate``
      - Rate target missed, with stream, trace and decode equal to the model
        (``make test-top-rc_cbr_error_idr_4m``). Picture 2, the IDR picture
        forced by the read error in picture 1, is forced whole and still
@@ -57,6 +65,7 @@ Failing tests
        guard can hold this picture at this size and rate. Under the guard as
        first specified it took 376%.
    * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64
+     - ``trace_points``
      - ``trace_points`` fails: sao_bands_top_nv12_128x64 no longer codes
        luma band position 29 and sao_bands_top_p010_128x64 no longer codes
        chroma band position 29. Their seeds and QPs were chosen in the model
@@ -71,6 +80,7 @@ Failing tests
        the two failing tests other traces again, in which both hit every
        point they name.
    * - top-soft_reset_sao_stat_p010_64x48
+     - ``rate``
      - ``rate`` fails for the reason of rc_cbr_reset_idr_64x32, with
        stream, trace and decode equal to the model. Picture 1 is coded
        again after a soft reset 4,961 cycles after its doorbell, so it is
@@ -78,12 +88,14 @@ Failing tests
        alone. It takes 531% of 1.25 times its budget, and the buffer reaches
        627% of the budget. The check exempts only picture 0.
    * - top-random_348
+     - ``rate``
      - ``rate`` fails for the reason of rc_cbr_reset_idr_64x32, on picture
        2 coded again after the soft reset. Every other check passes under
        both simulators, and their outputs are equal outside picture 2,
        which also has a write error. The seed is kept as drawn, because it
        was found at the end of the run and not cut down.
    * - top-ring_only_full_64x64, top-ring_full_backpressure_64x64
+     - ``max_slot``
      - ``max_slot`` fails (``MAX_SLOT`` 4,613 and 10,497 against 3,200),
        with stream, trace, ring contents and decode equal to the model. The
        first test has a 32-byte ring, which holds 16 bytes, as the only
@@ -93,6 +105,7 @@ Failing tests
        requires, and the stall counts in the slot. The check has no setting
        that leaves out slots stretched by the output.
    * - top-soft_reset_slow_reads_p010_64x64
+     - ``max_slot``
      - ``max_slot`` fails (``MAX_SLOT`` 4,479 against 3,200), and every
        other check passes against the model, the soft reset with 15 read
        bursts open included. The test gives the memory model
@@ -101,6 +114,7 @@ Failing tests
        of the P010 window loads stretch. The rate was chosen to keep many
        beats outstanding at the reset, without regard to the slot.
    * - top-slot_read_gaps_p010_152x96
+     - ``max_slot``
      - ``max_slot`` fails (``MAX_SLOT`` 3,640 against 3,200), with stream,
        trace and decode equal to the model under both simulators. S0 takes
        3,639 cycles for a CTU of picture 2 that loads its whole search
@@ -110,6 +124,7 @@ Failing tests
        seed 174, of which this is a cut, passes with gaps of up to 4
        (``MAX_SLOT`` 2,649).
    * - top-rc_cbr_reset_idr_64x32
+     - ``rate``
      - ``rate`` fails, with stream, trace and decode equal to the model.
        Picture 1 is coded again after a soft reset, so it is the first
        picture after a reset, which the frame-bit guard leaves alone. It
@@ -117,6 +132,7 @@ Failing tests
        only picture 0. Fifteen of the new random seeds fail the same way
        (Random seeds).
    * - top-rc_cbr_forced_idr_32x16
+     - ``rate``
      - ``rate`` fails, with stream, trace and decode equal to the model. The
        IDR picture forced in frame 1 of a 32×16 picture with a budget of 149
        bits takes 82 bytes against a cap of 186 bits (353%), because its
@@ -124,6 +140,7 @@ Failing tests
        rc_cbr_error_idr_4m. Random seeds 165, 212, 232 and 314 fail the
        same way.
    * - top-latency_fast_rows_96x256
+     - ``latency``
      - ``latency`` fails (43,730 cycles against a bound of 35,200), with
        stream, trace and decode equal to the model. The row pulses come
        every 1,000 cycles, far faster than a row of three CTUs is coded, so
@@ -132,11 +149,13 @@ Failing tests
        test at 96×192 stayed within the bound (34,120 cycles). Seven of the
        new random seeds fail the same way (Random seeds).
    * - top-latency_ring_only_32x64
+     - ``latency``
      - ``latency`` fails with no row latency measured, and every other check
        passes. The testbench measures row latency at the ``tlast`` of each
        slice segment on the stream port, which is off when the ring is the
        only output. Random seeds 175, 270, 300 and 338 fail the same way.
    * - mutant-M16
+     - not run
      - Not run, waived, one of the two waivers. It survives main_nv12_64x64,
        random_6, bottom_96x48 and tmvp_halves_96x64. Its difference at the
        ports needs a start for a CTU whose first row lies outside the
@@ -148,6 +167,7 @@ Failing tests
        payloads counted only while valid (``formal/equiv/alr_md_mvw_placed.sv``)
        ran out of its hour without a verdict.
    * - mutant-M23
+     - not run
      - Not run, equivalent. It survived main_nv12_64x64, random_14,
        s2_inter_8x8_64x64 and pan_quarter_128x64. It changes only the
        reset value of ``merge_zero_q``, which every CU start clears before
@@ -157,6 +177,7 @@ Failing tests
        (``formal/equiv/alr_md_decide_started.sv``), a rule that
        ``decide_cu_started`` asserts in alr_md's unit testbench.
    * - mutant-M30, M33
+     - not run
      - Equivalent to the design. The equivalence checker proves the mutated alr_rc_activity
        (M33, the one parameter set in use) equal to the unchanged RTL from
        reset. For alr_fme_satd (M30) the proof ran out of its hour with 208
@@ -164,6 +185,7 @@ Failing tests
        to byte-identical netlists for both parameter sets in use, and the
        reference of the mutant has no read past the end of an array.
    * - mutant-M06, M20
+     - not run
      - Equivalent to the design: the widened select is cut back to the same
        bits on assignment. The mutant and the unchanged module synthesize to
        byte-identical netlists (alr_fme_filter, and alr_tq_stage for each of
@@ -172,6 +194,7 @@ Failing tests
        against its RTL was stopped after 8 minutes for lack of memory on the
        shared machine and was not run again.
    * - mutant-M27
+     - not run
      - Waived: the line is in a simulation-only byte checker of the NAL
        packer, so the mutant leaves the design unchanged.
 

@@ -256,11 +256,14 @@ forced 1 reserve 0 bin_drops 0``. The checks
 lines. Like ``carry_run``, they rest on the stream and trace checks to show
 that the RTL made the same decisions.
 
-``make test`` writes one result line per top-level test, and the line also
-carries the number of CUs of ``rtl.trace`` at each cycle guard level, 0 to
-6, for example ``PASS top-s2_intra_nxn_ctu_32x32 guard 18 6 8 0 0 0 0``.
-``dv/summary.py`` adds these up over the tests of the run and prints the
-totals with their shares.
+``make test`` writes one result line per top-level test. The line names the
+checks that failed in the run log (``failed none`` when every check passed)
+and carries the number of CUs of ``rtl.trace`` at each cycle guard level, 0
+to 6, for example ``PASS top-s2_intra_nxn_ctu_32x32 failed none guard 18 6 8
+0 0 0 0`` or ``FAIL top-ring_only_full_64x64 failed max_slot guard 65 4 13 1 2
+1 22``. ``dv/summary.py`` judges the failed checks against the known failures
+(Continuous integration), adds up the guard levels over the tests of the run
+and prints the totals with their shares.
 
 Under Verilator every flop and memory that the design does not reset starts
 from a random value drawn from the test's seed, so nothing may depend on an
@@ -1720,6 +1723,43 @@ little to the run.
 Every job prints a line such as ``time unit-build-lf 517 s cpu 439 s`` when
 it ends, with its wall-clock time and the CPU time of the processes it ran. The summary lists the ten longest jobs and the CPU time of all of them,
 which divided by the number of cores is the shortest the run can be.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails today stays in the suite with a line in
+``dv/known_failures.txt``, and the same reason is given in the Known issues
+document. A top-level test's line gives the test, the checks that are
+expected to fail (comma-separated) and the reason, for example::
+
+    top-ring_only_full_64x64 max_slot MAX_SLOT 4613 against 3200: ...
+
+The summary counts such a test as skipped only when it fails exactly the
+checks of its line. Every other outcome fails the run:
+
+==========================================  ==================================
+Outcome of a listed top-level test          Summary
+==========================================  ==================================
+Fails exactly the named checks              skipped
+Fails a check that the line does not name   failed, naming that check
+Passes a named check                        failed, the line must change
+Passes every check                          failed, the line must go
+``FAIL`` with no failed check named         failed
+==========================================  ==================================
+
+The checks are read from the verdict lines of ``run.log``. A line can never
+name ``tb`` or ``simulator_tb``, so an assertion, an error line or a
+watchdog in either simulator fails the run whatever the test's line says.
+When the check script stops before its closing count, or the count differs
+from its ``FAILED`` lines, the result names ``checks_incomplete``, and an
+unreadable log gives ``log_unread``. Neither can be listed.
+
+A mutant has one verdict and no checks, so its line gives only the mutant and
+the reason. It covers the ``FAIL`` that a row of the mutant table marked
+equivalent or waived always writes, and only while the mutated line is still
+found in its file. A listed mutant without such a verdict in the table fails
+the run, and so does one that is killed. A line that the summary cannot
+understand, or a name listed twice, fails the run too.
 
 Compiler cache
 ~~~~~~~~~~~~~~
