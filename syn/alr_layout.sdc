@@ -24,11 +24,10 @@ set leaf [lindex [all_registers -clock_pins] 0]
 set_input_delay -max $io_max -clock clk -reference_pin $leaf $inputs
 set_input_delay -min $io_min -clock clk -reference_pin $leaf $inputs
 
-# The unit releases its reset through a register of its own, so rst_ni reaches only that
-# register's clear pin and takes the budget of any other input. The net from the top's first
-# synchronizer stage across the die to every unit is then timed here, and the unit's reset
-# tree starts at its own register. The flow buffers that tree, which synthesis leaves
-# unbuffered (syn/alr_venc.sdc).
+# rst_ni reaches only the clear pins of the unit's own two-stage reset synchronizer, which
+# takes its release at any time, so the port is not timed. The unit's reset tree starts at the
+# synchronizer's last stage and is timed from there.
+set_false_path -from [get_ports rst_ni]
 
 set_output_delay -max $io_max -clock clk -reference_pin $leaf [all_outputs]
 set_output_delay -min $io_min -clock clk -reference_pin $leaf [all_outputs]

@@ -69,9 +69,7 @@ module alr_ctl
   // Reset release
   logic rst_n;
 
-  alr_rst_sync #(
-      .Stages(1)
-  ) u_rst_sync (
+  alr_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)

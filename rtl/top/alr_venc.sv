@@ -8,7 +8,10 @@ module alr_venc
   import alr_pkg::*;
 (
     input  logic                 clk_i,
+    // Every unit synchronizes its own release, and the top's assertions take rst_ni as it is
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                 rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Register slave
     input  logic [AxilAddrW-1:0] s_axil_awaddr_i,
@@ -79,19 +82,6 @@ module alr_venc
     input  logic                 src_row_ready_i,
     output logic                 irq_o
 );
-
-  // First stage of the reset synchronizer. Every unit releases its reset through a second
-  // stage of its own, so the net that crosses the die ends at one register per unit and is
-  // timed in each unit's layout like any other input.
-  logic rst_n;
-
-  alr_rst_sync #(
-      .Stages(1)
-  ) u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
-  );
 
   // Pipeline control
   logic       clear;
@@ -246,7 +236,7 @@ module alr_venc
   // Registers, credits and the slot scheduler
   alr_ctl u_ctl (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (rst_ni),
       .s_axil_awaddr_i   (s_axil_awaddr_i),
       .s_axil_awprot_i   (s_axil_awprot_i),
       .s_axil_awvalid_i  (s_axil_awvalid_i),
@@ -296,7 +286,7 @@ module alr_venc
   // S0: memory port, source CTU and search rings
   alr_fetch u_fetch (
       .clk_i                 (clk_i),
-      .rst_ni                (rst_n),
+      .rst_ni                (rst_ni),
       .clear_i               (clear),
       .cfg_i                 (cfg),
       .frame_start_i         (frame_start),
@@ -396,7 +386,7 @@ module alr_venc
   // S1: integer search
   alr_ime u_ime (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_ni             (rst_ni),
       .clear_i            (clear),
       .cfg_i              (cfg),
       .slot_start_i       (slot_start),
@@ -419,7 +409,7 @@ module alr_venc
   // S1: rough intra search; S2: intra prediction engine
   alr_intra u_intra (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_ni             (rst_ni),
       .clear_i            (clear),
       .cfg_i              (cfg),
       .slot_start_i       (slot_start),
@@ -443,7 +433,7 @@ module alr_venc
   // S1: quantizer targets and lambdas
   alr_rc u_rc (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (rst_ni),
       .clear_i           (clear),
       .cfg_i             (cfg),
       .slot_start_i      (slot_start),
@@ -464,7 +454,7 @@ module alr_venc
   // S2: interpolation and SATD engine
   alr_fme u_fme (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_ni             (rst_ni),
       .clear_i            (clear),
       .cfg_i              (cfg),
       .info_s2_i          (info_s2),
@@ -503,7 +493,7 @@ module alr_venc
 
   alr_mrg u_mrg (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (rst_ni),
       .clear_i          (clear),
       .cfg_i            (cfg),
       .req_valid_i      (mrg_req_valid),
@@ -521,7 +511,7 @@ module alr_venc
   // S2: transform and quantization
   alr_tq u_tq (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (rst_ni),
       .clear_i          (clear),
       .fwd_cmd_valid_i  (tqf_cmd_valid),
       .fwd_cmd_ready_o  (tqf_cmd_ready),
@@ -552,7 +542,7 @@ module alr_venc
   // S2: mode decision and reconstruction
   alr_md u_md (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_ni             (rst_ni),
       .clear_i            (clear),
       .cfg_i              (cfg),
       .slot_start_i       (slot_start),
@@ -647,7 +637,7 @@ module alr_venc
   // S3: deblocking, SAO and reconstruction write-back
   alr_lf u_lf (
       .clk_i               (clk_i),
-      .rst_ni              (rst_n),
+      .rst_ni              (rst_ni),
       .clear_i             (clear),
       .cfg_i               (cfg),
       .slot_start_i        (slot_start),
@@ -675,7 +665,7 @@ module alr_venc
   // S4: entropy coding and output
   alr_cabac u_cabac (
       .clk_i                (clk_i),
-      .rst_ni               (rst_n),
+      .rst_ni               (rst_ni),
       .clear_i              (clear),
       .cfg_i                (cfg),
       .slot_start_i         (slot_start),
@@ -713,7 +703,7 @@ module alr_venc
       .out_idle_o           (out_idle)
   );
 
-  `ALR_ASSERT(top_irq_known, !$isunknown(irq_o), clk_i, rst_n)
-  `ALR_ASSERT(top_axis_hold, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o, clk_i, rst_n)
+  `ALR_ASSERT(top_irq_known, !$isunknown(irq_o), clk_i, rst_ni)
+  `ALR_ASSERT(top_axis_hold, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o, clk_i, rst_ni)
 
 endmodule
