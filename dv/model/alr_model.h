@@ -38,6 +38,12 @@ typedef struct {
   char roi_file[4096]; /* ROI map, one signed byte per CTU */
   int random_decisions; /* self-check only: legal random choices */
   unsigned seed;
+  /* shadow register writes that take effect from a given picture on */
+  struct {
+    int frame, value;
+    char key[16];
+  } change[64];
+  int num_changes;
 } config_t;
 
 /* Planar picture, samples right-aligned in 16 bits */

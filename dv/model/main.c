@@ -106,6 +106,16 @@ static void read_config(const char *path, config_t *c) {
     } else if (!strcmp(k, "reset_frames")) {
       for (char *t = strtok(v, ", "); t; t = strtok(NULL, ", "))
         if (c->num_reset_frames < 256) c->reset_frames[c->num_reset_frames++] = atoi(t);
+    } else if (!strcmp(k, "changes")) {
+      for (char *t = strtok(v, ", "); t; t = strtok(NULL, ", ")) {
+        if (c->num_changes >= 64 ||
+            sscanf(t, "%d:%15[a-z_]=%d", &c->change[c->num_changes].frame,
+                   c->change[c->num_changes].key, &c->change[c->num_changes].value) != 3) {
+          fprintf(stderr, "%s:%d: change '%s' not understood\n", path, lineno, t);
+          exit(2);
+        }
+        c->num_changes++;
+      }
     } else if (!strcmp(k, "roi_file")) {
       snprintf(c->roi_file, sizeof(c->roi_file), "%s", v);
     }
@@ -213,6 +223,36 @@ static int is_idr(const config_t *c, int frame, int prev_poc) {
   for (int i = 0; i < c->num_force_idr; i++)
     if (c->force_idr[i] == frame) return 1;
   return c->idr_period > 0 && ((prev_poc + 1) & 0xFFFF) == c->idr_period;
+}
+
+/* Registers written for this picture, as the active configuration copies them */
+static void apply_changes(config_t *c, int frame) {
+  for (int i = 0; i < c->num_changes; i++) {
+    const char *k = c->change[i].key;
+    int v = c->change[i].value;
+    if (c->change[i].frame != frame) continue;
+    if (!strcmp(k, "sao")) c->sao = v != 0;
+    else if (!strcmp(k, "dbk")) c->dbk = v != 0;
+    else if (!strcmp(k, "amp")) c->amp = v != 0;
+    else if (!strcmp(k, "tmvp")) c->tmvp = v != 0;
+    else if (!strcmp(k, "qg_depth")) c->qg_depth = v == 3 ? 2 : v;
+    else {
+      fprintf(stderr, "change of %s at frame %d: the model takes no such change\n", k, frame);
+      exit(2);
+    }
+    if (c->qg_depth < 0 || c->qg_depth > 2) {
+      fprintf(stderr, "change at frame %d: qg_depth out of range\n", frame);
+      exit(2);
+    }
+  }
+}
+
+/* Fields that the VPS, SPS or PPS carry, so a change of one makes the picture IDR */
+static int parameter_sets_differ(const config_t *a, const config_t *b) {
+  return a->width != b->width || a->height != b->height || a->conf_right != b->conf_right ||
+         a->conf_bottom != b->conf_bottom || a->p010 != b->p010 || a->sao != b->sao ||
+         a->dbk != b->dbk || a->amp != b->amp || a->tmvp != b->tmvp ||
+         a->qg_depth != b->qg_depth;
 }
 
 /* ROI offsets of the CTUs, clamped as alr_fetch clamps them */
@@ -386,12 +426,16 @@ int main(int argc, char **argv) {
   e.ctu_mv = calloc((size_t)e.ctu_cols * e.ctu_rows, sizeof(mv_t));
   if (cfg.roi && cfg.roi_file[0]) e.roi_map = read_roi(cfg.roi_file, argv[arg], e.ctu_cols * e.ctu_rows);
 
+  config_t previous = cfg;
   for (int f = 0; f < cfg.frames; f++) {
     if (!read_frame(src, &e.src, cfg.p010)) {
       fprintf(stderr, "%s: source ends before frame %d\n", argv[arg + 1], f);
       return 2;
     }
-    e.idr = is_idr(&cfg, f, e.poc);
+    apply_changes(&cfg, f);
+    e.qg_size = CTU_SIZE >> cfg.qg_depth;
+    e.idr = is_idr(&cfg, f, e.poc) || parameter_sets_differ(&cfg, &previous);
+    previous = cfg;
     e.slice_p = !e.idr;
     e.poc = e.idr ? 0 : (e.poc + 1) & 0xFFFF;
     e.tmvp_on = cfg.tmvp && !e.idr;

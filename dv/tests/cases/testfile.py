@@ -24,6 +24,7 @@ DEFAULTS = {
     "forced_refresh": "0", "bin_drops": "0", "nxn_cus": "0", "s2_charge": "0",
     "trace_points": "", "cover_properties": "",
     "reset_when": "",
+    "changes": "",
 }
 
 ENCODER_KEYS = [
@@ -105,6 +106,29 @@ def model_idr_frames(keys):
     return sorted(frame for frame in frames if frame < int(keys["frames"]))
 
 
+# Keys that a test may change between pictures, and the ones the model takes
+CHANGE_KEYS = ["sao", "dbk", "amp", "tmvp", "qg_depth", "ring_size"]
+MODEL_CHANGE_KEYS = ["sao", "dbk", "amp", "tmvp", "qg_depth"]
+
+
+def changes(keys):
+    """(frame, key, value) for every entry of changes, FRAME:KEY=VALUE;KEY=VALUE, FRAME:..."""
+    result = []
+    for entry in (item.strip() for item in keys["changes"].split(",")):
+        if not entry:
+            continue
+        frame, settings = entry.split(":", 1)
+        frame = int(frame)
+        if not 1 <= frame < int(keys["frames"]):
+            raise ValueError(f"change at frame {frame}, outside 1 to frames - 1")
+        for setting in (item.strip() for item in settings.split(";")):
+            key, value = (part.strip() for part in setting.split("="))
+            if key not in CHANGE_KEYS:
+                raise ValueError(f"'{key}' cannot be changed between pictures")
+            result.append((frame, key, int(value, 0)))
+    return result
+
+
 def roi_values(keys):
     """The ROI map as signed bytes in CTU raster order, or None for the all-zero map."""
     name, *rest = keys["roi_map"].split(":")
@@ -155,6 +179,9 @@ def plusargs(keys, source, out):
         args.append(f"+reset_when={mask}")
     for index, (start, length, kind, frame) in enumerate(error_ranges(keys)):
         args.append(f"+error_range{index}={start:x}:{length:x}:{kind}:{frame}")
+    if changes(keys):
+        args.append("+changes=" + ",".join(f"{frame}:{key}:{value}"
+                                           for frame, key, value in changes(keys)))
     return args
 
 
@@ -171,6 +198,10 @@ def model_config(keys, roi_path):
         lines.append(f"reset_frames = {reset_frame(keys)}")
     if roi_values(keys) is not None:
         lines.append(f"roi_file = {roi_path}")
+    model_changes = [f"{frame}:{key}={value}" for frame, key, value in changes(keys)
+                     if key in MODEL_CHANGE_KEYS]
+    if model_changes:
+        lines.append("changes = " + ", ".join(model_changes))
     return "\n".join(lines) + "\n"
 
 
