@@ -347,6 +347,13 @@ module tb_top;
   int                  frame_errors           [int];
   int                  frame_first_byte       [int];
 
+  // Ring as the picture in flight sees it. The frame loop holds the reader off while it moves
+  // the ring between pictures, so no read pointer of the old ring is written after the restart.
+  int              ring_size_active = 0;
+  longint unsigned ring_base_active = region_base(RegionRing);
+  bit              ring_held = 0;
+  bit              ring_draining = 0;
+
   // Register access
   task automatic reg_write(logic [AxilAddrW-1:0] addr, logic [31:0] value);
     u_axil.write(addr, value);
@@ -469,6 +476,7 @@ module tb_top;
     reg_write_addr(RegRingLo, region_base(RegionRing));
     reg_write_checked(RegRingSize, 32'(cfg.ring_size));
     ring_rdptr = '0;
+    ring_size_active = cfg.ring_size;
     reg_write(RegRingRdPtr, ring_rdptr);
     reg_write(RegCtrl, 32'h1 | (32'(cfg.row_sync) << 1));
   endtask
@@ -719,14 +727,14 @@ module tb_top;
     logic [31:0] wrptr;
     int unsigned count;
     reg_read(RegRingWrPtr, wrptr);
-    if (wrptr >= 32'(cfg.ring_size)) begin
-      tb_error($sformatf("RING_WRPTR %0d is not below RING_SIZE %0d", wrptr, cfg.ring_size));
+    if (wrptr >= 32'(ring_size_active)) begin
+      tb_error($sformatf("RING_WRPTR %0d is not below RING_SIZE %0d", wrptr, ring_size_active));
       return;
     end
-    count = (int'(wrptr) + cfg.ring_size - int'(ring_rdptr)) % cfg.ring_size;
+    count = (int'(wrptr) + ring_size_active - int'(ring_rdptr)) % ring_size_active;
     for (int unsigned i = 0; i < count; i++)
       ring_bytes.push_back(memory.read_byte(
-                           region_base(RegionRing) + ((ring_rdptr + i) % cfg.ring_size)));
+                           ring_base_active + ((ring_rdptr + i) % ring_size_active)));
     if (count != 0) begin
       ring_rdptr = wrptr;
       reg_write(RegRingRdPtr, ring_rdptr);
@@ -738,11 +746,16 @@ module tb_top;
       cfg = new;
       cfg.load();
     end
+    ring_size_active = cfg.ring_size;
     if (cfg.ring) begin
       @(posedge rst_n);
       forever begin
         repeat (cfg.ring_poll) @(posedge clk);
-        if (rst_n) drain_ring();
+        if (rst_n && !ring_held) begin
+          ring_draining = 1;
+          drain_ring();
+          ring_draining = 0;
+        end
       end
     end
   end
@@ -952,10 +965,13 @@ module tb_top;
       memory.active_group = int'(rec_select);
       reg_write_addr(RegSrcYLo, region_base((camera % 2) ? RegionSrc1Y : RegionSrc0Y));
       reg_write_addr(RegSrcCLo, region_base((camera % 2) ? RegionSrc1C : RegionSrc0C));
+      before_doorbell(frame);
       reg_write(RegCmd, 32'h1 | (cfg.force_idr.exists(frame) ? 32'h2 : 32'h0));
       expect_idr = after_reset || cfg.force_idr.exists(frame) ||
           memory.err_hits_read.exists(frame - 1) || memory.err_hits_write.exists(frame - 1) ||
-          (cfg.idr_period != 0 && ((previous_poc + 1) & 16'hFFFF) == cfg.idr_period);
+          (cfg.idr_period != 0 && ((previous_poc + 1) & 16'hFFFF) == cfg.idr_period) ||
+          picture_parameters_changed();
+      after_doorbell(frame);
       expect_poc = expect_idr ? 0 : (previous_poc + 1) & 16'hFFFF;
       waiting_for = $sformatf("frame-done interrupt of frame %0d", frame);
       if (frame == reset_frame && !reset_done)
@@ -1183,5 +1199,165 @@ module tb_top;
       $fatal(1, "testbench found errors");
     end
   endtask
+
+  // Shadow register writes between pictures, from +changes=FRAME:KEY:VALUE,...
+  int              change_frame[$];
+  string           change_key[$];
+  int              change_value[$];
+  bit              changes_loaded = 0;
+  bit              parameters_changed = 0;
+  bit              changes_written = 0;
+  bit              have_parameters = 0;
+  logic     [47:0] previous_parameters;
+  bit              ring_restart = 0;
+  int              ring_check_size = 0;
+  longint unsigned ring_check_base = region_base(RegionRing);
+  int              ring_check_frame = -1;
+  int              ring_outside_reported = 0;
+
+  function automatic void load_changes();
+    string text;
+    string fields[$];
+    int start = 0;
+    changes_loaded = 1;
+    if (!$value$plusargs("changes=%s", text)) return;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] != "," && text[i] != ":") continue;
+      fields.push_back(text.substr(start, i - 1));
+      start = i + 1;
+    end
+    if (fields.size() % 3 != 0) begin
+      tb_error($sformatf("changes '%s' not understood", text));
+      return;
+    end
+    for (int i = 0; i < fields.size(); i += 3) begin
+      change_frame.push_back(fields[i].atoi());
+      change_key.push_back(fields[i+1]);
+      change_value.push_back(fields[i+2].atoi());
+    end
+  endfunction
+
+  function automatic bit picture_parameters_changed();
+    return parameters_changed;
+  endfunction
+
+  // Fields of the active configuration that the parameter sets carry, after the clamps
+  function automatic logic [47:0] parameter_fields();
+    int qg_depth = cfg.qg_depth == 3 ? 2 : cfg.qg_depth;
+    return {11'(cfg.width), 11'(cfg.height), 8'(cfg.conf_right), 8'(cfg.conf_bottom),
+            1'(cfg.p010), cfg.sao, cfg.dbk, cfg.amp, cfg.tmvp, 2'(qg_depth), 3'b0};
+  endfunction
+
+  task automatic wait_picture_started(int frame);
+    logic [31:0] status;
+    int reads = 0;
+    do begin
+      reg_read(RegStatus, status);
+      reads++;
+    end while (status[1] && reads < 1000);
+    if (status[1]) tb_error($sformatf("frame %0d has not started 1,000 reads after its doorbell",
+                                      frame));
+  endtask
+
+  // Rule 5 of the picture sequence, and a new ring size taken with the ring empty
+  task automatic before_doorbell(int frame);
+    logic [31:0] rdptr;
+    logic [31:0] wrptr;
+    logic [47:0] fields;
+    if (!changes_loaded) load_changes();
+    fields = parameter_fields();
+    parameters_changed = have_parameters && fields != previous_parameters;
+    previous_parameters = fields;
+    have_parameters = 1;
+
+    ring_restart = 0;
+    foreach (change_frame[i]) begin
+      if (change_frame[i] != frame || change_key[i] != "ring_size") continue;
+      if (!cfg.ring || change_value[i] == ring_size_active) continue;
+      wait (!ring_draining);
+      ring_held = 1;
+      drain_ring();
+      reg_read(RegRingRdPtr, rdptr);
+      reg_read(RegRingWrPtr, wrptr);
+      if (rdptr != wrptr)
+        tb_error($sformatf("frame %0d: ring not empty before the restart, RDPTR %0d WRPTR %0d",
+                           frame, rdptr, wrptr));
+      cfg.ring_size = change_value[i];
+      reg_write_checked(RegRingSize, 32'(cfg.ring_size));
+      ring_restart = 1;
+      tb_note($sformatf("frame %0d: RING_SIZE %0d with the ring empty at offset %0d", frame,
+                        cfg.ring_size, wrptr));
+    end
+
+    // Lines of this picture are checked against its own ring
+    ring_check_size  = cfg.ring_size;
+    ring_check_base  = region_base(RegionRing);
+    ring_check_frame = frame;
+  endtask
+
+  // Both ring pointers return to 0 at the start of a restart picture, and the shadow writes of
+  // the next picture go in while this one runs
+  task automatic after_doorbell(int frame);
+    logic [31:0] rdptr;
+    logic [31:0] wrptr;
+    bit started = 0;
+    if (ring_restart) begin
+      wait_picture_started(frame);
+      started = 1;
+      reg_read(RegRingRdPtr, rdptr);
+      reg_read(RegRingWrPtr, wrptr);
+      if (rdptr != 0 || wrptr >= 32'(cfg.ring_size))
+        tb_error($sformatf(
+                 "frame %0d restarts the ring but reads RING_RDPTR %0d RING_WRPTR %0d, expected 0 and below RING_SIZE %0d",
+                 frame, rdptr, wrptr, cfg.ring_size));
+      ring_rdptr = '0;
+      ring_size_active = cfg.ring_size;
+      ring_base_active = region_base(RegionRing);
+      ring_held = 0;
+    end
+
+    changes_written = 0;
+    foreach (change_frame[i]) begin
+      if (change_frame[i] != frame + 1 || change_key[i] == "ring_size") continue;
+      if (!started) wait_picture_started(frame);
+      started = 1;
+      changes_written = 1;
+      case (change_key[i])
+        "sao": cfg.sao = change_value[i][0];
+        "dbk": cfg.dbk = change_value[i][0];
+        "amp": cfg.amp = change_value[i][0];
+        "tmvp": cfg.tmvp = change_value[i][0];
+        "qg_depth": cfg.qg_depth = change_value[i];
+        default: tb_error($sformatf("change of '%s' not understood", change_key[i]));
+      endcase
+      tb_note($sformatf("frame %0d running: %s = %0d for frame %0d", frame, change_key[i],
+                        change_value[i], frame + 1));
+    end
+    if (changes_written) begin
+      reg_write(RegRcMode, 32'(cfg.rc_mode) | (32'(cfg.aq) << 4) | (32'(cfg.roi) << 5) |
+                (32'(cfg.qg_depth) << 8));
+      reg_write(RegCoding, 32'(cfg.sao) | (32'(cfg.dbk) << 1) | (32'(cfg.amp) << 2) |
+                (32'(cfg.tmvp) << 3) | (32'(cfg.stream) << 4) | (32'(cfg.ring) << 5));
+    end
+  endtask
+
+  // Every ring line within RING base to RING base + RING_SIZE - 1 of the picture in flight
+  always @(posedge clk) begin
+    if (rst_n && axi_awvalid && axi_awready && ring_check_frame >= 0 &&
+        ((axi_awaddr - MapBase) >> RegionLog2) == longint'(RegionRing)) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = longint'(axi_awaddr);
+      last  = first + (longint'(axi_awlen) + 1) * 16 - 1;
+      if ((first < ring_check_base || last >= ring_check_base + ring_check_size) &&
+          ring_outside_reported < 10) begin
+        ring_outside_reported++;
+        tb_error($sformatf(
+                 "frame %0d: ring burst at offset %0d to %0d, outside its %0d-byte ring",
+                 ring_check_frame, longint'(first - ring_check_base),
+                 longint'(last - ring_check_base), ring_check_size));
+      end
+    end
+  end
 
 endmodule
