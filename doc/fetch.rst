@@ -156,6 +156,15 @@ owed. Until both counts are back to zero it accepts no new request, so the
 first read of the next frame simply waits. Responses drained this way are not
 passed to the clients.
 
+The stage drains from the cycle in which ``clear_i`` is high, one cycle after
+the edge at which the soft reset takes effect, and not only from the next cycle
+when ``drain_o`` rises. A beat loaded at the edge at which the soft reset takes
+effect keeps its payload, and every later beat of the burst carries WSTRB zero.
+For example, with the soft reset taking effect at the end of cycle 100,
+``clear_i`` is high in cycle 101 and a beat loaded at the end of cycle 101 is
+sent with zero data and strobes. In that cycle the stage also takes no read or
+write address and passes no write response to its client.
+
 Budget
 ------
 

@@ -211,11 +211,16 @@ module alr_fetch_axi
   );
 
   // Write data, zero strobes while draining
+  logic w_blank;
+
+  // The clear arrives one cycle after the soft reset takes effect, while
+  // drain_q is still low. A beat loaded in that cycle must be blanked too.
+  assign w_blank = drain_q || clear_i;
   assign w_last = (w_count_q == owed_len);
   assign wr_beat_last_o = w_last;
-  assign wr_beat_ready_o = live_q && owed_valid && !drain_q && (!w_valid_q || m_axi_wready_i);
+  assign wr_beat_ready_o = live_q && owed_valid && !w_blank && (!w_valid_q || m_axi_wready_i);
   assign w_load = live_q && owed_valid && (!w_valid_q || m_axi_wready_i) &&
-                  (drain_q || wr_beat_valid_i);
+                  (w_blank || wr_beat_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,8 +232,8 @@ module alr_fetch_axi
     end else begin
       if (w_load) begin
         w_valid_q     <= 1'b1;
-        m_axi_wdata_o <= drain_q ? '0 : wr_beat_i.data;
-        m_axi_wstrb_o <= drain_q ? '0 : wr_beat_i.strb;
+        m_axi_wdata_o <= w_blank ? '0 : wr_beat_i.data;
+        m_axi_wstrb_o <= w_blank ? '0 : wr_beat_i.strb;
         m_axi_wlast_o <= w_last;
         w_count_q     <= w_last ? '0 : w_count_q + 1'b1;
       end else if (m_axi_wready_i) begin
@@ -315,7 +320,8 @@ module alr_fetch_axi
   `ALR_ASSERT(b_not_unexpected, m_axi_bvalid_i |-> (wr_out_q != '0))
   `ALR_ASSERT(no_new_read_in_drain, drain_q |-> !ar_load)
   `ALR_ASSERT(no_new_write_in_drain, drain_q |-> !aw_load)
-  `ALR_ASSERT(drain_beats_blank, drain_q && w_load |=> (m_axi_wstrb_o == '0))
+  `ALR_ASSERT(drain_beats_blank, w_blank && w_load |=> (m_axi_wstrb_o == '0))
+  `ALR_ASSERT(no_new_request_in_clear, clear_i |-> !ar_load && !aw_load)
   `ALR_ASSERT_KNOWN(axi_valids_known, {m_axi_arvalid_o, m_axi_awvalid_o, m_axi_wvalid_o,
                                        m_axi_rready_o, m_axi_bready_o})
   `ALR_COVER(cover_drain_with_reads, drain_q && (rd_out_q != '0))
