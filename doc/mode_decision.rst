@@ -633,9 +633,17 @@ before it starts. The sum of these counts over a CTU is its cycles from the
 first CU's start to the last CU's end, so the per-CU check still bounds the
 CTU.
 
+A CTU's cycles run from its slot start to its ``done_o``, less the cycles in
+which the end of the CTU waits only for the memory port to take the motion
+field. AXI4 bounds no ready latency, so no charge could cover them. A cycle is
+left out when the sequencer is in ``SCtuWait``, the motion-field writer offers
+its request or beat without ready, and the copy-out, the edge data and the
+coefficient store are idle. Behind a memory port that takes the two writes as
+they are offered, nothing is left out.
+
 The level of each CU goes into its syntax record as ``guard_level`` and into
 the decision trace, whose CU line ends with ``guard L``. The hardware must
-finish every CTU within its final U.
+finish every CTU within its final U, with the cycles counted as above.
 
 CU syntax record
 ----------------
@@ -1075,10 +1083,12 @@ cycles in the candidate comparison and in the transform and reconstruction
 of each 4×4 PU, one after the other.
 
 With ``+md_cycles`` the simulation prints ``md_cycles ctu N cycles M charged
-U`` for every CTU in S2, and for every CU a line ``md_cu`` with its size,
-PartMode, level, measured cycles (from the end of the CU before it to its
-own end, as ``seq_cu_within_charge`` counts them) and charge. ``+md_states`` adds the cycles the sequencer spent in each
-state over the CTU.
+U port_wait W`` for every CTU in S2, where M is counted as
+``seq_cycles_within_charge`` counts it and W gives the cycles left out of it.
+For every CU it prints a line ``md_cu`` with its size, PartMode, level,
+measured cycles (from the end of the CU before it to its own end, as
+``seq_cu_within_charge`` counts them) and charge. ``+md_states`` adds the
+cycles the sequencer spent in each state over the CTU.
 
 Before the cycle guard and the fractional refinement, the unit test
 (``make test-unit-md``) measured 3,187 cycles (Verilator) and 3,196 (event simulator), and the

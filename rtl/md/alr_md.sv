@@ -284,6 +284,7 @@ module alr_md
   line_info_t         [                          9:0]                          above_info;
   logic                                                                        ctu_end;
   logic                                                                        end_busy;
+  logic                                                                        end_port_wait;
   logic                                                                        copy_top;
   logic               [                          5:0]                          luma_rows;
   logic                                                                        copy_busy;
@@ -444,7 +445,8 @@ module alr_md
       .copy_top_o       (copy_top),
       .copy_busy_i      (copy_busy),
       .ctu_end_o        (ctu_end),
-      .end_busy_i       (end_busy)
+      .end_busy_i       (end_busy),
+      .end_port_wait_i  (end_port_wait)
   );
 
   // A CTU forced whole keeps S1's PartMode and N×N bit for each CU of the
@@ -1022,6 +1024,11 @@ module alr_md
   );
 
   assign end_busy = ctu_end || copy_busy || copy_busy_q || mvw_busy || !coef_idle || edge_valid;
+
+  // End of the CTU held only by the write port
+  assign end_port_wait = !(ctu_end || copy_busy || copy_busy_q || !coef_idle || edge_valid) &&
+                         ((mv_wr_req_valid_o && !mv_wr_req_ready_i) ||
+                          (mv_wr_beat_valid_o && !mv_wr_beat_ready_i));
 
   logic unused_md;
   assign unused_md = ^{satd4, cand_busy, seq_ip_push, tokens_i[0], tokens_i[3], tokens_i[4]};

@@ -24,6 +24,7 @@ module alr_md_budget
     input  pred_e                        choice_i,
     input  logic      [     CtuIdxW-1:0] ctu_idx_i,
     input  logic                         done_i,
+    input  logic                         port_wait_i,
     output cu_desc_t                     cu_o,
     output logic                         ready_o,
     output logic                         level_valid_o,
@@ -74,12 +75,26 @@ module alr_md_budget
   // Cycles of every CU and of the CTU in S2 against their charges
 `ifndef SYNTHESIS
   logic [15:0] cycles_q;
+  logic [15:0] port_cycles_q;
+  logic        port_wait;
+
+  // AXI4 bounds no ready latency, so the cycles in which the end of the CTU
+  // waits only for the write port to take the motion field are left out.
+  assign port_wait = port_wait_i && (state_i == SCtuWait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycles_q <= '0;
+      port_cycles_q <= '0;
     end else if (!clear_i) begin
-      cycles_q <= ctu_start_i ? '0 : cycles_q + 16'd1;
+      if (ctu_start_i) begin
+        cycles_q <= '0;
+        port_cycles_q <= '0;
+      end else if (port_wait) begin
+        port_cycles_q <= port_cycles_q + 16'd1;
+      end else begin
+        cycles_q <= cycles_q + 16'd1;
+      end
     end
   end
 
@@ -135,7 +150,8 @@ module alr_md_budget
           level_q[done_idx_q], cu_cycles_q, charge_q[done_idx_q]);
     end
     if (done_i && $test$plusargs("md_cycles")) begin
-      $display("md_cycles ctu %0d cycles %0d charged %0d", ctu_idx_i, cycles_q, used);
+      $display("md_cycles ctu %0d cycles %0d charged %0d port_wait %0d", ctu_idx_i, cycles_q, used,
+               port_cycles_q);
     end
   end
 
@@ -172,7 +188,8 @@ module alr_md_budget
   `ALR_ASSERT(seq_cycles_within_charge, done_i |-> 32'(cycles_q) <= 32'(used))
 `else
   logic unused_report;
-  assign unused_report = ^{ctu_start_i, choice_i, ctu_idx_i, done_i, cu_done_i, done_idx_i};
+  assign unused_report = ^{ctu_start_i, choice_i, ctu_idx_i, done_i, cu_done_i, done_idx_i,
+                           port_wait_i};
 `endif
 
 endmodule

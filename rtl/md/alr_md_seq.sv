@@ -168,7 +168,8 @@ module alr_md_seq
     output logic             copy_top_o,
     input  logic             copy_busy_i,
     output logic             ctu_end_o,
-    input  logic             end_busy_i
+    input  logic             end_busy_i,
+    input  logic             end_port_wait_i
 );
   md_state_e               state_q;
   logic      [PicDimW-1:0] pic_x;
@@ -250,6 +251,7 @@ module alr_md_seq
       .choice_i        (choice),
       .ctu_idx_i       (token_i.ctu_idx),
       .done_i          (done_o),
+      .port_wait_i     (end_port_wait_i),
       .cu_o            (cu_level),
       .ready_o         (cg_ready),
       .level_valid_o   (cg_level_valid),
