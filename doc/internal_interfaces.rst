@@ -7,7 +7,11 @@ against its neighbours' contracts alone. Every unit runs on ``clk_i`` and the
 synchronized ``rst_ni``. ``clear_i`` is the soft reset of the pipeline: a
 one-cycle pulse after which a unit holds no token, no pending work and no
 partial output, exactly as after ``rst_ni``, except where the interface
-specification says otherwise (the AXI4 port stage of alr_fetch).
+specification says otherwise (the AXI4 port stage of alr_fetch). A register
+that a later operation accumulates into, ORs into or counts on from its last
+value is returned to its start value by the clear, or by the start of that
+operation before its first update, so nothing left from a cut operation is
+merged with new data.
 
 Handshakes
 ----------

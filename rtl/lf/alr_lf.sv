@@ -689,6 +689,8 @@ module alr_lf
       state_q   <= LfIdle;
       done_q    <= 1'b0;
       line_wr_q <= 1'b0;
+      hgrp_q    <= '0;
+      hseg_q    <= '0;
     end else begin
       done_q <= 1'b0;
       line_wr_q <= 1'b0;
