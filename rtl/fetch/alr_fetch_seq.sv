@@ -693,9 +693,9 @@ module alr_fetch_seq
                         cfg_i.rc_ctu_bits, cfg_i.rc_peak_bits, cfg_i.sao_en, cfg_i.dbk_en,
                         cfg_i.amp_en,
                         cfg_i.stream_en, cfg_i.ring_en, cfg_i.rec_y_base, cfg_i.rec_c_base,
-                        cfg_i.mv_wr_base, cfg_i.ring_base, cfg_i.ring_size, tokens_i[3],
-                        tokens_i[4], token_q.ctu_idx, token_q.row_first, token_q.row_last,
-                        token_q.frame_last, token_q.rec_bank, token_q.syn_bank,
+                        cfg_i.mv_wr_base, cfg_i.ring_base, cfg_i.ring_size, cfg_i.ring_restart,
+                        tokens_i[3], tokens_i[4], token_q.ctu_idx, token_q.row_first,
+                        token_q.row_last, token_q.frame_last, token_q.rec_bank, token_q.syn_bank,
                         token_q.sao_bank, token_q.valid, raw_i.pix, gen_row[15:PicDimW]};
 
   `ALR_ASSERT(slot_only_when_idle, slot_start_i && tokens_i[0].valid |-> (state_q == SIdle))

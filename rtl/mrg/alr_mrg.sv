@@ -327,7 +327,8 @@ module alr_mrg
                            cfg_i.ref_c_base, cfg_i.rec_y_base, cfg_i.rec_c_base,
                            cfg_i.rec_stride, cfg_i.mv_rd_base, cfg_i.mv_wr_base,
                            cfg_i.mv_stride, cfg_i.roi_base, cfg_i.roi_stride, cfg_i.ring_base,
-                           cfg_i.ring_size, skip_stat_i.mv, skip_stat_i.cost};
+                           cfg_i.ring_size, cfg_i.ring_restart, skip_stat_i.mv,
+                           skip_stat_i.cost};
 
   `ALR_ASSERT(mrg_skip_count, skip_stat_valid_i |-> stat_idx_q < 3'(NumMergeCand))
   `ALR_ASSERT(mrg_spatial_count, stage1_valid_q |-> num_spatial_q < 3'(NumMergeCand))
