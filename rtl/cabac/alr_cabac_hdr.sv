@@ -405,6 +405,7 @@ module alr_cabac_hdr
       bytes_q <= '0;
     end else if (clear_i) begin
       state_q <= HdrIdle;
+      acc_q <= '0;
       acc_count_q <= '0;
       flag_au_first_q <= 1'b0;
     end else begin
@@ -474,6 +475,7 @@ module alr_cabac_hdr
   assign bytes_o = bytes_q;
 
   `ALR_ASSERT(hdr_acc_bound, acc_count_q <= 6'(AccW))
+  `ALR_ASSERT(hdr_acc_tail_zero, (acc_q & ({AccW{1'b1}} >> acc_count_q)) == '0)
   `ALR_ASSERT(hdr_no_start_while_busy, start_i |-> state_q == HdrIdle)
   `ALR_ASSERT(hdr_align_at_end, done_o |-> !flag_no_ep_q)
   `ALR_ASSERT_HANDSHAKE(hdr_byte, byte_valid_o, byte_ready_i, byte_o, clk_i, rst_ni, clear_i)

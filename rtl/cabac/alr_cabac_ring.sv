@@ -170,6 +170,7 @@ module alr_cabac_ring
       space_q <= '0;
       placed_q <= 1'b0;
       consumed_q <= '0;
+      line_data_q <= '0;
       line_strb_q <= '0;
       line_bytes_q <= '0;
       req_valid_q <= 1'b0;

@@ -1101,7 +1101,7 @@ module tb_cabac;
   int max_reserve_used = -(1 << 30);
 
   task automatic run_picture(input int idr, input int poc, input int stop_at = -1,
-                             input int hard = 0);
+                             input int hard = 0, input int stop_wait = -1);
     int cfg_a[14];
     int cols;
     int rows;
@@ -1179,7 +1179,7 @@ module tb_cabac;
 
         // Reset in the middle of this CTU, and leave the picture there
         if (ctu_count == stop_at) begin
-          repeat (1 + rnd(400)) @(posedge clk);
+          repeat ((stop_wait < 0) ? 1 + rnd(400) : stop_wait) @(posedge clk);
           apply_reset(hard);
           return;
         end
@@ -1352,15 +1352,26 @@ module tb_cabac;
     repeat (50) @(posedge clk);
   endtask
 
-  // A reset in mid-traffic, then at once a new IDR picture that must match the model
-  task automatic reset_test(input int hard);
+  // A reset in mid-traffic, then at once a new IDR picture that must match the model.
+  // With stall set, the stream port takes nothing until after the reset, so the
+  // reset cuts the parameter sets and the first beat waits across it.
+  task automatic reset_test(input int hard, input int stall = 0);
     int byte_base;
     int nal_base;
     int au_index;
     set_picture(88, 72, 0, 1, 1, 2);
     model_reset();
     au_expected.delete();
-    run_picture(1, 0, ctu_count + 1 + rnd(7), hard);
+    if (stall) begin
+      tready_percent = 0;
+      repeat (2) @(posedge clk);
+      run_picture(1, 0, ctu_count, hard, 3000);
+      tready_percent = 100;
+      repeat (50) @(posedge clk);
+      tready_percent = 80;
+    end else begin
+      run_picture(1, 0, ctu_count + 1 + rnd(7), hard);
+    end
 
     // The new picture starts in the first cycles after the reset
     au_index = axis_au_starts.size();
@@ -1383,8 +1394,9 @@ module tb_cabac;
       fail("soft reset left a NAL unit open on the stream");
     end
     check_stream(byte_base, nal_base, au_index);
-    $display("%s reset test: %0d bytes after the reset, %0d closing beats so far",
-             hard ? "hard" : "soft", model_stream_len(), close_beats);
+    $display("%s reset test%s: %0d bytes after the reset, %0d closing beats so far",
+             hard ? "hard" : "soft", stall ? " with a held first beat" : "", model_stream_len(),
+             close_beats);
   endtask
 
   // An error response on one ring line: the write pointer stops before that
@@ -1579,6 +1591,7 @@ module tb_cabac;
 
     // Resets in mid-traffic
     reset_test(0);
+    reset_test(0, 1);
     reset_test(1);
     ring_error_test();
 
