@@ -499,6 +499,17 @@ until no response is outstanding, the issue pointer is then set back to the
 write pointer, and writing starts again. The Interface specification gives
 what software sees (Stream ring).
 
+The writer works from its own copy of ``cfg.ring_base`` and ``cfg.ring_size``,
+taken every cycle. In the first cycle of a picture with ``cfg.ring_restart``
+set, the new values differ from the copy, and at the end of that cycle the
+writer takes them and returns the issue pointer, the write pointer, its copy of
+``RING_RDPTR`` and its free space to 0. A picture starts only when the unit is
+idle, so no line is gathered or outstanding then. The free space is computed
+from the new pointers one cycle later, which keeps the writer from placing
+bytes by the old pointers or past the new end. Because the write pointer
+reaches 0 one cycle after the start edge, alr_ctl reads ``RING_WRPTR`` as 0 in
+that cycle.
+
 Row done
 ~~~~~~~~
 

@@ -297,6 +297,7 @@ module alr_cabac
       .enable_i    (cfg_i.ring_en),
       .base_i      (cfg_i.ring_base),
       .size_i      (cfg_i.ring_size),
+      .restart_i   (cfg_i.ring_restart),
       .rdptr_i     (ring_rdptr_i),
       .head_valid_i(head_valid && !ring_taken_q),
       .head_i      (head),

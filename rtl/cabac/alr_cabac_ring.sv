@@ -4,7 +4,8 @@
 // ring keeps one 16-byte slot free, and the write pointer moves when the
 // write response of a line returns. After an error response the pointer stays
 // at the failed line, the rest of the picture is dropped, and writing starts
-// again there with the next picture.
+// again there with the next picture. A picture with another ring base or size
+// restarts the ring with both pointers at 0.
 `include "alr_assert.svh"
 
 module alr_cabac_ring
@@ -17,6 +18,7 @@ module alr_cabac_ring
     input logic                enable_i,
     input logic [AxiAddrW-1:0] base_i,
     input logic [        31:0] size_i,
+    input logic                restart_i,
     input logic [        31:0] rdptr_i,
 
     input  logic      head_valid_i,
@@ -45,6 +47,11 @@ module alr_cabac_ring
     logic       row_end;
     logic       wrap;
   } line_rec_t;
+
+  // Ring in use and its restart
+  logic         [          AxiAddrW-1:0]      base_q;
+  logic         [                  31:0]      size_q;
+  logic                                       restart;
 
   // Write pointers and free space
   logic         [                  31:0]      issue_ptr_q;
@@ -100,6 +107,11 @@ module alr_cabac_ring
   logic                                       drop;
   logic                                       resume;
 
+  // The configuration changes only at a picture start, so a base or size that
+  // differs from last cycle's marks the first cycle of a restarting picture.
+  // After a soft reset the pointers are already 0 and restart_i is low.
+  assign restart = restart_i && ((base_i != base_q) || (size_i != size_q));
+
   assign issue_free = !req_valid_q && !beat_valid_q;
   assign offset = issue_ptr_q[3:0];
   assign avail = 5'(head_i.count) - 5'(consumed_q);
@@ -147,6 +159,8 @@ module alr_cabac_ring
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      base_q <= '0;
+      size_q <= '0;
       issue_ptr_q <= '0;
       issue_to_end_q <= '0;
       rdptr_q <= '0;
@@ -164,6 +178,8 @@ module alr_cabac_ring
       beat_q <= '0;
       failed_q <= 1'b0;
     end else if (clear_i) begin
+      base_q <= base_i;
+      size_q <= size_i;
       issue_ptr_q <= '0;
       issue_to_end_q <= '0;
       rdptr_q <= '0;
@@ -176,16 +192,30 @@ module alr_cabac_ring
       req_valid_q <= 1'b0;
       beat_valid_q <= 1'b0;
       failed_q <= 1'b0;
+    end else if (restart) begin
+      // The pointer copy and the space lag RING_RDPTR, so they restart with the
+      // pointers. Space stays 0 until it is computed from the new pointers.
+      base_q <= base_i;
+      size_q <= size_i;
+      issue_ptr_q <= '0;
+      issue_to_end_q <= size_i;
+      issue_addr_q <= base_i;
+      rdptr_q <= '0;
+      space_q <= '0;
+      placed_q <= 1'b0;
     end else begin
+      base_q <= base_i;
+      size_q <= size_i;
+
       // The space check reads registers, so placement waits a cycle after each use
       placed_q <= place;
-      issue_to_end_q <= size_i - issue_ptr_q;
-      issue_addr_q <= base_i + AxiAddrW'({issue_ptr_q[31:4], 4'd0});
+      issue_to_end_q <= size_q - issue_ptr_q;
+      issue_addr_q <= base_q + AxiAddrW'({issue_ptr_q[31:4], 4'd0});
       // Both cases of (issue - rdptr) mod size side by side, to keep one adder deep
       // The read pointer is taken a cycle late, which only understates the space
       rdptr_q <= rdptr_i;
       if (issue_ptr_q >= rdptr_q) begin
-        space_q <= signed'({2'b00, size_i}) - 34'sd16 - signed'({2'b00, issue_ptr_q}) +
+        space_q <= signed'({2'b00, size_q}) - 34'sd16 - signed'({2'b00, issue_ptr_q}) +
             signed'({2'b00, rdptr_q});
       end else begin
         space_q <= signed'({2'b00, rdptr_q}) - signed'({2'b00, issue_ptr_q}) - 34'sd16;
@@ -257,7 +287,7 @@ module alr_cabac_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrptr_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_i || restart) begin
       wrptr_q <= '0;
     end else if (resp_valid_i && rec_valid && !resp_err_i && !failed_q) begin
       wrptr_q <= wrptr_sum;
@@ -276,7 +306,9 @@ module alr_cabac_ring
   `ALR_ASSERT_HANDSHAKE(ring_req, req_valid_o, req_ready_i, req_o, clk_i, rst_ni, clear_i)
   `ALR_ASSERT_HANDSHAKE(ring_beat, beat_valid_o, beat_ready_i, beat_o, clk_i, rst_ni, clear_i)
   `ALR_ASSERT(ring_resp_expected, resp_valid_i |-> rec_valid)
-  `ALR_ASSERT(ring_ptr_range, enable_i && size_i != '0 |-> issue_ptr_q < size_i && wrptr_q < size_i)
+  `ALR_ASSERT(ring_ptr_range, enable_i && size_q != '0 |-> issue_ptr_q < size_q && wrptr_q < size_q)
+  `ALR_ASSERT(ring_restart_idle, restart |-> idle_o && !head_valid_i)
+  `ALR_ASSERT(ring_restart_zero, restart |=> issue_ptr_q == '0 && wrptr_q == '0 && space_q == '0)
   `ALR_ASSERT(ring_no_overfill, place |-> space_q >= 34'(take))
   `ALR_ASSERT(ring_line_aligned, req_valid_o |-> req_o.addr[3:0] == '0)
   `ALR_COVER(ring_full_stall, enable_i && head_valid_i && space_q < 34'(take))
@@ -284,5 +316,6 @@ module alr_cabac_ring
   `ALR_ASSERT(ring_drop_resume_apart, !(drop && resume))
   `ALR_COVER(ring_error_resp, resp_valid_i && resp_err_i)
   `ALR_COVER(ring_resume, resume)
+  `ALR_COVER(ring_restart, restart && enable_i)
 
 endmodule

@@ -179,6 +179,12 @@ module alr_ctl
   assign poc_word = {14'd0, rec_sel_q, cfg_q.idr, cfg_q.poc};
   assign row_word = {10'd0, rows_ready, 2'd0, RowCntW'(next_row), 2'd0, rows_done_q};
 
+  // The ring writer sees a restart one cycle after the start edge, so the
+  // register reads 0 in that cycle to return to 0 at the edge itself.
+  logic [31:0] ring_wrptr_view;
+
+  assign ring_wrptr_view = (frame_start_q && cfg_q.ring_restart) ? 32'd0 : ring_wrptr_i;
+
   // Register view, one word per address of the map
   localparam int unsigned NumWords = 128;
   localparam int unsigned WordW = AxilAddrW - 2;
@@ -244,7 +250,7 @@ module alr_ctl
         RegRingHi: reg_view[w] = hi_word(shadow_q.ring[AxiAddrW-1:32]);
         RegRingSize: reg_view[w] = {shadow_q.ring_size[31:4], 4'd0};
         RegRingRdPtr: reg_view[w] = ring_rdptr_q;
-        RegRingWrPtr: reg_view[w] = ring_wrptr_i;
+        RegRingWrPtr: reg_view[w] = ring_wrptr_view;
         default: reg_mapped[w] = 1'b0;
       endcase
     end
@@ -297,6 +303,8 @@ module alr_ctl
   logic [  CtuColW:0] refresh_col;
   logic [CtuColW+1:0] refresh_end;
   logic [        1:0] act_qg_depth;
+  logic               ps_change;
+  logic               ring_restart;
 
   function automatic logic [PicDimW-1:0] clamp_dim(input logic [10:3] value,
                                                    input logic [10:0] max_value);
@@ -316,11 +324,26 @@ module alr_ctl
   assign act_cols = CtuColW'((12'(act_width) + 12'd31) >> CtuLog2);
   assign act_rows = CtuRowW'((12'(act_height) + 12'd31) >> CtuLog2);
   assign poc_as_p = poc_q + 1'b1;
-  assign idr = first_q || force_idr_q || err_idr_q ||
+  assign act_qg_depth = (shadow_q.qg_depth == 2'd3) ? 2'd2 : shadow_q.qg_depth;
+
+  // Parameter-set fields against the previous picture
+  assign ps_change = (act_width != cfg_q.width) || (act_height != cfg_q.height) ||
+                     (shadow_q.conf_right != cfg_q.conf_right) ||
+                     (shadow_q.conf_bottom != cfg_q.conf_bottom) ||
+                     (shadow_q.p010 != (cfg_q.fmt == FmtP010)) ||
+                     (shadow_q.coding[CodingSaoBit] != cfg_q.sao_en) ||
+                     (shadow_q.coding[CodingDbkBit] != cfg_q.dbk_en) ||
+                     (shadow_q.coding[CodingAmpBit] != cfg_q.amp_en) ||
+                     (shadow_q.coding[CodingTmvpBit] != cfg_q.tmvp_en) ||
+                     (act_qg_depth != cfg_q.qg_depth);
+
+  assign ring_restart = !first_q && ((shadow_q.ring != cfg_q.ring_base) ||
+                                     ({shadow_q.ring_size[31:4], 4'd0} != cfg_q.ring_size));
+
+  assign idr = first_q || force_idr_q || err_idr_q || ps_change ||
                ((shadow_q.idr_period != '0) && (poc_as_p == shadow_q.idr_period));
   assign refresh_col = idr ? '0 : refresh_next_q;
   assign refresh_end = (CtuColW + 2)'(refresh_col) + (CtuColW + 2)'(shadow_q.refresh_width);
-  assign act_qg_depth = (shadow_q.qg_depth == 2'd3) ? 2'd2 : shadow_q.qg_depth;
 
   assign start = pending_q && ctrl_q[CtrlEnableBit] && !busy_q && !clearing_q && !pipe_clear &&
                  (!ctrl_q[CtrlRowSyncBit] || can_bind);
@@ -376,6 +399,7 @@ module alr_ctl
     cfg_new.roi_stride = shadow_q.roi_stride;
     cfg_new.ring_base = shadow_q.ring;
     cfg_new.ring_size = {shadow_q.ring_size[31:4], 4'd0};
+    cfg_new.ring_restart = ring_restart;
   end
 
   // Registers written by software. Bits 3:0 of every base and stride are
@@ -452,11 +476,11 @@ module alr_ctl
     end
   end
 
-  // Ring read pointer, returned to 0 by the soft reset
+  // Ring read pointer, returned to 0 by the soft reset and a ring restart
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       ring_rdptr_q <= '0;
-    end else if (soft_reset) begin
+    end else if (soft_reset || (start && ring_restart)) begin
       ring_rdptr_q <= '0;
     end else if (reg_wr && wr_word == RegRingRdPtr) begin
       ring_rdptr_q <= wr_new;
@@ -663,5 +687,10 @@ module alr_ctl
   `ALR_COVER(ctl_shadow_write_at_start, reg_wr && start && wr_word == RegPicSize)
   `ALR_COVER(ctl_w1c_with_event, (irq_w1c & irq_event) != '0)
   `ALR_COVER(ctl_soft_reset_busy, soft_reset && busy_q)
+  `ALR_ASSERT(ctl_ring_restart_rdptr, start && ring_restart |=> ring_rdptr_q == '0)
+  `ALR_ASSERT(ctl_ps_change_idr, start && ps_change |=> cfg_q.idr)
+  `ALR_COVER(ctl_ps_change_at_p, start && ps_change && !first_q && !force_idr_q && !err_idr_q)
+  `ALR_COVER(ctl_ring_restart_rdptr_write,
+             start && ring_restart && reg_wr && wr_word == RegRingRdPtr)
 
 endmodule

@@ -476,6 +476,7 @@ module tb_cabac;
   int ring_read = 0;
   logic ring_sw_reset = 1'b0;
   int ring_reader_percent = 30;
+  int ring_size_now = RingSize;
 
   // Error injection on one ring write response, and the bytes the write
   // pointer has passed over since the last reset
@@ -492,7 +493,7 @@ module tb_cabac;
     resp_valid <= 1'b0;
     if (req_valid && req_ready) begin
       req_queue.push_back(req);
-      if (req.addr < RingBase || req.addr >= RingBase + RingSize || req.len != 0) begin
+      if (req.addr < RingBase || req.addr >= RingBase + ring_size_now || req.len != 0) begin
         fail("ring request outside the ring or longer than a beat");
       end
     end
@@ -503,7 +504,7 @@ module tb_cabac;
       r = req_queue.pop_front();
       w = beat_queue.pop_front();
       for (int i = 0; i < 16; i++) begin
-        if (w.strb[i]) ring_mem[(int'(r.addr-RingBase)+i)%RingSize] = w.data[8*i+:8];
+        if (w.strb[i]) ring_mem[(int'(r.addr-RingBase)+i)%ring_size_now] = w.data[8*i+:8];
       end
       resp_delay.push_back(3 + $urandom % 20);
     end
@@ -525,14 +526,14 @@ module tb_cabac;
       ring_written <= 0;
     end else if (wrptr != wrptr_seen) begin
       wrptr_seen   <= wrptr;
-      ring_written <= ring_written + int'((wrptr - wrptr_seen + RingSize) % RingSize);
+      ring_written <= ring_written + int'((wrptr - wrptr_seen + ring_size_now) % ring_size_now);
     end
     if (ring_sw_reset) begin
       rdptr <= '0;
     end else if (($urandom % 100) < ring_reader_percent && rdptr != wrptr && cfg.ring_en) begin
       ring_seen.push_back(ring_mem[rdptr]);
       ring_read++;
-      rdptr <= (rdptr + 1) % RingSize;
+      rdptr <= (rdptr + 1) % ring_size_now;
     end
   end
 
@@ -1439,6 +1440,39 @@ module tb_cabac;
              written_at_error, au_expected[1]);
   endtask
 
+  // A picture with a smaller ring restarts it: both pointers return to 0 at its
+  // start, as alr_ctl returns RING_RDPTR, and the picture wraps in the new size
+  task automatic ring_restart_test();
+    int au_index;
+    int byte_base;
+    int nal_base;
+    drain();
+    if (wrptr == '0) fail("ring restart test: the old ring is empty at 0");
+    au_index  = axis_au_starts.size();
+    byte_base = axis_bytes.size();
+    nal_base  = axis_nal_ends.size();
+    ring_seen.delete();
+    model_reset();
+    au_expected.delete();
+    ring_reader_percent = 30;
+    set_picture(64, 64, 0, 1, 1, 1);
+    cfg.ring_size = RingSize / 2;
+    cfg.ring_restart = 1'b1;
+    ring_size_now = RingSize / 2;
+    ring_sw_reset <= 1'b1;
+    @(posedge clk);
+    ring_sw_reset <= 1'b0;
+    @(posedge clk);
+    if (wrptr != '0) fail("write pointer not at 0 after the ring restart");
+    run_picture(1, 0);
+    run_picture(0, 1);
+    drain();
+    if (au_expected[1] <= ring_size_now) fail("ring restart test: the ring did not wrap");
+    check_stream(byte_base, nal_base, au_index);
+    $display("ring restart test: %0d bytes through a %0d-byte ring", model_stream_len(),
+             ring_size_now);
+  endtask
+
   // Decodes the stream with ffmpeg; a missing ffmpeg or directory fails the test
   task automatic decode_check();
     int fd;
@@ -1594,6 +1628,7 @@ module tb_cabac;
     reset_test(0, 1);
     reset_test(1);
     ring_error_test();
+    ring_restart_test();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

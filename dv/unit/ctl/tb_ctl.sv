@@ -455,6 +455,8 @@ module tb_ctl;
     bit rec_next;
     int refresh_next;
     int frame_num;
+    logic [95:0] ps_fields;
+    logic [71:0] ring;
   } seq_model_t;
 
   seq_model_t        sm;
@@ -463,6 +465,7 @@ module tb_ctl;
   int                exp_poc;
   bit                exp_rec;
   int                exp_refresh;
+  bit                exp_ring_restart;
 
   task automatic seq_reset();
     sm.first = 1;
@@ -491,13 +494,20 @@ module tb_ctl;
     int cols;
     int idr_period;
     int refresh_width;
+    logic [95:0] ps_fields;
+    logic [71:0] ring;
     width = act_dim(sw_regs[RegPicSize][10:0], 1920);
     height = act_dim(sw_regs[RegPicSize][26:16], 1088);
     cols = (width + 31) / 32;
     idr_period = sw_regs[RegGop][15:0];
     refresh_width = sw_regs[RegGop][21:16];
-    exp_idr = sm.first || sm.force_idr || sm.err_idr ||
+    ps_fields = {32'(width), 32'(height), sw_regs[RegConfWin][23:16], sw_regs[RegConfWin][7:0],
+                 sw_regs[RegFormat][0], sw_regs[RegCoding][3:0],
+                 (sw_regs[RegRcMode][9:8] == 3) ? 2'd2 : sw_regs[RegRcMode][9:8], 9'd0};
+    ring = {addr40(RegRingLo), sw_regs[RegRingSize][31:4], 4'd0};
+    exp_idr = sm.first || sm.force_idr || sm.err_idr || ps_fields != sm.ps_fields ||
               (idr_period != 0 && ((sm.poc + 1) % 65536) == idr_period);
+    exp_ring_restart = !sm.first && ring != sm.ring;
     exp_poc = exp_idr ? 0 : (sm.poc + 1) % 65536;
     exp_rec = sm.rec_next;
     exp_refresh = exp_idr ? 0 : sm.refresh_next;
@@ -548,6 +558,7 @@ module tb_ctl;
     check_eq("cfg.roi_stride", cfg.roi_stride, sw_regs[RegRoiStride][15:0]);
     check_eq("cfg.ring_base", cfg.ring_base, addr40(RegRingLo));
     check_eq("cfg.ring_size", cfg.ring_size, {sw_regs[RegRingSize][31:4], 4'd0});
+    check_eq("cfg.ring_restart", cfg.ring_restart, exp_ring_restart);
 
     // Advance the model
     sm.first = 0;
@@ -556,6 +567,8 @@ module tb_ctl;
     sm.poc = exp_poc;
     sm.rec_next = !sm.rec_next;
     sm.frame_num++;
+    sm.ps_fields = ps_fields;
+    sm.ring = ring;
     if (exp_idr || exp_refresh + refresh_width >= cols) begin
       sm.refresh_next = 0;
     end else begin
@@ -1139,8 +1152,13 @@ module tb_ctl;
     src_rows(1, 0);
     wait_frame_done();
 
-    // FORCE_IDR at the start edge applies to the following picture
+    // FORCE_IDR at the start edge applies to the following picture. The new
+    // picture size makes the next picture IDR, so one picture goes first.
     step("FORCE_IDR at the start edge applies to the following picture");
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
     doorbell();
     axil_write_aligned(RegCmd, 32'h2, 1);
     @(negedge clk_i);
@@ -1155,6 +1173,59 @@ module tb_ctl;
     src_rows(2, 0);
     wait_frame_done();
     check_eq("forced IDR on the following picture", exp_idr, 1);
+
+    // Ring restart at the start edge wins over a RING_RDPTR write
+    step("Ring restart at the start edge wins over a RING_RDPTR write");
+    axil_write(RegRingRdPtr, 32'h40);
+    reg_write(RegRingSize, 32'h0000_2000);
+    doorbell();
+    axil_write_aligned(RegRingRdPtr, 32'h80, 1);
+    @(negedge clk_i);
+    check_eq("restart at start: picture started", frame_start, 1);
+    check_eq("restart at start: ring_restart", cfg.ring_restart, 1);
+    check_eq("restart at start: ring_rdptr_o", ring_rdptr, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    axil_write(RegRingRdPtr, 32'h30);
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    check_eq("same ring: no restart", cfg.ring_restart, 0);
+    check_eq("same ring: ring_rdptr_o kept", ring_rdptr, 32'h30);
+
+    // A parameter-set field changed before a P picture makes it IDR
+    step("A parameter-set field changed before a P picture makes it IDR");
+    reg_write(RegRcMode, (sw_regs[RegRcMode] & ~32'h300) | 32'h200);
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    check_eq("no change: P picture", cfg.idr, 0);
+    reg_write(RegCoding, sw_regs[RegCoding] ^ 32'h8);
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    check_eq("TMVP_EN changed: IDR picture", cfg.idr, 1);
+    reg_write(RegRcMode, sw_regs[RegRcMode] | 32'h300);
+    reg_write(RegPicSize, sw_regs[RegPicSize] | 32'h1);
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    check_eq("same active values: P picture", cfg.idr, 0);
+    reg_write(RegConfWin, sw_regs[RegConfWin] ^ 32'h2);
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+    check_eq("CONF_WIN changed: IDR picture", cfg.idr, 1);
+    reg_write(RegPicSize, 32'h0040_0100);
 
     // Two doorbells before a picture starts merge, with the doorbell error
     step("Two doorbells before a picture starts merge, with the doorbell error");
