@@ -228,9 +228,11 @@ Check                     Passes when
 
 For the ``rate`` check a picture's size is its bytes on the stream, and the
 virtual buffer is followed as the Rate control document gives it, from the
-``LAST_FRAME_BITS`` of each picture. The ``true_vector`` check counts one PU
-for a 2N×2N CU and two for any other inter partition, and takes the vector of
-each PU from the ``mv`` field.
+``LAST_FRAME_BITS`` of each picture. The ``true_vector`` check takes the PUs
+of every inter and skip CU with their shapes from the PartMode and their
+vectors from the ``mv`` field, and counts a PU only when its block at the true
+vector, widened by the three samples before and four after that the luma
+filter reads along a fractional component, lies inside the picture.
 
 The vector checks take the PUs of every inter and skip CU from its size,
 position and PartMode, in every picture of the trace, including pictures
@@ -401,6 +403,15 @@ Key                Default    Meaning
 ``refresh_width``  0          ``GOP.REFRESH_WIDTH`` in CTU columns
 ``force_idr``      (none)     Frames whose doorbell also sets
                               ``CMD.FORCE_IDR``
+``changes``        (none)     Shadow writes between pictures as
+                              ``FRAME:KEY=VALUE;KEY=VALUE, ...`` with KEY one
+                              of ``sao``, ``dbk``, ``amp``, ``tmvp``,
+                              ``qg_depth`` and ``ring_size``. The testbench
+                              writes them after picture FRAME − 1 has
+                              started (a ring size only once it has taken
+                              every ring byte), and the model applies the
+                              encoder keys from picture FRAME on and makes
+                              its own IDR decision from them
 ``roi_map``        zero       ROI map in memory: ``zero``, ``const:V`` or
                               ``random:LOW:HIGH`` (one value a CTU drawn from
                               ``seed``)
@@ -602,6 +613,10 @@ Generator         Content
                   scale, 244 and 10 by default) with detail down to
                   ``scale`` samples, new every frame and in every plane
                   (``scale=4.8`` takes 4 and 8 in turn)
+``pan_cells``     A texture of random cells of 1, 2, 4 to 32 samples, each
+                  scale weighted by its size, picture i being the texture
+                  moved by i times (``dx``, ``dy``) quarter samples with
+                  HEVC's luma and chroma filters
 ================  ===========================================================
 
 The ``pan`` picture is made at four times the size and box-filtered down, so
@@ -947,6 +962,20 @@ Test                                  What it covers
                                       the same pan made with HEVC's filters, the
                                       same target, S2 cycles against the charge
 ``pan_hevc_quarter_256x128``          The same for pan_quarter_256x128
+``pan_cells_whole_192x96``            ``pan_cells`` moved by (4, −8) over three pictures
+                                      at QP 27, the same target
+``pan_cells_quarter_192x96``          The same at (−19, −1)
+``param_change_tmvp_64x64``           ``TMVP_EN`` written from 0 to 1 while a P picture
+                                      runs, without ``FORCE_IDR``, so the next picture
+                                      is IDR with new parameter sets
+``param_change_tools_64x64``          ``DBK_EN``, ``SAO_EN``, ``AMP_EN`` and
+                                      ``QG_DEPTH`` written while P pictures run, each
+                                      change followed by an IDR picture, and
+                                      ``QG_DEPTH`` 3 while 2, which starts none
+``ring_shrink_64x64``                 Both outputs into an 8,192-byte ring read empty
+                                      after the IDR picture, then ``RING_SIZE`` 512
+                                      for two pictures, which restart the ring at
+                                      offset 0 and keep every ring line inside it
 ``s2_intra_nxn_64x64``                Two I pictures of noise at QP 12, where CUs are
                                       8×8 with N×N PUs, longest S2 reported
 ``s2_inter_8x8_64x64``                ``blocks`` source asking for 8×8 CUs with two

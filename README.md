@@ -209,7 +209,9 @@ check, every formal proof, the line, branch and cover point report of the
 Verilator runs, and the mutants of the units whose tests pass, all in one
 `make -j`. Every job prints its wall-clock and CPU time as it ends. The run
 ends with the ten longest jobs and a line `N passed, N failed, N skipped`,
-where skipped counts the tests listed in `dv/known_failures.txt`. `.ci/run`
+where skipped counts the listed known failures of `dv/known_failures.txt`
+that failed exactly the checks their lines name (Verification document,
+Known failures). `.ci/run`
 installs the distribution's packages it needs, stops when a simulator, proof
 tool or solver is missing, and calls it. The Verification document's section
 on continuous integration describes the order in which the jobs start.
@@ -270,16 +272,16 @@ uncertainty for setup and 20 ps for hold. Hold compares two registers on the
 same clock edge, which the period jitter does not move, so its uncertainty
 covers only on-chip variation and the skew that routing adds to the tree.
 Every input but the clock and the reset has a maximum delay of 500 ps and a
-minimum of 50 ps, and every output the same. The reset is timed too,
-because inside the encoder it comes straight from the register of the top's
-reset synchronizer. It has the same minimum and a maximum of 150 ps, that
-register's clock to output at the slow corner and a short wire, so that the
-unit's own reset tree gets the rest of the cycle. With the 500 ps of a data
-input, the release of alr_md's reset missed recovery by 122 ps at the slow
-corner. The ports face registers of other units that sit on the same
+minimum of 50 ps, and every output the same. Each unit synchronizes the
+release of `rst_ni` itself, in two stages of its own, and `rst_ni` reaches
+nothing else in the unit, so the constraints take the port off timing
+(`set_false_path`), the one timing exception. The unit's reset tree starts
+at the synchronizer's last stage and its release is timed in the unit's own
+layout, so no part of the reset net is left to be timed when the units are
+put together. The ports face registers of other units that sit on the same
 balanced clock tree, so their delays count from the clock's arrival at one
 register of the unit (`-reference_pin`), not from the ideal edge at the
-clock port. There is no timing exception. The core is square at 40%
+clock port. The core is square at 40%
 utilization, except for alr_rc, whose 2048x39 RAM is 167 µm tall and gets a
 190 µm die.
 
