@@ -233,7 +233,7 @@ module alr_tb_axi_mem
       end else if (aw_delay > 0) begin
         aw_delay--;
       end
-      awready_o <= (aw_delay == 0);
+      awready_o <= (aw_delay == 0) && !write_stalled();
 
       // Write data, taken before or after its address
       if (wvalid_i && wready_o) begin
@@ -242,7 +242,8 @@ module alr_tb_axi_mem
       end else if (w_delay > 0) begin
         w_delay--;
       end
-      wready_o <= (w_delay == 0) && (wbeats.size() < WriteQueueDepth - 1);
+      wready_o <= (w_delay == 0) && (wbeats.size() < WriteQueueDepth - 1) && !write_stalled() &&
+          write_ready_drawn();
 
       // Commit beats whose address is known
       while (writes.size() != 0 && wbeats.size() != 0) begin
@@ -285,7 +286,7 @@ module alr_tb_axi_mem
       // Write responses, in order
       if (bvalid_o && bready_i) void'(bresps.pop_front());
       if (!(bvalid_o && !bready_i)) begin
-        if (bresps.size() != 0 && bresps[0].due <= cycle) begin
+        if (bresps.size() != 0 && bresps[0].due <= cycle && !write_stalled()) begin
           bvalid_o <= 1'b1;
           bid_o    <= bresps[0].id;
           bresp_o  <= bresps[0].resp;
@@ -318,5 +319,179 @@ module alr_tb_axi_mem
   `ALR_ASSERT_KNOWN(axi_ar_payload_known, arvalid_i ? {araddr_i, arlen_i} : '0)
   `ALR_ASSERT_KNOWN(axi_aw_payload_known, awvalid_i ? {awaddr_i, awlen_i} : '0)
   `ALR_ASSERT_KNOWN(axi_w_payload_known, wvalid_i ? {wstrb_i, wlast_i} : '0)
+
+  // Write-side timing
+  // +wready_percent sets the share of cycles with WREADY high. +write_stalls=START:LENGTH,...
+  // holds AWREADY and WREADY low and gives no write response over those cycles of the run.
+  localparam int unsigned MaxStalls = 16;
+
+  int wready_percent = 100;
+  longint stall_start[$];
+  longint stall_end[$];
+
+  initial begin
+    string text;
+    void'($value$plusargs("wready_percent=%d", wready_percent));
+    if ($value$plusargs("write_stalls=%s", text)) begin
+      int from = 0;
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text[i] == ",") begin
+          longint start;
+          longint length;
+          if ($sscanf(text.substr(from, i - 1), "%d:%d", start, length) != 2 || length <= 0)
+            tb_error($sformatf("write stall '%s' not understood", text.substr(from, i - 1)));
+          else begin
+            stall_start.push_back(start);
+            stall_end.push_back(start + length);
+          end
+          from = i + 1;
+        end
+      end
+      if (stall_start.size() > MaxStalls) tb_error("more than 16 write stalls");
+    end
+  end
+
+  function automatic bit write_stalled();
+    foreach (stall_start[i]) if (cycle >= stall_start[i] && cycle < stall_end[i]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit write_ready_drawn();
+    if (wready_percent >= 100) return 1;
+    return $urandom_range(99, 0) < wready_percent;
+  endfunction
+
+  // Memory port at a soft reset
+  // Checked at falling edges, where every channel has settled, so a handshake is seen half a
+  // cycle before the rising edge that takes it. A beat or request shown at the falling edge
+  // right after the reset edge was presented from that edge and completes as usual. A write
+  // beat first shown later, while a burst accepted by then still has beats to go, must carry
+  // WSTRB zero, and no new request may show before every read beat and write response of the
+  // earlier requests is back.
+  longint falling_edges = 0;
+  bit reset_pending = 0;
+  bit clearing = 0;
+  longint reset_index;
+  longint w_first_shown;
+  longint aw_first_shown;
+  longint ar_first_shown;
+  bit w_shown = 0;
+  bit aw_shown = 0;
+  bit ar_shown = 0;
+  longint aw_taken = 0;
+  longint ar_taken = 0;
+  longint wlast_taken = 0;
+  longint b_taken = 0;
+  longint rlast_taken = 0;
+  longint clear_writes;
+  longint clear_reads;
+  longint clear_writes_open;
+  int strobe_reported = 0;
+  int late_beats = 0;
+  int request_reported = 0;
+
+  // Called at the first rising edge after the reset edge
+  function automatic void soft_reset_taken();
+    reset_pending = 1;
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      reset_pending = 0;
+      clearing = 0;
+      w_shown = 0;
+      aw_shown = 0;
+      ar_shown = 0;
+      aw_taken = 0;
+      ar_taken = 0;
+      wlast_taken = 0;
+      b_taken = 0;
+      rlast_taken = 0;
+    end else begin
+      falling_edges++;
+
+      // The bursts that were accepted, or shown, at the falling edge after R
+      if (reset_pending) begin
+        reset_pending = 0;
+        clearing = 1;
+        reset_index = falling_edges - 1;
+        clear_writes = aw_taken + longint'(aw_shown && aw_first_shown <= reset_index);
+        clear_reads = ar_taken + longint'(ar_shown && ar_first_shown <= reset_index);
+        clear_writes_open = clear_writes - wlast_taken;
+        late_beats = 0;
+      end
+
+      // First showing of each request and beat
+      if (awvalid_i && !aw_shown) begin
+        aw_shown = 1;
+        aw_first_shown = falling_edges;
+        if (clearing && falling_edges > reset_index &&
+            (b_taken < clear_writes || rlast_taken < clear_reads) &&
+            request_reported < MaxReported) begin
+          tb_error($sformatf(
+                   "write request at 0x%010h issued after the soft reset with %0d write responses and %0d read bursts of earlier requests still to come",
+                   awaddr_i,
+                   clear_writes - b_taken,
+                   clear_reads - rlast_taken
+                   ));
+          request_reported++;
+        end
+      end
+      if (arvalid_i && !ar_shown) begin
+        ar_shown = 1;
+        ar_first_shown = falling_edges;
+        if (clearing && falling_edges > reset_index &&
+            (b_taken < clear_writes || rlast_taken < clear_reads) &&
+            request_reported < MaxReported) begin
+          tb_error($sformatf(
+                   "read request at 0x%010h issued after the soft reset with %0d write responses and %0d read bursts of earlier requests still to come",
+                   araddr_i,
+                   clear_writes - b_taken,
+                   clear_reads - rlast_taken
+                   ));
+          request_reported++;
+        end
+      end
+      if (wvalid_i && !w_shown) begin
+        w_shown = 1;
+        w_first_shown = falling_edges;
+      end
+
+      // Handshakes at the next rising edge
+      if (awvalid_i && awready_o) begin
+        aw_shown = 0;
+        aw_taken++;
+      end
+      if (arvalid_i && arready_o) begin
+        ar_shown = 0;
+        ar_taken++;
+      end
+      if (wvalid_i && wready_o) begin
+        if (clearing && wlast_taken < clear_writes && w_first_shown > reset_index) late_beats++;
+        if (clearing && wlast_taken < clear_writes && w_first_shown > reset_index &&
+            wstrb_i != 0 && strobe_reported < MaxReported) begin
+          tb_error($sformatf(
+                   "write beat with WSTRB %04h first presented %0d cycles after the soft reset took effect, in a burst accepted before it",
+                   wstrb_i,
+                   w_first_shown - reset_index
+                   ));
+          strobe_reported++;
+        end
+        w_shown = 0;
+        if (wlast_i) wlast_taken++;
+      end
+      if (bvalid_o && bready_i) b_taken++;
+      if (rvalid_o && rready_i && rlast_o) rlast_taken++;
+      if (clearing && wlast_taken >= clear_writes && b_taken >= clear_writes &&
+          rlast_taken >= clear_reads) begin
+        clearing = 0;
+        tb_note($sformatf(
+                "memory port clear after the soft reset: %0d write bursts had beats to go, %0d beats were first presented after the reset edge",
+                clear_writes_open,
+                late_beats
+                ));
+      end
+    end
+  end
 
 endmodule

@@ -23,6 +23,9 @@ module alr_tb_axis_sink
   bit          nal_cut = 0;
   int          reported = 0;
   int          previous_type = -1;
+  bit          held_cut = 0;
+  bit          tready_held = 0;
+  longint      tready_release = -1;
 
   function automatic void report(string message);
     if (reported < MaxReported) tb_error(message);
@@ -84,18 +87,23 @@ module alr_tb_axis_sink
   endfunction
 
   // A soft reset may cut the NAL unit in progress, which must still end with tlast
+  // A beat that waits on tready with no NAL unit open is the first beat of a unit that the
+  // reset cut, and the unit's closing beat follows it
   function automatic bit mark_cut();
     if (in_nal) nal_cut = 1;
-    return in_nal;
+    else if (tvalid_i) held_cut = 1;
+    if (tready_held) release_tready_later();
+    return in_nal || held_cut;
   endfunction
 
   function automatic bit busy();
-    return in_nal;
+    return in_nal || held_cut;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tready_o <= 1'b0;
+      held_cut = 0;
       if (in_nal) begin
         close_nal(nal_start, stream_bytes.size() - nal_start, nal_tuser, 1'b1);
         in_nal = 0;
@@ -115,7 +123,8 @@ module alr_tb_axis_sink
         if (!in_nal) begin
           nal_start = stream_bytes.size();
           nal_tuser = tuser_i;
-          nal_cut = 0;
+          nal_cut = held_cut;
+          held_cut = 0;
           in_nal = 1;
         end else if (tuser_i) begin
           report($sformatf("tuser inside the NAL unit at stream byte %0d", nal_start));
@@ -126,7 +135,7 @@ module alr_tb_axis_sink
           in_nal = 0;
         end
       end
-      tready_o <= ($urandom_range(99, 0) >= cfg.axis_backpressure);
+      tready_o <= ($urandom_range(99, 0) >= cfg.axis_backpressure) && !tready_held;
     end
   end
 
@@ -134,6 +143,39 @@ module alr_tb_axis_sink
   // start low, so its flops see no falling edge and only take their reset at the first clock edge.
   always @(posedge clk_i) begin
     if (!rst_ni && cycle > 2 && tvalid_i) tb_error("stream beat offered during reset");
+  end
+
+  // Held tready
+  // With +tready_hold=FRAME:CYCLES, tready is low from the doorbell of FRAME (from the start of
+  // the run for frame 0) until CYCLES after the soft reset, or after the doorbell without one.
+  int hold_frame = -1;
+  int hold_cycles = 0;
+
+  initial begin
+    string text;
+    if ($value$plusargs("tready_hold=%s", text) &&
+        $sscanf(text, "%d:%d", hold_frame, hold_cycles) != 2) begin
+      tb_error($sformatf("tready hold '%s' not understood", text));
+      hold_frame = -1;
+    end
+    if (hold_frame == 0) tready_held = 1;
+  end
+
+  function automatic void hold_tready(longint release_cycle);
+    tready_held = 1;
+    tready_release = release_cycle;
+  endfunction
+
+  function automatic void release_tready_later();
+    tready_release = cycle + hold_cycles;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (tready_held && tready_release >= 0 && cycle >= tready_release) begin
+      tready_held = 0;
+      tready_release = -1;
+      tb_note("tready hold ends");
+    end
   end
 
   `ALR_ASSERT_KNOWN(axis_tvalid_known, tvalid_i)

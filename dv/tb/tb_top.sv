@@ -761,10 +761,10 @@ module tb_top;
   end
 
   // Whether the traffic that reset_when asks for (bit 0 reads, bit 1 writes, bit 2 a stream
-  // packet) is in flight
+  // packet, bit 3 a reconstruction burst with beats to go) is in flight
   function automatic bit traffic_in_flight();
     return (!reset_when[0] || reads_open != 0) && (!reset_when[1] || writes_open != 0) &&
-        (!reset_when[2] || u_sink.busy());
+        (!reset_when[2] || u_sink.busy()) && (!reset_when[3] || rec_data_open());
   endfunction
 
   // A soft or hard reset in the middle of the chosen frame. With reset_when it waits past the
@@ -971,12 +971,13 @@ module tb_top;
           program_registers();
         end
         drop_cut_frame(stream_mark, nal_mark);
+        forget_held_slot();
         while (source_busy) @(posedge clk);
         rec_select  = 0;
         after_reset = 1;
         ring_rdptr  = '0;
         ring_bytes.delete();
-        reset_frame = -1;
+        reset_frame = next_reset_frame(frame);
         reset_done  = 0;
         reset_settled = 0;
         continue;
@@ -1182,6 +1183,74 @@ module tb_top;
       $display("TEST FAILED with %0d errors", error_count);
       $fatal(1, "testbench found errors");
     end
+  endtask
+
+  // Soft reset edge for the memory model
+  // A CMD.SOFT_RESET write takes effect at the edge at which BVALID rises, so the first sample
+  // that shows BVALID high names the edge before it.
+  logic [AxilAddrW-1:0] last_write_addr = '0;
+  logic [31:0] last_write_data = '0;
+  logic [3:0] last_write_strb = '0;
+  bit axil_bvalid_before = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axil_bvalid_before = 0;
+    end else begin
+      if (axil_bvalid && !axil_bvalid_before &&
+          last_write_addr[AxilAddrW-1:2] == RegCmd[AxilAddrW-1:2] && last_write_strb[0] &&
+          last_write_data[2])
+        u_mem.soft_reset_taken();
+      if (axil_awvalid && axil_awready) last_write_addr = axil_awaddr;
+      if (axil_wvalid && axil_wready) begin
+        last_write_data = axil_wdata;
+        last_write_strb = axil_wstrb;
+      end
+      axil_bvalid_before = axil_bvalid;
+    end
+  end
+
+  // Reconstruction bursts with beats to go, as the memory model holds them
+  function automatic bit rec_data_open();
+    foreach (u_mem.writes[i]) begin
+      longint unsigned addr = u_mem.writes[i].line << 4;
+      if (addr >= region_base(RegionRec0Y) && addr < region_base(RegionMv0)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Repeated resets of one frame
+  // Each repeat moves the reset by up to 63 cycles, so it meets the memory traffic at another
+  // phase.
+  int resets_repeated = 0;
+
+  function automatic int next_reset_frame(int frame);
+    int repeats = 0;
+    void'($value$plusargs("reset_repeat=%d", repeats));
+    if (resets_repeated >= repeats) return -1;
+    resets_repeated++;
+    reset_cycles += int'($urandom_range(63, 0));
+    return frame;
+  endfunction
+
+  // Held tready
+  bit tready_hold_armed = 0;
+
+  always @(posedge clk) begin
+    if (!tready_hold_armed && u_sink.hold_frame >= 0 && frame_index == u_sink.hold_frame) begin
+      tready_hold_armed = 1;
+      u_sink.hold_tready(reset_frame >= 0 ? -1 : cycle + u_sink.hold_cycles);
+      tb_note($sformatf("tready held low from the doorbell of frame %0d", frame_index));
+    end
+  end
+
+  // The held output stalls the slot in flight for as long as the hold lasts, which the slot
+  // limit does not cover. MAX_SLOT and our own record start again once the cut picture is gone.
+  task automatic forget_held_slot();
+    if (!tready_hold_armed) return;
+    reg_write(RegMaxSlot, 32'h0);
+    tb_max_slot = 0;
+    last_slot_cycle = -1;
   endtask
 
 endmodule

@@ -24,6 +24,7 @@ DEFAULTS = {
     "forced_refresh": "0", "bin_drops": "0", "nxn_cus": "0", "s2_charge": "0",
     "trace_points": "", "cover_properties": "",
     "reset_when": "",
+    "tready_hold": "", "wready_percent": "100", "write_stalls": "", "reset_repeat": "0",
 }
 
 ENCODER_KEYS = [
@@ -41,7 +42,7 @@ REGIONS = ["src0_y", "src0_c", "src1_y", "src1_c", "rec0_y", "rec0_c", "rec1_y",
 MAP_BASE = 0x10_0000_0000
 RC_MODES = {"fixed": 0, "cbr": 1, "vbr": 2}
 ERROR_KINDS = {"r": 1, "w": 2, "rw": 3, "dr": 5, "dw": 6, "drw": 7}
-RESET_TRAFFIC = {"reads": 1, "writes": 2, "packet": 4}
+RESET_TRAFFIC = {"reads": 1, "writes": 2, "packet": 4, "rec_data": 8}
 
 
 def load(path):
@@ -155,6 +156,18 @@ def plusargs(keys, source, out):
         args.append(f"+reset_when={mask}")
     for index, (start, length, kind, frame) in enumerate(error_ranges(keys)):
         args.append(f"+error_range{index}={start:x}:{length:x}:{kind}:{frame}")
+    if keys["tready_hold"]:
+        frame, cycles = (int(part, 0) for part in keys["tready_hold"].split(":"))
+        args.append(f"+tready_hold={frame}:{cycles}")
+    args.append(f"+wready_percent={int(keys['wready_percent'], 0)}")
+    if keys["write_stalls"]:
+        windows = [entry.strip() for entry in keys["write_stalls"].split(",") if entry.strip()]
+        for entry in windows:
+            start, length = (int(part, 0) for part in entry.split(":"))
+            if start < 0 or length <= 0:
+                raise ValueError(f"write stall '{entry}' is not START:LENGTH")
+        args.append("+write_stalls=" + ",".join(windows))
+    args.append(f"+reset_repeat={int(keys['reset_repeat'], 0)}")
     return args
 
 
