@@ -86,9 +86,8 @@ module alr_tb_axis_sink
     previous_type = nal.nal_type;
   endfunction
 
-  // A soft reset may cut the NAL unit in progress, which must still end with tlast
-  // A beat that waits on tready with no NAL unit open is the first beat of a unit that the
-  // reset cut, and the unit's closing beat follows it
+  // A soft reset may cut the NAL unit in progress, which must still end with tlast. A beat
+  // that waits on tready with no NAL unit open is the first beat of a unit that the reset cut.
   function automatic bit mark_cut();
     if (in_nal) nal_cut = 1;
     else if (tvalid_i) held_cut = 1;
