@@ -108,7 +108,7 @@ module alr_md_budget
   logic     [       2:0] level_q       [MaxCusPerCtu];
 
   always_ff @(posedge clk_i) begin
-    eval_end_q <= eval_end_i && rst_ni;
+    eval_end_q <= eval_end_i && rst_ni && !clear_i;
     if (eval_end_i) begin
       eval_idx_q <= cu_idx_i;
       desc_q[cu_idx_i] <= cu_o;
@@ -132,8 +132,10 @@ module alr_md_budget
   logic [ 3:0] done_idx_q;
   logic [15:0] cu_cycles_q;
 
+  // A CU that ends in the cycle of the clear belongs to the abandoned CTU, whose charges the
+  // clear has dropped, so neither it nor one still in the pipe is checked.
   always_ff @(posedge clk_i) begin
-    cu_done_q <= {cu_done_q[0], cu_done_i} & {2{rst_ni}};
+    cu_done_q <= {cu_done_q[0], cu_done_i} & {2{rst_ni && !clear_i}};
     if (state_i == SWalk) begin
       last_end_q <= cycles_q;
     end
