@@ -20,13 +20,6 @@ Failing tests
    * - Test
      - Failing checks
      - Reason
-   * - top-pan_quarter_128x64
-     - ``true_vector``
-     - Motion target missed: 24 of 33 inter PUs (72.7%) carry the true
-       quarter-sample vector (5, −3) against 95%, in the model as in the
-       RTL. The source moves by bilinear interpolation rather than by HEVC's
-       filters, and most misses are quarter steps won by a neighbouring point
-       (see Targets and budgets, ``make test-top-pan_quarter_128x64``).
    * - top-bins_noise_p010_64x64
      - ``carry_run``
      - ``carry_run`` fails: with the raised cycle guard charges the decisions
@@ -38,21 +31,39 @@ Failing tests
        seed that gives 18 bits (Verification, Test plan).
    * - top-pan_quarter_256x128
      - ``true_vector``
-     - Motion target missed for the same reason: 159 of 224 inter PUs
-       (71.0%) carry the true vector (5, −3) against 95%, as in the model
-       (172 under the earlier cycle guard charges). Stream, trace and decode
-       equal the model (``make ci``).
+     - Motion target missed: 57 of 84 counted inter PUs (67.9%) carry the
+       true quarter-sample vector (5, −3) against 95%, as in the model. The
+       source moves by bilinear interpolation rather than by HEVC's filters,
+       so most misses are quarter steps won by a neighbouring point (Targets
+       and budgets). Stream, trace and decode equal the model.
    * - top-pan_hevc_quarter_128x64
      - ``true_vector``
-     - Motion target missed: 31 of 37 inter PUs (83.8%) carry (5, −3), in
-       the RTL and the model (``make ci``). Under the earlier cycle guard
-       charges it was 31 of 33, and the two misses were the last two 8×8 CUs
-       of picture 1, at cycle guard levels 5 and 6, which are not refined.
-       With the raised charges all six misses are in picture 1. Five are
-       8×8 CUs at level 6, which take their integer vectors unrefined, and
-       one is a 32×8 PU whose true point reads rows of the I picture where
-       the bin guard dropped the residual (Targets and budgets). Stream,
-       trace and decode equal the model.
+     - Motion target missed: 3 of 6 counted inter PUs (50.0%) carry (5, −3),
+       as in the model. Counting only the PUs whose true reference block lies
+       inside the picture leaves few PUs at 128×64, so the figure is coarse.
+       Stream, trace and decode equal the model.
+   * - top-pan_cells_whole_192x96
+     - ``true_vector``
+     - Motion target missed on a whole-sample pan: 28 of 52 counted inter
+       PUs (53.8%) carry (4, −8) against 95%, as in the model. Every miss is
+       in picture 1, whose IDR reference lost 388 residual blocks to the bin
+       guard (26.0 dB). 17 are searched PUs whose integer search vector is
+       more than three quarter samples off, most of them thin AMP PUs, 3
+       end one quarter sample off after refinement, 2 are merge or skip
+       choices and 2 are 8×8 CUs at cycle guard level 6 (Targets and
+       budgets). Stream, trace and decode equal the model.
+   * - top-pan_cells_quarter_192x96
+     - ``true_vector``
+     - Motion target missed on a quarter-sample pan: 24 of 38 counted inter
+       PUs (63.2%) carry (−19, −1), for the same cause. Stream, trace and
+       decode equal the model.
+   * - top-write_stalls_64x64
+     - ``max_slot``
+     - MAX_SLOT 5,585 against 3,200. The memory model holds ``AWREADY`` and
+       ``WREADY`` low and gives no write response for 1,500 to 4,000 cycles,
+       four times, far outside the memory conditions of the Search window
+       document, and the slots in flight wait for their writes. Stream,
+       trace and decode equal the model and no assertion fires.
    * - top-rc_cbr_error_idr_4m
      - ``rate``
      - Rate target missed, with stream, trace and decode equal to the model
@@ -465,48 +476,73 @@ Features not built yet
 Targets and budgets
 -------------------
 
-- Motion target: ``make test-motion`` runs five pans and prints, for each,
-  the inter PUs that carry the true vector in the RTL and in the model. The
-  two ``pan_hevc`` tests start from the same first picture as the
-  ``pan`` tests of the same size, byte for byte, and differ only in how the
-  later pictures are moved.
-  The figures above were taken with the cycle guard charges before they
-  were raised for the inverse beat register, the split cost sum and the
-  one-read skip check. With the raised charges the ``make ci`` run gives
-  23 of 23 in pan_whole_128x64, 24 of 33 (72.7%) in pan_quarter_128x64,
-  159 of 224 (71.0%) in pan_quarter_256x128, 31 of 37 (83.8%) in
-  pan_hevc_quarter_128x64 and 213 of 224 (95.1%) in
-  pan_hevc_quarter_256x128, the RTL and the model alike. Only
-  pan_hevc_quarter_128x64 was broken down by cause again (at the end of this
-  item).
+- Motion target: ``make test-motion`` runs seven pans and prints, for each,
+  the inter PUs that carry the true vector in the RTL and in the model. A PU
+  counts only when its block at the true vector, with the taps that the
+  luma filter reads along a fractional component, lies inside the picture
+  (Verification, Checks). The figures below are from the model, run on each
+  test's source; the RTL traces of these tests equal the model's. The target
+  is missed on both kinds of pan.
 
   .. list-table::
      :header-rows: 1
 
      * - Test
-       - Inter PUs with the true vector
+       - Counted inter PUs with the true vector
        - Target
      * - pan_whole_128x64
-       - 24 of 24 (100%)
+       - 9 of 9 (100%)
        - met
-     * - pan_quarter_128x64
-       - 25 of 34 (73.5%)
+     * - pan_cells_whole_192x96
+       - 28 of 52 (53.8%)
        - missed
+     * - pan_quarter_128x64
+       - 3 of 3 (100%)
+       - met
      * - pan_quarter_256x128
-       - 172 of 224 (76.8%)
+       - 57 of 84 (67.9%)
        - missed
      * - pan_hevc_quarter_128x64
-       - 31 of 33 (93.9%)
+       - 3 of 6 (50.0%)
        - missed
      * - pan_hevc_quarter_256x128
-       - 214 of 224 (95.5%)
+       - 83 of 84 (98.8%)
        - met
+     * - pan_cells_quarter_192x96
+       - 24 of 38 (63.2%)
+       - missed
 
-  The figures are those of one ``make test-motion`` run, where the model
-  gave the same vectors as the RTL in all five. The breakdown below was
-  measured with the model alone (``make model``, run on each test's source)
-  and with a copy of it that prints every refinement step, which is not
-  kept.
+  ``pan_cells`` is a texture with detail at every scale from one sample to
+  32, moved with HEVC's filters. In pan_cells_whole_192x96 every miss is in
+  picture 1, whose IDR reference lost 388 residual blocks to the bin guard
+  and is 26.0 dB from its source (picture 1 itself is at 34.2 dB, picture 2
+  has 10 of 10). Two changes of a decision rule were tried in a copy of the
+  model, and neither was kept:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Rule tried
+       - pan_cells_whole_192x96
+       - pan_cells_quarter_192x96
+     * - None (the design)
+       - 53.8%
+       - 63.2%
+     * - Two-PU partitions also pay the IME lambda times the bits of the
+         difference of their two vectors, times 1, 2 or 4
+       - 58.5%, 60.5%, 72.5%
+       - 53.2%, 50.0%, 50.0%
+     * - Integer search on all 16 samples of each 4×4 block, unscaled or
+         scaled by a quarter
+       - 47.6%, 54.7%
+       - 24.7%, 63.9%
+
+  The second rule shows that the sampled SAD is not the cause, and the first
+  moves the misses into 8×8 CUs at cycle guard level 6. The best figure on a
+  whole-sample pan of this kind is therefore 53.8% with the design, and the
+  target stays missed. The breakdown below was measured under the earlier
+  count, which took every inter PU, with the model alone and with a copy of
+  it that prints every refinement step, which is not kept.
 
   The quarter-sample ``pan`` source is the main cause. It builds each
   picture at four times the size from a texture that is constant over
