@@ -506,7 +506,18 @@ Key                    Default     Meaning
                                    0 for no check
 ``reset_when``         (none)      Traffic that a reset waits for once its
                                    delay has passed, any of ``reads``,
-                                   ``writes`` and ``packet`` joined by ``+``
+                                   ``writes``, ``packet`` and ``rec_data``
+                                   (a reconstruction burst with beats to go)
+                                   joined by ``+``
+``reset_repeat``       0           Further soft resets of the same frame, each
+                                   up to 63 cycles after the frame restarts
+``tready_hold``        (none)      ``FRAME:CYCLES``: ``tready`` low from the
+                                   doorbell of FRAME (from the start for frame
+                                   0) until CYCLES after the soft reset
+``wready_percent``     100         Percent of cycles with ``WREADY`` high
+``write_stalls``       (none)      ``START:LENGTH, ...``: cycle windows with
+                                   ``AWREADY`` and ``WREADY`` low and no write
+                                   response
 ``guard_reserve``      0           1 requires a CTU forced as a whole
 ``forced_refresh``     0           1 requires frame-bit guard forcing in and
                                    next to the refresh band
@@ -577,6 +588,17 @@ the write takes effect. The test fails when the frame ends before the traffic
 comes. For example, ``hard_reset = 1:3000`` with ``reset_when = reads+writes``
 resets the block at the first falling edge from cycle 3,000 of frame 1 at
 which reads and writes are both open.
+
+At every soft reset the memory model checks the port against the Reset
+section of the Interface specification. The testbench takes the edge at
+which ``BVALID`` of the ``CMD`` write rises as the edge of the reset. Every
+write beat first presented after that edge, in a burst whose address was
+accepted before it, must carry ``WSTRB`` zero, and no new read or write
+address may come until the read beats and write responses owed from before
+the edge are back. A violation is a testbench error. With the ring on, every
+ring burst must also lie inside the ring of the picture in flight, and a
+picture that restarts the ring must read ``RING_RDPTR`` 0 and ``RING_WRPTR``
+below the new size.
 
 Sources
 ~~~~~~~
@@ -1106,6 +1128,16 @@ Test                                  What it covers
 ``intra_mode24_128x64``               Two I pictures of ``angular`` CTUs of mode 24 in
                                       32×32 PUs under a coarse texture, every CU at
                                       cycle guard level 0
+``soft_reset_held_vps_64x32``         The first beat of the first access unit held on
+                                      ``tready`` through a soft reset, then two pictures
+``soft_reset_held_forced_idr_64x32``  The same with the held access unit that of an IDR
+                                      picture forced by ``FORCE_IDR`` after a complete
+                                      picture
+``soft_reset_wready_rec_64x64``       24 soft resets with a reconstruction burst open,
+                                      on a memory with ``WREADY`` high on 40% of cycles
+``soft_reset_wready_rec_30_64x64``    The same at 30%, another seed
+``write_stalls_64x64``                An IDR and a P picture with four write-side stalls
+                                      of 1,500 to 4,000 cycles
 ``soft_reset_packet_64x256``          The soft reset of ``soft_reset_stream`` under 90%
                                       backpressure, so the cut NAL unit is still open
                                       when the reset takes effect

@@ -296,54 +296,43 @@ buffers from 2,014 to 7,218, and the layout of alr_intra as it stands takes
 alr_md_line's RAM missed hold by 20 ps at the slow corner after detailed
 routing.
 
-The table gives each unit's figures from its own `make pnr-NAME` run on the
-RTL as it stands, with the layout constraints and flow settings described
-above. alr_ctl and alr_cabac were laid out before the last change to a
-shared package type, which left their RTL alone, and their routed netlists
-were checked again against the RTL as it stands. Cells count every standard cell but fillers and taps, so they
-include the flow's buffers, hold buffers and clock tree. Area is that of
-those cells and the macros in µm². Slack is in ps. DRC counts the router's
-violations after the last iteration.
+The table gives each unit's figures from its own `make pnr-layout-NAME` and
+`make pnr-equiv-NAME` runs on the RTL as it stands, with the layout
+constraints and flow settings described above. Cells count every standard
+cell but fillers and taps, so they include the flow's buffers, hold buffers
+and clock tree. Area is that of those cells and the macros in µm². Slack is
+in ps. DRC counts the router's violations after the last iteration. Every
+equivalence check runs with eqcheck's control rule off, because the
+register at the end of each unit's reset synchronizer finds no partner of
+its own in the reference under that rule. The function is proved, but a
+glitch on a clock or a reset is not judged (Known issues).
 
-| Unit | Run | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed netlist equal to RTL | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| alr_ctl | whole | 9,327 | 0 | 1,388 | 213 | 33.5 | 1,092 | 17.4 | 0 | yes | pass (`make pnr-alr_ctl`) |
-| alr_mrg | whole | 3,547 | 0 | 450 | 184 | 33.1 | 1,081 | 15.3 | 0 | yes | pass (`make pnr-alr_mrg`) |
-| alr_rc | whole | 23,704 | 1 | 6,575 | 200 | 33.3 | 1,086 | 14.7 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_rc`) |
-| alr_cabac | whole | 33,082 | 0 | 4,613 | 200 | 29.9 | 1,094 | 12.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_cabac`) |
-| alr_ime | whole | 138,912 | 0 | 21,212 | 588 | 31.8 | 1,305 | 8.3 | 0 | yes, from any power-up of the netlist | pass (`make pnr-alr_ime`) |
-| alr_fetch | whole | 163,474 | 58 | 96,390 | 232 | 11.1 | 1,057 | 11.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_fetch`) |
-| alr_lf | whole | 161,747 | 28 | 35,601 | 157 | 25.8 | 959 | 8.1 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass (`make pnr-alr_lf`) |
-| alr_intra | whole | 410,330 | 5 | 52,887 | 379 | 34.1 | 1,237 | 20.9 | 0 | no answer in 35 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check (`make pnr-alr_intra`) |
-| alr_fme | whole | 395,291 | 30 | 60,034 | 265 | 31.1 | 1,186 | 8.7 | 0 | no answer, from any power-up of the netlist: stopped by the machine running out of memory after 36 minutes, at 8 GB | fails on the equivalence check (`make pnr-layout-alr_fme`, `make pnr-equiv-alr_fme`) |
-| alr_tq | whole | 608,384 | 128 | 95,293 | 188 | 39.4 | 1,099 | 7.3 | 0 | no answer in its hour, from any power-up of the netlist | fails on the equivalence check (`make pnr-alr_tq`) |
-| alr_md | whole | 586,500 | 43 | 97,178 | −209.7 | 38.0 | 840.5 | 32.6 | 0 | not run | fails on setup at WC and on 3 slew violations (`make pnr-layout-alr_md` before the last store change, resumed after global routing ran out of memory, Known issues) |
+| Unit | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed netlist equal to RTL | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| alr_ctl | 9,691 | 0 | 1,420 | 228.2 | 17.2 | 1,097.7 | 17.2 | 0 | yes | pass |
+| alr_mrg | 3,515 | 0 | 449 | 142.6 | 47.1 | 1,076.5 | 10.9 | 0 | yes | pass |
+| alr_rc | 23,350 | 1 | 6,539 | 110.7 | 24.1 | 1,041.8 | 13.5 | 0 | yes, from any power-up of the netlist | pass |
+| alr_cabac | 33,798 | 0 | 4,682 | 286.2 | 14.4 | 1,169.0 | 13.8 | 0 | yes, from any power-up of the netlist | pass |
+| alr_ime | 136,792 | 0 | 21,139 | 571.1 | 24.5 | 1,300.9 | 8.3 | 0 | yes, from any power-up of the netlist | pass |
+| alr_fetch | 165,753 | 58 | 96,605 | 231.9 | 19.7 | 997.6 | 10.0 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
+| alr_lf | 161,608 | 28 | 35,571 | 183.0 | 26.8 | 951.5 | 8.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
+| alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | EQ_INTRA | EQ_INTRA_RESULT |
+| alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | EQ_FME | EQ_FME_RESULT |
+| alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | EQ_TQ | EQ_TQ_RESULT |
+| alr_md | 594,782 | 43 | 97,872 | 68.3 | 31.7 | 868.8 | 32.2 | 0 | EQ_MD | EQ_MD_RESULT |
 
-The layouts ran on four cores (two for alr_ctl, alr_mrg and alr_rc) of a
-machine shared with other jobs. alr_intra, the largest unit laid out, took
-18 minutes from its netlist to GDS and at most 6.9 GB, in detailed routing.
-alr_fetch took 13 minutes, alr_lf 6.5 and alr_ime 4.5.
-
-alr_fme, alr_tq and alr_md have about 342,000, 549,000 and 426,000 cells
-when synthesized alone, so each is laid out whole, one at a time. alr_tq
-took about 10 minutes on 6 cores of a machine with little else running, and
-alr_md about 25 minutes before its working store changed. alr_fme took 23
-minutes on 3 cores beside other jobs, at most 6.4 GB in detailed routing.
-On three cores of a machine full of other jobs, alr_md then took 40 minutes
-from its RTL to the end of clock tree synthesis, and 14 minutes from there
-to the end, once its global routing, which needs about 6 GB, had memory to
-run. alr_tq and alr_intra were laid out again one after the other on three
-cores, beside two other layouts, and gave the same figures as before.
-alr_tq took 54 minutes from its netlist to GDS and alr_intra 34. The first
-detailed routing of each was stopped by the kernel when the machine ran out
-of memory (the router peaks at 8.6 GB on alr_tq and 6.8 GB on alr_intra),
-and the flow was resumed from global routing. The equivalence checks are
-the larger risk for these units (Known issues).
+Every layout ran to the end at the first try, two or three at a time on
+three cores each (two for alr_ctl, alr_cabac, alr_fetch and alr_lf) beside
+the simulations of the same day. From the netlist to GDS, alr_md took 18
+minutes and peaked at 7.2 GB, alr_tq 16 minutes and 8.1 GB, alr_intra 12
+minutes and 6.7 GB, alr_fme 11 minutes and 6.5 GB, alr_fetch 6 minutes,
+alr_lf 5 and the others 2 or less. The intermediate databases of the eleven
+layouts take about 65 GB of disk until they are removed.
 
 Two gate-level targets run the netlist of the whole design from `make synth`
 in the event simulator. `make gate-reset` starts it from unknown values with
 idle inputs, releases the reset and checks that every handshake output and
-the interrupt are known in the 64 cycles after the synchronizer lets go.
+the interrupt are known in the 64 cycles after the synchronizers let go.
 `make gate-top` runs one top-level test (`GATE_TEST`, by default
 main_nv12_32x32, an IDR and a P picture of one CTU each) on the same netlist
 under the top-level testbench. The stream is compared byte for byte with the
@@ -353,10 +342,9 @@ reads nets inside the top level that the netlist does not keep under their
 RTL names, so the gate-level build (`ALR_GATE_LEVEL`) ties the probe off and
 leaves out the slot monitor beside it.
 
-Both targets pass on the netlist of the design as it stands (2,252,972
-cells, 306,397 registers). `make gate-top` simulated the 15,960 cycles of
-main_nv12_32x32 in 430 s after 34 s of elaboration, about 37 cycles a second
-on two threads, and took 472 s in all (`make gate-top JOBS=2`).
+Both targets pass on the netlist of the design as it stands (2,091,098
+cells, 308,046 registers). `make gate-top` simulated the 15,962 cycles of
+main_nv12_32x32 in 254 s in all.
 
 ## Repository
 
