@@ -1115,206 +1115,64 @@ Area
 Layout and gate-level runs
 --------------------------
 
-- ``make pnr`` passes on alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
-  alr_fetch and alr_lf (README, Place and route). alr_intra and alr_tq meet
-  every layout check, but the equivalence checks of their routed netlists
-  have no answer, so both fail ``make pnr``. alr_intra was laid out again
-  (``make pnr-layout-alr_intra``) with the same figures, and the check of
-  its routed netlist (``make pnr-equiv-alr_intra``, with the RTL's unknown
-  values taken as any value, as below, on two threads) ended with no answer
-  when its budget of 35 minutes ran out (2,250 s of CPU time, at most
-  9.5 GB). Its two parts had been checked alone with the same settings
-  on one thread (tools notes).
-  alr_intra_rough had 24,878 compare points undecided when its 20 minutes
-  ran out, and the check of alr_intra_pred was stopped after 10 minutes to
-  free memory for the layouts. The parts inside alr_intra_rough were not
-  checked one by one.
-- A second checker was tried for these units. ``flow/equiv_dsec.py``
-  flattens the RTL (by Yosys's own synthesis) and the netlist (with the
-  functions of the Liberty files) to AIGER, cuts out the RAM macros and runs
-  ABC's ``dsec`` from the state that the reset leaves, with every register
-  that no reset sets at zero. That claim is narrower than the one-way check
-  of the next item, because it covers one power-up state only, and Yosys's
-  synthesis fixes each unknown value of the RTL as it likes. It proved the synthesized netlist of
-  alr_mrg equal to its RTL and found a gate changed in a copy of that
-  netlist. On alr_intra_rough, Yosys had not finished synthesizing the RTL
-  after 58 minutes and was stopped to free memory for the layout of
-  alr_intra, so ``dsec`` was run on no part of alr_intra or alr_tq.
+- Every unit has been laid out again on the RTL as it stands (``make
+  pnr-layout-NAME``) with every net routed, no router DRC violation, no
+  slew or capacitance violation, and positive setup and hold slack at both
+  corners (README, Place and route). alr_md, which missed setup at the slow
+  corner by 209.7 ps before its working store gathered the prediction into
+  the rotated order of the beat, now meets it by 68.3 ps.
+- The routed netlists of alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
+  alr_fetch and alr_lf are proved equal to their RTL (``make
+  pnr-equiv-NAME``). EQ_KNOWN_ISSUES_BIG
+- Every equivalence check runs with eqcheck's control rule off. Each unit
+  releases its reset through a two-stage synchronizer of its own, and under
+  the rule the synchronizer's last register found no partner of its own in
+  the reference, in every unit, with the two stages as one vector or as two
+  registers, with the synchronizers' registers kept and with plain controls
+  asked for. With the rule off the function is proved, but a glitch on a
+  clock or a reset net of the netlist is not judged. Why the rule finds no
+  partner was not traced.
 - Every unit but alr_ctl and alr_mrg is proved equal to its RTL only in
   one direction: every power-up state of the routed netlist behaves as some
   power-up state of the RTL, with registers that no reset sets chosen after
   the reset. The check in both directions from the reset cannot pass where
   synthesis has merged two unreset registers that always take the same
-  value once written, because the RTL can power such a pair up unequal. On
-  alr_ime it found a difference at ``res_o[1009]`` while ``res_valid_o`` was
-  low, in an incomplete trace, with 256 registers of the RTL merged into
-  others. On alr_rc it had no answer in 25 minutes, and with the registers
-  paired one to one it ended on alr_cabac after 12 minutes with registers
-  of the netlist that have no partner. The one-way check passed on all
-  three in under two minutes. It shows that the netlist does nothing that
-  the RTL could not do from some power-up, but not the converse.
+  value once written, because the RTL can power such a pair up unequal.
 - The checks of alr_fetch, alr_lf and alr_intra take an unknown value of the
   RTL as any value that serves. The RTL reads past the end of an array in
   alr_fetch_pmv's flop RAM, in alr_lf_sao_decide, alr_lf_sao_stat and
   alr_lf_sao_apply, and in alr_intra_pred_prep and alr_intra_pred_gen,
-  where simulation gives x and the netlist any value. Without the setting
-  the checks of these units had no answer after 17 to 60 minutes. Checked
-  part by part, every part of alr_fetch and alr_lf passed alone but
-  alr_fetch_pmv and alr_lf_sao_decide, which passed once the unknown values
-  were let go. So these proofs say nothing of what the netlist does where
-  the RTL reads past an array. Whether those reads can happen was not
-  analysed (Weaknesses found by probes or by reasoning).
-- alr_intra's RAM macros hang on short branches of the clock tree, about
-  290 ps ahead of the registers that take their read data at the slow
-  corner. With the layout's hold margin of 10 ps, one such path missed hold
-  by 5.4 ps at the slow corner after detailed routing (2,014 hold buffers).
-  alr_intra is now repaired with 25 ps, which cost 7,218 hold buffers on
-  the same netlist and 6,893 on the RTL as it stands (``make
-  pnr-alr_intra``). The other units with macros (alr_fetch, alr_lf and
-  alr_rc) met hold with 10 ps. Balancing the macros' clock against the
-  registers' was not tried.
-  alr_intra's first global route also left 5.1% of the die over the
-  router's capacity at 40% utilization, which detailed routing cleared.
-- alr_tq has been laid out whole (``make pnr-layout-alr_tq``, 6 cores) in
-  about 10 minutes, with every net routed, no router DRC violation and
-  positive setup and hold slack at both corners (README, Place and route).
-  It was laid out again with the same figures, and the check of its routed
-  netlist (``make pnr-equiv-alr_tq``, one-way from any power-up of the
-  netlist, on two threads) ended with no answer when its hour ran out,
-  after 2,247 s of CPU time and at most 14.3 GB, so it does not pass
-  ``make pnr``.
-- alr_fme was laid out again on the RTL with the registered filter taps
-  (``make pnr-layout-alr_fme``, three cores, 23 minutes from the netlist to
-  GDS beside other jobs at a load of 18 to 25 on eight cores, at most 6.4 GB
-  in detailed routing). Every net is routed, the router reports no DRC
-  violation, there is no slew or capacitance violation, and setup and hold
-  slack are 265 ps and 31.1 ps at WC and 1,186 ps and 8.7 ps at BC, with
-  395,291 cells and 60,034 µm² (README, Place and route). The
-  equivalence check of its routed netlist (``make pnr-equiv-alr_fme`` on
-  one thread, one-way from any power-up of the netlist) had no answer. It
-  was stopped after 36 of its 60 minutes by the kernel, when the machine
-  ran out of memory, with 8.0 GB in use by the checker, so alr_fme still
-  fails ``make pnr`` (``flow/check_layout.py`` prints FAIL on the
-  equivalence line alone).
-  Checked part by part with ten minutes each (tools notes), alr_fme_satd,
-  alr_fme_walk, alr_fme_issue, alr_fme_src and alr_fme_out passed, each in
-  under two minutes, and the interpolation filter alr_fme_filter had no
-  answer. The filter was then tried with Yosys and ABC's sequential
-  equivalence check (by a script that ``flow/equiv_dsec.py`` has since
-  replaced), which passed on alr_fme_walk
-  and found a planted cell change in its netlist. On the filter Yosys alone
-  took 5.4 GB within two minutes, before ABC started, and the run was
-  stopped to keep within the memory of the shared machine, so it gave no
-  verdict either. The earlier layout of alr_fme (445,751 cells, before the
-  taps were registered) had no answer in its hour as well.
-- An earlier layout of alr_fme and the first of alr_md stopped when the
-  machine's disk filled.
-- alr_md's first whole layout (723,216 cells) routed every net with no
-  router DRC violation but failed at the slow corner. Its worst setup path
-  (−1,124 ps) ran from the row select of the working store's TU read
-  (``u_store.tu_rows_q``) through about 20 inverters and buffers into the
-  read muxes of the reconstruction and on into alr_md_tu's residual queue.
-  The release of ``rst_ni`` missed recovery at ``u_rec.count_q`` by
-  122 ps, the read data of alr_md_line's RAM missed hold at
-  ``u_line.right_c_q`` by 20 ps, and one net broke its slew limit. This
-  list named the path from ``rst_ni`` to ``u_guard.after_q`` as the worst
-  before, but that path, the first that the report printed, met setup by
-  92 ps.
-- The TU read now keeps a copy of its bank rows in every column, the reset
-  is timed from the register of the top's synchronizer (README, Place and
-  route), and alr_md's hold is repaired with 40 ps. A layout with these
-  changes alone was stopped in clock tree synthesis, where the timing
-  repair ended at −1,037 ps, because the path from alr_fme's prediction
-  valid through the write arbitration, the residual add and the scatter
-  into the reconstruction had taken the lead (−1,479 ps after detailed
-  placement). The store then took a register for the pending beat (Mode
-  decision, Working store), with the add still in front of it.
-- ``make pnr-layout-alr_md`` on that RTL synthesized alr_md alone to 426,651 cells and 80,989 registers
-  (82,899 µm², 14 ps to spare by synthesis's own estimate), against
-  562,468 cells before the store changes. Its global routing was stopped
-  three times by the kernel's out-of-memory killer (the router held about
-  6 GB while other jobs filled the machine's memory), and the flow was
-  started again by its own make from the clock tree result each time. The
-  fourth try ran to the end. The routed layout has 586,500 cells and 43 macros in
-  97,178 µm², every net routed and no router DRC violation. Hold is met
-  at both corners (38.0 ps at WC, 32.6 ps at BC), and setup at BC
-  (840.5 ps), but setup misses by 209.7 ps at WC, and three nets of the
-  flow's buffering exceed the slew limit of 320 ps by up to 10.6 ps. The
-  release of ``rst_ni`` has 905.9 ps of recovery slack. The worst setup
-  paths run from alr_fme's prediction valid (``fme_pred_valid_i``, 500 ps
-  of input delay) through the write arbitration, the add read and the
-  residual add, the clip and the rotation of the beat into the pending
-  beat (``u_store.pend_beat_q``). The worst path between two registers
-  runs from the pending beat through the TU read into alr_md_tu's residual
-  queue and meets setup by 13.1 ps. So the unit still fails: on setup at
-  WC, on slew, and because the equivalence check of its routed netlist
-  was not run (``python3 flow/check_layout.py`` reports the missing
-  verdict). After detailed placement and clock tree synthesis the worst
-  setup slack had been −803 ps and −309 ps.
-- Every change to the store keeps the cycles of S2: the unit test's CTU
-  cycles and the ``md_cycles`` and ``md_cu`` lines of s2_inter_8x8_64x64,
-  s2_intra_nxn_64x64, main_nv12_64x64, main10_p010_64x64,
-  bins_noise_p010_64x64, ring_wrap, soft_reset and hard_reset (with
-  ``report_s2 = 1`` added where the test lacks it) are the same as before,
-  line for line.
-- Moving the residual add behind the pending register would shorten the
-  input path by the add and the clip, but would put them on the TU read's
-  path, which has only 13 ps to spare, so it was tried in the RTL and
-  taken back. The store now gathers the prediction straight into the
-  rotated order of the beat, so that the rotation's selects are worked out
-  beside the read. That takes the rotation (about 380 ps after detailed
-  placement) off the input path without touching the readers. The layout
-  above was made before this change, which was simulated (``make
-  test-unit-md`` and the eight top-level tests above, all as before) and
-  synthesized alone (``make synth SYN_TOP=alr_md``: 425,532 cells, 80,989
-  registers, 82,719 µm², 7 ps to spare by synthesis's estimate, which does
-  not see the fanout) but not laid out.
-- The layouts of alr_ctl and alr_cabac were made before the last merge of
-  the RTL, which changed neither unit's RTL but widened a package type. The
-  equivalence check of both routed netlists was repeated against the RTL
-  after the merge and passed.
-- The layout of alr_ime needed 28,310 hold buffers while the hold
-  uncertainty of the layout constraints equalled the setup uncertainty of
-  50 ps. The clock tree's own skew was under 3 ps, so the 50 ps, together
-  with the 10 ps repair margin, asked every short path of the fast corner
-  for 60 ps more than the library's hold time. The hold uncertainty is now
-  20 ps (README, Place and route), and the layout of alr_ime takes 1,904
-  hold buffers, with 8.3 ps of hold slack left at the fast corner.
-- The layout constraints time ``rst_ni`` from the register of the top's
-  reset synchronizer, at 150 ps, so that each unit's own reset tree gets
-  the rest of the cycle. The top's part of the tree, from that register to
-  the ports of all eleven units, is in no unit's layout and must be timed
-  when the units are put together. If it does not fit, each unit can
-  release its reset through a synchronizer stage of its own, at the cost
-  of a later release than its neighbours.
+  where simulation gives x and the netlist any value. So these proofs say
+  nothing of what the netlist does where the RTL reads past an array.
+  Whether those reads can happen was not analysed.
+- ``flow/equiv_dsec.py`` compares a netlist with its RTL through Yosys and
+  ABC's ``dsec`` from the state that the reset leaves, where eqcheck has no
+  answer. It has been run on alr_mrg's synthesized netlist only.
+- alr_intra is repaired for hold with a margin of 25 ps and alr_md with
+  40 ps, for the reasons in the layout configuration; alr_intra keeps 5.9 ps
+  of hold slack at the slow corner.
 - The layout constraints count the port delays from the clock's arrival at
   one register of the unit. This assumes that the clock tree of a
   whole-design layout reaches every unit with the same insertion delay, which
-  must be checked when the units are put together.
+  must be checked when the units are put together. The reset needs no such
+  check, because each unit synchronizes its own release.
+- The intermediate databases of the eleven layouts take about 65 GB of disk,
+  and a full disk stops the flow, the equivalence checker and the
+  simulations with no verdict.
 - ``make gate-reset`` and ``make gate-top`` pass on the whole-design netlist
-  of the design as it stands (2,252,972 cells, ``make synth``, then each
+  of the design as it stands (2,091,098 cells, ``make synth``, then each
   target). Started from unknown values, the netlist leaves reset with every
   checked control output known, and it codes main_nv12_32x32 (an IDR and a
   P picture of one CTU each) to the model's stream, byte for byte, with
   ffmpeg's decode equal to the reconstruction in memory.
 - The gate-level top-level run compares no decision trace and makes no
   slot measurement of its own. The testbench's trace probe and slot monitor
-  read nets inside the top level (the slot start, the tokens and the syntax
-  buffer), which synthesis does not keep under their RTL names, so the
-  gate-level build ties the probe off and leaves the monitor out. MAX_SLOT
-  is still read from the netlist's register. A fault of the netlist that
-  changed a decision would still change the stream, but the run cannot say
-  where the decisions part.
-- ``make gate-top`` codes two CTUs of one small NV12 test, at about 37
-  cycles a second on two threads. Main 10, pictures of several CTUs, rate
-  control and the error paths were not run at gate level.
-- The gate-level run used to put the unit netlists under the RTL of the
-  top level, which did not elaborate. With each unit kept as a module,
-  synthesis splits its struct ports into single bits, drops the bits that
-  the unit never reads and adds ports of its own (``_port0_`` and up) for
-  the tie cells and buffered nets of the top level, so the RTL top level
-  can connect none of them. The whole netlist, whose top-level ports are the
-  RTL's, replaced that harness.
+  read nets inside the top level that synthesis does not keep under their
+  RTL names, so the gate-level build ties the probe off and leaves the
+  monitor out. MAX_SLOT is still read from the netlist's register.
+- ``make gate-top`` codes two CTUs of one small NV12 test (15,962 cycles in
+  254 s). Main 10, pictures of several CTUs, rate control, the soft reset and
+  the error paths were not run at gate level.
 
 - alr_fme keeps its two prediction band registers (5,120 bits) in flops,
   for the reason on the Interpolation and SATD page, and its copy of the

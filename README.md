@@ -104,9 +104,9 @@ otherwise. Misses are explained in the Known issues document.
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438 (2,653 before S2's tail overlap), every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction), on the design before its last four fixes | `make test-top-long_throughput_1080p` |
 | Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 3,685 and 3,730 on average over the throughput and latency runs (9,547,039 cycles in 43 minutes and 13,590,554 in 61 minutes), beside other jobs | `make test-top-long_throughput_1080p` |
 | CUs at each cycle guard level 0 to 6, over the 107 top-level tests | none above level 2 | 20,452, 901, 2,042, 221, 50, 29 and 3,452 (missed: 3,752 CUs above level 2, 12.7% at level 6) | `make test` |
-| Inter PUs with the true vector, whole-sample pan | 95% | 100% (23 of 23) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan | 95% | 72.7% (24 of 33) in 128×64, 71.0% (159 of 224) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 83.8% (31 of 37) in 128×64 (missed), 95.1% (213 of 224) in 256×128 | `make test-motion` |
+| Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% (9 of 9) in pan_whole_128x64, but 53.8% (28 of 52) in pan_cells_whole_192x96, a texture with detail at every scale (missed, after two rules tried in the model, see Known issues) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 100% (3 of 3) in 128×64, 67.9% (57 of 84) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 50.0% (3 of 6) in 128×64 (missed), 98.8% (83 of 84) in 256×128, 63.2% (24 of 38) in pan_cells_quarter_192x96 (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 544% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 572% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
@@ -117,8 +117,8 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (10,652 of 10,874), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 98.0% (4,936 of 5,038), every unit at 96.7% or more | `make coverage` |
 | Cover points of the test plan hit | all | 314 of 314, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 71 ps to spare (132 ps missed in the previous run, inside alr_fme's filter) | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 307,960 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 69 ps to spare | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 308,046 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 13.5 min with the other cores free, 19.0 min in an earlier run of the same day beside a full-size simulation and a gate-level run; 98 min of CPU time in all. Both runs found the compiler cache of earlier builds, which an integrator's first run will not have | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
@@ -135,64 +135,51 @@ run above covers and the full-size runs did not.
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
 gives the figures below for the design as it stands. Area is in µm² and
-includes the macros. It meets the 2,500 ps clock with 71 ps to spare, by
+includes the macros. It meets the 2,500 ps clock with 69 ps to spare, by
 synthesis's own layout estimate, and its latest path lies inside alr_lf's
-SAO decision (`u_lf/u_sao_decide.merge_cand_q` to `merge_dist_q`). The
-previous run missed by 132 ps inside alr_fme's filter, before the filter
-took its taps from registers a stage ahead of its products. alr_md is
-smaller by about 178,000 cells since its working store reads the
-reconstruction by row banks for the transform passes. Synthesis names 16
+SAO decision (`u_lf/u_sao_decide.merge_cand_q` to `merge_dist_q`). Synthesis names 16
 nets that drive many register pins, such as the copies of the store's bank
 rows, and leaves their buffers to layout.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 7,549 | 1,848 | 0 | 1,235 | 7,575, 1,848 |
-| alr_fetch | 132,235 | 28,894 | 58 | 92,016 | 132,216, 28,894 |
-| alr_ime | 125,970 | 32,541 | 0 | 19,802 | 124,261, 32,541 |
-| alr_intra | 316,695 | 35,671 | 5 | 44,629 | 311,272, 35,531 |
-| alr_rc | 21,006 | 3,417 | 1 | 6,305 | 20,804, 3,418 |
-| alr_fme | 335,616 | 42,575 | 30 | 54,755 | 344,265, 42,551 |
-| alr_mrg | 3,267 | 530 | 0 | 429 | 2,842, 530 |
-| alr_tq | 539,102 | 52,894 | 128 | 87,223 | 530,194, 52,894 |
-| alr_md | 424,280 | 80,632 | 43 | 82,576 | 602,433, 79,232 |
-| alr_lf | 149,856 | 23,164 | 28 | 34,104 | 145,366, 23,164 |
-| alr_cabac | 31,112 | 5,792 | 0 | 4,452 | 31,314, 5,792 |
-| Top level | 379 | 2 | 0 | 52 | 430, 2 |
-| Whole design | 2,087,067 | 307,960 | 293 | 427,577 | 2,252,972, 306,397 |
+| alr_ctl | 8,071 | 1,851 | 0 | 1,288 | 7,549, 1,848 |
+| alr_fetch | 132,972 | 28,896 | 58 | 92,042 | 132,235, 28,894 |
+| alr_ime | 126,086 | 32,543 | 0 | 19,821 | 125,970, 32,541 |
+| alr_intra | 317,777 | 35,673 | 5 | 44,688 | 316,695, 35,671 |
+| alr_rc | 20,935 | 3,419 | 1 | 6,303 | 21,006, 3,417 |
+| alr_fme | 335,629 | 42,577 | 30 | 54,777 | 335,616, 42,575 |
+| alr_mrg | 3,139 | 532 | 0 | 418 | 3,267, 530 |
+| alr_tq | 537,722 | 52,896 | 128 | 87,105 | 539,102, 52,894 |
+| alr_md | 427,014 | 80,635 | 43 | 82,850 | 424,280, 80,632 |
+| alr_lf | 149,945 | 23,166 | 28 | 34,174 | 149,856, 23,164 |
+| alr_cabac | 31,407 | 5,858 | 0 | 4,501 | 31,112, 5,792 |
+| Top level | 401 | 0 | 0 | 66 | 379, 2 |
+| Whole design | 2,091,098 | 308,046 | 293 | 428,033 | 2,087,067, 307,960 |
 
-The previous run was made before alr_fme's filter registered its taps,
-before the tail block of S2's two-CU overlap, and before alr_md's working
-store took its banked transform reads and its pending write beat. It is
-from the same tree as the synthesis figures of the units alone below except
-for alr_md, whose row there has the pending beat too.
+The previous run was made before every unit took its own reset
+synchronizer, before the IDR rule on a parameter-set change and the ring
+restart of alr_ctl and alr_cabac, and before the blank beat of alr_fetch's
+port stage in the clear cycle.
 
-The units of S2, alr_lf and alr_rc were synthesized alone with
-`make synth SYN_TOP=NAME`, which takes the input and output delays of the
-unit as 500 ps. alr_md was run on the design as it stands, with the
-tail block of S2's two-CU overlap, and alr_rc with the frame-bit guard as a
-bound. alr_md's latest path runs from `fme_pred_valid_i` into the
-reconstruction flops of the working store (`u_store.rec_q`). Before the
-overlap it had 562,468 cells, 79,997 registers and an area of 100,358, and
-met the clock by 6 ps. alr_fme, alr_mrg and alr_tq were run again on the RTL
-as it stands, and alr_tq gave the same figures as before. Every one meets
-the clock, by the margins below that
-synthesis leaves after its area recovery. The other units met it alone by
-similar margins in earlier runs (alr_intra 26 ps, alr_ime 17 ps, alr_fetch
-10 ps). Before its work store moved into register files, alr_lf alone had
-257,487 cells and 43,087 registers, took 4 macros and met the clock by
-98 ps. Before the working store read its reconstruction by row banks and
-wrote it through a pending beat, alr_md alone had 562,468 cells and 79,997
-registers in 100,358 µm² and met the clock by 6 ps.
+Each unit is also synthesized alone at the start of its layout (`make
+pnr-layout-NAME`, as `make synth SYN_TOP=NAME` does), with its input and
+output delays at 500 ps. The figures below are from those runs on the RTL
+as it stands, with the margin that synthesis leaves after its area recovery.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 425,532 | 80,989 | 43 | 82,719 | 7 ps |
-| alr_tq | 548,908 | 53,947 | 128 | 88,425 | 37 ps |
-| alr_fme | 341,773 | 42,614 | 30 | 55,848 | 50 ps |
-| alr_mrg | 2,679 | 530 | 0 | 381 | 107 ps |
-| alr_lf | 142,446 | 23,188 | 28 | 33,367 | 36 ps |
-| alr_rc | 21,247 | 3,480 | 1 | 6,326 | 3 ps |
+| alr_md | 429,831 | 81,421 | 43 | 83,067 | 81 ps |
+| alr_tq | 550,856 | 53,977 | 128 | 88,651 | 50 ps |
+| alr_fme | 340,772 | 42,616 | 30 | 55,728 | 18 ps |
+| alr_intra | 343,733 | 36,040 | 5 | 47,751 | 8 ps |
+| alr_ime | 125,734 | 33,258 | 0 | 20,194 | 22 ps |
+| alr_lf | 142,231 | 23,201 | 28 | 33,370 | 73 ps |
+| alr_rc | 21,269 | 3,482 | 1 | 6,326 | 2 ps |
+| alr_mrg | 2,649 | 532 | 0 | 381 | 85 ps |
+| alr_fetch | 133,613 | 29,014 | 58 | 92,122 | 11 ps |
+| alr_cabac | 30,780 | 5,879 | 0 | 4,429 | 21 ps |
+| alr_ctl | 7,872 | 1,919 | 0 | 1,286 | 39 ps |
 
 ## Building and testing
 
