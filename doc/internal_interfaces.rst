@@ -3,8 +3,16 @@ Internal interfaces
 
 The eleven units talk through the records of ``alr_pkg``. This page gives the
 timing rules behind those records, so that each unit can be built and tested
-against its neighbours' contracts alone. Every unit runs on ``clk_i`` and the
-synchronized ``rst_ni``. ``clear_i`` is the soft reset of the pipeline: a
+against its neighbours' contracts alone. Every unit runs on ``clk_i``, takes
+``rst_ni`` as it enters the block and releases its own reset through a
+two-stage synchronizer of its own (``alr_rst_sync``), so every unit leaves
+reset at the second rising edge after the release, or one edge later where
+the release falls too close to an edge for one unit's first stage. Every
+unit-to-unit output stays idle until ``alr_ctl`` starts a picture, which
+takes a register write, so a unit that leaves reset one edge after another
+sees no transfer in that edge.
+
+``clear_i`` is the soft reset of the pipeline: a
 one-cycle pulse after which a unit holds no token, no pending work and no
 partial output, exactly as after ``rst_ni``, except where the interface
 specification says otherwise (the AXI4 port stage of alr_fetch). A register

@@ -1183,6 +1183,43 @@ Layout and gate-level runs
 Weaknesses found by probes or by reasoning
 ------------------------------------------
 
+- The units leave reset at the same edge in every simulation, because they
+  all see the same release of ``rst_ni``. That a unit leaving reset one edge
+  after another sees no transfer in that edge (Internal interfaces) is by
+  reasoning only. The constraint change of the units' reset (each unit's
+  own synchronizer, the port off timing) has no top-level test, because no
+  simulation shows a timing constraint; the layouts of every unit with it
+  are its check (Layout and gate-level runs).
+- The top-level tests change ``TMVP_EN``, ``DBK_EN``, ``SAO_EN``,
+  ``AMP_EN`` and ``QG_DEPTH`` between pictures. A change of ``PIC_SIZE``,
+  ``FORMAT`` or ``CONF_WIN`` between pictures needs per-picture source
+  geometry in the testbench and a decode check across a size change, and was
+  not run at the top level. alr_ctl's unit testbench checks that a
+  ``CONF_WIN`` change, and a size that clamps to the current one, give the
+  IDR decision of the Interface specification.
+- The ring restart was run at the top level with an empty ring and a new
+  ``RING_SIZE`` only. A new ``RING_LO`` or ``RING_HI``, a restart with bytes
+  left in the ring, and a ``RING_RDPTR`` write at the edge at which a
+  restarting picture starts were not (the last is a directed case of
+  alr_ctl's unit testbench). ``RING_WRPTR`` reads 0 in the cycle after that
+  edge, which no testbench reads. The ring writer is idle at every picture
+  start by the drain rule of the Picture sequence, which an assertion
+  checks rather than the writer enforcing it.
+- S2's cycle checks and its ``md_cycles`` log line leave out the cycles in
+  which the end of a CTU waits only for the write port (Mode decision), so
+  ``s2_reported`` gives less than the S2 time when writes stall.
+- alr_lf's horizontal edge counters now return to zero with the clear. A
+  soft reset inside the horizontal edge phase would have started the next
+  CTU's count from the cut values. This was found by reading the RTL, and no
+  test reproduces the old fault.
+- alr_fetch's unit testbench fails at seed 8 ("client 1: 0 responses for 1
+  writes", about 35,000 cycles after its soft reset) on the RTL before and
+  after the blank beat of the clear cycle, while the suite's seed passes.
+  The cause was not found.
+- The memory model's soft-reset check takes the reset's edge from the
+  register port and relies on every NAL unit that the reset cuts being
+  closed with a final beat. In soft_reset_wready_rec_64x64, 6 of the 24
+  resets found no reconstruction burst still open at the reset's edge.
 - Most unit testbenches time out only their waits for results and have no
   overall cycle watchdog (those of alr_cabac, alr_ctl, alr_lf, alr_fme and
   the frame-bit guard have one). A mutant that hangs a handshake outside
