@@ -32,7 +32,11 @@ reference flow.
 What the RTL does today:
 
 - AXI4-Lite register file with shadow registers, interrupts, row credits per
-  source frame, soft reset and the CTU slot scheduler (alr_ctl).
+  source frame, soft reset and the CTU slot scheduler; an IDR picture with
+  new parameter sets whenever a field that they carry changes, and a ring
+  restart when the ring moves (alr_ctl).
+- A reset synchronizer in every unit, so no part of the reset net is left to
+  be timed when the units are put together.
 - AXI4 master with 16 reads outstanding and a port stage that survives the
   soft reset; source CTU and line above in NV12 and P010; two sliding search
   rings, circular in column groups and in rows, with on-the-fly padding; co-located motion and ROI reads; write
