@@ -777,6 +777,14 @@ module tb_ctl;
     axil_write(RegCmd, {30'd0, force_idr, 1'b1});
   endtask
 
+  // One picture of one source frame with both its rows
+  task automatic one_picture();
+    doorbell();
+    src_pulse(1, 0);
+    src_rows(2, 0);
+    wait_frame_done();
+  endtask
+
   task automatic hard_reset(input bit pulse_sources);
     @(negedge clk_i);
     rst_ni  = 1'b0;
@@ -1155,10 +1163,7 @@ module tb_ctl;
     // FORCE_IDR at the start edge applies to the following picture. The new
     // picture size makes the next picture IDR, so one picture goes first.
     step("FORCE_IDR at the start edge applies to the following picture");
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     doorbell();
     axil_write_aligned(RegCmd, 32'h2, 1);
     @(negedge clk_i);
@@ -1168,10 +1173,7 @@ module tb_ctl;
     sm.force_idr = 1;
     src_rows(2, 0);
     wait_frame_done();
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("forced IDR on the following picture", exp_idr, 1);
 
     // Ring restart at the start edge wins over a RING_RDPTR write
@@ -1187,43 +1189,25 @@ module tb_ctl;
     src_rows(2, 0);
     wait_frame_done();
     axil_write(RegRingRdPtr, 32'h30);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("same ring: no restart", cfg.ring_restart, 0);
     check_eq("same ring: ring_rdptr_o kept", ring_rdptr, 32'h30);
 
     // A parameter-set field changed before a P picture makes it IDR
     step("A parameter-set field changed before a P picture makes it IDR");
     reg_write(RegRcMode, (sw_regs[RegRcMode] & ~32'h300) | 32'h200);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
+    one_picture();
     check_eq("no change: P picture", cfg.idr, 0);
     reg_write(RegCoding, sw_regs[RegCoding] ^ 32'h8);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("TMVP_EN changed: IDR picture", cfg.idr, 1);
     reg_write(RegRcMode, sw_regs[RegRcMode] | 32'h300);
     reg_write(RegPicSize, sw_regs[RegPicSize] | 32'h1);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("same active values: P picture", cfg.idr, 0);
     reg_write(RegConfWin, sw_regs[RegConfWin] ^ 32'h2);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("CONF_WIN changed: IDR picture", cfg.idr, 1);
     reg_write(RegPicSize, 32'h0040_0100);
 
@@ -1256,10 +1240,7 @@ module tb_ctl;
     sm.err_idr = 1;
     src_rows(2, 0);
     wait_frame_done();
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("IDR after an error at the start edge", exp_idr, 1);
     axil_write(RegErrStatus, 32'hF);
     axil_write(RegIrqStatus, 32'h7);
@@ -1304,10 +1285,7 @@ module tb_ctl;
     expect_reg(RegPicSize, 32'h0040_0100);
     src_rows(3, 0);
     expect_reg(RegStatus, 32'h0, 32'h0000_FF0F);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("IDR after soft reset", exp_idr, 1);
     expect_reg(RegPoc, 32'h0001_0000);
 
@@ -1376,10 +1354,7 @@ module tb_ctl;
     expect_reg(RegStatus, 32'h0, 32'h0000_FF0F);
     axil_write(RegIrqEnable, 32'h1);
     program_picture(64, 64);
-    doorbell();
-    src_pulse(1, 0);
-    src_rows(2, 0);
-    wait_frame_done();
+    one_picture();
     check_eq("IDR after hard reset", exp_idr, 1);
 
     settle(20);
