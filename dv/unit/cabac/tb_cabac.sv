@@ -1257,6 +1257,9 @@ module tb_cabac;
     clear <= 1'b0;
     rst_n <= 1'b1;
     ring_sw_reset <= 1'b0;
+
+    // The unit's own synchronizer lets its reset go two edges after rst_ni
+    if (hard) repeat (2) @(posedge clk);
   endtask
 
   task automatic set_picture(input int width, input int height, input int main10, input int sao_en,
