@@ -605,9 +605,11 @@ module tb_top;
           worst_latency = latency;
           worst_latency_row = row;
         end
+        // A row over the bound is a missed target, which the latency check judges from
+        // latency_failures in the status file, not a fault that the testbench found
         if (latency > latency_bound) begin
           latency_failures++;
-          tb_error($sformatf(
+          tb_note($sformatf(
                    "frame %0d row %0d latency %0d cycles over %0d",
                    frames_done,
                    row,
