@@ -94,7 +94,7 @@ The testbench checks these rules by itself:
   reset.
 * Picture sequence: IDR or P as the specification's rules give them (first
   picture after a reset, ``FORCE_IDR``, an error response in the previous
-  picture, ``IDR_PERIOD``), the ``POC`` register with its ``IDR`` and
+  picture, ``IDR_PERIOD``, a changed parameter-set field), the ``POC`` register with its ``IDR`` and
   ``REC_SEL`` bits, ``FRAME_COUNT``, ``ROW_STATUS.ROWS_DONE``, and one slice
   segment per CTU row on the stream before ``FRAME_DONE`` is handled.
 * Reconstruction: every byte of the picture in the REC buffer was written by
@@ -111,7 +111,10 @@ The testbench checks these rules by itself:
   with bits 3:0 clear after a write that set them.
 * Slots: ``MAX_SLOT`` is at least the longest slot seen at the slot pulses.
 * Row latency, with row pacing: from a row's ready pulse to the ``tlast`` of
-  its slice segment, at most (CTU columns + 8) × 3,200 cycles.
+  its slice segment, measured for every row and counted against (CTU
+  columns + 8) × 3,200 cycles in the status file, which the ``latency`` check
+  reads. A row over the bound is a missed target there, not a testbench
+  error.
 * Time: a cycle watchdog (``max_cycles``) fails the run and names what it was
   waiting for, with the slot count, the last CTU in the entropy stage, the
   memory bursts and the stream bytes so far.
