@@ -102,28 +102,28 @@ otherwise. Misses are explained in the Known issues document.
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96). Four tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (slot_read_gaps_p010_152x96, soft_reset_slow_reads_p010_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64), listed in Known issues | `make test` |
-| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,622 | `make test-top-latency_64x256` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (slot_read_gaps_p010_152x96, soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64), listed in Known issues | `make test` |
+| Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,396 (121,618 to 126,854 in the first picture, 137,176 to 137,396 in the second), MAX_SLOT 2,419, every check passing, on the design before its last four fixes (see below the table) | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438 (2,653 before S2's tail overlap), every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction), on the design before its last four fixes | `make test-top-long_throughput_1080p` |
 | Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 3,685 and 3,730 on average over the throughput and latency runs (9,547,039 cycles in 43 minutes and 13,590,554 in 61 minutes), beside other jobs | `make test-top-long_throughput_1080p` |
-| CUs at each cycle guard level 0 to 6, over the 107 top-level tests | none above level 2 | 20,452, 901, 2,042, 221, 50, 29 and 3,452 (missed: 3,752 CUs above level 2, 12.7% at level 6) | `make test` |
+| CUs at each cycle guard level 0 to 6, over the 117 top-level tests | none above level 2 | 21,679, 1,047, 2,331, 228, 56, 32 and 3,513 (missed: 3,829 CUs above level 2, 12.2% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% (9 of 9) in pan_whole_128x64, but 53.8% (28 of 52) in pan_cells_whole_192x96, a texture with detail at every scale (missed, after two rules tried in the model, see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 100% (3 of 3) in 128×64, 67.9% (57 of 84) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 50.0% (3 of 6) in 128×64 (missed), 98.8% (83 of 84) in 256×128, 63.2% (24 of 38) in pan_cells_quarter_192x96 (missed) | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 544% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 572% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 107 | 90. Every one of the 107 has its stream, trace and decode equal to the model with no assertion failing. Three pans miss the motion target, five tests the rate target, four the slot target outside its conditions and two the latency check outside its conditions, bins_noise_p010_64x64 its carry run and the two SAO band tests their band position (Known issues, Failing tests) | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 117 | 98. Every one of the 117 has its stream, trace and decode equal to the model with no assertion failing. Four pans miss the motion target, five tests the rate target, five the slot target outside its conditions and two the latency check outside its conditions, bins_noise_p010_64x64 its carry run and the two SAO band tests their band position (Known issues, Failing tests) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (10,652 of 10,874), every unit at 96.1% or more | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 98.0% (4,936 of 5,038), every unit at 96.7% or more | `make coverage` |
-| Cover points of the test plan hit | all | 314 of 314, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (10,684 of 10,906), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 98.0% (4,939 of 5,039), every unit at 96.9% or more | `make coverage` |
+| Cover points of the test plan hit | all | 317 of 317, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 69 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 308,046 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 13.5 min with the other cores free, 19.0 min in an earlier run of the same day beside a full-size simulation and a gate-level run; 98 min of CPU time in all. Both runs found the compiler cache of earlier builds, which an integrator's first run will not have | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 23 min from a cold compiler cache, beside an equivalence check and a full-size simulation; 142 min of CPU time in all | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 The two full-size runs were made on the design before its last four
