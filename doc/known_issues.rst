@@ -1123,7 +1123,14 @@ Layout and gate-level runs
   the rotated order of the beat, now meets it by 68.3 ps.
 - The routed netlists of alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
   alr_fetch and alr_lf are proved equal to their RTL (``make
-  pnr-equiv-NAME``). EQ_KNOWN_ISSUES_BIG
+  pnr-equiv-NAME``). The other four fail ``make pnr`` on the check alone.
+  alr_md's routed netlist had no answer in 45 minutes (one-way from any
+  power-up, at most about 7 GB), with no relation found between some
+  registers, which the checker put down to an unknown value of the RTL;
+  EQ_MD_SECOND alr_intra's and alr_tq's routed netlists were not checked
+  again, because their checks had no answer in 35 minutes and in an hour
+  (at 14.3 GB) on the previous layouts, and alr_fme's check was stopped
+  after one minute at 7.3 GB to leave the machine's memory to a test run.
 - Every equivalence check runs with eqcheck's control rule off. Each unit
   releases its reset through a two-stage synchronizer of its own, and under
   the rule the synchronizer's last register found no partner of its own in

@@ -1087,7 +1087,9 @@ U port_wait W`` for every CTU in S2, where M is counted as
 ``seq_cycles_within_charge`` counts it and W gives the cycles left out of it.
 For every CU it prints a line ``md_cu`` with its size, PartMode, level,
 measured cycles (from the end of the CU before it to its own end, as
-``seq_cu_within_charge`` counts them) and charge. ``+md_states`` adds the
+``seq_cu_within_charge`` counts them) and charge. A CU that ends in the cycle
+of the soft reset's clear belongs to the abandoned CTU and is neither
+checked nor printed. ``+md_states`` adds the
 cycles the sequencer spent in each state over the CTU.
 
 Before the cycle guard and the fractional refinement, the unit test

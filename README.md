@@ -307,9 +307,9 @@ glitch on a clock or a reset is not judged (Known issues).
 | alr_ime | 136,792 | 0 | 21,139 | 571.1 | 24.5 | 1,300.9 | 8.3 | 0 | yes, from any power-up of the netlist | pass |
 | alr_fetch | 165,753 | 58 | 96,605 | 231.9 | 19.7 | 997.6 | 10.0 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 | alr_lf | 161,608 | 28 | 35,571 | 183.0 | 26.8 | 951.5 | 8.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
-| alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | EQ_INTRA | EQ_INTRA_RESULT |
-| alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | EQ_FME | EQ_FME_RESULT |
-| alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | EQ_TQ | EQ_TQ_RESULT |
+| alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | not run on this layout (no answer in 35 minutes on the previous one) | fails on the equivalence check |
+| alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | not run to a verdict on this layout (stopped after one minute at 7.3 GB to leave memory for a test run; no answer on the previous one) | fails on the equivalence check |
+| alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | not run on this layout (no answer in its hour at 14.3 GB on the previous one) | fails on the equivalence check |
 | alr_md | 594,782 | 43 | 97,872 | 68.3 | 31.7 | 868.8 | 32.2 | 0 | EQ_MD | EQ_MD_RESULT |
 
 Every layout ran to the end at the first try, two or three at a time on
