@@ -34,7 +34,10 @@ UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra",
 # and alr_intra's prediction have such reads, which synthesis warns about, and the checks of
 # these units ran for 17 to 60 minutes with no answer. With golden_x: dont_care such an x is
 # taken as any value, as the netlist takes it, and the pass line says so.
-for unit in ("alr_fetch", "alr_lf", "alr_intra"):
+# alr_md's reference holds x values too (gatesyn ref finds an index past an array, an x
+# constant and the outputs of the search result store u_sres), and its check had no answer
+# in 45 minutes with golden_x: free, and passed in 8 with dont_care.
+for unit in ("alr_fetch", "alr_lf", "alr_intra", "alr_md"):
     UNIT_SETTINGS[unit] = {**REPLACE, "golden_x": "dont_care"}
 
 
