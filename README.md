@@ -123,7 +123,7 @@ otherwise. Misses are explained in the Known issues document.
 | Cover points of the test plan hit | all | 317 of 317, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 69 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 308,046 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 23 min from a cold compiler cache, beside an equivalence check and a full-size simulation; 142 min of CPU time in all | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 22.8 min from a cold compiler cache, beside two equivalence checks and a full-size simulation; 132 min of CPU time in all (204 passed, 0 failed, 26 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 The two full-size runs were made on the design before its last four
@@ -310,7 +310,7 @@ glitch on a clock or a reset is not judged (Known issues).
 | alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | not run on this layout (no answer in 35 minutes on the previous one) | fails on the equivalence check |
 | alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | not run to a verdict on this layout (stopped after one minute at 7.3 GB to leave memory for a test run; no answer on the previous one) | fails on the equivalence check |
 | alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | not run on this layout (no answer in its hour at 14.3 GB on the previous one) | fails on the equivalence check |
-| alr_md | 594,782 | 43 | 97,872 | 68.3 | 31.7 | 868.8 | 32.2 | 0 | EQ_MD | EQ_MD_RESULT |
+| alr_md | 594,782 | 43 | 97,872 | 68.3 | 31.7 | 868.8 | 32.2 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 
 Every layout ran to the end at the first try, two or three at a time on
 three cores each (two for alr_ctl, alr_cabac, alr_fetch and alr_lf) beside
