@@ -1126,7 +1126,12 @@ Layout and gate-level runs
   pnr-equiv-NAME``), so these eight units pass ``make pnr``. alr_md's check
   had no answer in 45 minutes with the RTL's unknown values to be matched
   in full, and passed in 8 minutes with them taken as any value, as for
-  alr_fetch, alr_lf and alr_intra below. EQ_THREE_BIG
+  alr_fetch, alr_lf and alr_intra below. alr_intra, alr_fme and alr_tq fail
+  ``make pnr`` on the check alone. alr_intra's and alr_fme's checks, with
+  the RTL's unknown values as any value, had no answer in 30 minutes, and
+  alr_tq's was not run on this layout, because it had no answer in an hour
+  at 14.3 GB on the previous one and the machine's memory was taken by the
+  other checks.
 - Every equivalence check runs with eqcheck's control rule off. Each unit
   releases its reset through a two-stage synchronizer of its own, and under
   the rule the synchronizer's last register found no partner of its own in
@@ -1176,6 +1181,10 @@ Layout and gate-level runs
   read nets inside the top level that synthesis does not keep under their
   RTL names, so the gate-level build ties the probe off and leaves the
   monitor out. MAX_SLOT is still read from the netlist's register.
+- The full-size latency run (``make test-top-long_latency_1080p``) has not
+  run to a verdict on the design as it stands. It was stopped at row 2 of
+  picture 1, every row within 137,387 cycles of its pulse against
+  217,600. The full-size throughput run passes every check.
 - ``make gate-top`` codes two CTUs of one small NV12 test (15,962 cycles in
   254 s). Main 10, pictures of several CTUs, rate control, the soft reset and
   the error paths were not run at gate level.

@@ -104,9 +104,9 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (slot_read_gaps_p010_152x96, soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,396 (121,618 to 126,854 in the first picture, 137,176 to 137,396 in the second), MAX_SLOT 2,419, every check passing, on the design before its last four fixes (see below the table) | `make test-top-long_latency_1080p` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438 (2,653 before S2's tail overlap), every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction), on the design before its last four fixes | `make test-top-long_throughput_1080p` |
-| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 3,685 and 3,730 on average over the throughput and latency runs (9,547,039 cycles in 43 minutes and 13,590,554 in 61 minutes), beside other jobs | `make test-top-long_throughput_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,396 (121,618 to 126,854 in the first picture, 137,176 to 137,396 in the second), MAX_SLOT 2,419, every check passing, on the design before the work on the reset, the parameter sets, the ring and the memory port (see below the table) | `make test-top-long_latency_1080p` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
+| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 2,399 over the throughput run (9,547,039 cycles in 66 minutes) beside a fresh-clone `make ci` run and equivalence checks; 3,685 and 3,730 in earlier runs with fewer other jobs | `make test-top-long_throughput_1080p` |
 | CUs at each cycle guard level 0 to 6, over the 117 top-level tests | none above level 2 | 21,679, 1,047, 2,331, 228, 56, 32 and 3,513 (missed: 3,829 CUs above level 2, 12.2% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% (9 of 9) in pan_whole_128x64, but 53.8% (28 of 52) in pan_cells_whole_192x96, a texture with detail at every scale (missed, after two rules tried in the model, see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 100% (3 of 3) in 128×64, 67.9% (57 of 84) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
@@ -126,15 +126,13 @@ otherwise. Misses are explained in the Known issues document.
 | `make ci` in a fresh clone on 8 cores | 30 min | 22.8 min from a cold compiler cache, beside two equivalence checks and a full-size simulation; 132 min of CPU time in all (204 passed, 0 failed, 26 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
-The two full-size runs were made on the design before its last four
-fixes: the walk of a CTU forced whole by the frame-bit guard, the
-scheduler's hold of its tokens until the units' clear, the handshake checks
-across a soft reset, and the gather of alr_md's residual add in the rotated
-order of the beat (their tree still had the add behind the store's pending
-beat, which was taken back). The first three change nothing that those runs
-use (fixed QP, no reset, and checks that are not synthesized). The last
-changes alr_md's working store, which the top-level suite of the `make ci`
-run above covers and the full-size runs did not.
+The full-size throughput run was made on the design as it stands. The
+full-size latency run of the table was made on an earlier state of the
+design, before each unit took its own reset synchronizer and before the
+mends of the soft reset, the parameter sets, the ring and the memory port.
+It was run again on the design as it stands as far as row 2 of picture
+1, with every row within 137,387 cycles of its pulse as before, and
+stopped there, so it has not run to a verdict on this design (Known issues).
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
@@ -307,8 +305,8 @@ glitch on a clock or a reset is not judged (Known issues).
 | alr_ime | 136,792 | 0 | 21,139 | 571.1 | 24.5 | 1,300.9 | 8.3 | 0 | yes, from any power-up of the netlist | pass |
 | alr_fetch | 165,753 | 58 | 96,605 | 231.9 | 19.7 | 997.6 | 10.0 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 | alr_lf | 161,608 | 28 | 35,571 | 183.0 | 26.8 | 951.5 | 8.3 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
-| alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | not run on this layout (no answer in 35 minutes on the previous one) | fails on the equivalence check |
-| alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | not run to a verdict on this layout (stopped after one minute at 7.3 GB to leave memory for a test run; no answer on the previous one) | fails on the equivalence check |
+| alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
+| alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | not run on this layout (no answer in its hour at 14.3 GB on the previous one) | fails on the equivalence check |
 | alr_md | 594,782 | 43 | 97,872 | 68.3 | 31.7 | 868.8 | 32.2 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 
