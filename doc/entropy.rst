@@ -692,8 +692,8 @@ The worst CTU is therefore the first CTU of an IDR row 0 in Main 10 with SAO:
 210 + 109 + 16 + 1 + 5 + 1 + 9 = 351 cycles beyond its CU and block charges,
 with the flush tail of a one-CTU-wide picture. Every other CTU needs less
 (for a CTU inside a row, 2 + 125 + 1 + 5 + 1 + 3 = 137). The guard's
-Reserve of 400 is therefore a safe bound, 49 cycles above the derived
-figure.
+Reserve takes these items by the CTU's place in its row, picture type and
+format, with a margin of 16 (Mode decision, Bin guard).
 
 **Idle table.** The rows of the idle table that the sequencers of
 alr_cabac_bin and alr_cabac_tu decide were counted again from their states.

@@ -360,7 +360,8 @@ the start of each QG alr_md derives, as HEVC does (clause 8.6.1):
   and qPY_PREV otherwise. qPY_B is the same for (xQg, yQg − 1).
 * qPY_PRED = (qPY_A + qPY_B + 1) >> 1.
 
-The target of the QG is ``qg_qp`` of its first 8×8 block in z-order. The
+The target of the QG is min(``qg_qp`` + O, 51), with ``qg_qp`` of its first
+8×8 block in z-order and O the CTU's pressure offset (Bin guard). The
 quantizer QP of every CU in the QG is the target clamped to
 qPY_PRED − (26 + QpBdOffsetY / 2) .. qPY_PRED + 25 + QpBdOffsetY / 2, and the
 delta is that QP minus qPY_PRED. The delta is coded by the first CU of the QG
@@ -384,37 +385,75 @@ has no command ready, the idle cycles that the Entropy coding document bounds
 bypass bins, one group of up to four bypass bins, or one terminating bin. The
 guard charges every CU a fixed amount for its syntax without residual, every
 kept transform block an upper bound on the commands and idle cycles of its
-``residual_coding``, and every CTU a reserve.
+``residual_coding``, and every CTU a reserve for the rest.
 
-For a block of log2 size L (2 to 5, luma or chroma) with statistics N =
-``num_nz`` and A = ``abs_sum``, in integers with ``/`` rounding down::
+The charge of a block is counted from its levels, as alr_md receives them
+from alr_tq, in the scan that the block is coded with (Entropy coding,
+Syntax): the up-right diagonal, horizontal or vertical order of its 4×4
+sub-blocks, and the same order of the positions inside each sub-block. The
+sub-blocks are numbered 0 to NSB − 1 in that order (NSB = 4^(L − 2) for a
+block of log2 size L), and the positions 0 to 15. For every sub-block i that
+holds a non-zero level the guard takes:
 
-    NSB     = 4^(L - 2)                  sub-blocks
-    G       = min(NSB, N)                sub-blocks with a level, at most
-    P       = min(NSB, N + 1)            sub-blocks coded, at most
-    Lg      = number of bits of A        (0 for A = 0)
-    S       = min(A, N * Lg)
-    R       = min(N, max(A - N, 0) + max(N - 8, 0))
-    regular = 2(2L - 1) + max(NSB - 2, 0) + 16P + min(N, 8G) + G
-    bypass  = [L = 5] + max(N - 1, 0)/4 + R + (S + R)/2
-    idle    = 6 + 2P                     when NSB = 1
-              9 + NSB + 2P               when NSB > 1
+* n_i, its number of non-zero levels, and a_i, its largest \|level\|;
+* g_i = 1 when a_i > 1, else 0;
+* d_i = 1 when its only non-zero level is at position 0, else 0;
+* e_i, the sum over its levels with \|level\| ≥ 2 of
+  1 + [\|level\| ≥ 5] + [\|level\| ≥ 11] + [\|level\| ≥ 35] + [\|level\| ≥ 131]
+  + [\|level\| ≥ 515] + [\|level\| ≥ 2051] + [\|level\| ≥ 8195],
+  where [x] is 1 when x holds and 0 otherwise;
+* f_i, the number of its levels with 2 ≤ \|level\| ≤ 4.
+
+The last sub-block LSB is the highest-numbered one that holds a non-zero
+level, and LP is the position of its highest-numbered non-zero level. The last
+position (lastX, lastY) is the column and row of that level in the block,
+swapped for the vertical scan as HEVC codes them. With B(v) the bins of a
+``last_sig_coeff_x_prefix`` or ``_y_prefix`` of value v in a block of log2
+size L (the prefix p of HEVC's binarization, plus one when p < 2L − 1) and
+X the bins of the two suffixes together, the charge is::
+
+    regular = B(lastX) + B(lastY) + max(LSB - 1, 0) + SIG
+              + sum over coded i of (min(n_i, 8) + g_i)
+    bypass  = max(ceil(X / 4) - 1, 0)
+              + sum over coded i of (max(ceil(n_i / 4) - 1, 0) + e_i
+                                     + [a_i > 24] * (f_i + max(n_i - 8, 0))
+                                     + max(n_i - 8, 0))
+    idle    = 6 + 2P                 when NSB = 1
+              9 + NSB + 2P           when NSB > 1
     cycles  = regular + bypass + idle
 
-where [L = 5] is 1 for a 32×32 block and 0 otherwise. The regular term
-counts the last-position prefixes, the coded sub-block flags, the
-significance flags, and the greater-1 and greater-2 flags. The bypass term
-counts the commands that carry only bypass bins. The last-position suffix
-(at most six bins) travels in the command of the last prefix bin, so only a
-32×32 block can need one more command for it. Every sub-block with a level
-sends its first group of signs with its last greater-1 or greater-2 flag, so
-a sub-block with n levels needs (n - 1)/4 sign commands of its own, and the
-whole block at most (N - 1)/4. R + (S + R)/2 counts the strings of
-``coeff_abs_level_remaining``: R bounds the number of those strings, because
-only a level above 1 or a level past the eighth of its sub-block codes one,
-and a level of B bits needs at most 1 + ceil(B/2) commands for it. The idle
-term is the coded-block row of the idle table in the Entropy coding
-document.
+where "coded i" runs over the sub-blocks with a non-zero level, P is their
+number plus one when sub-block 0 holds none, and SIG counts the
+significance flags::
+
+    SIG = LP + sum over coded i < LSB of (16 - d_i)
+          + [LSB > 0] * (16 if sub-block 0 holds none, else d_0)
+
+The regular term counts the two last-position prefixes, the coded
+sub-block flags of sub-blocks 1 to LSB − 1, the significance flags (LP in
+the last sub-block, 16 in any other coded sub-block, 15 when HEVC infers
+its flag at position 0, and always 16 in sub-block 0 when it is not the
+last one), the greater-1 flags and at most one greater-2 flag per
+sub-block. The bypass term counts the commands that carry only bypass bins:
+the last-position suffix past the group that the last prefix bin carries,
+the signs past the first group of each sub-block, and the strings of
+``coeff_abs_level_remaining``. A level codes such a string only when it is
+past the eighth level of its sub-block or above 1, and its value is then
+at most \|level\| − 1. With Rice parameter k a string of value v takes
+ceil(bins / 4) commands, which over k = 0 to 3 is at most 1 for v < 4, 2
+for v < 10, 3 for v < 34 and so on up to the thresholds above. The Rice
+parameter of a sub-block starts at 0 and only passes 3 after a level above
+24, and with k = 4 a string of v < 4 takes two commands, which is what the
+a_i > 24 term adds. The idle term is the coded-block row of the idle table
+in the Entropy coding document.
+
+For example, a 4×4 block in the diagonal scan with the levels 5, 3, −2, −1,
+1, 1 at positions 0 to 5 has LSB = 0, LP = 5 and lastX = 2, lastY = 0, so
+B(2) = 3 and B(0) = 1. n_0 = 6, a_0 = 5, g_0 = 1, e_0 = 2 + 1 + 1 = 4 and
+f_0 = 2, so regular = 3 + 1 + 0 + 5 + 6 + 1 = 16, bypass = 0 + 1 + 4 = 5,
+idle = 8 and cycles = 29. The block is coded with 16 regular bins and three
+commands of bypass bins alone, so the bound is above its commands by two
+and leaves the idle row as it is.
 
 Each CU counts CuCycles, the largest residual-free CU that the picture can
 hold:
@@ -429,10 +468,18 @@ hold:
   the first mode, two for each other mode, one for the chroma mode, six cbf
   flags and 7 for the QP delta) and 12 idle cycles.
 
-The CTU counts a Reserve of 400 for SAO syntax (at most 111 commands and 20
-idle cycles), the split flags, the segment end, the context initialization of
-row 0, the headers at the start of a row and the tail from the last command
-to ``done_o``.
+The CTU counts a Reserve for everything outside the CU and block charges,
+from the derivation of the Entropy coding document (S4 cycle bound)::
+
+    Reserve = Start + Sao + 7 + Tail + 16
+
+Start is 210 for the first CTU of row 0 of an I picture, 144 for the first
+CTU of row 0 of a P picture, 30 for the first CTU of any other row and 2 for
+every other CTU. Sao is 125 in Main 10 and 53 in Main when ``cfg.sao_en`` is
+set, and 0 otherwise. The 7 are the first record read, the split flags and
+``end_of_slice_segment_flag``. Tail is 9 for the last CTU of a row and 3
+otherwise. The 16 are a margin. The largest Reserve is 367, and a CTU
+inside a row of a Main picture with SAO counts 81.
 
 When a CU starts, ``used`` grows by CuCycles. A block with ``cbf`` set keeps
 its residual when::
@@ -440,16 +487,30 @@ its residual when::
     used + cycles + CuCycles * (CUs after this one) + Reserve <= 2850
 
 and the frame-bit guard of the Rate control page keeps it too, and ``used``
-then grows by cycles. Otherwise the block is coded with cbf clear.
+then grows by cycles. Otherwise the block is coded with cbf clear. A block
+whose frame-bit check passes and whose check above fails is a *drop*.
 ``ctu_syn.bin_bound`` is the final ``used`` plus Reserve. With sixteen CUs and
-no residual the bound is 1,888 in P pictures and 1,008 in I pictures, so the
-guard can always be met.
+no residual the bound is at most 1,855 in P pictures and 975 in I pictures, so
+the guard can always be met.
 
-For example, a 4×4 block with N = 16 and A = 30 has P = G = 1, Lg = 5,
-S = 30 and R = 16, so regular = 6 + 0 + 16 + 8 + 1 = 31, bypass = 0 + 3 + 16
-+ 23 = 42, idle = 8 and cycles = 81. An 8×8 block with N = 4 and A = 4 has
-NSB = 4, P = G = 4, Lg = 3, S = 4 and R = 0, so regular = 10 + 2 + 64 + 4 + 4
-= 84, bypass = 0 + 0 + 0 + 2 = 2, idle = 21 and cycles = 107.
+Bin pressure
+~~~~~~~~~~~~
+
+alr_md keeps a pressure offset for I pictures and one for P pictures, each 0
+to 12, which ``rst_ni`` and the soft reset set to 0. When a CTU starts in S2
+it takes the offset of its picture type, O, and the quantizer target of every
+QG of the CTU becomes min(``qg_qp`` + O, 51) (QP derivation). The lambdas
+stay those of S1. When the CTU ends, its picture type's offset becomes:
+
+* min(O + 1, 12) when any block of the CTU was a drop;
+* O − 1 when there was none, O > 0 and ``bin_bound`` < 2,000;
+* O otherwise.
+
+The offset carries over from picture to picture of the same type. Content
+whose residual the S4 slot cannot carry at the programmed QP is thus coded
+at a coarser QP after its first CTUs, rather than losing its residual in the
+later CUs of every CTU. Such residual is the texture that the reference
+pictures need for the motion search.
 
 The charge is formed in one register stage and compared in the next, so the
 keep decision comes two cycles after the statistics. Synthesized alone at the
@@ -492,12 +553,10 @@ this fixed order:
 
 A drop that does not apply to a CU leaves it unchanged, so an inter-allowed
 CU runs the same at levels 0 and 1, and an intra-only CU the same at levels
-2 to 6. The charges, in cycles, with Rd(w, h) = ⌈w/16⌉·(h/4 + 2), which
-counted the ring B reads of one refinement point while alr_fme read each
-point on its own. A refinement step takes far fewer cycles now
-(Interpolation and SATD, Cycles), so its charge Ref below is an upper bound
-with a wide margin. How the other charges cover the register stages added
-since they were measured is given after the formula.
+2 to 6. The charges are given below in cycles. The charge Ref of a
+refinement step follows the step's cycles on the Interpolation and SATD
+page (Cycles). How the other charges cover the register stages added since
+they were measured is given after the formula.
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +618,16 @@ since they were measured is given after the formula.
      - 33
      - 101
 
-A refinement step of a w×h PU is charged Ref(w, h) = 9·Rd(w, h) + 28, where
-the 28 covers alr_fme's answer 16 cycles after its last read, the six stages
-of the choice and the hand-over between steps. The worst charge W(c, L) of
+A refinement step of a w×h PU is charged::
+
+    Ref(w, h) = 9 * ceil(w / 8) * ceil(h / 8) + C * (1 + G) + 29
+
+with C = 1 for w ≤ 16 and 2 otherwise, and G = 3 for h = 4 and 4 otherwise.
+The first two terms and 17 of the 29 are the cycles from the command to
+``refine_valid_o`` on an idle engine. The other 12 cover the six stages of
+the choice, the hand-over between steps and a command that waits behind the
+last read of the engine's previous command. For example, Ref(8, 8) = 43,
+Ref(8, 4) = 42, Ref(16, 16) = 70 and Ref(32, 32) = 183. The worst charge W(c, L) of
 CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
 
 * intra-only CU coded N×N (``nxn`` set, L = 0): CuBase + 4·Loop4 + FinalNxN;
@@ -571,8 +637,8 @@ CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
   + [L < 5]·(IntraRes(S) + [L < 2]·Cand3(S) + [L ≥ 2]·Cand1(S)),
   plus, for each PU of the CU's PartMode, Lists + ([L < 4] + [L < 3])·Ref(w, h).
 
-For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 55) is charged 489, 489,
-477, 367, 257, 225 and 156 at levels 0 to 6.
+For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 42) is charged 437, 437,
+425, 341, 257, 225 and 156 at levels 0 to 6.
 
 The guard starts each CTU with U = CtuCharge. Before CU i of the CTU it
 takes F = the sum of W(j, 6) over the CUs after i, and gives CU i the lowest
