@@ -215,6 +215,9 @@ typedef struct {
   int *roi_map;   /* ROI offsets by coding index, NULL when ROI is off */
   int bin_used;
   int bin_drops;  /* blocks the bin guard dropped in the picture */
+  int ctu_drops;  /* the same in the CTU */
+  int pressure[2]; /* bin pressure offsets of I and P pictures */
+  int press;      /* offset of the CTU */
   int s2_charge;  /* final cycle guard charge of the CTU */
   int nxn_cus;    /* 8x8 intra-only CUs of the CTU with NxN in the CU list */
   long long bit_flight, bit_base, bit_used; /* frame-bit guard of the CTU */
@@ -249,6 +252,8 @@ void sao_picture(enc_t *e, const picture_t *in, picture_t *out);
 
 /* syntax.c */
 void code_sao(enc_t *e, const sao_t *s, int rx, int ry);
+void scan_pos(int scan, int size, int i, int *x, int *y);
+int block_scan(int intra, int log2, int comp, int mode);
 void code_ctu(enc_t *e);
 
 /* rc.c */

@@ -441,7 +441,10 @@ int main(int argc, char **argv) {
     e.tmvp_on = cfg.tmvp && !e.idr;
     e.frame_num = f;
     e.first_picture = after_reset(&cfg, f);
-    if (e.first_picture) e.rcs.have_previous = 0;
+    if (e.first_picture) {
+      e.rcs.have_previous = 0;
+      e.pressure[0] = e.pressure[1] = 0;
+    }
 
     /* refresh band position, kept for the next P picture */
     if (e.idr) e.refresh_next = 0;

@@ -7,7 +7,6 @@
 
 #define CU_CYCLES_P 93
 #define CU_CYCLES_I 38
-#define BIN_RESERVE 400
 #define BIN_BUDGET 2850
 
 typedef struct {
@@ -218,23 +217,102 @@ static tu_bins_t tu_bins(int log2, const tq_stat_t *st) {
   return b;
 }
 
-/* Bin guard of the S4 slot */
-static int tu_cycles(int log2, const tq_stat_t *s) {
-  tu_bins_t b = tu_bins(log2, s);
-  long n = s->num_nz;
-  long bypass = (log2 == 5) + (n > 1 ? n - 1 : 0) / 4 + b.r + (b.s + b.r) / 2;
-  long idle = b.nsb == 1 ? 6 + 2 * b.p : 9 + b.nsb + 2 * b.p;
-  return (int)(b.regular + bypass + idle);
+/* Bins of a last-position prefix of value v, and the length of its suffix */
+static int last_prefix_bins(int v, int log2, int *suffix_len) {
+  int prefix = v;
+  *suffix_len = 0;
+  if (v >= 4) {
+    prefix = 4;
+    while (((2 + ((prefix + 1) & 1)) << (((prefix + 1) >> 1) - 1)) <= v && prefix + 1 < 2 * log2)
+      prefix++;
+    *suffix_len = (prefix >> 1) - 1;
+  }
+  return prefix + (prefix < 2 * log2 - 1);
 }
 
-static int guard_keeps(enc_t *e, int log2, const tq_stat_t *s, int cus_after) {
-  int cycles = tu_cycles(log2, s);
+/* Commands of a remaining-level string of a level, over Rice parameters 0 to 3 */
+static int remaining_commands(int a) {
+  static const int step[7] = {5, 11, 35, 131, 515, 2051, 8195};
+  int c = 1;
+  for (int i = 0; i < 7; i++) c += a >= step[i];
+  return c;
+}
+
+/* Bin guard charge of a block from its levels in its scan */
+static int block_cycles(const int16_t *levels, int log2, int scan) {
+  int n = 1 << log2, sbs = n >> 2, nsb = sbs * sbs;
+  int lsb = -1, lp = 0, d_lsb = 0, n0 = 0, d0 = 0, coded = 0, last_x = 0, last_y = 0;
+  long regular = 0, bypass = 0, sig = 0;
+  for (int s = 0; s < nsb; s++) {
+    int xs, ys;
+    scan_pos(scan, sbs, s, &xs, &ys);
+    int count = 0, top = 0, last = 0, only_dc = 1, small = 0;
+    long e_sum = 0;
+    for (int p = 0; p < 16; p++) {
+      int xp, yp;
+      scan_pos(scan, 4, p, &xp, &yp);
+      int a = abs(levels[(4 * ys + yp) * n + 4 * xs + xp]);
+      if (!a) continue;
+      count++;
+      top = a > top ? a : top;
+      last = p;
+      only_dc &= p == 0;
+      if (a >= 2) e_sum += remaining_commands(a);
+      small += a >= 2 && a <= 4;
+    }
+    if (s == 0) {
+      n0 = count;
+      d0 = count > 0 && only_dc;
+    }
+    if (!count) continue;
+    int past8 = count > 8 ? count - 8 : 0;
+    coded++;
+    sig += 16 - only_dc;
+    regular += (count < 8 ? count : 8) + (top > 1);
+    bypass += (count > 4 ? (count + 3) / 4 - 1 : 0) + e_sum + past8 + (top > 24) * (small + past8);
+    lsb = s;
+    lp = last;
+    d_lsb = only_dc;
+    int xp, yp;
+    scan_pos(scan, 4, last, &xp, &yp);
+    last_x = 4 * xs + xp;
+    last_y = 4 * ys + yp;
+  }
+  if (lsb < 0) return 0;
+  sig += lp - (16 - d_lsb);
+  if (lsb > 0) sig += n0 ? d0 : 16;
+  if (scan == 2) {
+    int t = last_x;
+    last_x = last_y;
+    last_y = t;
+  }
+  int suffix_x, suffix_y;
+  regular += last_prefix_bins(last_x, log2, &suffix_x) + last_prefix_bins(last_y, log2, &suffix_y) +
+             (lsb > 1 ? lsb - 1 : 0) + sig;
+  int suffix = suffix_x + suffix_y;
+  bypass += suffix > 4 ? (suffix + 3) / 4 - 1 : 0;
+  int p = coded + (n0 == 0);
+  long idle = nsb == 1 ? 6 + 2 * p : 9 + nsb + 2 * p;
+  return (int)(regular + bypass + idle);
+}
+
+/* CTU reserve of the bin guard */
+static int bin_reserve(const enc_t *e) {
+  int start = e->ctu_x > 0 ? 2 : e->ctu_y > 0 ? 30 : e->slice_p ? 144 : 210;
+  int sao = !e->cfg->sao ? 0 : e->bit_depth > 8 ? 125 : 53;
+  int tail = e->ctu_x == e->ctu_cols - 1 ? 9 : 3;
+  return start + sao + 7 + tail + 16;
+}
+
+/* Bin guard of the S4 slot */
+static int guard_keeps(enc_t *e, int cycles, int cus_after) {
   int cu_cycles = e->slice_p ? CU_CYCLES_P : CU_CYCLES_I;
-  if (e->bin_used + cycles + cu_cycles * cus_after + BIN_RESERVE <= BIN_BUDGET) {
+  if (e->bin_used + cycles + cu_cycles * cus_after + bin_reserve(e) <= BIN_BUDGET) {
     e->bin_used += cycles;
     return 1;
   }
   e->bin_drops++;
+  e->ctu_drops++;
   return 0;
 }
 
@@ -251,7 +329,7 @@ static long long frame_bits_sum(const enc_t *e, long long bits, int cus_after) {
 }
 
 /* Quantizes one block of the final pass, applies the guard and reconstructs it */
-static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int intra, int dst,
+static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int intra, int dst, int mode,
                        const int *pred, int16_t *levels, int level_stride, int cus_after) {
   int n = 1 << log2, bd = e->bit_depth;
   int resid[32 * 32] = {0}, coef[32 * 32];
@@ -266,7 +344,7 @@ static int final_block(enc_t *e, int comp, int x, int y, int log2, int qp, int i
     long long bits = tu_frame_bits(log2, &st) + (e->cu_kept ? 0 : guard_res_extra());
     if (e->bit_forced || frame_bits_sum(e, bits, cus_after) > e->rc.bit_allow) {
       e->bit_forced = 1;
-    } else if (guard_keeps(e, log2, &st, cus_after)) {
+    } else if (guard_keeps(e, block_cycles(q, log2, block_scan(intra, log2, comp, mode)), cus_after)) {
       keep = 1;
       e->cu_kept = 1;
       e->bit_used += bits;
@@ -376,20 +454,20 @@ static void final_inter(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
   for (int t = 0; t < (split ? 4 : 1); t++) {
     int tx = (t & 1) * tn, ty = (t >> 1) * tn;
     sub_block(pred_y, n, tx, ty, tn, block_pred);
-    cu->cbf_luma[t] = final_block(e, 0, x0 + tx, y0 + ty, tlog2, qpl, 0, 0, block_pred,
+    cu->cbf_luma[t] = final_block(e, 0, x0 + tx, y0 + ty, tlog2, qpl, 0, 0, -1, block_pred,
                                   cu->coef[0] + ty * n + tx, n, cus_after);
   }
   if (!split || n == 8) {
     int clog2 = split ? 2 : cu->log2_size - 1;
-    cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cb, cu->coef[1], n / 2, cus_after);
-    cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, pred_cr, cu->coef[2], n / 2, cus_after);
+    cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 0, 0, -1, pred_cb, cu->coef[1], n / 2, cus_after);
+    cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 0, 0, -1, pred_cr, cu->coef[2], n / 2, cus_after);
   } else {
     int cn = tn / 2, *cbf[3] = {NULL, cu->cbf_cb, cu->cbf_cr}, *pred_c[3] = {NULL, pred_cb, pred_cr};
     for (int c = 1; c < 3; c++)
       for (int t = 0; t < 4; t++) {
         int tx = (t & 1) * cn, ty = (t >> 1) * cn;
         sub_block(pred_c[c], n / 2, tx, ty, cn, block_pred);
-        cbf[c][t] = final_block(e, c, x0 / 2 + tx, y0 / 2 + ty, tlog2 - 1, qpc, 0, 0, block_pred,
+        cbf[c][t] = final_block(e, c, x0 / 2 + tx, y0 / 2 + ty, tlog2 - 1, qpc, 0, 0, -1, block_pred,
                                 cu->coef[c] + ty * (n / 2) + tx, n / 2, cus_after);
       }
   }
@@ -408,9 +486,9 @@ static void final_chroma_intra(enc_t *e, cu_t *cu, int x0, int y0, int qpc, int 
   cu->chroma_pred_mode = 4;
   cu->chroma_mode = cu->luma_mode[0];
   intra_predict(e, 1, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
-  cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[1], n / 2, cus_after);
+  cu->cbf_cb[0] = final_block(e, 1, x0 / 2, y0 / 2, clog2, qpc, 1, 0, cu->chroma_mode, pred, cu->coef[1], n / 2, cus_after);
   intra_predict(e, 2, x0 / 2, y0 / 2, clog2, cu->chroma_mode, pred);
-  cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, pred, cu->coef[2], n / 2, cus_after);
+  cu->cbf_cr[0] = final_block(e, 2, x0 / 2, y0 / 2, clog2, qpc, 1, 0, cu->chroma_mode, pred, cu->coef[2], n / 2, cus_after);
 }
 
 /* Final pass of intra CUs. N x N PUs are refined here one after another, and
@@ -427,7 +505,7 @@ static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
       if (p) cu->luma_mode[p] = refine_intra(e, px, py, 2, cand4[p], 0);
       set_intra_syntax(e, cu, p, px, py);
       intra_predict(e, 0, px, py, 2, cu->luma_mode[p], pred);
-      cu->cbf_luma[p] = final_block(e, 0, px, py, 2, q, 1, 1, pred,
+      cu->cbf_luma[p] = final_block(e, 0, px, py, 2, q, 1, 1, cu->luma_mode[p], pred,
                                     cu->coef[0] + (py - y0) * n + (px - x0), n, cus_after);
       mark_intra_pu(e, px, py, 4, cu->luma_mode[p]);
     }
@@ -435,7 +513,7 @@ static void final_intra(enc_t *e, cu_t *cu, int x0, int y0, int qp, int cus_afte
     if (cand) cu->luma_mode[0] = refine_intra(e, x0, y0, cu->log2_size, cand, cu->guard_level);
     set_intra_syntax(e, cu, 0, x0, y0);
     intra_predict(e, 0, x0, y0, cu->log2_size, cu->luma_mode[0], pred);
-    cu->cbf_luma[0] = final_block(e, 0, x0, y0, cu->log2_size, q, 1, 0, pred, cu->coef[0], n, cus_after);
+    cu->cbf_luma[0] = final_block(e, 0, x0, y0, cu->log2_size, q, 1, 0, cu->luma_mode[0], pred, cu->coef[0], n, cus_after);
     mark_intra_pu(e, x0, y0, n, cu->luma_mode[0]);
     final_chroma_intra(e, cu, x0, y0, qpc, cus_after);
   }
@@ -509,7 +587,8 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
     e->qg_delta_coded = 0;
     e->qg_qp = e->qg_pred;
   }
-  int target = e->rc.qg_qp[zindex8(rx & -e->qg_size, ry & -e->qg_size)];
+  int target = e->rc.qg_qp[zindex8(rx & -e->qg_size, ry & -e->qg_size)] + e->press;
+  if (target > 51) target = 51;
   int qp = clip3(e->qg_pred - (26 + off / 2), e->qg_pred + 25 + off / 2, target);
   int q = qp + off;
   long long lambda = e->rc.md_lambda;
@@ -717,7 +796,10 @@ static const int intra_res_charge[3] = {20, 35, 70};
 static const int final_charge[3] = {73, 131, 301};
 static const int final_skip_charge[3] = {25, 33, 101};
 
-static int refine_charge(int w, int h) { return 9 * ((w + 15) / 16) * (h / 4 + 2) + 28; }
+static int refine_charge(int w, int h) {
+  int columns = w <= 16 ? 1 : 2, groups = h == 4 ? 3 : 4;
+  return 9 * ((w + 7) / 8) * ((h + 7) / 8) + columns * (1 + groups) + 29;
+}
 
 /* Worst charge of a CU at a guard level */
 static int cu_charge(enc_t *e, int node, int log2, int level) {
@@ -778,6 +860,8 @@ void md_ctu(enc_t *e) {
                       intra_only ? e->intra.split16 : e->ime.split16, nodes);
   t->num_cu = count;
   e->bin_used = 0;
+  e->ctu_drops = 0;
+  e->press = e->pressure[e->slice_p];
 
   /* frame-bit guard: the bounds of the three CTUs before, and the start check */
   int n = e->ctu_idx;
@@ -828,4 +912,10 @@ void md_ctu(enc_t *e) {
   e->rcs.bound[n] = whole ? guard_forced_ctu(e, n)
                           : e->bit_used + fixed + (e->bit_forced ? guard_sao_off(e) : guard_sao_max(e));
   e->s2_charge = used;
+
+  /* bin pressure of the picture type */
+  if (e->ctu_drops)
+    e->pressure[e->slice_p] = e->press < 12 ? e->press + 1 : 12;
+  else if (e->press > 0 && e->bin_used + bin_reserve(e) < 2000)
+    e->pressure[e->slice_p] = e->press - 1;
 }

@@ -49,7 +49,7 @@ void code_sao(enc_t *e, const sao_t *s, int rx, int ry) {
 }
 
 /* Scans */
-static void scan_pos(int scan, int size, int i, int *x, int *y) {
+void scan_pos(int scan, int size, int i, int *x, int *y) {
   if (scan == 1) {
     *x = i % size;
     *y = i / size;
@@ -246,12 +246,16 @@ static void residual(enc_t *e, const int16_t *c, int stride, int log2, int comp,
   }
 }
 
-static int scan_index(const cu_t *cu, int log2, int comp, int mode) {
-  if (cu->pred != PRED_INTRA) return 0;
+int block_scan(int intra, int log2, int comp, int mode) {
+  if (!intra) return 0;
   if (!(log2 == 2 || (log2 == 3 && comp == 0))) return 0;
   if (mode >= 6 && mode <= 14) return 2;
   if (mode >= 22 && mode <= 30) return 1;
   return 0;
+}
+
+static int scan_index(const cu_t *cu, int log2, int comp, int mode) {
+  return block_scan(cu->pred == PRED_INTRA, log2, comp, mode);
 }
 
 static void code_qp_delta(enc_t *e, const cu_t *cu) {
