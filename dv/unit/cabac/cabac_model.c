@@ -470,6 +470,10 @@ static const int *cur_info, *cur_sao, *cur_coef;
 static int *cur_cus;
 static int qg_coded;
 
+/* Residual cases of the last CTU, which the testbench counts for its bin guard runs */
+enum { STAT_SCAN0, STAT_SCAN1, STAT_SCAN2, STAT_RICE4, STAT_OVER8, STAT_SB0_EMPTY, STAT_N };
+static int resid_stat[STAT_N];
+
 static int *cu_at(int x, int y, int log2) {
   int cx = (x & 31) >> 3, cy = (y & 31) >> 3;
   for (int i = 0; i < cur_info[CTU_NUM_CU]; i++) {
@@ -538,6 +542,7 @@ static void residual_coding(int x0, int y0, int log2, int comp, int scan) {
     lx = ly;
     ly = t;
   }
+  resid_stat[STAT_SCAN0 + scan]++;
   /* last_sig_coeff prefixes and suffixes */
   int offset = comp ? 15 : 3 * (log2 - 2) + ((log2 - 1) >> 2);
   int shift = comp ? log2 - 2 : (log2 + 1) >> 2;
@@ -581,6 +586,10 @@ static void residual_coding(int x0, int y0, int log2, int comp, int scan) {
       csbf[xs][ys] = 1;
     }
     if (!csbf[xs][ys]) continue;
+    int levels = 0;
+    for (n = 0; n < 16; n++) levels += lvl[n] != 0;
+    if (levels > 8) resid_stat[STAT_OVER8]++;
+    if (i == 0 && levels == 0) resid_stat[STAT_SB0_EMPTY]++;
     for (n = (i == last_sb) ? last_pos - 1 : 15; n >= 0; n--) {
       if (n == 0 && infer_dc) {
         sig[0] = 1;
@@ -653,6 +662,7 @@ static void residual_coding(int x0, int y0, int log2, int comp, int scan) {
       if (base == thr) {
         uint32_t rem = (uint32_t)(abs(lvl[n]) - base);
         uint32_t prefix = rem >> rice;
+        if (rice == 4) resid_stat[STAT_RICE4]++;
         if (prefix < 4) {
           for (uint32_t k = 0; k < prefix; k++) enc_bypass(1);
           enc_bypass(0);
@@ -806,6 +816,18 @@ static void derive_intra_modes(int *cu, int x0, int y0, int log2) {
   static const int chroma_modes[4] = {0, 26, 10, 1};
   int l = cu[CU_LMODE0], cp = cu[CU_CPRED];
   cu[CU_CMODE] = cp == 4 ? l : (chroma_modes[cp] == l ? 34 : chroma_modes[cp]);
+}
+
+/* The same derivation ahead of model_ctu, so that the testbench knows the scans of a CU's
+   blocks while it picks their levels. The CUs before it in the CTU must have been derived. */
+void model_intra_modes(int x0, int y0, int *cu) {
+  int log2 = cu[CU_LOG2];
+  if (cu[CU_PRED] == PRED_INTRA) {
+    derive_intra_modes(cu, x0, y0, log2);
+    return;
+  }
+  for (int y = 0; y < (1 << log2); y += 4)
+    for (int x = 0; x < (1 << log2); x += 4) ipm[(y0 + y) >> 2][(x0 + x) >> 2] = -1;
 }
 
 static void coding_unit(int *cu, int x0, int y0, int log2) {
@@ -974,6 +996,7 @@ int model_ctu(const int *info, const int *sao, int *cus, const int *coef) {
     enc_start();
   }
   shifts = 0;
+  memset(resid_stat, 0, sizeof resid_stat);
   if (cfg[CFG_SAO]) code_sao(rx, ry);
   coding_quadtree(rx * 32, ry * 32, 5, 0);
   int last = rx == ctu_cols - 1;
@@ -991,6 +1014,8 @@ int model_ctu(const int *info, const int *sao, int *cus, const int *coef) {
   }
   return (int)bits;
 }
+
+void model_resid_stats(int *s) { memcpy(s, resid_stat, sizeof resid_stat); }
 
 int model_stream_len(void) { return (int)stream_len; }
 int model_stream_byte(int i) { return stream[i]; }

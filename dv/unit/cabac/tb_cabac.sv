@@ -15,6 +15,12 @@ module tb_cabac;
     inout int cus[768],
     input int coef[1536]
   );
+  import "DPI-C" function void model_intra_modes(
+    input int x0,
+    input int y0,
+    inout int cu[48]
+  );
+  import "DPI-C" function void model_resid_stats(output int stats[6]);
   import "DPI-C" function int model_stream_len();
   import "DPI-C" function int model_stream_byte(input int i);
   import "DPI-C" function int model_nal_count();
@@ -39,7 +45,7 @@ module tb_cabac;
   localparam int unsigned RingSize = 512;
   localparam int GuardCuCyclesP = 93;
   localparam int GuardCuCyclesI = 38;
-  localparam int GuardReserve = 400;
+  localparam int GuardMargin = 16;
   localparam int GuardBudget = 2850;
   localparam logic [AxiAddrW-1:0] RingBase = 40'h10_0000;
 
@@ -439,10 +445,12 @@ module tb_cabac;
 
   // Coder commands, to compare a CTU's cycles with its coder work
   int coder_cmds = 0;
+  int coder_waits = 0;
   int bin_idle = 0;
 
   always_ff @(posedge clk) begin
     if (u_dut.coder_cmd_valid && u_dut.coder_cmd_ready) coder_cmds++;
+    if (u_dut.coder_cmd_valid && !u_dut.coder_cmd_ready) coder_waits++;
     if (u_dut.bin_busy && !u_dut.bin_cmd_valid) bin_idle++;
   end
 
@@ -560,24 +568,17 @@ module tb_cabac;
     return rnd(2) ? -v : v;
   endfunction
 
-  // Worst case for S4: every block of every intra CU coded from noise, then
-  // thinned by the bin guard's rule exactly as alr_md applies it
-  int guard_mode = 0;
-  int guard_log2 = 3;
-  int guard_level_max = 300;
-
   // One block in eight is dense, so that sub-blocks with many signs and
   // remaining levels occur
   task automatic fill_block(input int comp, input int x0, input int y0, input int size);
     int any;
     int dense;
     any   = 0;
-    dense = guard_mode || (rnd(8) == 0);
+    dense = (rnd(8) == 0);
     for (int y = 0; y < size; y++) begin
       for (int x = 0; x < size; x++) begin
         int v;
         v = (dense ? (rnd(4) != 0) : (rnd(4) == 0)) ? level() : 0;
-        if (guard_mode) v = (rnd(10) != 0) ? (rnd(2) ? -1 : 1) * (1 + rnd(guard_level_max)) : 0;
         if (comp == 0) coef_a[(y0+y)*32+x0+x] = v;
         else coef_a[1024+(comp-1)*256+(y0+y)*16+x0+x] = v;
         any |= (v != 0);
@@ -590,6 +591,268 @@ module tb_cabac;
       if (comp == 0) coef_a[(y0+rnd(size))*32+x0+rnd(size)] = v;
       else coef_a[1024+(comp-1)*256+(y0+rnd(size))*16+x0+rnd(size)] = v;
     end
+  endtask
+
+  function automatic int coef_get(input int comp, input int x, input int y);
+    return (comp == 0) ? coef_a[y*32+x] : coef_a[1024+(comp-1)*256+y*16+x];
+  endfunction
+
+  function automatic void coef_put(input int comp, input int x, input int y, input int v);
+    if (comp == 0) coef_a[y*32+x] = v;
+    else coef_a[1024+(comp-1)*256+y*16+x] = v;
+  endfunction
+
+  // Scans: 0 up-right diagonal, 1 horizontal, 2 vertical
+  int diag_x[4][64];
+  int diag_y[4][64];
+
+  function automatic void init_scans();
+    for (int l = 0; l < 4; l++) begin
+      int k;
+      k = 0;
+      for (int d = 0; d < (2 << l) - 1; d++) begin
+        for (int y = (1 << l) - 1; y >= 0; y--) begin
+          if (d - y >= 0 && d - y < (1 << l)) begin
+            diag_x[l][k] = d - y;
+            diag_y[l][k] = y;
+            k++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void scan_xy(input int log2_side, input int scan, input int i, output int x,
+                                  output int y);
+    if (scan == 1) begin
+      x = i % (1 << log2_side);
+      y = i / (1 << log2_side);
+    end else if (scan == 2) begin
+      x = i / (1 << log2_side);
+      y = i % (1 << log2_side);
+    end else begin
+      x = diag_x[log2_side][i];
+      y = diag_y[log2_side][i];
+    end
+  endfunction
+
+  function automatic int mode_scan(input int mode);
+    if (mode >= 6 && mode <= 14) return 2;
+    if (mode >= 22 && mode <= 30) return 1;
+    return 0;
+  endfunction
+
+  function automatic int luma_scan(input cu_syn_t c, input int t, input int log2);
+    if (c.pred != PredIntra || log2 > 3) return 0;
+    return mode_scan(int'(c.luma_mode[(c.part == PartNxN) ? t : 0]));
+  endfunction
+
+  function automatic int chroma_scan(input cu_syn_t c, input int log2);
+    if (c.pred != PredIntra || log2 != 2) return 0;
+    return mode_scan(int'(c.chroma_mode));
+  endfunction
+
+  // One block in its scan: the level and the position in the block of each scan index
+  int scan_level[1024];
+  int scan_x[1024];
+  int scan_y[1024];
+
+  function automatic void load_scan(input int comp, input int x0, input int y0, input int log2,
+                                    input int scan);
+    for (int i = 0; i < (1 << (2 * (log2 - 2))); i++) begin
+      int xs;
+      int ys;
+      scan_xy(log2 - 2, scan, i, xs, ys);
+      for (int n = 0; n < 16; n++) begin
+        int xp;
+        int yp;
+        scan_xy(2, scan, n, xp, yp);
+        scan_x[16*i+n] = 4 * xs + xp;
+        scan_y[16*i+n] = 4 * ys + yp;
+        scan_level[16*i+n] = coef_get(comp, x0 + 4 * xs + xp, y0 + 4 * ys + yp);
+      end
+    end
+  endfunction
+
+  function automatic int last_prefix(input int v);
+    int b;
+    if (v < 4) return v;
+    b = 1;
+    while ((v >> (b + 1)) != 0) b++;
+    return 2 * b + ((v >> (b - 1)) & 1);
+  endfunction
+
+  // Bin guard charge, as the Mode decision document gives it, of the block in scan_level with
+  // every level from scan index count on taken as zero. A block without a level gives 0.
+  function automatic int guard_charge(input int log2, input int scan, input int count);
+    int nsb;
+    int last;
+    int lsb;
+    int last_x;
+    int last_y;
+    int prefix_x;
+    int prefix_y;
+    int suffix;
+    int coded;
+    int sb0_empty;
+    int sig;
+    int regular;
+    int bypass;
+    int idle;
+    nsb  = 1 << (2 * (log2 - 2));
+    last = -1;
+    for (int j = 0; j < count; j++) if (scan_level[j] != 0) last = j;
+    if (last < 0) return 0;
+    lsb = last / 16;
+
+    // Last position, swapped for the vertical scan
+    last_x = (scan == 2) ? scan_y[last] : scan_x[last];
+    last_y = (scan == 2) ? scan_x[last] : scan_y[last];
+    prefix_x = last_prefix(last_x);
+    prefix_y = last_prefix(last_y);
+    suffix = (prefix_x > 3) ? (prefix_x >> 1) - 1 : 0;
+    suffix += (prefix_y > 3) ? (prefix_y >> 1) - 1 : 0;
+    regular = prefix_x + int'(prefix_x < 2 * log2 - 1) + prefix_y + int'(prefix_y < 2 * log2 - 1);
+    regular += (lsb > 1) ? lsb - 1 : 0;
+    bypass = (suffix > 4) ? (suffix + 3) / 4 - 1 : 0;
+
+    // Coded sub-blocks
+    sig = last % 16;
+    coded = 0;
+    sb0_empty = 1;
+    for (int i = 0; i <= lsb; i++) begin
+      int n;
+      int top;
+      int e;
+      int f;
+      int dc_only;
+      n = 0;
+      top = 0;
+      e = 0;
+      f = 0;
+      for (int k = 16 * i; k < 16 * i + 16 && k <= last; k++) begin
+        int v;
+        v = (scan_level[k] < 0) ? -scan_level[k] : scan_level[k];
+        if (v == 0) continue;
+        n++;
+        if (v > top) top = v;
+        if (v >= 2) begin
+          e += 1 + int'(v >= 5) + int'(v >= 11) + int'(v >= 35) + int'(v >= 131) + int'(v >= 515)
+               + int'(v >= 2051) + int'(v >= 8195);
+        end
+        if (v >= 2 && v <= 4) f++;
+      end
+      if (n == 0) continue;
+      if (i == 0) sb0_empty = 0;
+      dc_only = (n == 1 && scan_level[16*i] != 0);
+      coded++;
+      if (i < lsb) sig += 16 - dc_only;
+      if (i == 0 && lsb > 0) sig += dc_only;
+      regular += ((n < 8) ? n : 8) + int'(top > 1);
+      bypass += ((n > 4) ? (n + 3) / 4 - 1 : 0) + e + ((n > 8) ? n - 8 : 0);
+      if (top > 24) bypass += f + ((n > 8) ? n - 8 : 0);
+    end
+    if (lsb > 0 && sb0_empty) sig += 16;
+    regular += sig;
+    idle = ((nsb == 1) ? 6 : 9 + nsb) + 2 * (coded + sb0_empty);
+    return regular + bypass + idle;
+  endfunction
+
+  function automatic int guard_block(input int comp, input int x0, input int y0, input int log2,
+                                     input int scan);
+    load_scan(comp, x0, y0, log2, scan);
+    return guard_charge(log2, scan, 16 << (2 * (log2 - 2)));
+  endfunction
+
+  // Worst case for S4: every block of every intra CU filled with dense levels, cut in its scan
+  // to the room the bin guard has left, then kept or dropped by the guard's rule exactly as
+  // alr_md applies it
+  int guard_mode = 0;
+  int guard_log2 = 3;
+  int guard_level_max = 300;
+  int guard_reserve_now = 0;
+  int guard_cut = 0;
+  int guard_stats[6];
+  string stat_names[6] = '{
+      "block in the diagonal scan",
+      "block in the horizontal scan",
+      "block in the vertical scan",
+      "remaining level with Rice parameter 4",
+      "sub-block with more than eight levels",
+      "block with sub-block 0 empty"
+  };
+  int guard_patterns[7];
+  int guard_ctu_pattern = 0;
+  int guard_ctu_count = 0;
+  int pattern_ctus[8];
+  int pattern_worst[8];
+
+  // Magnitudes at and around the steps of a remaining level's charge
+  int guard_steps[25] = '{
+      1, 2, 3, 4, 5, 6, 10, 11, 12, 24, 25, 26, 34, 35, 36, 130, 131, 514, 515, 2050, 2051, 8194,
+      8195, 16384, 32767
+  };
+
+  // Patterns: 0 noise, 1 ones and twos, 2 noise in some sub-blocks but never in sub-block 0,
+  // 3 one level at position 0 of some sub-blocks, 4 the step magnitudes, 5 noise up to the
+  // largest level, 6 about one to three small levels anywhere. A CTU takes one of them for
+  // all its blocks, or (7) one per block.
+  task automatic guard_fill(input int comp, input int x0, input int y0, input int log2);
+    int pattern;
+    int any;
+    int sparse;
+    bit sub_on[64];
+    pattern = (guard_ctu_pattern < 7) ? guard_ctu_pattern : rnd(7);
+    sparse = 1 + rnd(3);
+    if (pattern == 2 && log2 == 2) pattern = 0;
+    guard_patterns[pattern]++;
+    foreach (sub_on[i]) sub_on[i] = (rnd(2) != 0);
+    if (pattern == 2) begin
+      sub_on[0] = 1'b0;
+      sub_on[1] = 1'b1;
+    end
+    any = 0;
+    for (int y = 0; y < (1 << log2); y++) begin
+      for (int x = 0; x < (1 << log2); x++) begin
+        int v;
+        bit on;
+        on = sub_on[(y/4)*8+x/4];
+        case (pattern)
+          0: v = (rnd(10) != 0) ? 1 + rnd(guard_level_max) : 0;
+          1: v = (rnd(5) != 0) ? 1 + rnd(2) : 0;
+          2: v = (on && rnd(4) != 0) ? 1 + rnd(guard_level_max) : 0;
+          3: v = (on && x % 4 == 0 && y % 4 == 0) ? 1 + rnd(guard_level_max) : 0;
+          4: v = (rnd(10) < 7) ? guard_steps[rnd(25)] : 0;
+          5: v = (rnd(10) != 0) ? 1 + rnd(32767) : 0;
+          default: v = (rnd(1 << (2 * log2)) < sparse) ? 1 + rnd(3) : 0;
+        endcase
+        if (rnd(2)) v = -v;
+        coef_put(comp, x0 + x, y0 + y, v);
+        any |= (v != 0);
+      end
+    end
+    if (!any && log2 == 2) coef_put(comp, x0 + rnd(4), y0 + rnd(4), 1 + rnd(guard_level_max));
+    else if (!any) coef_put(comp, x0 + 4, y0, 1 + rnd(guard_level_max));
+  endtask
+
+  // Cuts the block at the longest scan prefix whose charge fits the room
+  task automatic guard_trim(input int comp, input int x0, input int y0, input int log2,
+                            input int scan, input int room);
+    int low;
+    int high;
+    int total;
+    total = 16 << (2 * (log2 - 2));
+    low   = 0;
+    high  = total;
+    while (high - low > 1) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (guard_charge(log2, scan, middle) <= room) low = middle;
+      else high = middle;
+    end
+    if (guard_charge(log2, scan, low) == 0) return;
+    for (int j = low; j < total; j++) coef_put(comp, x0 + scan_x[j], y0 + scan_y[j], 0);
+    guard_cut++;
   endtask
 
   function automatic logic signed [15:0] mvd_value();
@@ -615,11 +878,20 @@ module tb_cabac;
   int guard_kept = 0;
   int guard_max_cycles = 0;
 
+  // A block that does not fit is cut to fit in three cases of four, and left to the guard's
+  // drop in the fourth
   task automatic guard_keep(input int comp, input int x0, input int y0, input int log2,
-                            input int cus_after, output bit keep);
+                            input int scan, input int cus_after, output bit keep);
     int cost;
-    cost = guard_block(comp, x0, y0, log2);
-    keep = (guard_used + cost + guard_cu_cycles() * cus_after + GuardReserve <= GuardBudget);
+    int room;
+    guard_fill(comp, x0, y0, log2);
+    cost = guard_block(comp, x0, y0, log2, scan);
+    room = GuardBudget - guard_used - guard_cu_cycles() * cus_after - guard_reserve_now;
+    if (cost > room && rnd(4) != 0) begin
+      guard_trim(comp, x0, y0, log2, scan, room);
+      cost = guard_block(comp, x0, y0, log2, scan);
+    end
+    keep = (guard_used + cost + guard_cu_cycles() * cus_after + guard_reserve_now <= GuardBudget);
     if (keep) begin
       guard_used += cost;
       guard_kept++;
@@ -648,19 +920,19 @@ module tb_cabac;
     after = (1 << (2 * (5 - guard_log2))) - 1 - n;
     if (c.part == PartNxN) begin
       for (int b = 0; b < 4; b++) begin
-        guard_keep(0, x + (b % 2) * 4, y + (b / 2) * 4, 2, after, keep);
+        guard_keep(0, x + (b % 2) * 4, y + (b / 2) * 4, 2, luma_scan(c, b, 2), after, keep);
         c.cbf_luma[b] = keep;
       end
-      guard_keep(1, x / 2, y / 2, 2, after, keep);
+      guard_keep(1, x / 2, y / 2, 2, chroma_scan(c, 2), after, keep);
       c.cbf_cb[0] = keep;
-      guard_keep(2, x / 2, y / 2, 2, after, keep);
+      guard_keep(2, x / 2, y / 2, 2, chroma_scan(c, 2), after, keep);
       c.cbf_cr[0] = keep;
     end else begin
-      guard_keep(0, x, y, log2, after, keep);
+      guard_keep(0, x, y, log2, luma_scan(c, 0, log2), after, keep);
       c.cbf_luma[0] = keep;
-      guard_keep(1, x / 2, y / 2, log2 - 1, after, keep);
+      guard_keep(1, x / 2, y / 2, log2 - 1, chroma_scan(c, log2 - 1), after, keep);
       c.cbf_cb[0] = keep;
-      guard_keep(2, x / 2, y / 2, log2 - 1, after, keep);
+      guard_keep(2, x / 2, y / 2, log2 - 1, chroma_scan(c, log2 - 1), after, keep);
       c.cbf_cr[0] = keep;
     end
   endtask
@@ -698,6 +970,24 @@ module tb_cabac;
         else c.rem_mode[j] = 5'(rnd(32));
       end
       c.chroma_pred_mode = 3'(rnd(5));
+
+      // The guard needs the scans before the model has coded the CTU
+      if (guard_mode) begin
+        int modes[48];
+        foreach (modes[i]) modes[i] = 0;
+        modes[2] = log2;
+        modes[3] = int'(c.pred);
+        modes[4] = int'(c.part);
+        for (int j = 0; j < 4; j++) begin
+          modes[15+j] = int'(c.prev_intra_flag[j]);
+          modes[19+j] = int'(c.mpm_idx[j]);
+          modes[23+j] = int'(c.rem_mode[j]);
+        end
+        modes[31] = int'(c.chroma_pred_mode);
+        model_intra_modes(ctu_x * 32 + x8 * 8, ctu_y * 32 + y8 * 8, modes);
+        for (int j = 0; j < 4; j++) c.luma_mode[j] = 6'(modes[27+j]);
+        c.chroma_mode = 6'(modes[32]);
+      end
     end else begin
       if (log2 == 3) c.part = part_mode_e'(rnd(3));
       else if (cfg.amp_en) c.part = part_mode_e'(rnd(7) < 3 ? rnd(3) : 4 + rnd(4));
@@ -740,28 +1030,30 @@ module tb_cabac;
         c.cbf_cb   = 4'h1;
         c.cbf_cr   = 4'h1;
       end
-      for (int b = 0; b < 4; b++) begin
-        if (c.cbf_luma[b]) begin
-          if (split_tu)
-            fill_block(0, x8 * 8 + (b % 2) * size / 2, y8 * 8 + (b / 2) * size / 2, size / 2);
-          else fill_block(0, x8 * 8, y8 * 8, size);
-        end
-      end
-      if (split_tu && log2 > 3) begin
-        for (int b = 0; b < 4; b++) begin
-          int cx;
-          int cy;
-          cx = x8 * 4 + (b % 2) * size / 4;
-          cy = y8 * 4 + (b / 2) * size / 4;
-          if (c.cbf_cb[b]) fill_block(1, cx, cy, size / 4);
-          if (c.cbf_cr[b]) fill_block(2, cx, cy, size / 4);
-          child_chroma_blocks += int'(c.cbf_cb[b]) + int'(c.cbf_cr[b]);
-        end
-      end else begin
-        if (c.cbf_cb[0]) fill_block(1, x8 * 4, y8 * 4, size / 2);
-        if (c.cbf_cr[0]) fill_block(2, x8 * 4, y8 * 4, size / 2);
-      end
       if (guard_mode) guard_cu(c, n);
+      else begin
+        for (int b = 0; b < 4; b++) begin
+          if (c.cbf_luma[b]) begin
+            if (split_tu)
+              fill_block(0, x8 * 8 + (b % 2) * size / 2, y8 * 8 + (b / 2) * size / 2, size / 2);
+            else fill_block(0, x8 * 8, y8 * 8, size);
+          end
+        end
+        if (split_tu && log2 > 3) begin
+          for (int b = 0; b < 4; b++) begin
+            int cx;
+            int cy;
+            cx = x8 * 4 + (b % 2) * size / 4;
+            cy = y8 * 4 + (b / 2) * size / 4;
+            if (c.cbf_cb[b]) fill_block(1, cx, cy, size / 4);
+            if (c.cbf_cr[b]) fill_block(2, cx, cy, size / 4);
+            child_chroma_blocks += int'(c.cbf_cb[b]) + int'(c.cbf_cr[b]);
+          end
+        end else begin
+          if (c.cbf_cb[0]) fill_block(1, x8 * 4, y8 * 4, size / 2);
+          if (c.cbf_cr[0]) fill_block(2, x8 * 4, y8 * 4, size / 2);
+        end
+      end
       has_cbf = (c.cbf_luma != '0) || (c.cbf_cb != '0) || (c.cbf_cr != '0);
     end
 
@@ -774,6 +1066,7 @@ module tb_cabac;
     if (has_cbf && !qg_done) begin
       c.qp_delta_coded = 1'b1;
       c.qp_delta = 7'((rnd(4) == 0) ? rnd(2 * qp_range) - qp_range : rnd(5) - 2);
+      if (guard_mode) c.qp_delta = 7'(rnd(2) ? -qp_range : qp_range - 1);
       qg_done = 1;
     end
 
@@ -898,6 +1191,16 @@ module tb_cabac;
       end
     end
 
+    // The guard runs take the longest SAO syntax: no merge, band offsets of the largest magnitude
+    if (guard_mode) begin
+      s.merge_left = 1'b0;
+      s.merge_up   = 1'b0;
+      for (int c = 0; c < 3; c++) begin
+        s.comp[c].type_idx = SaoBand;
+        for (int i = 0; i < 4; i++) s.comp[c].offset[i] = 6'(rnd(2) ? -cmax : cmax);
+      end
+    end
+
     // What reaches the stream
     if (s.merge_left) sao_seen_merge[0]++;
     else if (s.merge_up) sao_seen_merge[1]++;
@@ -961,51 +1264,47 @@ module tb_cabac;
     return 0;
   endfunction
 
-  // Bin guard charge of one coded block, as the Mode decision document gives it
-  function automatic int guard_block(input int comp, input int x0, input int y0, input int log2);
-    int n;
-    int a;
-    int nsb;
-    int g;
-    int p;
-    int lg;
-    int s;
-    int r;
-    int regular;
-    int bypass;
-    int idle;
-    n = 0;
-    a = 0;
-    for (int y = y0; y < y0 + (1 << log2); y++) begin
-      for (int x = x0; x < x0 + (1 << log2); x++) begin
-        int v;
-        v = (comp == 0) ? coef_a[y*32+x] : coef_a[1024+(comp-1)*256+y*16+x];
-        if (v != 0) n++;
-        a += (v < 0) ? -v : v;
-      end
-    end
-    nsb = 1 << (2 * (log2 - 2));
-    g   = (n < nsb) ? n : nsb;
-    p   = (n + 1 < nsb) ? n + 1 : nsb;
-    lg  = 0;
-    while ((a >> lg) > 0) lg++;
-    s = (a < n * lg) ? a : n * lg;
-    r = ((a > n) ? a - n : 0) + ((n > 8) ? n - 8 : 0);
-    if (r > n) r = n;
-    regular = 2 * (2 * log2 - 1) + ((nsb > 2) ? nsb - 2 : 0) + 16 * p + ((n < 8 * g) ? n : 8 * g) + g;
-    bypass = ((log2 == 5) ? 1 : 0) + ((n > 0) ? (n - 1) / 4 : 0) + r + (s + r) / 2;
-    idle = (nsb == 1) ? 6 + 2 * p : 9 + nsb + 2 * p;
-    return regular + bypass + idle;
-  endfunction
-
   // Bound on the binarizer's idle cycles in a CTU, as given in the entropy
   // coding document, and the bin guard's charge for its blocks
   int guard_blocks;
+  string block_notes[$];
+  string scan_names[3] = '{"diagonal", "horizontal", "vertical"};
+  string comp_names[3] = '{"Y", "Cb", "Cr"};
+
+  // Charge of a coded block, noted for the report of a CTU over its bound
+  function automatic int charge_block(input int comp, input int x0, input int y0, input int log2,
+                                      input int scan);
+    int charge;
+    int n;
+    int top;
+    charge = guard_block(comp, x0, y0, log2, scan);
+    n = 0;
+    top = 0;
+    for (int j = 0; j < (16 << (2 * (log2 - 2))); j++) begin
+      if (scan_level[j] != 0) n++;
+      if (scan_level[j] > top) top = scan_level[j];
+      if (-scan_level[j] > top) top = -scan_level[j];
+    end
+    block_notes.push_back($sformatf(
+                          "%s %0dx%0d at %0d,%0d, %s scan: %0d levels, largest %0d, charge %0d",
+                          comp_names[comp],
+                          1 << log2,
+                          1 << log2,
+                          x0,
+                          y0,
+                          scan_names[scan],
+                          n,
+                          top,
+                          charge
+                          ));
+    return charge;
+  endfunction
 
   function automatic int idle_bound(input int n);
     int bound;
     bound = 1 + (cfg.sao_en ? 19 : 0);
     guard_blocks = 0;
+    block_notes.delete();
     for (int i = 0; i < n; i++) begin
       cu_syn_t c;
       int log2;
@@ -1037,13 +1336,13 @@ module tb_cabac;
         bound += 2;
         if (block_coded(0, x, y, log2)) begin
           bound += 2 + block_idle(0, x, y, log2);
-          guard_blocks += guard_block(0, x, y, log2);
+          guard_blocks += charge_block(0, x, y, log2, luma_scan(c, 0, log2));
         end
         /* verilator unroll_disable */
         for (int comp = 1; comp < 3; comp++) begin
           if (block_coded(comp, x / 2, y / 2, log2 - 1)) begin
             bound += 2 + block_idle(comp, x / 2, y / 2, log2 - 1);
-            guard_blocks += guard_block(comp, x / 2, y / 2, log2 - 1);
+            guard_blocks += charge_block(comp, x / 2, y / 2, log2 - 1, chroma_scan(c, log2 - 1));
           end
         end
       end else begin
@@ -1058,7 +1357,7 @@ module tb_cabac;
           bound += 1;
           if (block_coded(0, tx, ty, log2 - 1)) begin
             bound += 2 + block_idle(0, tx, ty, log2 - 1);
-            guard_blocks += guard_block(0, tx, ty, log2 - 1);
+            guard_blocks += charge_block(0, tx, ty, log2 - 1, luma_scan(c, t, log2 - 1));
           end
           if (log2 == 3) begin
             if (t == 3) begin
@@ -1066,7 +1365,7 @@ module tb_cabac;
               for (int comp = 1; comp < 3; comp++) begin
                 if (block_coded(comp, x / 2, y / 2, 2)) begin
                   bound += 2 + block_idle(comp, x / 2, y / 2, 2);
-                  guard_blocks += guard_block(comp, x / 2, y / 2, 2);
+                  guard_blocks += charge_block(comp, x / 2, y / 2, 2, chroma_scan(c, 2));
                 end
               end
             end
@@ -1076,7 +1375,8 @@ module tb_cabac;
             for (int comp = 1; comp < 3; comp++) begin
               if (block_coded(comp, tx / 2, ty / 2, log2 - 2)) begin
                 bound += 2 + block_idle(comp, tx / 2, ty / 2, log2 - 2);
-                guard_blocks += guard_block(comp, tx / 2, ty / 2, log2 - 2);
+                guard_blocks += charge_block(comp, tx / 2, ty / 2, log2 - 2,
+                                             chroma_scan(c, log2 - 2));
               end
             end
           end
@@ -1100,6 +1400,61 @@ module tb_cabac;
   int guard_ctus = 0;
   int min_guard_slack = 1 << 30;
   int max_reserve_used = -(1 << 30);
+  int waits_at_start = 0;
+  int slowed_ctus = 0;
+  int slowed_over = 0;
+
+  // Reserve of a CTU by its place in its row, picture type, format and SAO
+  function automatic int guard_reserve(input int ctu_x, input int ctu_y);
+    int start;
+    int sao;
+    int tail;
+    if (ctu_x != 0) start = 2;
+    else if (ctu_y != 0) start = 30;
+    else start = (cfg.slice_type == SliceI) ? 210 : 144;
+    sao  = !cfg.sao_en ? 0 : (cfg.fmt == FmtP010) ? 125 : 53;
+    tail = (ctu_x == int'(cfg.ctu_cols) - 1) ? 9 : 3;
+    return start + sao + 7 + tail + GuardMargin;
+  endfunction
+
+  // Margins of the bin guard's bound by content, and by picture type and place of the CTU
+  // Kind: content (guard CTUs of 8x8, 16x16 or 32x32 CUs, or random), format and SAO
+  // Strings are assigned one by one, because a choice between literals of different lengths
+  // is padded to the longer one.
+  function automatic string kind_name(input int kind);
+    string name;
+    case (kind / 4)
+      0: name = "guard, 16 CUs of 8x8, ";
+      1: name = "guard, 4 CUs of 16x16, ";
+      2: name = "guard, 1 CU of 32x32, ";
+      default: name = "random, ";
+    endcase
+    if (kind % 4 >= 2) name = {name, "Main 10"};
+    else name = {name, "Main"};
+    if (kind / 4 != 3 && kind % 4 >= 2) name = {name, " at QP -12"};
+    if (kind / 4 != 3 && kind % 4 < 2) name = {name, " at QP 0"};
+    if (kind % 2 != 0) name = {name, ", SAO on"};
+    else name = {name, ", SAO off"};
+    return name;
+  endfunction
+
+  string place_names[8] = '{
+      "IDR, row 0, first CTU",
+      "IDR, row 0, later CTU",
+      "IDR, later row, first CTU",
+      "IDR, later row, later CTU",
+      "P, row 0, first CTU",
+      "P, row 0, later CTU",
+      "P, later row, first CTU",
+      "P, later row, later CTU"
+  };
+  int margin_ctus[16][8];
+  int margin_worst[16][8];
+  int margin_cycles[16][8];
+  int margin_bound[16][8];
+  int margin_reserve[16][8];
+  int beyond_worst[16][8];
+  int beyond_reserve[16][8];
 
   task automatic run_picture(input int idr, input int poc, input int stop_at = -1,
                              input int hard = 0, input int stop_wait = -1);
@@ -1143,17 +1498,35 @@ module tb_cabac;
         foreach (cus_a[i]) cus_a[i] = 0;
         num_cu = 0;
         guard_used = 0;
+        guard_reserve_now = guard_reserve(x, y);
+        if (guard_mode) begin
+          guard_ctu_pattern = guard_ctu_count % 8;
+          guard_ctu_count++;
+        end
         gen_node(0, 0, 5, x, y);
         gen_sao(x, y, s);
         info_a = '{x, y, num_cu};
         expected_bits = model_ctu(info_a, sao_a, cus_a, coef_a);
+        if (guard_mode) begin
+          int stats[6];
+          model_resid_stats(stats);
+          foreach (stats[i]) guard_stats[i] += stats[i];
+        end
 
         // The model derives the intra modes as a decoder does, and the scans follow them
         for (int i = 0; i < num_cu; i++) begin
           for (int j = 0; j < 4; j++) begin
             if (cu_gen[i].pred == PredIntra && (j == 0 || cu_gen[i].part == PartNxN)) begin
+              if (guard_mode && int'(cu_gen[i].luma_mode[j]) != cus_a[i*48+27+j]) begin
+                fail($sformatf("CTU %0d,%0d CU %0d: the guard took luma mode %0d, the model %0d",
+                               x, y, i, cu_gen[i].luma_mode[j], cus_a[i*48+27+j]));
+              end
               cu_gen[i].luma_mode[j] = 6'(cus_a[i*48+27+j]);
             end
+          end
+          if (guard_mode && cu_gen[i].chroma_mode != 6'(cus_a[i*48+32])) begin
+            fail($sformatf("CTU %0d,%0d CU %0d: the guard took chroma mode %0d, the model %0d", x,
+                           y, i, cu_gen[i].chroma_mode, cus_a[i*48+32]));
           end
           if (cu_gen[i].pred == PredIntra) cu_gen[i].chroma_mode = 6'(cus_a[i*48+32]);
           cu_mem[bank][i] = cu_gen[i];
@@ -1187,6 +1560,7 @@ module tb_cabac;
         cycles = 1;
         cmds_at_start = coder_cmds;
         idle_at_start = bin_idle;
+        waits_at_start = coder_waits;
         while (!done) begin
           @(posedge clk);
           cycles++;
@@ -1207,20 +1581,68 @@ module tb_cabac;
         end
         if (bound - idle < min_idle_slack) min_idle_slack = bound - idle;
 
-        // With both outputs at full rate the CTU must fit the bin guard's charge
+        // The bound assumes outputs that keep up, so slowed CTUs are only counted
+        if (tready_percent != 100 || ring_reader_percent != 100) begin
+          slowed_ctus++;
+          if (cycles > guard_cu_cycles() * num_cu + guard_blocks + guard_reserve(x, y)) begin
+            slowed_over++;
+          end
+        end
+
+        // With both outputs at full rate the CTU must stay within the bin guard's bound
         if (tready_percent == 100 && ring_reader_percent == 100) begin
           int charge;
+          int reserve;
+          int guard_bound;
+          int kind;
+          int place;
           charge = guard_cu_cycles() * num_cu + guard_blocks;
+          reserve = guard_reserve(x, y);
+          guard_bound = charge + reserve;
           guard_ctus++;
-          if (cycles > charge + GuardReserve) begin
-            fail(
-                $sformatf(
-                "CTU %0d,%0d: %0d cycles, bin guard charge %0d", x, y, cycles, charge + GuardReserve
-                ));
+          if (guard_mode && charge != guard_used) begin
+            fail($sformatf("CTU %0d,%0d: the guard used %0d, its CUs and kept blocks charge %0d", x,
+                           y, guard_used, charge));
           end
-          if (charge + GuardReserve - cycles < min_guard_slack) begin
-            min_guard_slack = charge + GuardReserve - cycles;
+          kind = 4 * (guard_mode ? guard_log2 - 3 : 3) + 2 * int'(cfg.fmt == FmtP010) +
+              int'(cfg.sao_en);
+          place = 4 * int'(cfg.slice_type != SliceI) + 2 * int'(y > 0) + int'(x > 0);
+          if (cycles > guard_bound) begin
+            string sizes;
+            sizes = "";
+            for (int i = 0; i < num_cu; i++) begin
+              sizes = {sizes, $sformatf(" %0d", 1 << int'(cu_gen[i].log2_size))};
+              if (cu_gen[i].part == PartNxN) sizes = {sizes, " NxN"};
+            end
+            fail($sformatf("CTU %0d,%0d: %0d cycles, bin guard bound %0d", x, y, cycles,
+                           guard_bound));
+            $display("bin guard case: %s, %s, CTU %0d,%0d, CU sizes%s", kind_name(kind),
+                     place_names[place], x, y, sizes);
+            $display("bin guard case: CUs %0d, blocks %0d, Reserve %0d, bound %0d",
+                     guard_cu_cycles() * num_cu, guard_blocks, reserve, guard_bound);
+            $display("bin guard case: seen %0d cycles, %0d commands, %0d idle, %0d coder waits",
+                     cycles, coder_cmds - cmds_at_start, bin_idle - idle_at_start,
+                     coder_waits - waits_at_start);
+            foreach (block_notes[i]) $display("bin guard case:   %s", block_notes[i]);
           end
+          margin_ctus[kind][place]++;
+          if (guard_bound - cycles < margin_worst[kind][place]) begin
+            margin_worst[kind][place]  = guard_bound - cycles;
+            margin_cycles[kind][place] = cycles;
+            margin_bound[kind][place]  = guard_bound;
+            margin_reserve[kind][place] = reserve;
+          end
+          if (guard_mode) begin
+            pattern_ctus[guard_ctu_pattern]++;
+            if (guard_bound - cycles < pattern_worst[guard_ctu_pattern]) begin
+              pattern_worst[guard_ctu_pattern] = guard_bound - cycles;
+            end
+          end
+          if (cycles - charge > beyond_worst[kind][place]) begin
+            beyond_worst[kind][place]   = cycles - charge;
+            beyond_reserve[kind][place] = reserve;
+          end
+          if (guard_bound - cycles < min_guard_slack) min_guard_slack = guard_bound - cycles;
           if (cycles - charge > max_reserve_used) max_reserve_used = cycles - charge;
           if (guard_mode) begin
             if (cycles > guard_max_cycles) guard_max_cycles = cycles;
@@ -1516,6 +1938,29 @@ module tb_cabac;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    init_scans();
+    foreach (margin_worst[k, p]) begin
+      margin_worst[k][p] = 1 << 30;
+      beyond_worst[k][p] = -(1 << 30);
+    end
+    foreach (pattern_worst[i]) pattern_worst[i] = 1 << 30;
+
+    // The example block of the bin guard's charge in the Mode decision document
+    begin
+      int example[6];
+      example = '{5, 3, -2, -1, 1, 1};
+      foreach (coef_a[i]) coef_a[i] = 0;
+      foreach (example[n]) begin
+        int x;
+        int y;
+        scan_xy(2, 0, n, x, y);
+        coef_put(0, x, y, example[n]);
+      end
+      if (guard_block(0, 0, 0, 2, 0) != 29) begin
+        fail($sformatf("bin guard charge %0d of the example block, not 29",
+                       guard_block(0, 0, 0, 2, 0)));
+      end
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -1574,30 +2019,66 @@ module tb_cabac;
     $display("SAO cases: %0d merge left, %0d merge up, %0d offsets at the largest magnitude",
              sao_seen_merge[0], sao_seen_merge[1], sao_seen_max);
 
-    // Bin guard worst case at full output rate: noise in every block of
-    // sixteen 8x8 CUs, four 16x16 CUs or one 32x32 CU, Main and Main 10
+    // Bin guard worst case at full output rate: dense levels in every block of
+    // sixteen 8x8 CUs, four 16x16 CUs or one 32x32 CU, Main and Main 10, with and without SAO
     tready_percent = 100;
     ring_reader_percent = 100;
     guard_mode = 1;
     for (int m = 0; m < 2; m++) begin
-      set_picture(64, 64, m, 1, 0, 2);
+      for (int sao = 1; sao >= 0; sao--) begin
+        set_picture(96, 64, m, sao, 0, 2);
+        cfg.init_qp = 7'(m ? -12 : 0);
+        for (int l = 3; l <= 5; l++) begin
+          guard_log2 = l;
+          for (int r = 0; r < 2; r++) begin
+            run_picture(1, 0);
+            run_picture(0, 1);
+          end
+        end
+      end
+
+      // A picture one CTU wide, whose CTUs take the largest Reserve
+      set_picture(32, 64, m, 1, 0, 2);
       cfg.init_qp = 7'(m ? -12 : 0);
       for (int l = 3; l <= 5; l++) begin
         guard_log2 = l;
-        guard_level_max = (l == 3) ? 300 : 40;
         run_picture(1, 0);
         run_picture(0, 1);
       end
     end
     guard_mode = 0;
-    $display("bin guard test: longest CTU %0d cycles, %0d blocks kept, %0d dropped",
-             guard_max_cycles, guard_kept, guard_dropped);
+    $display("bin guard test: longest CTU %0d cycles, %0d blocks kept (%0d cut), %0d dropped",
+             guard_max_cycles, guard_kept, guard_cut, guard_dropped);
+    $display("bin guard test: blocks by level pattern %0d, %0d, %0d, %0d, %0d, %0d, %0d",
+             guard_patterns[0], guard_patterns[1], guard_patterns[2], guard_patterns[3],
+             guard_patterns[4], guard_patterns[5], guard_patterns[6]);
+    $display("bin guard test: kept blocks in diagonal, horizontal, vertical scan %0d, %0d, %0d",
+             guard_stats[0], guard_stats[1], guard_stats[2]);
+    $display("bin guard test: %0d remaining levels coded with Rice parameter 4", guard_stats[3]);
+    $display("bin guard test: %0d sub-blocks with more than eight levels", guard_stats[4]);
+    $display("bin guard test: %0d blocks with sub-block 0 empty", guard_stats[5]);
+    foreach (pattern_ctus[i]) begin
+      $display("bin guard test: level pattern %0d in %0d CTUs, least margin %0d", i,
+               pattern_ctus[i], pattern_worst[i]);
+    end
     if (guard_dropped == 0) fail("the bin guard worst case dropped no block");
+    if (guard_cut == 0) fail("the bin guard worst case cut no block to fit");
+    foreach (guard_stats[i]) begin
+      if (guard_stats[i] == 0) fail({"the bin guard worst case coded no ", stat_names[i]});
+    end
     tready_percent = 80;
     ring_reader_percent = 30;
 
     // Outputs at full rate, to see the binarizer's own cycles outside row 0,
     // whose first CTU also initializes the contexts
+    tready_percent = 100;
+    ring_reader_percent = 100;
+    set_picture(96, 96, 1, 1, 1, 2);
+    run_picture(1, 0);
+    run_picture(0, 1);
+    set_picture(96, 64, 0, 0, 1, 2);
+    run_picture(1, 0);
+    run_picture(0, 1);
     set_picture(64, 128, 0, 1, 1, 2);
     tready_percent = 100;
     ring_reader_percent = 100;
@@ -1616,10 +2097,20 @@ module tb_cabac;
              max_excess);
     $display("unit test: at most %0d of them beyond the binarizer's idle cycles", max_tail);
     $display("unit test: idle bound met with at least %0d cycles to spare", min_idle_slack);
-    $display("unit test: %0d CTUs at full output rate within the bin guard charge, %0d to spare",
+    $display("unit test: %0d CTUs at full output rate against the bin guard bound, %0d to spare",
              guard_ctus, min_guard_slack);
     $display("unit test: at most %0d cycles of a CTU beyond its CU and block charges",
              max_reserve_used);
+    $display("unit test: %0d of %0d CTUs with slowed outputs took longer than the bound",
+             slowed_over, slowed_ctus);
+    foreach (margin_ctus[k, p]) begin
+      if (margin_ctus[k][p] == 0) continue;
+      $display("bin guard margin: %s, %s: %0d CTUs, least %0d (%0d cycles, bound %0d, Reserve %0d)",
+               kind_name(k), place_names[p], margin_ctus[k][p], margin_worst[k][p],
+               margin_cycles[k][p], margin_bound[k][p], margin_reserve[k][p]);
+      $display("bin guard margin: %s, %s: at most %0d over the CU and block charges (Reserve %0d)",
+               kind_name(k), place_names[p], beyond_worst[k][p], beyond_reserve[k][p]);
+    end
     if (guard_ctus == 0) fail("no CTU was checked against the bin guard charge");
     $display("unit test: %0d chroma blocks in children of split 16x16 and 32x32 CUs",
              child_chroma_blocks);
