@@ -578,11 +578,11 @@ type string.
 
 The unit testbench counts the idle cycles of every CTU and fails when a CTU
 exceeds this bound. With seed 1 (``make test-unit-cabac``), both outputs at
-full rate and outside row 0, a CTU took at most 270 cycles beyond its coder
-commands under Verilator (247 in the simulator, whose random draws differ),
-and at most 10 cycles beyond its commands and idle cycles together (15 in
+full rate and outside row 0, a CTU took at most 164 cycles beyond its coder
+commands under Verilator (288 in the simulator, whose random draws differ),
+and at most 10 cycles beyond its commands and idle cycles together (10 in
 the simulator). The tightest CTU met the idle bound with no cycle to spare
-under Verilator (1 in the simulator).
+under both simulators.
 
 The bypass bins cost more than a quarter cycle each, because every bypass
 string of the table under Binarization takes one command per group of up to
@@ -734,16 +734,22 @@ MVD, so the guard's CuCycles of 93 for the largest P CU holds 4 cycles that
 its two MVD PUs never spend, and the 38 of the I CU holds 1. The table is
 kept as it is, because alr_md and the C model decide with it.
 
-The unit testbench checks that charge on every CTU it runs with both outputs
-at full rate, and it also runs a worst case: intra CTUs of sixteen 8×8, four
-16×16 or one 32×32 CU in Main at QP 0 and Main 10 at QP −12, every block
-filled with noise and then thinned by the guard's rule. With seed 1 under
-Verilator (``make test-unit-cabac``) the longest of those CTUs took 1,577
-cycles (1,549 in the simulator), no CTU took more than its charge, and no CTU
-took more than 86 cycles beyond its CU and block charges (138 in the
-simulator), against the Reserve of 400 and the derived 351. The guard's charge is an upper bound
-and is still far from tight on such content, so it drops residual that would
-have fitted.
+The unit testbench checks every CTU that it runs with both outputs at full
+rate against the guard's bound (the CU charges, the charges of the kept
+blocks and the CTU's Reserve) and fails when a CTU takes longer. It also
+runs a worst case: intra CTUs of sixteen 8×8, four 16×16 or one 32×32 CU in
+Main at QP 0 and Main 10 at QP −12, with and without SAO, in which every
+block is filled with levels, cut in its scan to the room the guard has left,
+and then kept or dropped by the guard's rule. The levels include every scan,
+remaining levels coded with Rice parameter 4, sub-blocks of more than eight
+levels and blocks whose sub-block 0 is empty, and the test fails when any of
+these is missing. With seed 1 under Verilator (``make test-unit-cabac``) the
+longest of those CTUs took 2,479 cycles (2,477 in the simulator). None of
+the 358 full-rate CTUs took more than its bound, the least margin was 54
+cycles (49 in the simulator), and no CTU took more than 146 cycles beyond
+its CU and block charges (149 in the simulator). The bound stays well above
+the cycles on dense content, because an intra CU of a P picture is charged
+the CuCycles of 93.
 
 The longest S4 measured against the 2,850-cycle budget:
 
@@ -757,10 +763,10 @@ The longest S4 measured against the 2,850-cycle budget:
      - 1,628 (1,734 with the one-byte NAL path)
      - ``make test-top-bins_noise_p010_64x64``
    * - Unit test, every CTU, some with slowed outputs
-     - 2,550 under Verilator, 1,978 in the simulator
+     - 2,761 under Verilator, 2,477 in the simulator
      - ``make test-unit-cabac``
-   * - Unit test, guard-thinned noise CTUs
-     - 1,577 under Verilator, 1,549 in the simulator
+   * - Unit test, guard worst-case CTUs
+     - 2,479 under Verilator, 2,477 in the simulator
      - ``make test-unit-cabac``
 
 The top-level figure comes from ``alr_cabac``'s cycle log (``report_s4`` in
