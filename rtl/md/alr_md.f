@@ -7,6 +7,8 @@ alr_md_nbr.sv
 alr_md_pred.sv
 alr_md_tu.sv
 alr_md_icand.sv
+alr_md_charge.sv
+alr_md_pair.sv
 alr_md_guard.sv
 alr_md_fguard.sv
 alr_md_qp.sv

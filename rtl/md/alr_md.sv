@@ -745,18 +745,21 @@ module alr_md
   );
 
   // Transform passes, bin guard and QP
-  logic             coef_start;
-  blk_place_t       coef_place;
-  logic             coef_valid;
-  coef_beat_t       coef_beat;
-  logic             coef_idle;
-  logic             guard_valid;
-  logic       [2:0] guard_log2;
-  tq_stat_t         guard_stat;
-  logic             keep_valid;
-  logic             keep;
-  logic             bin_fit;
-  logic             bits_fit;
+  logic                       coef_start;
+  blk_place_t                 coef_place;
+  logic                       coef_valid;
+  coef_beat_t                 coef_beat;
+  logic                       coef_idle;
+  logic                       coef_last;
+  scan_e                      coef_scan;
+  logic                       guard_valid;
+  logic       [          2:0] guard_log2;
+  tq_stat_t                   guard_stat;
+  logic                       keep_valid;
+  logic                       keep;
+  logic                       bin_fit;
+  logic                       bits_fit;
+  logic       [PressureW-1:0] pressure;
 
   alr_md_tu u_tu (
       .clk_i           (clk_i),
@@ -800,6 +803,8 @@ module alr_md
       .coef_place_o    (coef_place),
       .coef_valid_o    (coef_valid),
       .coef_beat_o     (coef_beat),
+      .coef_last_o     (coef_last),
+      .coef_scan_o     (coef_scan),
       .guard_valid_o   (guard_valid),
       .guard_log2_o    (guard_log2),
       .guard_stat_o    (guard_stat),
@@ -818,21 +823,70 @@ module alr_md
       .rw_data_o       (rw_data)
   );
 
+  // Charge of each final block from its levels, paired with its statistics
+  logic                   charge_valid;
+  logic     [ChargeW-1:0] charge;
+  logic     [       10:0] charge_nz;
+  logic     [        2:0] charge_log2;
+  logic                   pair_valid;
+  tq_stat_t               pair_stat;
+  logic     [        2:0] pair_log2;
+  logic     [ChargeW-1:0] pair_charge;
+
+  alr_md_charge u_charge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .clear_i       (clear_i),
+      .beat_valid_i  (coef_valid),
+      .beat_i        (coef_beat),
+      .beat_last_i   (coef_last),
+      .log2_i        (coef_place.log2_w),
+      .scan_i        (coef_scan),
+      .charge_valid_o(charge_valid),
+      .charge_o      (charge),
+      .num_nz_o      (charge_nz),
+      .log2_o        (charge_log2)
+  );
+
+  alr_md_pair u_pair (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .clear_i       (clear_i),
+      .charge_valid_i(charge_valid),
+      .charge_i      (charge),
+      .charge_nz_i   (charge_nz),
+      .charge_log2_i (charge_log2),
+      .stat_valid_i  (guard_valid),
+      .stat_i        (guard_stat),
+      .stat_log2_i   (guard_log2),
+      .pair_valid_o  (pair_valid),
+      .pair_stat_o   (pair_stat),
+      .pair_log2_o   (pair_log2),
+      .pair_charge_o (pair_charge)
+  );
+
   alr_md_guard u_guard (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clear_i        (clear_i),
       .intra_picture_i(cfg_i.slice_type == SliceI),
+      .main10_i       (cfg_i.bit_depth == 4'd10),
+      .sao_i          (cfg_i.sao_en),
+      .row_first_i    (tokens_i[2].ctu_x == '0),
+      .row_zero_i     (tokens_i[2].ctu_y == '0),
+      .row_last_i     (tokens_i[2].row_last),
       .ctu_start_i    (guard_ctu_start),
+      .ctu_end_i      (ctu_end),
       .cu_start_i     (guard_cu_start),
       .cus_after_i    (cus_after),
-      .tu_valid_i     (guard_valid),
-      .tu_log2_i      (guard_log2),
-      .tu_stat_i      (guard_stat),
+      .tu_valid_i     (pair_valid),
+      .tu_stat_i      (pair_stat),
+      .tu_cycles_i    (pair_charge),
       .bits_fit_i     (bits_fit),
       .fits_o         (bin_fit),
       .keep_valid_o   (keep_valid),
       .keep_o         (keep),
+      .offset_o       (pressure),
       .bound_o        (guard_bound)
   );
 
@@ -860,9 +914,9 @@ module alr_md
       .force_o      (fg_force),
       .cu_forced_o  (fg_cu_forced),
       .ctu_forced_o (fg_ctu_forced),
-      .tu_valid_i   (guard_valid),
-      .tu_log2_i    (guard_log2),
-      .tu_stat_i    (guard_stat),
+      .tu_valid_i   (pair_valid),
+      .tu_log2_i    (pair_log2),
+      .tu_stat_i    (pair_stat),
       .bin_fit_i    (bin_fit),
       .fit_o        (bits_fit)
   );
@@ -889,6 +943,7 @@ module alr_md
       .cu_y_i        (qp_y_pos),
       .cu_log2_i     (qp_log2),
       .target_i      (qp_target),
+      .offset_i      (pressure),
       .qp_cu_o       (qp_cu),
       .cu_end_i      (qp_cu_end),
       .has_residual_i(has_residual),

@@ -26,10 +26,16 @@ module alr_md_cguard
 );
   typedef logic [CycleW-1:0] cycles_t;
 
+  // Blocks of the nine points, then the row groups that each segment column
+  // loads before the first block and the column's walker cycle
   function automatic cycles_t refine_charge(input logic [5:0] w, input logic [5:0] h);
-    cycles_t reads;
-    reads = ((cycles_t'(w) + cycles_t'(15)) >> 4) * ((cycles_t'(h) >> 2) + cycles_t'(2));
-    return (reads << 3) + reads + cycles_t'(ChargeRefineBase);
+    cycles_t tiles;
+    cycles_t columns;
+    cycles_t groups;
+    tiles   = ((cycles_t'(w) + cycles_t'(7)) >> 3) * ((cycles_t'(h) + cycles_t'(7)) >> 3);
+    columns = (w > 6'd16) ? cycles_t'(2) : cycles_t'(1);
+    groups  = (h == 6'd4) ? cycles_t'(3) : cycles_t'(4);
+    return (tiles << 3) + tiles + columns * (groups + cycles_t'(1)) + cycles_t'(ChargeRefineBase);
   endfunction
 
   // Parts of the charge of one CU that do not depend on the level

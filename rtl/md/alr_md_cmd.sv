@@ -8,42 +8,43 @@ module alr_md_cmd
   import alr_pkg::*;
   import alr_md_pkg::*;
 (
-    input  md_state_e         state_i,
-    input  cu_desc_t          cu_i,
-    input  logic        [3:0] bit_depth_i,
-    input  logic              fme_room_i,
-    input  logic              pred_idle_i,
-    input  logic              src_ready_i,
-    input  logic              store_free_i,
-    input  mv_t         [4:0] merge_list_i,
-    input  logic        [2:0] skip_idx_i,
-    input  pred_e             choice_i,
-    input  logic              choice_merge_i,
-    input  logic              two_pus_i,
-    input  rect_t       [1:0] pu_box_i,
-    input  mv_t         [1:0] mv_i,
-    input  logic              pu_idx_i,
-    input  mv_t               ref_mv_i,
-    input  logic              ref_quarter_i,
-    input  logic        [2:0] fin_cmd_i,
-    input  logic        [1:0] fin_comp_i,
-    input  logic        [3:0] fin_issued_i,
-    input  logic        [2:0] num_luma_tus_i,
-    input  logic        [2:0] luma_tu_log2_i,
-    input  logic        [2:0] chroma_tu_log2_i,
-    input  logic        [2:0] intra_pu_log2_i,
-    input  logic        [4:0] ip_x_i,
-    input  logic        [4:0] ip_y_i,
-    input  logic        [1:0] ipu_i,
-    input  logic              ip_batch_i,
-    input  logic signed [7:0] qp_luma_i,
-    input  logic signed [7:0] qp_chroma_i,
-    output logic              cmd_exists_o,
-    output logic              fme_cmd_valid_o,
-    output fme_cmd_t          fme_cmd_o,
-    output blk_place_t        fme_place_o,
-    output logic              job_valid_o,
-    output tu_job_t           job_o
+    input  md_state_e              state_i,
+    input  cu_desc_t               cu_i,
+    input  logic        [3:0]      bit_depth_i,
+    input  logic                   fme_room_i,
+    input  logic                   pred_idle_i,
+    input  logic                   src_ready_i,
+    input  logic                   store_free_i,
+    input  mv_t         [4:0]      merge_list_i,
+    input  logic        [2:0]      skip_idx_i,
+    input  pred_e                  choice_i,
+    input  logic                   choice_merge_i,
+    input  logic                   two_pus_i,
+    input  rect_t       [1:0]      pu_box_i,
+    input  mv_t         [1:0]      mv_i,
+    input  logic                   pu_idx_i,
+    input  mv_t                    ref_mv_i,
+    input  logic                   ref_quarter_i,
+    input  logic        [2:0]      fin_cmd_i,
+    input  logic        [1:0]      fin_comp_i,
+    input  logic        [3:0]      fin_issued_i,
+    input  logic        [2:0]      num_luma_tus_i,
+    input  logic        [2:0]      luma_tu_log2_i,
+    input  logic        [2:0]      chroma_tu_log2_i,
+    input  logic        [2:0]      intra_pu_log2_i,
+    input  logic        [4:0]      ip_x_i,
+    input  logic        [4:0]      ip_y_i,
+    input  logic        [1:0]      ipu_i,
+    input  logic        [3:0][5:0] modes_i,
+    input  logic                   ip_batch_i,
+    input  logic signed [7:0]      qp_luma_i,
+    input  logic signed [7:0]      qp_chroma_i,
+    output logic                   cmd_exists_o,
+    output logic                   fme_cmd_valid_o,
+    output fme_cmd_t               fme_cmd_o,
+    output blk_place_t             fme_place_o,
+    output logic                   job_valid_o,
+    output tu_job_t                job_o
 );
 
   logic [5:0] cu_size;
@@ -230,6 +231,14 @@ module alr_md_cmd
     // Residuals read the source copy, which must be complete, and a CU's jobs
     // follow every job of the CU before it through the tail
     job_valid_o = job_valid_o && src_ready_i && store_free_i;
+
+    // Luma takes the mode of its PU and chroma the mode of PU 0
+    job_o.scan = block_scan(
+      job_o.intra,
+      job_o.place.comp,
+      job_o.place.log2_w,
+      (job_o.place.comp == CompY) ? modes_i[ipu_i] : modes_i[0]
+    );
   end
 
 

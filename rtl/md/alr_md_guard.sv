@@ -1,8 +1,9 @@
 // Bin guard: bounds the S4 cycles of every kept TU against the slot budget.
-// Stage 1 turns a block's statistics into an upper bound on the coder
-// commands and binarizer idle cycles that alr_cabac spends on it, and stage 2
-// keeps the block only when that bound, the residual-free syntax of the CUs
-// still to come and the CTU reserve fit in the budget.
+// Stage 1 takes a block's charge, counted from its levels, with its
+// statistics, and stage 2 keeps the block only when that charge, the
+// residual-free syntax of the CUs still to come and the CTU's reserve fit in
+// the budget. A block that fails here alone is a drop, and drops raise the
+// pressure offset that later CTUs of the picture type add to their QP target.
 `include "alr_assert.svh"
 
 module alr_md_guard
@@ -13,95 +14,69 @@ module alr_md_guard
     input logic rst_ni,
     input logic clear_i,
 
-    input logic       intra_picture_i,
+    // CTU place, picture type and format
+    input logic intra_picture_i,
+    input logic main10_i,
+    input logic sao_i,
+    input logic row_first_i,
+    input logic row_zero_i,
+    input logic row_last_i,
+
     input logic       ctu_start_i,
+    input logic       ctu_end_i,
     input logic       cu_start_i,
     input logic [4:0] cus_after_i,
 
-    input  logic           tu_valid_i,
-    input  logic     [2:0] tu_log2_i,
-    input  tq_stat_t       tu_stat_i,
-    input  logic           bits_fit_i,
-    output logic           fits_o,
-    output logic           keep_valid_o,
-    output logic           keep_o,
+    input  logic                   tu_valid_i,
+    input  tq_stat_t               tu_stat_i,
+    input  logic     [ChargeW-1:0] tu_cycles_i,
+    input  logic                   bits_fit_i,
+    output logic                   fits_o,
+    output logic                   keep_valid_o,
+    output logic                   keep_o,
 
-    output logic [GuardW-1:0] bound_o
+    output logic [PressureW-1:0] offset_o,
+    output logic [   GuardW-1:0] bound_o
 );
 
   localparam int unsigned WideW = 24;
   localparam int unsigned CuCyclesP = 93;
   localparam int unsigned CuCyclesI = 38;
-  localparam int unsigned Reserve = 400;
 
   // Largest residual-free CU of the picture
   logic [WideW-1:0] cu_cycles;
 
   assign cu_cycles = intra_picture_i ? WideW'(CuCyclesI) : WideW'(CuCyclesP);
 
-  // Stage 1: cycles of the block
-  logic [     10:0] num_nz;
-  logic [     19:0] abs_sum;
-  logic [      6:0] nsb;
-  logic [     11:0] coded_sb;
-  logic [     11:0] processed_sb;
-  logic [     11:0] greater1;
-  logic [     11:0] remaining;
-  logic [      4:0] abs_bits;
-  logic [WideW-1:0] regular_d;
-  logic [WideW-1:0] bypass_d;
-  logic [WideW-1:0] idle_d;
-
-  assign num_nz = tu_stat_i.num_nz;
-  assign abs_sum = tu_stat_i.abs_sum;
-  assign nsb = (tu_log2_i <= 3'd2) ? 7'd1 : 7'(1 << (2 * tu_log2_i - 3'd4));
-  assign coded_sb = (12'(num_nz) < 12'(nsb)) ? 12'(num_nz) : 12'(nsb);
-  assign processed_sb = (12'(num_nz) + 12'd1 < 12'(nsb)) ? 12'(num_nz) + 12'd1 : 12'(nsb);
-  assign greater1 = (12'(num_nz) < (coded_sb << 3)) ? 12'(num_nz) : (coded_sb << 3);
-
-  // Levels that can code coeff_abs_level_remaining: those above 1, and those
-  // past the eighth of their sub-block
-  always_comb begin
-    logic [20:0] above_one;
-    logic [20:0] past_eighth;
-    logic [20:0] either;
-    above_one = (abs_sum > 20'(num_nz)) ? 21'(abs_sum - 20'(num_nz)) : '0;
-    past_eighth = (num_nz > 11'd8) ? 21'(num_nz - 11'd8) : '0;
-    either = above_one + past_eighth;
-    remaining = (either < 21'(num_nz)) ? 12'(either) : 12'(num_nz);
-  end
+  // Reserve of the CTU
+  logic [ReserveW-1:0] reserve_d;
+  logic [ReserveW-1:0] reserve_q;
 
   always_comb begin
-    logic [WideW-1:0] spread;
-    logic [WideW-1:0] level_bits;
-    logic [WideW-1:0] csbf;
-    logic [WideW-1:0] suffix;
-    logic [WideW-1:0] signs;
-    abs_bits = '0;
-    for (int b = 0; b < 20; b++) begin
-      if (abs_sum[b]) begin
-        abs_bits = 5'(b + 1);
-      end
+    logic [ReserveW-1:0] start;
+    logic [ReserveW-1:0] sao;
+    logic [ReserveW-1:0] tail;
+    if (!row_first_i) begin
+      start = ReserveW'(ReserveStartCtu);
+    end else if (!row_zero_i) begin
+      start = ReserveW'(ReserveStartRow);
+    end else begin
+      start = intra_picture_i ? ReserveW'(ReserveStartI) : ReserveW'(ReserveStartP);
     end
-    spread = WideW'(num_nz) * WideW'(abs_bits);
-    level_bits = (WideW'(abs_sum) < spread) ? WideW'(abs_sum) : spread;
-    csbf = (nsb > 7'd2) ? WideW'(nsb - 7'd2) : '0;
-    suffix = WideW'(tu_log2_i == 3'd5);
-    signs = (num_nz != '0) ? (WideW'(num_nz) - WideW'(1)) >> 2 : '0;
-
-    // Last position, coded sub-block flags, significance, greater-1 and greater-2
-    regular_d = WideW'(4 * 32'(tu_log2_i) - 2) + csbf + (WideW'(processed_sb) << 4) +
-        WideW'(greater1) + WideW'(coded_sb);
-
-    // Bypass-only commands: last suffix, signs and remaining-level strings, less
-    // the first group of each, which rides on a regular bin
-    bypass_d = suffix + signs + WideW'(remaining) + ((level_bits + WideW'(remaining)) >> 1);
-
-    // Binarizer idle cycles of a coded block
-    idle_d = (nsb == 7'd1) ? WideW'(6) + (WideW'(processed_sb) << 1) :
-        WideW'(9) + WideW'(nsb) + (WideW'(processed_sb) << 1);
+    sao = !sao_i ? '0 : main10_i ? ReserveW'(ReserveSaoMain10) : ReserveW'(ReserveSaoMain);
+    tail = row_last_i ? ReserveW'(ReserveTailRow) : ReserveW'(ReserveTailCtu);
+    reserve_d = start + sao + tail + ReserveW'(ReserveFixed + ReserveMargin);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_q <= '0;
+    end else if (ctu_start_i) begin
+      reserve_q <= reserve_d;
+    end
+  end
+
+  // Stage 1: the block's charge and coded flag
   logic             stage1_q;
   logic             cbf_q;
   logic [WideW-1:0] cycles_q;
@@ -117,7 +92,7 @@ module alr_md_guard
       stage1_q <= tu_valid_i;
       if (tu_valid_i) begin
         cbf_q <= tu_stat_i.cbf;
-        cycles_q <= regular_d + bypass_d + idle_d;
+        cycles_q <= WideW'(tu_cycles_i);
       end
     end
   end
@@ -126,8 +101,10 @@ module alr_md_guard
   logic [WideW-1:0] used_q;
   logic [WideW-1:0] after_q;
   logic             fits;
+  logic             drop;
 
-  assign fits = (used_q + cycles_q + after_q + WideW'(Reserve)) <= WideW'(GuardBudget);
+  assign fits = (used_q + cycles_q + after_q + WideW'(reserve_q)) <= WideW'(GuardBudget);
+  assign drop = stage1_q && cbf_q && bits_fit_i && !fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,12 +133,63 @@ module alr_md_guard
   end
 
   assign fits_o  = fits;
-  assign bound_o = GuardW'(used_q + WideW'(Reserve));
+  assign bound_o = GuardW'(used_q + WideW'(reserve_q));
+
+  // Bin pressure, one offset per picture type
+  logic [          1:0][PressureW-1:0] pressure_q;
+  logic [PressureW-1:0]                ctu_offset_q;
+  logic                                ctu_intra_q;
+  logic                                dropped_q;
+  logic [PressureW-1:0]                offset_next;
+
+  always_comb begin
+    offset_next = ctu_offset_q;
+    if (dropped_q || drop) begin
+      if (ctu_offset_q != PressureW'(PressureMax)) begin
+        offset_next = ctu_offset_q + PressureW'(1);
+      end
+    end else if (ctu_offset_q != '0 && bound_o < GuardW'(PressureEaseBound)) begin
+      offset_next = ctu_offset_q - PressureW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pressure_q <= '0;
+      ctu_offset_q <= '0;
+      ctu_intra_q <= 1'b0;
+      dropped_q <= 1'b0;
+    end else if (clear_i) begin
+      pressure_q <= '0;
+      ctu_offset_q <= '0;
+      ctu_intra_q <= 1'b0;
+      dropped_q <= 1'b0;
+    end else if (ctu_start_i) begin
+      ctu_offset_q <= pressure_q[intra_picture_i];
+      ctu_intra_q <= intra_picture_i;
+      dropped_q <= 1'b0;
+    end else begin
+      if (drop) begin
+        dropped_q <= 1'b1;
+      end
+      if (ctu_end_i) begin
+        pressure_q[ctu_intra_q] <= offset_next;
+      end
+    end
+  end
+
+  assign offset_o = ctu_offset_q;
 
   logic unused_stat;
-  assign unused_stat = ^{tu_stat_i.distortion, tu_stat_i.pzb};
+  assign unused_stat = ^{tu_stat_i.distortion, tu_stat_i.pzb, tu_stat_i.num_nz, tu_stat_i.abs_sum};
 
   `ALR_ASSERT(guard_no_cu_during_tu, !(cu_start_i && stage1_q))
-  `ALR_ASSERT(guard_used_in_budget, used_q + WideW'(Reserve) <= WideW'(GuardBudget))
+  `ALR_ASSERT(guard_used_in_budget, used_q + WideW'(reserve_q) <= WideW'(GuardBudget))
+  `ALR_ASSERT(guard_end_settled, ctu_end_i |-> !stage1_q && !tu_valid_i)
+  `ALR_ASSERT(guard_pressure_range,
+              pressure_q[0] <= PressureW'(PressureMax) && pressure_q[1] <= PressureW'(PressureMax))
+  `ALR_ASSERT(
+      guard_reserve_range,
+      ctu_start_i |-> reserve_d <= ReserveW'(ReserveStartI + ReserveSaoMain10 + ReserveFixed + ReserveTailRow + ReserveMargin))
 
 endmodule

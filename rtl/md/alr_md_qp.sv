@@ -1,8 +1,8 @@
 // QpY in decoding order. A CU that starts a quantization group predicts the
 // group's QP from its left and above neighbours inside the CTU and from the
-// previous CU, and clamps the rate-control target to what one delta can
-// reach. The delta is coded by the first CU of the group with a residual,
-// and a CU's QpY is the predicted QP until then.
+// previous CU, and clamps the rate-control target, raised by the bin pressure
+// offset, to what one delta can reach. The delta is coded by the first CU of
+// the group with a residual, and a CU's QpY is the predicted QP until then.
 `include "alr_assert.svh"
 
 module alr_md_qp
@@ -18,12 +18,13 @@ module alr_md_qp
     input logic        [1:0] qg_depth_i,
     input logic        [3:0] bit_depth_i,
 
-    input  logic              cu_start_i,
-    input  logic        [4:0] cu_x_i,
-    input  logic        [4:0] cu_y_i,
-    input  logic        [2:0] cu_log2_i,
-    input  logic signed [6:0] target_i,
-    output logic signed [6:0] qp_cu_o,
+    input  logic                        cu_start_i,
+    input  logic        [          4:0] cu_x_i,
+    input  logic        [          4:0] cu_y_i,
+    input  logic        [          2:0] cu_log2_i,
+    input  logic signed [          6:0] target_i,
+    input  logic        [PressureW-1:0] offset_i,
+    output logic signed [          6:0] qp_cu_o,
 
     input  logic              cu_end_i,
     input  logic              has_residual_i,
@@ -61,6 +62,13 @@ module alr_md_qp
   assign low = pred_d - 8'sd26 - 8'(half_offset);
   assign high = pred_d + 8'sd25 + 8'(half_offset);
 
+  // Target with the pressure offset, at most 51
+  logic signed [7:0] raised;
+  logic signed [7:0] target;
+
+  assign raised = 8'(target_i) + $signed({4'b0000, offset_i});
+  assign target = (raised > 8'sd51) ? 8'sd51 : raised;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_q  <= '0;
@@ -77,12 +85,12 @@ module alr_md_qp
       if (cu_start_i && starts_group) begin
         pred_q  <= 7'(pred_d);
         coded_q <= 1'b0;
-        if (8'(target_i) < low) begin
+        if (target < low) begin
           qp_cu_q <= 7'(low);
-        end else if (8'(target_i) > high) begin
+        end else if (target > high) begin
           qp_cu_q <= 7'(high);
         end else begin
-          qp_cu_q <= target_i;
+          qp_cu_q <= 7'(target);
         end
       end
       if (cu_end_i) begin

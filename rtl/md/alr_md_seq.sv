@@ -623,6 +623,7 @@ module alr_md_seq
       .ip_x_i          (ip_x_o),
       .ip_y_i          (ip_y_o),
       .ipu_i           (ipu),
+      .modes_i         (best_mode),
       .ip_batch_i      (ip_batch),
       .qp_luma_i       (qp_prime),
       .qp_chroma_i     (qpc_prime),

@@ -59,6 +59,8 @@ module alr_md_tu
     output blk_place_t coef_place_o,
     output logic       coef_valid_o,
     output coef_beat_t coef_beat_o,
+    output logic       coef_last_o,
+    output scan_e      coef_scan_o,
 
     // Bin guard
     output logic           guard_valid_o,
@@ -336,13 +338,14 @@ module alr_md_tu
   // the next block can leave before the statistics of the previous one, so
   // the level side keeps its own copy of the job order.
   blk_place_t       out_place;
+  scan_e            out_scan;
   logic             out_final;
   logic             out_head_valid;
   logic             out_fifo_push_ready;
   logic       [3:0] out_fifo_count;
 
   alr_fifo #(
-      .Width($bits(blk_place_t) + 1),
+      .Width($bits(blk_place_t) + $bits(scan_e) + 1),
       .Depth(JobDepth)
   ) u_out_fifo (
       .clk_i       (clk_i),
@@ -350,10 +353,10 @@ module alr_md_tu
       .clear_i     (clear_i),
       .push_valid_i(cmd_fire),
       .push_ready_o(out_fifo_push_ready),
-      .push_data_i ({gen_job_q.final_pass, gen_job_q.place}),
+      .push_data_i ({gen_job_q.final_pass, gen_job_q.scan, gen_job_q.place}),
       .pop_valid_o (out_head_valid),
       .pop_ready_i (tqf_out_valid_i && tqf_out_last_i),
-      .pop_data_o  ({out_final, out_place}),
+      .pop_data_o  ({out_final, out_scan, out_place}),
       .count_o     (out_fifo_count)
   );
 
@@ -386,6 +389,8 @@ module alr_md_tu
   assign coef_place_o = out_place;
   assign coef_valid_o = tqf_out_valid_i && out_final;
   assign coef_beat_o  = tqf_out_i;
+  assign coef_last_o  = tqf_out_last_i;
+  assign coef_scan_o  = out_scan;
   // A level beat goes straight to the inverse path when nothing is queued
   // and the inverse takes it at once; otherwise it waits in the FIFO.
   // A 4x4 block is held until its keep decision is in, because the short
