@@ -22,9 +22,10 @@ Failing tests
      - Reason
    * - top-bins_noise_p010_64x64
      - ``carry_run``
-     - ``carry_run`` fails: with the raised cycle guard charges the decisions
-       change, and the model's stream carries through at most 11
-       outstanding bits against the 16 required (17 before). Stream, trace,
+     - ``carry_run`` fails: the decisions change with the cycle guard and
+       bin guard charges, and the model's stream carries through at most 12
+       outstanding bits against the 16 required (17 before the raised cycle
+       guard charges). Stream, trace,
        decode and every assertion pass under both simulators. Seeds 31 to
        34 give 11 to 15 bits in the model, so no seed was changed. The
        corner case now has its own test, carry_noise_p010_64x64, with a
@@ -42,21 +43,6 @@ Failing tests
        as in the model. Counting only the PUs whose true reference block lies
        inside the picture leaves few PUs at 128×64, so the figure is coarse.
        Stream, trace and decode equal the model.
-   * - top-pan_cells_whole_192x96
-     - ``true_vector``
-     - Motion target missed on a whole-sample pan: 28 of 52 counted inter
-       PUs (53.8%) carry (4, −8) against 95%, as in the model. Every miss is
-       in picture 1, whose IDR reference lost 388 residual blocks to the bin
-       guard (26.0 dB). 17 are searched PUs whose integer search vector is
-       more than three quarter samples off, most of them thin AMP PUs, 3
-       end one quarter sample off after refinement, 2 are merge or skip
-       choices and 2 are 8×8 CUs at cycle guard level 6 (Targets and
-       budgets). Stream, trace and decode equal the model.
-   * - top-pan_cells_quarter_192x96
-     - ``true_vector``
-     - Motion target missed on a quarter-sample pan: 24 of 38 counted inter
-       PUs (63.2%) carry (−19, −1), for the same cause. Stream, trace and
-       decode equal the model.
    * - top-write_stalls_64x64
      - ``max_slot``
      - MAX_SLOT 5,585 against 3,200. The memory model holds ``AWREADY`` and
@@ -494,8 +480,8 @@ Targets and budgets
        - 9 of 9 (100%)
        - met
      * - pan_cells_whole_192x96
-       - 28 of 52 (53.8%)
-       - missed
+       - 20 of 20 (100%)
+       - met
      * - pan_quarter_128x64
        - 3 of 3 (100%)
        - met
@@ -509,15 +495,19 @@ Targets and budgets
        - 83 of 84 (98.8%)
        - met
      * - pan_cells_quarter_192x96
-       - 24 of 38 (63.2%)
-       - missed
+       - 10 of 10 (100%)
+       - met
 
-  ``pan_cells`` is a texture with detail at every scale from one sample to
-  32, moved with HEVC's filters. In pan_cells_whole_192x96 every miss is in
-  picture 1, whose IDR reference lost 388 residual blocks to the bin guard
-  and is 26.0 dB from its source (picture 1 itself is at 34.2 dB, picture 2
-  has 10 of 10). Two changes of a decision rule were tried in a copy of the
-  model, and neither was kept:
+  The pan_cells rows were measured by ``dv/run_top.sh`` with the block charge
+  counted from the levels and the bin pressure of the Mode decision document
+  (Bin guard), with traces equal to the model's. ``pan_cells`` is a texture
+  with detail at every scale from one sample to 32, moved with HEVC's
+  filters. Before that change, 28 of 52 (53.8%) and 24 of 38 (63.2%) of the
+  counted PUs carried the true vector. In pan_cells_whole_192x96 every miss
+  was in picture 1, whose IDR reference lost 388 residual blocks to the bin
+  guard and was 26.0 dB from its source (picture 1 itself was at 34.2 dB,
+  picture 2 had 10 of 10). Two changes of a decision rule were tried in a
+  copy of the model at the time, and neither was kept:
 
   .. list-table::
      :header-rows: 1
@@ -537,10 +527,10 @@ Targets and budgets
        - 47.6%, 54.7%
        - 24.7%, 63.9%
 
-  The second rule shows that the sampled SAD is not the cause, and the first
-  moves the misses into 8×8 CUs at cycle guard level 6. The best figure on a
-  whole-sample pan of this kind is therefore 53.8% with the design, and the
-  target stays missed. The breakdown below was measured under the earlier
+  The second rule showed that the sampled SAD was not the cause, and the
+  first moved the misses into 8×8 CUs at cycle guard level 6. The cause was
+  the residual that the bin guard took from the reference picture, which
+  the bin pressure now keeps at a coarser QP. The breakdown below was measured under the earlier
   count, which took every inter PU, with the model alone and with a copy of
   it that prints every refinement step, which is not kept.
 
@@ -1363,8 +1353,11 @@ Weaknesses found by probes or by reasoning
 - The luma residual of an inter-allowed CU is counted twice by the frame-bit
   guard, once in the rate of the decision and once in its TU bound, because
   the decision's rate is not split into syntax and ``R_coef``.
-- The frame-bit guard's TU bound repeats part of the bin guard's formula in
-  alr_md_fguard rather than sharing it with alr_md_guard.
+- The frame-bit guard's TU bound is still counted from ``num_nz`` and
+  ``abs_sum`` with the earlier bin guard's NSB, P, G, Lg, S and R, which
+  the Rate control page cites from the Bin guard of the Mode decision page.
+  Since the bin guard counts its charge from the levels, that page no
+  longer defines them, and alr_md_fguard keeps the earlier definitions.
 - At 4 Mbit/s the mosaic and the noise need more than the cap even at QP
   51, so after those cuts nearly every CU stays forced to skip and the
   pictures keep the content of the scene before the cut.

@@ -512,10 +512,98 @@ at a coarser QP after its first CTUs, rather than losing its residual in the
 later CUs of every CTU. Such residual is the texture that the reference
 pictures need for the motion search.
 
-The charge is formed in one register stage and compared in the next, so the
-keep decision comes two cycles after the statistics. Synthesized alone at the
-slow corner (``make synth SYN_TOP=alr_md_guard``) the guard has 1,036 cells
-and meets the 2,500 ps clock with 13 ps of slack by the synthesis estimate.
+Block charge
+~~~~~~~~~~~~
+
+``alr_md_charge`` counts the charge of every final block from the level
+beats that alr_tq returns (Transform and quantization, Blocks and beats).
+Evaluation blocks never enter it. The scan of a block is worked out with its
+transform job (``tu_job_t.scan``) and travels with the level side's copy of
+the job order (Engine order). We rearrange the formula so that every
+sub-block can be counted on its own. Using d = 1 for the last sub-block
+exactly when LP = 0, the significance flags become::
+
+    SIG = LP + [LSB > 0 and LP = 0] + sum over coded i > 0 of (16 - d_i)
+
+A coded sub-block then adds its *share*, min(n_i, 8) + g_i, plus 16 − d_i
+unless it is sub-block 0, plus the bypass terms of its sum. The last coded
+sub-block adds B(lastX) + B(lastY) + max(ceil(X / 4) − 1, 0) + max(LSB − 1,
+0) + LP + [LSB > 0 and LP = 0]. In the example above the share is 6 + 1 + 1
++ 4 = 12 and the last sub-block adds 3 + 1 + 5 = 9, so with the idle row of
+8 the charge is 29 again.
+
+The unit has seven register stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Per level, whether it is non-zero, above 1, above 24 or 2 to 4, and
+       its term of e_i
+   * - 2
+     - Per beat, the counts of each sub-block part that the beat holds (up
+       to eight sub-blocks, and the four rows of a 4×4 block in slot 0)
+   * - 3
+     - Per row of sub-blocks, the counts of its beats added up (four beats
+       of a 32×32 block, two of a 16×16 block, one otherwise)
+   * - 4
+     - Per sub-block, its share, its last position in the scan and its
+       index in the block's scan
+   * - 5
+     - Per row, the sum of the shares, the coded count and the row's last
+       coded sub-block, which is its rightmost one, because every scan
+       passes a row of sub-blocks from left to right
+   * - 6
+     - Per block, the sums over the rows, and the last sub-block with the
+       part of the charge that it adds
+   * - 7
+     - The idle row and the charge
+
+The charge is therefore ready 7 cycles after the block's last level beat.
+A 4×4 block's statistics leave alr_tq 7 cycles after its level beat, so its
+charge and statistics meet in the same cycle and its keep decision comes as
+early as when the guard counted from the statistics. A larger block's
+statistics may leave as early as the cycle after its last level beat, so
+its charge can come later than its statistics.
+
+``alr_md_pair`` therefore pairs the two by handshake. Each side waits in a
+queue of eight entries, one for each job that alr_md_tu lets into the
+forward path, until the other side of the same block arrives, and a side
+that meets the other in its own cycle passes straight through. The bin
+guard and the frame-bit guard take a block only when both sides are in.
+The charge is registered in the guard's first stage and compared in the
+second, so the keep decision comes two cycles after the later of the
+charge and the statistics. The assertions of the pairing are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``pair_same_size``
+     - The charge and the statistics that leave together are of the same
+       block size
+   * - ``pair_same_levels``
+     - The charge counted as many non-zero levels as ``num_nz`` says
+   * - ``pair_cbf_has_levels``
+     - ``cbf`` is set exactly when the charge counted a non-zero level
+   * - ``pair_one_side_waits``
+     - The two queues never both hold an entry
+   * - ``pair_charge_room``, ``pair_stat_room``
+     - Neither queue is pushed when full
+
+Synthesized alone at the slow corner (``make synth SYN_TOP=alr_md_charge``)
+the charge unit has 9,645 cells, 1,488 of them registers, and meets the
+2,500 ps clock with 251 ps of slack by the synthesis estimate. The pairing
+has 1,671 cells with 1,222 ps of slack, and the guard 505 cells with 614 ps.
+
+``make test-unit-md_charge`` checks the unit and the pairing against a
+reference written from this section, on 6,000 blocks of every size and scan
+with levels up to 32,767 and statistics before, with and after the charge,
+and on blocks cut off by a soft reset.
 
 Cycle guard
 -----------
@@ -812,8 +900,9 @@ leave before the statistics of the block ahead of it. alr_md therefore keeps
 the job order twice: one copy retires with a block's last level beat and
 places its levels, the other retires with its statistics.
 
-The bin guard decides a final TU two cycles after its statistics, and alr_md
-passes every decision to alr_tq as the release of the next inverse block
+The bin guard decides a final TU two cycles after the later of its
+statistics and its charge (Bin guard, Block charge), and alr_md passes every
+decision to alr_tq as the release of the next inverse block
 (Internal interfaces page). alr_tq returns no residual beat of a block before
 its release, so the reconstruction always knows whether to add the residual,
 whatever the latencies. alr_md still holds a 4×4 block in its level FIFO until
@@ -1046,35 +1135,36 @@ dropped, and the floor is CtuCharge plus the sum of W(c, 6).
      - CUs 0 to 8 at 0, 9 at 1, 10 to 15 at 2
      - 2,836
    * - P, sixteen 8×8 N×2N CUs (4×8 PUs)
-     - 8,520
+     - 7,176
      - 2,616
      - CU 0 at 3, CUs 1 to 15 at 6
-     - 2,845
+     - 2,803
    * - P, sixteen 8×8 2N×N CUs (8×4 PUs)
-     - 7,944
+     - 7,112
      - 2,616
      - CU 0 at 3, CUs 1 to 15 at 6
-     - 2,827
+     - 2,801
    * - P, sixteen 8×8 2N×2N CUs
-     - 6,376
+     - 5,704
      - 2,520
-     - CU 0 at 0, CU 1 at 5, CUs 2 to 15 at 6
-     - 2,830
-   * - P, one 32×32 nL×2N CU (AMP at 32×32, the largest AMP charge)
-     - 1,661
+     - CU 0 at 0, CU 1 at 4, CUs 2 to 15 at 6
+     - 2,820
+   * - P, one 32×32 2N×nU or 2N×nD CU (AMP at 32×32, the largest AMP
+       charge)
+     - 1,453
      - 608
      - 0
-     - 1,661
-   * - P, four 16×16 nL×2N CUs (AMP at 16×16)
-     - 3,052
+     - 1,453
+   * - P, four 16×16 nL×2N or nR×2N CUs (AMP at 16×16)
+     - 2,716
      - 1,036
-     - CUs 0 to 2 at 0, CU 3 at 4
-     - 2,698
+     - 0
+     - 2,716
 
-For example, the first CU of the N×2N CTU would be charged 525 at level 0.
+For example, the first CU of the N×2N CTU would be charged 441 at level 0.
 The fifteen CUs after it have a floor of 15 × 156 = 2,340, which leaves
-2,850 − 120 − 2,340 = 390, so CU 0 takes level 3 (385). CU 1 then has
-2,850 − 505 − 14 × 156 = 161 left and takes level 6 (156), as does every
+2,850 − 120 − 2,340 = 390, so CU 0 takes level 3 (343). CU 1 then has
+2,850 − 463 − 14 × 156 = 203 left and takes level 6 (156), as does every
 later CU. The guard acts on I CTUs of sixteen N×N CUs too,
 because the 4×4 loop runs its candidates and the winner's transform one
 after another (Intra refinement), so the last seven CUs are coded 2N×2N.
@@ -1093,45 +1183,53 @@ column the same test before the overlap.
      - Charged
      - Serial sequencer
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,296
+     - 2,334
      - 2,836
      - 2,283
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
-     - 1,755
-     - 2,799
+     - 2,042
+     - 2,805
      - 1,789
    * - ``make test-top-s2_inter_8x8_64x64``, P
-     - 2,193
-     - 2,846
+     - 2,312
+     - 2,850
      - 2,606 (charged 2,791)
    * - ``make test-top-s2_intra_nxn_64x64``, I
      - 2,437
      - 2,836
      - 2,437
    * - ``make test-top-bins_noise_p010_64x64``, P
-     - 2,279
-     - 2,845
+     - 2,271
+     - 2,803
      - 2,637
    * - ``make test-top-s2_amp_128x64``, P
-     - 2,153
-     - 2,836
+     - 2,282
+     - 2,846
      - not recorded
 
-The unit test's engine models answer sooner than alr_tq and alr_fme, so its
-figures are lower than the top level's for the same kind of CTU. Its rows
-come from its Verilator run, and its event simulator run gives up to 2,285
-cycles in picture 3 and 1,750 in picture 4. Its serial figures were taken
-on an earlier state of the design and not measured again on the one the
-overlap was built on, so the change in picture 3, where nothing overlaps,
-is not explained by the overlap. The top-level rows were measured with the
-charges of the Cycle guard section under Verilator, and the S2 tests also
-under the event simulator, with the same cycles. Per CU, the closest margins
-in them and in ``s2_intra_nxn_ctu_32x32`` and
+The unit test's interpolation model answers sooner than alr_fme. Its
+transform model takes the short path's latencies of the Transform page for
+4×4 blocks (levels 6 cycles after the residual beat, statistics 7 cycles
+after the level beat, residual 5 cycles after the level beat) and returns
+a larger block's statistics in the cycle after its last level beat. Its
+rows come from its Verilator run, and its event simulator run gives up to
+2,341 cycles in picture 3 and 2,048 in picture 4. Before the transform
+model took these latencies it returned every block's statistics in the
+cycle after its levels, and the unit test measured 2,296 and 1,755 cycles.
+Its serial figures were taken on an earlier state of the design and not
+measured again on the one the overlap was built on, so the change in
+picture 3, where nothing overlaps, is not explained by the overlap. The
+top-level rows were measured under Verilator with the charges of the Cycle
+guard section, the refinement charge Ref included. Per CU, the closest
+margins in them and in ``s2_intra_nxn_ctu_32x32`` and
 ``s2_intra_nxn_p010_qpmin_64x64`` are a 16×16 nL×2N CU at level 6 (226
 cycles against 229), 8×8 2N×2N CUs at level 6 (146 against 150) and 8×8
-two-PU CUs at level 6 (152 against 156). ``seq_cu_within_charge`` and
-``seq_cycles_within_charge`` held in every top-level test named in the Known
-issues document under Targets and budgets.
+two-PU CUs at level 6 (152 against 156). Of the CUs that run a refinement
+step (levels 0 to 3), the closest is an 8×8 N×2N CU at level 3 (310 cycles
+against 343, ``bins_noise_p010_64x64``). ``seq_cu_within_charge`` and
+``seq_cycles_within_charge`` held in every top-level test named here and in
+``main_nv12_64x64``, ``aq_nv12_64x64``, ``rc_cbr_mosaic_cut_10m``, the two
+``pan_cells`` tests and two soft-reset tests.
 
 Most of an 8×8 CU at level 6 is serial engine latency. In a P CTU of
 ``s2_inter_8x8_64x64`` that took 2,587 cycles without the overlap (picture
