@@ -441,6 +441,18 @@ module tb_md;
     return (log2_size == 3'd2) ? 1 : (1 << (2 * log2_size)) / 32;
   endfunction
 
+  // A 4x4 block takes the short path's latencies of the Transform page: its
+  // levels 6 cycles after its residual beat, its statistics 7 cycles after its
+  // level beat and its residual 5 cycles after its level beat. A larger
+  // block's statistics leave in the cycle after its last level beat. Every
+  // block's statistics leave in block order.
+  typedef struct {
+    tq_stat_t stat;
+    int       due;
+  } tq_stat_job_t;
+  tq_stat_job_t fwd_stats[$];
+  int last_stat_due = 0;
+
   always_ff @(posedge clk) begin
     tq_job_t j;
     tqf_cmd_ready  <= ($urandom % 4) != 0;
@@ -481,7 +493,7 @@ module tb_md;
           $error("forward block with %0d beats", fwd_jobs[idx].beats.size());
         end
         fwd_jobs[idx].ready_at = cycle +
-            ((fwd_jobs[idx].cmd.log2_size == 3'd2) ? 7 : 9 + tq_beats(fwd_jobs[idx].cmd.log2_size));
+            ((fwd_jobs[idx].cmd.log2_size == 3'd2) ? 5 : 9 + tq_beats(fwd_jobs[idx].cmd.log2_size));
         fwd_done.push_back(fwd_jobs[idx]);
         fwd_jobs.delete(idx);
       end
@@ -512,17 +524,29 @@ module tb_md;
           if (((v < 0) ? -v : v) > max_abs) max_abs = (v < 0) ? -v : v;
         end
       end
-      tqf_stat_valid <= 1'b1;
-      tqf_stat.num_nz <= 11'(nz);
-      tqf_stat.abs_sum <= 20'(abs_sum);
-      tqf_stat.cbf <= (nz != 0);
-      tqf_stat.pzb <= (nz <= 2) && (max_abs <= 1);
-      tqf_stat.distortion <= 40'(hash(nz, abs_sum) % 4096);
-      if (split_favoured) begin
-        tqf_stat.distortion <= 40'(1000) << (3 * (fwd_done[0].cmd.log2_size - 2) +
-                                             (fwd_done[0].cmd.intra ? 2 : 0));
+      begin
+        tq_stat_job_t s;
+        s.stat = '0;
+        s.stat.num_nz = 11'(nz);
+        s.stat.abs_sum = 20'(abs_sum);
+        s.stat.cbf = (nz != 0);
+        s.stat.pzb = (nz <= 2) && (max_abs <= 1);
+        s.stat.distortion = 40'(hash(nz, abs_sum) % 4096);
+        if (split_favoured) begin
+          s.stat.distortion = 40'(1000) << (3 * (fwd_done[0].cmd.log2_size - 2) +
+                                            (fwd_done[0].cmd.intra ? 2 : 0));
+        end
+        s.due = cycle + ((fwd_done[0].cmd.log2_size == 3'd2) ? 6 : 0);
+        if (s.due <= last_stat_due) s.due = last_stat_due + 1;
+        last_stat_due = s.due;
+        fwd_stats.push_back(s);
       end
       void'(fwd_done.pop_front());
+    end
+    if (fwd_stats.size() != 0 && fwd_stats[0].due <= cycle) begin
+      tqf_stat_valid <= 1'b1;
+      tqf_stat <= fwd_stats[0].stat;
+      void'(fwd_stats.pop_front());
     end
 
     if (tqi_cmd_valid && tqi_cmd_ready) begin
@@ -549,7 +573,7 @@ module tb_md;
         end
         inv_jobs[idx].beats.push_back(b);
         if (tqi_in_last) begin
-          inv_jobs[idx].ready_at = cycle + ((inv_jobs[idx].cmd.log2_size == 3'd2) ? 7 :
+          inv_jobs[idx].ready_at = cycle + ((inv_jobs[idx].cmd.log2_size == 3'd2) ? 4 :
               9 + tq_beats(inv_jobs[idx].cmd.log2_size));
           inv_done.push_back(inv_jobs[idx]);
           inv_jobs.delete(idx);
@@ -570,6 +594,7 @@ module tb_md;
     if (clear) begin
       fwd_jobs.delete();
       fwd_done.delete();
+      fwd_stats.delete();
       inv_jobs.delete();
       inv_done.delete();
       fwd_out_beat   <= 0;
