@@ -567,7 +567,13 @@ A 4×4 block's statistics leave alr_tq 7 cycles after its level beat, so its
 charge and statistics meet in the same cycle and its keep decision comes as
 early as when the guard counted from the statistics. A larger block's
 statistics may leave as early as the cycle after its last level beat, so
-its charge can come later than its statistics.
+its charge can come later than its statistics. alr_tq's long path has a
+block's statistics ready before its levels leave, and it sends them in the
+cycle after the last level beat, so this is the common case for larger
+blocks. Their keep decision is then in 9 cycles after the last level beat,
+before the long inverse path can return the block's first residual beat (14
+cycles and more after the last level beat by the figures of the Transform
+page), so the wait does not hold the reconstruction.
 
 ``alr_md_pair`` therefore pairs the two by handshake. Each side waits in a
 queue of eight entries, one for each job that alr_md_tu lets into the
@@ -603,7 +609,9 @@ has 1,671 cells with 1,222 ps of slack, and the guard 505 cells with 614 ps.
 ``make test-unit-md_charge`` checks the unit and the pairing against a
 reference written from this section, on 6,000 blocks of every size and scan
 with levels up to 32,767 and statistics before, with and after the charge,
-and on blocks cut off by a soft reset.
+and on blocks cut off by a soft reset. In the top-level tests, statistics
+came before their charge in every run (cover point ``pair_stat_first``) and
+never after it (``pair_charge_first``).
 
 Cycle guard
 -----------
