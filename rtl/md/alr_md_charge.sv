@@ -63,7 +63,7 @@ module alr_md_charge
     return level[CoefW-1] ? (32'(level) <= -threshold) : (32'(level) >= threshold);
   endfunction
 
-  // Commands of a coeff_abs_level_remaining string at most, for levels above 1
+  // A level's facts, with the commands of its remaining-level string at most
   function automatic lane_t lane_facts(input logic signed [CoefW-1:0] level);
     lane_t lane;
     logic [7:0] steps;
@@ -178,6 +178,8 @@ module alr_md_charge
   always_comb begin
     coef_beat_t levels;
     levels = beat_i;
+
+    // A 4x4 block's rows take the lanes of an 8x8 block's left sub-block
     if (log2_i == 3'd2) begin
       levels = '0;
       for (int r = 0; r < 4; r++) begin
