@@ -61,13 +61,15 @@ Failing tests
        parameter sets and slice segment header alone pass the cap, so no
        guard can hold this picture at this size and rate. Under the guard as
        first specified it took 376%.
-   * - top-sao_bands_top_nv12_128x64, top-sao_bands_top_p010_128x64
+   * - top-sao_bands_top_nv12_128x64
      - ``trace_points``
      - ``trace_points`` fails: sao_bands_top_nv12_128x64 no longer codes
-       luma band position 29 and sao_bands_top_p010_128x64 no longer codes
-       chroma band position 29. Their seeds and QPs were chosen in the model
+       luma band position 29. Its seed and QP were chosen in the model
        under the earlier cycle guard charges, and the raised charges change
-       the decisions that come before SAO. Every other check passes under
+       the decisions that come before SAO. sao_bands_top_p010_128x64, which
+       failed in the same way on its chroma band position 29, hits all four
+       of its points again since the bin guard counts its block charge from
+       the levels (``dv/run_top.sh``). Every other check passes under
        both simulators, with stream, trace and decode equal to the model
        (``make ci`` in a fresh clone). Under the earlier charges both also
        failed ``seq_cu_within_charge``, as camera_lead_64x64 did, which now
@@ -110,16 +112,6 @@ Failing tests
        window document asks of memory for S0 to fit its slot, so the slots
        of the P010 window loads stretch. The rate was chosen to keep many
        beats outstanding at the reset, without regard to the slot.
-   * - top-slot_read_gaps_p010_152x96
-     - ``max_slot``
-     - ``max_slot`` fails (``MAX_SLOT`` 3,640 against 3,200), with stream,
-       trace and decode equal to the model under both simulators. S0 takes
-       3,639 cycles for a CTU of picture 2 that loads its whole search
-       window (1,512 beats). The memory model leaves a gap of up to 8
-       cycles after a quarter of the read beats, about 0.5 beats per cycle,
-       below the 0.6 that the Search window document asks of memory. Random
-       seed 174, of which this is a cut, passes with gaps of up to 4
-       (``MAX_SLOT`` 2,649).
    * - top-rc_cbr_reset_idr_64x32
      - ``rate``
      - ``rate`` fails, with stream, trace and decode equal to the model.
@@ -365,8 +357,12 @@ test of its own among the failing tests:
    * - 174, 334, 356
      - ``max_slot`` fails (3,587, 3,632 and 3,282) in Main 10 with random
        gaps of up to 7 or 8 cycles between read beats. Seed 174 with gaps of
-       up to 4 or none passes (``MAX_SLOT`` 2,649), and a 152×96 cut of it
-       fails (slot_read_gaps_p010_152x96). Seeds 334 and 356 without the
+       up to 4 or none passes (``MAX_SLOT`` 2,649). A 152×96 cut of it
+       (slot_read_gaps_p010_152x96) failed with ``MAX_SLOT`` 3,640 (S0 3,639
+       for a CTU of picture 2 that loads its whole window) until the bin
+       guard counted its block charge from the levels, and now passes with
+       3,012 (``dv/run_top.sh``, Verilator), so its margin rests on how the
+       later stages happen to time the reads. Seeds 334 and 356 without the
        gaps pass (``MAX_SLOT`` 2,438)
 
 Random seed 268 fired its assertion in a soft reset, so the delay of the
