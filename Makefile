@@ -193,7 +193,9 @@ test-long:
 
 # Figures of the pans and the CBR tests, printed after their runs
 MOTION_TESTS := pan_whole_128x64 pan_quarter_128x64 pan_quarter_256x128 pan_cells_whole_192x96 \
-  pan_cells_quarter_192x96 pan_hevc_quarter_128x64 pan_hevc_quarter_256x128
+  pan_cells_quarter_192x96 pan_cells_whole_qp22_192x96 pan_cells_whole_qp30_192x96 \
+  pan_cells_quarter_qp22_192x96 pan_cells_quarter_qp30_192x96 pan_hevc_quarter_128x64 \
+  pan_hevc_quarter_256x128
 RATE_TESTS := $(filter rc_%,$(TOP_TESTS))
 .PHONY: test-motion test-rate
 test-motion test-rate: test-%:

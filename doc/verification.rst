@@ -990,6 +990,11 @@ Test                                  What it covers
 ``pan_cells_whole_192x96``            ``pan_cells`` moved by (4, −8) over three pictures
                                       at QP 27, the same target
 ``pan_cells_quarter_192x96``          The same at (−19, −1)
+``pan_cells_whole_qp22_192x96``       pan_cells_whole_192x96 at QP 22, where the S4
+                                      slot cannot carry all the residual of the IDR picture
+``pan_cells_whole_qp30_192x96``       The same at QP 30
+``pan_cells_quarter_qp22_192x96``     pan_cells_quarter_192x96 at QP 22
+``pan_cells_quarter_qp30_192x96``     The same at QP 30
 ``param_change_tmvp_64x64``           ``TMVP_EN`` written from 0 to 1 while a P picture
                                       runs, without ``FORCE_IDR``, so the next picture
                                       is IDR with new parameter sets

@@ -205,9 +205,9 @@ def model_config(keys, roi_path):
         if key == "force_idr":
             value = ",".join(str(f) for f in model_idr_frames(keys))
         lines.append(f"{key} = {value}")
-    # Only rate control treats a picture after a reset differently from a forced IDR
-    if (keys["rc_mode"] != "fixed" and reset_frame(keys) is not None
-            and reset_frame(keys) < int(keys["frames"])):
+    # Rate control and the bin pressure treat a picture after a reset differently from a
+    # forced IDR
+    if reset_frame(keys) is not None and reset_frame(keys) < int(keys["frames"]):
         lines.append(f"reset_frames = {reset_frame(keys)}")
     if roi_values(keys) is not None:
         lines.append(f"roi_file = {roi_path}")
