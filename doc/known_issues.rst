@@ -1349,11 +1349,10 @@ Weaknesses found by probes or by reasoning
 - The luma residual of an inter-allowed CU is counted twice by the frame-bit
   guard, once in the rate of the decision and once in its TU bound, because
   the decision's rate is not split into syntax and ``R_coef``.
-- The frame-bit guard's TU bound is still counted from ``num_nz`` and
-  ``abs_sum`` with the earlier bin guard's NSB, P, G, Lg, S and R, which
-  the Rate control page cites from the Bin guard of the Mode decision page.
-  Since the bin guard counts its charge from the levels, that page no
-  longer defines them, and alr_md_fguard keeps the earlier definitions.
+- The frame-bit guard's TU bound is counted from ``num_nz`` and
+  ``abs_sum`` alone (Rate control, Frame-bit guard), so it is as loose as
+  the bin guard's charge was before it was counted from the levels, and it
+  can force residual out of a capped picture that would have fitted.
 - At 4 Mbit/s the mosaic and the noise need more than the cap even at QP
   51, so after those cuts nearly every CU stays forced to skip and the
   pictures keep the content of the scene before the cut.

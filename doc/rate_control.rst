@@ -610,9 +610,14 @@ in this order:
    place in S1's split).
 3. **Transform block.** Every TU with ``cbf`` set, luma and chroma, of every
    CU that is not forced, is checked in the order of the final pass. For a
-   TU of log2 size L with N = ``num_nz`` and A = ``abs_sum``, with NSB, P,
-   G, Lg, S and R as in the Bin guard of the Mode decision page::
+   TU of log2 size L with N = ``num_nz`` and A = ``abs_sum``, in integers::
 
+       NSB     = 4^(L - 2)                  sub-blocks
+       G       = min(NSB, N)                sub-blocks with a level, at most
+       P       = min(NSB, N + 1)            sub-blocks coded, at most
+       Lg      = number of bits of A        (0 for A = 0)
+       S       = min(A, N * Lg)
+       R       = min(N, max(A - N, 0) + max(N - 8, 0))
        regular = 2(2L - 1) + max(NSB - 2, 0) + 16P + min(N, 8G) + G
        bypass  = 2(L - 2) + N + 8R + 2S
        T       = 6 * regular + bypass + (first ? ResExtra : 0)
