@@ -824,15 +824,16 @@ not occur in the run.
        approach to the limit (4 and 0 columns), and ``refresh_recovery``
        decodes the refreshed area without the earlier pictures.
    * - CABAC carries through long outstanding-bit runs
-     - ``carry_noise_p010_64x64``
+     - ``carry_noise_136_p010_64x64``
      - ``carry_run = 16``: noise at QP −12 in Main 10 makes the model release
-       a run of 18 outstanding bits with a carry (``make
-       test-top-carry_noise_p010_64x64``), and the RTL's stream equals the
-       model's. The run length depends on every decision before it, so a
+       a run of 19 outstanding bits with a carry (``make
+       test-top-carry_noise_136_p010_64x64``), and the RTL's stream equals
+       the model's. The run length depends on every decision before it, so a
        change of any decision rule can shorten it. The seed was chosen from
-       a scan of seeds 35 to 120 in the model alone, where a carried run of
-       16 or more came up twice. bins_noise_p010_64x64 asks for the same
-       and reaches 11 with the present cycle guard charges (Known issues).
+       a scan of seeds 100 to 139 in the model alone with the bin guard's
+       charge from the levels, where a carried run of 16 or more came up
+       four times. bins_noise_p010_64x64 and carry_noise_p010_64x64 ask for the
+       same and reach 12 and 11 (Known issues).
    * - Reset in mid frame, encoding resuming on the next IDR
      - ``soft_reset``, ``soft_reset_stream``, ``soft_reset_packet_64x256``,
        ``hard_reset`` and the other ``soft_reset_*`` and ``hard_reset_*``
@@ -847,7 +848,8 @@ For the carry case, the model alone was run at QP −12 in Main 10 on
 longest carried runs were 10 to 14 bits, so the flat sources do not reach 16
 and noise is used. Of 65 noise seeds of the same test run with the model, 5
 reached 16 bits or more (at most 21) and most gave 11 or 12. Longer runs that
-end without a carry are common (157 bits in the same run).
+end without a carry are common (157 bits in the same run). The same scan over seeds 100 to 139 under the present rules gave 19, 17,
+16 and 16 bits for seeds 136, 139, 133 and 111, and 10 to 14 for the others.
 
 Intra refresh recovery
 ~~~~~~~~~~~~~~~~~~~~~~
