@@ -204,6 +204,11 @@ test-motion test-rate: test-%:
 	  $(addprefix test-top-,$(if $(filter motion,$*),$(MOTION_TESTS),$(RATE_TESTS)))
 	@python3 dv/tests/cases/measure.py $* $(foreach test,$(if $(filter motion,$*),$(MOTION_TESTS),$(RATE_TESTS)),$(BUILD)/top/$(test) dv/tests/$(test).test)
 
+# The model alone over twenty cell texture pans at QP 22 to 30 and five seeds, outside CI
+.PHONY: motion-sweep
+motion-sweep: model
+	python3 dv/tests/cases/pan_sweep.py build/model/alr_model $(BUILD)/motion-sweep
+
 # Random top-level tests outside CI, one per seed: make test-random SEEDS="101 102 103"
 SEEDS ?= $(shell seq 101 110)
 .PHONY: test-random

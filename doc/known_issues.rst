@@ -20,16 +20,14 @@ Failing tests
    * - Test
      - Failing checks
      - Reason
-   * - top-bins_noise_p010_64x64
+   * - top-bins_noise_p010_64x64, top-carry_noise_p010_64x64
      - ``carry_run``
      - ``carry_run`` fails: the decisions change with the cycle guard and
-       bin guard charges, and the model's stream carries through at most 12
-       outstanding bits against the 16 required (17 before the raised cycle
-       guard charges). Stream, trace,
-       decode and every assertion pass under both simulators. Seeds 31 to
-       34 give 11 to 15 bits in the model, so no seed was changed. The
-       corner case now has its own test, carry_noise_p010_64x64, with a
-       seed that gives 18 bits (Verification, Test plan).
+       bin guard charges, and the model's streams carry through at most 12
+       and 11 outstanding bits against the 16 required. Stream, trace,
+       decode and every assertion pass. The corner case now has its own
+       test, carry_noise_136_p010_64x64, with a seed that gives 19 bits
+       (Verification, Test plan).
    * - top-pan_quarter_256x128
      - ``true_vector``
      - Motion target missed: 57 of 84 counted inter PUs (67.9%) carry the
@@ -37,12 +35,21 @@ Failing tests
        source moves by bilinear interpolation rather than by HEVC's filters,
        so most misses are quarter steps won by a neighbouring point (Targets
        and budgets). Stream, trace and decode equal the model.
-   * - top-pan_hevc_quarter_128x64
+   * - top-pan_quarter_128x64, top-pan_hevc_quarter_128x64
      - ``true_vector``
-     - Motion target missed: 3 of 6 counted inter PUs (50.0%) carry (5, −3),
-       as in the model. Counting only the PUs whose true reference block lies
-       inside the picture leaves few PUs at 128×64, so the figure is coarse.
+     - No inter PU is counted (0 of 0), so the motion target is not
+       measured at this size. Every P picture of the 4×2-CTU picture is
+       coded in 32×32 CUs, and the true reference block of each, with the
+       taps of its fractional vector (5, −3), reaches past a picture edge.
        Stream, trace and decode equal the model.
+   * - top-ring_wrap
+     - ``max_slot``
+     - MAX_SLOT 3,491 against 3,200. The IDR picture of 64×64 keeps 1,202
+       bytes of residual since the bin guard counts its charge from the
+       levels, about 300 bytes a CTU, more than the 256-byte ring read every
+       3,000 cycles takes in a slot, so the full ring stalls the pipeline as
+       the Interface specification requires (as in ring_only_full_64x64).
+       Stream, trace, ring contents and decode equal the model.
    * - top-write_stalls_64x64
      - ``max_slot``
      - MAX_SLOT 5,585 against 3,200. The memory model holds ``AWREADY`` and
@@ -458,13 +465,13 @@ Features not built yet
 Targets and budgets
 -------------------
 
-- Motion target: ``make test-motion`` runs seven pans and prints, for each,
-  the inter PUs that carry the true vector in the RTL and in the model. A PU
-  counts only when its block at the true vector, with the taps that the
-  luma filter reads along a fractional component, lies inside the picture
-  (Verification, Checks). The figures below are from the model, run on each
-  test's source; the RTL traces of these tests equal the model's. The target
-  is missed on both kinds of pan.
+- Motion target: ``make test-motion`` runs eleven pans and prints, for
+  each, the inter PUs that carry the true vector in the RTL and in the
+  model. A PU counts only when its block at the true vector, with the taps
+  that the luma filter reads along a fractional component, lies inside the
+  picture (Verification, Checks). The figures below are from the model, run
+  on each test's source, and the RTL traces of these tests equal the
+  model's.
 
   .. list-table::
      :header-rows: 1
@@ -475,240 +482,87 @@ Targets and budgets
      * - pan_whole_128x64
        - 9 of 9 (100%)
        - met
-     * - pan_cells_whole_192x96
+     * - pan_cells_whole_192x96, QP 27
        - 20 of 20 (100%)
        - met
-     * - pan_quarter_128x64
-       - 3 of 3 (100%)
+     * - pan_cells_whole_qp22_192x96, pan_cells_whole_qp30_192x96
+       - 20 of 20 (100%) each
+       - met
+     * - pan_cells_quarter_192x96, QP 27
+       - 10 of 10 (100%)
+       - met
+     * - pan_cells_quarter_qp22_192x96, pan_cells_quarter_qp30_192x96
+       - 12 of 12 and 10 of 10 (100%)
+       - met
+     * - pan_hevc_quarter_256x128
+       - 83 of 84 (98.8%)
        - met
      * - pan_quarter_256x128
        - 57 of 84 (67.9%)
        - missed
-     * - pan_hevc_quarter_128x64
-       - 3 of 6 (50.0%)
-       - missed
-     * - pan_hevc_quarter_256x128
-       - 83 of 84 (98.8%)
-       - met
-     * - pan_cells_quarter_192x96
-       - 10 of 10 (100%)
-       - met
+     * - pan_quarter_128x64, pan_hevc_quarter_128x64
+       - 0 of 0
+       - not measured
 
-  The pan_cells rows were measured by ``dv/run_top.sh`` with the block charge
-  counted from the levels and the bin pressure of the Mode decision document
-  (Bin guard), with traces equal to the model's. ``pan_cells`` is a texture
-  with detail at every scale from one sample to 32, moved with HEVC's
-  filters. Before that change, 28 of 52 (53.8%) and 24 of 38 (63.2%) of the
-  counted PUs carried the true vector. In pan_cells_whole_192x96 every miss
-  was in picture 1, whose IDR reference lost 388 residual blocks to the bin
-  guard and was 26.0 dB from its source (picture 1 itself was at 34.2 dB,
-  picture 2 had 10 of 10). Two changes of a decision rule were tried in a
-  copy of the model at the time, and neither was kept:
+  At 128×64 every P picture is coded in 32×32 CUs, and the true reference
+  block of each, with the taps of the fractional vector (5, −3), reaches
+  past a picture edge, so no PU is counted and both tests fail their
+  ``true_vector`` check.
+
+  ``pan_cells`` is a texture with detail at every scale from one sample to
+  32, moved with HEVC's filters. The model alone was also run on the twenty
+  pans of this kind below (``make motion-sweep``), at seeds 41 to 45, in 192×96 over three pictures,
+  100 runs in all: whole-sample (12, −12), (−24, −4) at QP 28, (4, −12),
+  (−12, 8), (4, −8) at QP 22, (20, −16) at 23, (−20, −8), (4, 8) at 24,
+  (4, −8) at 26 and 30, and quarter-sample (15, 3) at 27, (−19, −1) at 22,
+  25 and 30, (13, 5) at 23, (15, 4), (−5, 2), (−9, 10) at 26, (5, 6) at 28
+  and (21, −9) at 30. Of the 1,706 counted PUs, 1,684 (98.7%) carry the true
+  vector, and 95 of the runs meet 95% on their own. Five miss it:
 
   .. list-table::
      :header-rows: 1
 
-     * - Rule tried
-       - pan_cells_whole_192x96
-       - pan_cells_quarter_192x96
-     * - None (the design)
-       - 53.8%
-       - 63.2%
-     * - Two-PU partitions also pay the IME lambda times the bits of the
-         difference of their two vectors, times 1, 2 or 4
-       - 58.5%, 60.5%, 72.5%
-       - 53.2%, 50.0%, 50.0%
-     * - Integer search on all 16 samples of each 4×4 block, unscaled or
-         scaled by a quarter
-       - 47.6%, 54.7%
-       - 24.7%, 63.9%
+     * - Pan, QP, seed
+       - Counted PUs with the true vector
+       - Misses
+     * - (−19, −1), 22, 45
+       - 13 of 19 (68.4%)
+       - picture 1 in CTUs (0, 0) and (1, 0), which read CTU 0 of the IDR
+         picture
+     * - (20, −16), 23, 45
+       - 38 of 43 (88.4%)
+       - picture 1 in CTUs (0, 0) and (0, 1), which read CTU 0 of the IDR
+         picture
+     * - (13, 5), 23, 43
+       - 14 of 17 (82.4%)
+       - three PUs of CTU (5, 1) of picture 1 at cycle guard level 6
+     * - (21, −9), 30, 45
+       - 9 of 10 (90.0%)
+       - one 32×32 merge PU that takes a neighbour's (22, −9)
+     * - (−19, −1), 30, 41
+       - 9 of 10 (90.0%)
+       - one 32×32 merge PU that takes a neighbour's (−18, −1)
 
-  The second rule showed that the sampled SAD was not the cause, and the
-  first moved the misses into 8×8 CUs at cycle guard level 6. The cause was
-  the residual that the bin guard took from the reference picture, which
-  the bin pressure now keeps at a coarser QP. The breakdown below was measured under the earlier
-  count, which took every inter PU, with the model alone and with a copy of
-  it that prints every refinement step, which is not kept.
+  Three causes remain. The first CTUs of the first IDR picture after a
+  reset have no bin pressure behind them yet, and at QP 22 and 23 their
+  residual does not fit the S4 slot, so the bin guard drops blocks of their
+  last CUs (15 and 5 blocks in CTUs 0 and 1 of the first run, 5 and 5 in
+  the second, the offset reaching 2 from CTU 2 on). The CUs of picture 1
+  that read those blocks split and take vectors far off. CUs at cycle guard level 6 keep their
+  integer search vector. A merge candidate a quarter sample off can win
+  over the true point, because it costs fewer bits and the SATD of the two
+  differ little at QP 30.
 
-  The quarter-sample ``pan`` source is the main cause. It builds each
+  The quarter-sample ``pan`` source of pan_quarter_256x128 builds each
   picture at four times the size from a texture that is constant over
   aligned cells of four by four of its samples, and box-filters it down, so
   a fractional move is bilinear interpolation between the samples of the
-  first picture. In pan_quarter_128x64, away from the picture edge, picture
-  k equals picture 0 bilinearly interpolated at k·(5, −3) quarter samples to
-  within a mean absolute error of 0.15 (the rounding), while HEVC's 8-tap
-  prediction of picture 1 from the uncoded picture 0 at (5, −3) leaves a
-  mean absolute error of 1.83 per luma sample, and 1.24 to 1.83 from one
-  picture to the next. The true point still has the lowest SATD of its
-  quarter step against the previous source picture in 147 of the 148 quarter
-  steps of pan_quarter_256x128. Its mean SATD there is 1.78 per sample
-  against the source and 3.53 against the coded reference, so the coding
-  noise decides between it and its neighbours. In ``pan_hevc`` every picture
-  is HEVC's prediction of the one before at the true vector, and the same
-  encoder then meets the target on the larger pan.
-
-  .. list-table:: Misses by cause, model
-     :header-rows: 1
-
-     * - Cause
-       - pan_quarter 128×64
-       - pan_quarter 256×128
-       - pan_hevc_quarter 128×64
-       - pan_hevc_quarter 256×128
-     * - Quarter step won by a neighbouring point with a lower SATD
-       - 5
-       - 22
-       - 0
-       - 4
-     * - Half step left the true point out of the quarter step
-       - 1
-       - 0
-       - 0
-       - 0
-     * - Skip or merge CU with the vector of a merge candidate
-       - 1
-       - 30
-       - 0
-       - 6
-     * - CU at cycle guard level 5 or 6, not refined
-       - 2
-       - 0
-       - 2
-       - 0
-     * - All misses
-       - 9
-       - 52
-       - 2
-       - 10
-
-  In pan_quarter_256x128 the true point is within reach of every one of the
-  148 quarter steps and ends 95 of them. Of the other 53, 50 are lost on
-  SATD (the winner 0.3% to 12.2% lower against the coded reference) and
-  three on rate alone, and no cost was an exact tie. In 37 of the 53 the
-  winner costs more bits than the true point, which in 31 of them is merge
-  candidate 0 at 2 bits. In 13 the winner is a merge candidate that costs
-  fewer bits than the true point, the vector of a neighbour or of the
-  co-located block that an earlier step got wrong, and the three losses on
-  rate alone are among them. Scaling bitcost by 0 gives 138 of 225 and by 2
-  gives 146 of 225. Of the 30 skip and merge misses, 12 are CUs that ended
-  as skip before the searched vectors (AZB, or a merge residual with ``cbf``
-  clear or ``pzb`` set), and 18 chose skip or merge over the searched
-  vectors, whose refinement had found the true vector in only two of them.
-  These CUs take the vector of a neighbour or of the co-located block, which
-  an earlier decision had already got wrong. The one half-step miss of
-  pan_quarter_128x64 is a 32×8 PU at (0, 32) of picture 1, whose IME vector
-  (4, 0) is three quarter samples off in y. Only a half step to y = −2 would
-  have kept (5, −3) within reach, and it chose (6, 0).
-
-  The refinement cost of the Mode decision document is the SATD plus
-  sqrt(lambda) times the bits of the PU coded with the point, by merge index
-  when the point equals a merge candidate and otherwise by the difference
-  to the cheaper AMVP predictor, with bit counts that follow the
-  binarization of ``merge_idx`` and of the vector difference. The model
-  costs each point exactly so. Against the usual practice of HEVC encoders,
-  as in the HEVC test model (HM), the rule differs in two places. HM chooses
-  one AMVP predictor before the integer search and costs every fractional
-  point against it alone, choosing the predictor again only after the
-  search, while we take the cheaper of the two predictors point by point,
-  which never costs more bits. HM costs a point by its vector difference
-  only and weighs merge in a separate merge estimation of the PU afterwards,
-  while we cost a point that equals a merge candidate as merge inside the
-  search, which favours the candidates' vectors. The breakdown shows no miss
-  that either difference causes, so the rule is left as it is.
-
-  Under the earlier charges the I picture was not the cause either.
-  pan_quarter_128x64 and pan_hevc_quarter_128x64 code the same I picture,
-  with 67 blocks dropped by the bin guard, and the second lost no PU to it
-  then. A better I picture does
-  not help the ``pan`` source: at QP 22 it gives 24 of 32 and 163 of 227,
-  and with the bin guard off in the I picture 18 of 24 and 172 of 224. The
-  cycle guard levels in the model's trace of pan_quarter_128x64 are 123, 15,
-  24, 0, 0, 1 and 1 CUs at levels 0 to 6 over its four pictures, and the two
-  CUs at levels 5 and 6 are those of pan_hevc_quarter_128x64 above. In
-  pan_quarter_256x128 no CU goes above level 2.
-
-  Costing the quarter step against the previous source picture instead of
-  the reconstruction gives 223 of 224 and 31 of 34. It would need the
-  previous source picture in a second window, and with the ``pan_hevc``
-  results it is not needed to meet the target on a source that HEVC can
-  predict.
-
-  With the raised charges, the six misses of pan_hevc_quarter_128x64 (31 of
-  37) were broken down again with the model alone and a copy of it that
-  prints every refinement point and the true point's cost, which is not
-  kept. All six lie in picture 1, the first P picture. The table gives each
-  PU's coded vector, its SATD and bitcost, and the same for the true vector
-  (5, −3). Bits are those of the Rate estimates, and bitcost is
-  ``(ime_lambda · bits) >> 4`` with ``ime_lambda`` 68.
-
-  .. list-table:: Misses of pan_hevc_quarter_128x64, model
-     :header-rows: 1
-
-     * - PU (CU, PartMode)
-       - Level
-       - Coded vector, how
-       - Its SATD + bitcost
-       - (5, −3): SATD + bitcost, coded as
-       - AMVP predictors
-     * - 4×8 at (16, 24) (8×8, N×2N)
-       - 6
-       - (0, 0), IME, merge index 1
-       - 239 + 12
-       - 262 + 8, merge index 0
-       - (5, −3), (0, 0)
-     * - 4×8 at (20, 24) (same CU)
-       - 6
-       - (36, 0), IME, AMVP 0
-       - 237 + 68
-       - 616 + 8, merge index 0
-       - (0, 0), (5, −3)
-     * - 8×8 at (24, 24)
-       - 6
-       - (0, 32), IME, AMVP 1
-       - 615 + 93
-       - 1,117 + 12, merge index 1
-       - (36, 0), (5, −3)
-     * - 32×8 at (0, 32) (32×32, 2N×nU)
-       - 0
-       - (5, 0), quarter step, AMVP 0
-       - 1,478 + 34
-       - 1,917 + 12, merge index 1, not evaluated
-       - (5, −3), (0, 0)
-     * - 8×8 at (112, 56)
-       - 6
-       - (4, −4), IME, AMVP 0
-       - 864 + 34
-       - 865 + 8, merge index 0
-       - (5, −3), (0, 0)
-     * - 8×8 at (120, 56)
-       - 6
-       - (4, −64), IME, AMVP 0
-       - 682 + 68
-       - 881 + 12, merge index 1
-       - (4, −4), (5, −3)
-
-  None of them is a near-tie decided by the rate term. In every one the true
-  vector is a merge candidate of the PU, is costed as merge and has the
-  smaller bitcost. Five PUs lie in 8×8 CUs at cycle guard level 6, where
-  neither refinement step runs, the IME vector is kept and the CU is coded
-  inter without costs, although the skip check of step 1 had found (5, −3)
-  as merge candidate 0 in the CU at (16, 24). Only at (112, 56) would the
-  true point have won on cost (873 against 898). Elsewhere it has the
-  higher SATD. Against the source of picture 0 the true vector predicts
-  all six PUs almost exactly (SAD 0 to 75 against 106 to 826 for the coded
-  vectors), but the reference is the coded picture, and these PUs read rows
-  from the bottom right 16×16 of CTUs of the IDR picture, where the bin
-  guard dropped the luma residual of all four 8×8 CUs (66 blocks dropped in
-  that picture, mean absolute error 28 in the 8×8 block at (24, 24)). The
-  32×8 PU at (0, 32) shows this at level 0. Its true point reads rows 28
-  to 42, while (5, 0) needs no vertical filter and reads rows 32 to 39
-  only. With the source of picture 0 as the reference the true point's
-  SATD would be 16 against 1,317 for (5, 0), and against the coded picture
-  it is 1,917 against 1,478. The half step from the IME vector (4, 0) chose
-  (6, 0) (1,603 + 42) over (6, −2) (1,747 + 34), so the quarter step never
-  evaluated (5, −3). A probe with a copy of the model whose charges were all
-  cut by 30% (the refinement charge left as it is) put every CU of the test
-  at level 0 and gave 26 of 26 inter PUs with the true vector.
+  first picture, which HEVC's 8-tap filter does not reproduce. The true
+  point still has the lowest SATD against the previous source picture in
+  nearly every quarter step, but against the coded reference the coding
+  noise decides between it and its neighbours. In ``pan_hevc`` every
+  picture is HEVC's prediction of the one before at the true vector, and the
+  same encoder meets the target on the larger pan.
 - A whole window reload in P010 stays within the 2,400-cycle S0 budget only
   when the read channel delivers one beat per cycle (1,935 at most in
   ``make test-unit-fetch``, 2,045 in ``make

@@ -59,7 +59,8 @@ What the RTL does today:
   inter CUs, reconstruction, the next CU's lists, skip check and
   refinement run while an inter CU's last transforms finish, QpY
   derivation, the S2 cycle guard, the S4
-  bin guard and the frame-bit guard, an upper bound that forces CUs into
+  bin guard, which charges every block from its levels and raises the
+  quantizer target of later CTUs after it has had to drop residual, and the frame-bit guard, an upper bound that forces CUs into
   skip or DC intra, or a whole CTU into its inferred split, before a
   picture can pass its cap (alr_md).
 - Deblocking, SAO statistics, choice and application, and write-back of the
@@ -100,7 +101,7 @@ otherwise. Misses are explained in the Known issues document.
 | S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,437, an I CTU of N×N CUs; the worst P CTU takes 2,193 with the tail overlap of S2 (2,606 before it) | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,296 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
-| S4 cycles per CTU, longest in the unit test | 2,850 | 2,550 under Verilator, 1,978 in the simulator | `make test-unit-cabac` |
+| S4 cycles per CTU, longest in the unit test | 2,850 | 2,761 under Verilator, 2,477 in the simulator, and no full-rate CTU above the bin guard's bound (least margin 54 and 49 cycles) | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (slot_read_gaps_p010_152x96, soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
@@ -108,9 +109,10 @@ otherwise. Misses are explained in the Known issues document.
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
 | Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 2,399 over the throughput run (9,547,039 cycles in 66 minutes) beside a fresh-clone `make ci` run and equivalence checks; 3,685 and 3,730 in earlier runs with fewer other jobs | `make test-top-long_throughput_1080p` |
 | CUs at each cycle guard level 0 to 6, over the 117 top-level tests | none above level 2 | 21,679, 1,047, 2,331, 228, 56, 32 and 3,513 (missed: 3,829 CUs above level 2, 12.2% at level 6) | `make test` |
-| Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% (9 of 9) in pan_whole_128x64, but 53.8% (28 of 52) in pan_cells_whole_192x96, a texture with detail at every scale (missed, after two rules tried in the model, see Known issues) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan | 95% | 100% (3 of 3) in 128×64, 67.9% (57 of 84) in 256×128 (missed, the source moves by bilinear interpolation, see Known issues) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 50.0% (3 of 6) in 128×64 (missed), 98.8% (83 of 84) in 256×128, 63.2% (24 of 38) in pan_cells_quarter_192x96 (missed) | `make test-motion` |
+| Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9) and in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 67.9% (57 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
+| Inter PUs with the true vector, twenty cell texture pans at QP 22 to 30, seeds 41 to 45, model alone | 95% | 98.7% (1,684 of 1,706), 95 of the 100 runs at 95% or more (the five others in Known issues) | `make motion-sweep` |
+| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 98.8% (83 of 84) in pan_hevc_quarter_256x128, 100% in pan_cells_quarter_192x96, pan_cells_quarter_qp22_192x96 and pan_cells_quarter_qp30_192x96 (10 of 10, 12 of 12, 10 of 10), none counted in pan_hevc_quarter_128x64 | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 544% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 572% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
@@ -209,7 +211,7 @@ Other targets: `make test-unit-NAME` (or `make test-unit-NAME-verilator` and
 `make test-unit-NAME-sim` for one simulator), `make test-top-NAME`, `make test-long`
 (full-size runs, outside CI, with `LONG_BUILD=1` on a testbench build without coverage), `make test-random SEEDS="..."` (more seeds of the
 random top-level test, under both simulators), `make test-motion` and `make test-rate` (the motion and
-rate targets), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
+rate targets), `make motion-sweep` (the model alone over twenty cell texture pans), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
 `make model`, `make model-check`, `make formal` (or `make formal-NAME` for one
 proof), `make coverage` (the Verilator tests and the coverage report),
 `make synth SYN_TOP=NAME`, and the layout and gate-level targets of the next
