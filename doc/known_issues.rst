@@ -958,15 +958,17 @@ Layout and gate-level runs
 - Every unit has been laid out again on the RTL as it stands (``make
   pnr-layout-NAME``) with every net routed, no router DRC violation, no
   slew or capacitance violation, and positive setup and hold slack at both
-  corners (README, Place and route). alr_md, which missed setup at the slow
-  corner by 209.7 ps before its working store gathered the prediction into
-  the rotated order of the beat, now meets it by 68.3 ps.
+  corners (README, Place and route). alr_md was laid out once more after
+  its bin guard came to count each block's charge from its levels, and
+  meets setup at the slow corner by 26.7 ps, the least margin of the eleven
+  units.
 - The routed netlists of alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
   alr_fetch, alr_lf and alr_md are proved equal to their RTL (``make
   pnr-equiv-NAME``), so these eight units pass ``make pnr``. alr_md's check
-  had no answer in 45 minutes with the RTL's unknown values to be matched
-  in full, and passed in 8 minutes with them taken as any value, as for
-  alr_fetch, alr_lf and alr_intra below. alr_intra, alr_fme and alr_tq fail
+  passes with the RTL's unknown values taken as any value, as for
+  alr_fetch, alr_lf and alr_intra below (6 minutes on its latest layout),
+  and had no answer in 45 minutes on an earlier layout with them matched
+  in full. alr_intra, alr_fme and alr_tq fail
   ``make pnr`` on the check alone. alr_intra's and alr_fme's checks, with
   the RTL's unknown values as any value, had no answer in 30 minutes, and
   alr_tq's was not run on this layout, because it had no answer in an hour
@@ -1011,7 +1013,7 @@ Layout and gate-level runs
   and a full disk stops the flow, the equivalence checker and the
   simulations with no verdict.
 - ``make gate-reset`` and ``make gate-top`` pass on the whole-design netlist
-  of the design as it stands (2,091,098 cells, ``make synth``, then each
+  of the design as it stands (2,100,499 cells, ``make synth``, then each
   target). Started from unknown values, the netlist leaves reset with every
   checked control output known, and it codes main_nv12_32x32 (an IDR and a
   P picture of one CTU each) to the model's stream, byte for byte, with

@@ -1138,6 +1138,8 @@ Test                                  What it covers
 ``intra_mode24_128x64``               Two I pictures of ``angular`` CTUs of mode 24 in
                                       32×32 PUs under a coarse texture, every CU at
                                       cycle guard level 0
+``intra_mode5_64x64``                 An I picture whose bottom-right CTU is an
+                                      ``angular`` CTU of mode 5 in one 32×32 PU
 ``soft_reset_held_vps_64x32``         The first beat of the first access unit held on
                                       ``tready`` through a soft reset, then two pictures
 ``soft_reset_held_forced_idr_64x32``  The same with the held access unit that of an IDR
@@ -1549,6 +1551,11 @@ Test                            Points it aims at             Hit in its own run
 ``sao_band29_p010_128x64``      the same in Main 10           luma in 4 CTUs, chroma in 5
 ``soft_reset_packet_64x256``    ``soft_reset_packet``         hit
 ==============================  ============================  ====================================
+
+Once the bin guard counted each block's charge from its levels, no test of
+the suite coded luma mode 5 in a 32×32 PU, and ``intra_mode5_64x64`` was
+added for it. Run alone with ``dv/run_top.sh`` under Verilator it passed
+every check and hit the point.
 
 The three trace tests code I pictures only and keep every CU at cycle guard
 level 0 (their result lines read ``guard 130 0 0 0 0 0 0``, ``guard 225 0 0

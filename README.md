@@ -123,8 +123,8 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (10,684 of 10,906), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 98.0% (4,939 of 5,039), every unit at 96.9% or more | `make coverage` |
 | Cover points of the test plan hit | all | 317 of 317, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 69 ps to spare | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 308,046 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 82 ps to spare | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,933 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 22.8 min from a cold compiler cache, beside two equivalence checks and a full-size simulation; 132 min of CPU time in all (204 passed, 0 failed, 26 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
@@ -139,32 +139,31 @@ stopped there, so it has not run to a verdict on this design (Known issues).
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
 gives the figures below for the design as it stands. Area is in µm² and
-includes the macros. It meets the 2,500 ps clock with 69 ps to spare, by
-synthesis's own layout estimate, and its latest path lies inside alr_lf's
-SAO decision (`u_lf/u_sao_decide.merge_cand_q` to `merge_dist_q`). Synthesis names 16
+includes the macros. It meets the 2,500 ps clock with 82 ps to spare, by
+synthesis's own layout estimate, and its latest path lies inside alr_md's
+frame-bit guard (`u_md/u_fguard.used_q` to `room_q`). Synthesis names 16
 nets that drive many register pins, such as the copies of the store's bank
 rows, and leaves their buffers to layout.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 8,071 | 1,851 | 0 | 1,288 | 7,549, 1,848 |
-| alr_fetch | 132,972 | 28,896 | 58 | 92,042 | 132,235, 28,894 |
-| alr_ime | 126,086 | 32,543 | 0 | 19,821 | 125,970, 32,541 |
-| alr_intra | 317,777 | 35,673 | 5 | 44,688 | 316,695, 35,671 |
-| alr_rc | 20,935 | 3,419 | 1 | 6,303 | 21,006, 3,417 |
-| alr_fme | 335,629 | 42,577 | 30 | 54,777 | 335,616, 42,575 |
-| alr_mrg | 3,139 | 532 | 0 | 418 | 3,267, 530 |
-| alr_tq | 537,722 | 52,896 | 128 | 87,105 | 539,102, 52,894 |
-| alr_md | 427,014 | 80,635 | 43 | 82,850 | 424,280, 80,632 |
-| alr_lf | 149,945 | 23,166 | 28 | 34,174 | 149,856, 23,164 |
-| alr_cabac | 31,407 | 5,858 | 0 | 4,501 | 31,112, 5,792 |
-| Top level | 401 | 0 | 0 | 66 | 379, 2 |
-| Whole design | 2,091,098 | 308,046 | 293 | 428,033 | 2,087,067, 307,960 |
+| alr_ctl | 8,044 | 1,851 | 0 | 1,284 | 8,071, 1,851 |
+| alr_fetch | 132,229 | 28,896 | 58 | 92,016 | 132,972, 28,896 |
+| alr_ime | 125,510 | 32,543 | 0 | 19,790 | 126,086, 32,543 |
+| alr_intra | 316,899 | 35,673 | 5 | 44,655 | 317,777, 35,673 |
+| alr_rc | 20,958 | 3,419 | 1 | 6,303 | 20,935, 3,419 |
+| alr_fme | 335,987 | 42,577 | 30 | 54,806 | 335,629, 42,577 |
+| alr_mrg | 3,028 | 532 | 0 | 412 | 3,139, 532 |
+| alr_tq | 539,521 | 52,896 | 128 | 87,222 | 537,722, 52,896 |
+| alr_md | 437,345 | 82,522 | 43 | 84,234 | 427,014, 80,635 |
+| alr_lf | 148,856 | 23,166 | 28 | 34,036 | 149,945, 23,166 |
+| alr_cabac | 31,677 | 5,858 | 0 | 4,517 | 31,407, 5,858 |
+| Top level | 445 | 0 | 0 | 72 | 401, 0 |
+| Whole design | 2,100,499 | 309,933 | 293 | 429,347 | 2,091,098, 308,046 |
 
-The previous run was made before every unit took its own reset
-synchronizer, before the IDR rule on a parameter-set change and the ring
-restart of alr_ctl and alr_cabac, and before the blank beat of alr_fetch's
-port stage in the clear cycle.
+The previous run was made before alr_md's bin guard counted each block's
+charge from its levels. The other units' RTL did not change between the
+two runs, and their small differences come from synthesis itself.
 
 Each unit is also synthesized alone at the start of its layout (`make
 pnr-layout-NAME`, as `make synth SYN_TOP=NAME` does), with its input and
@@ -173,7 +172,7 @@ as it stands, with the margin that synthesis leaves after its area recovery.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 429,831 | 81,421 | 43 | 83,067 | 81 ps |
+| alr_md | 441,894 | 83,304 | 43 | 84,652 | 65 ps |
 | alr_tq | 550,856 | 53,977 | 128 | 88,651 | 50 ps |
 | alr_fme | 340,772 | 42,616 | 30 | 55,728 | 18 ps |
 | alr_intra | 343,733 | 36,040 | 5 | 47,751 | 8 ps |
@@ -310,12 +309,15 @@ glitch on a clock or a reset is not judged (Known issues).
 | alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | not run on this layout (no answer in its hour at 14.3 GB on the previous one) | fails on the equivalence check |
-| alr_md | 594,782 | 43 | 97,872 | 68.3 | 31.7 | 868.8 | 32.2 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
+| alr_md | 607,109 | 43 | 99,329 | 26.7 | 31.8 | 857.9 | 29.7 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 
 Every layout ran to the end at the first try, two or three at a time on
 three cores each (two for alr_ctl, alr_cabac, alr_fetch and alr_lf) beside
-the simulations of the same day. From the netlist to GDS, alr_md took 18
-minutes and peaked at 7.2 GB, alr_tq 16 minutes and 8.1 GB, alr_intra 12
+the simulations of the same day. alr_md was laid out again on four cores
+after its bin guard came to count each block's charge from its levels, and
+took 11 minutes from the netlist to GDS, and its equivalence check 6
+minutes. The other units' figures are from their layouts of the design
+before that change, which left their RTL as it was. In the earlier run, alr_tq took 16 minutes and 8.1 GB, alr_intra 12
 minutes and 6.7 GB, alr_fme 11 minutes and 6.5 GB, alr_fetch 6 minutes,
 alr_lf 5 and the others 2 or less. The intermediate databases of the eleven
 layouts take about 65 GB of disk until they are removed.
@@ -333,9 +335,9 @@ reads nets inside the top level that the netlist does not keep under their
 RTL names, so the gate-level build (`ALR_GATE_LEVEL`) ties the probe off and
 leaves out the slot monitor beside it.
 
-Both targets pass on the netlist of the design as it stands (2,091,098
-cells, 308,046 registers). `make gate-top` simulated the 15,962 cycles of
-main_nv12_32x32 in 254 s in all.
+Both targets pass on the netlist of the design as it stands (2,100,499
+cells, 309,933 registers). `make gate-top` simulated the 15,421 cycles of
+main_nv12_32x32 in 296 s in all.
 
 ## Repository
 
