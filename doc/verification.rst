@@ -1670,6 +1670,13 @@ what the changed line does at the ports:
 =======  ===========================  =========================================
 Mutant   Test                         What shows it
 =======  ===========================  =========================================
+M10      ``main_nv12_64x64``          The intra final pass can leave its
+                                      transform state at the wrong time, and
+                                      a CU of a P picture is then coded intra
+                                      where the model codes merge (stream,
+                                      trace). ``tb_md`` missed it once its
+                                      transform model took the latencies of
+                                      the Transform document
 M13      ``aq_nv12_64x64``            The QP predictor is reset at the wrong
                                       time, so with AQ the coded QP deltas and
                                       the decoded picture change (stream and
