@@ -178,7 +178,7 @@ run that covers it, or says that it is still to be written.
        levels in the trace, and an assertion checks every CTU against its
        charge. With the tail overlap of S2 the longest is an I CTU of N×N
        CUs in each (2,437 cycles against 2,836), and the longest P CTUs take
-       2,193, 2,153 and 2,279 cycles against 2,846, 2,836 and 2,845 (2,606
+       2,312, 2,282 and 2,271 cycles against 2,850, 2,846 and 2,803 (2,606
        and 2,637 in the first and last before the overlap). The charges
        rest on measurement, not on a derivation.
    * - RR-3

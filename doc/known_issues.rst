@@ -91,8 +91,8 @@ Failing tests
        stream, trace and decode equal to the model. Picture 1 is coded
        again after a soft reset 4,961 cycles after its doorbell, so it is
        the first picture after a reset, which the frame-bit guard leaves
-       alone. It takes 531% of 1.25 times its budget, and the buffer reaches
-       627% of the budget. The check exempts only picture 0.
+       alone. It takes 623% of 1.25 times its budget, and the buffer reaches
+       742% of the budget. The check exempts only picture 0.
    * - top-random_348
      - ``rate``
      - ``rate`` fails for the reason of rc_cbr_reset_idr_64x32, on picture
@@ -124,7 +124,8 @@ Failing tests
      - ``rate`` fails, with stream, trace and decode equal to the model.
        Picture 1 is coded again after a soft reset, so it is the first
        picture after a reset, which the frame-bit guard leaves alone. It
-       takes 510 bytes against a cap of 750 bits (544%). The check exempts
+       takes 682 bytes against a cap of 750 bits (727%, the buffer at 801% of
+       a frame). The check exempts
        only picture 0. Fifteen of the new random seeds fail the same way
        (Random seeds).
    * - top-rc_cbr_forced_idr_32x16
@@ -624,8 +625,9 @@ Targets and budgets
   charges did not change with the overlap. The guard levels of the CUs in
   those runs (level: CUs) are as below, the same with and without the
   overlap. The longest S2 of s2_inter_8x8_64x64 is now that of its I
-  picture, 2,437 cycles, and its longest P CTU takes 2,193 (2,606 before
-  the overlap, ``make test-top-s2_inter_8x8_64x64``). Over the 72 tests of
+  picture, 2,437 cycles, and its longest P CTU takes 2,312 with the
+  refinement charge of the step's own cycles (2,606 before the overlap,
+  ``make test-top-s2_inter_8x8_64x64``). Over the 72 tests of
   ``make test-top`` the levels 0 to 6 hold 16,304, 644, 1,404, 180, 33, 24
   and 2,796 CUs, as before the overlap.
 

@@ -1246,8 +1246,10 @@ check, 21 predicting the searched vectors, 24 predicting the final pass, 12
 issuing its transform jobs and 37 waiting for their transform and
 reconstruction. The overlap hides most of the last 37 under the next CU's
 skip check, and that CTU now takes 2,073 cycles. The worst P CTU of the
-test took 2,606 cycles (picture 2, CTU 0) and now takes 2,126, and the
-worst P CTU with the overlap is CTU 3 of picture 1 (2,193, from 2,341).
+test took 2,606 cycles (picture 2, CTU 0) before the overlap. With the
+overlap and the refinement charge of the step's own cycles, which leaves
+more CUs at low levels, the worst P CTU is CTU 3 of picture 1, 2,312 cycles
+against its charge of 2,850.
 The unit test's engine models are faster, mostly in the skip
 check, whose five alr_fme commands took about 43 cycles per CU at the top
 level against 15 in the unit test. An N×N CU spends most of its 197 to 212

@@ -98,34 +98,34 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,437, an I CTU of N×N CUs; the worst P CTU takes 2,193 with the tail overlap of S2 (2,606 before it) | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,437, an I CTU of N×N CUs; the worst P CTU takes 2,312 | `make test-top-s2_inter_8x8_64x64` |
 | S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,296 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,761 under Verilator, 2,477 in the simulator, and no full-rate CTU above the bin guard's bound (least margin 54 and 49 cycles) | `make test-unit-cabac` |
-| S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 1,628 | `make test-top-bins_noise_p010_64x64` |
-| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 2,730 in the next longest (refresh_pan_p010_200x96). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (slot_read_gaps_p010_152x96, soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64), listed in Known issues | `make test` |
+| S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 2,004 | `make test-top-bins_noise_p010_64x64` |
+| Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 3,012 in the next longest (slot_read_gaps_p010_152x96, whose memory leaves gaps between read beats). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64, ring_wrap), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,396 (121,618 to 126,854 in the first picture, 137,176 to 137,396 in the second), MAX_SLOT 2,419, every check passing, on the design before the work on the reset, the parameter sets, the ring and the memory port (see below the table) | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
 | Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 2,399 over the throughput run (9,547,039 cycles in 66 minutes) beside a fresh-clone `make ci` run and equivalence checks; 3,685 and 3,730 in earlier runs with fewer other jobs | `make test-top-long_throughput_1080p` |
-| CUs at each cycle guard level 0 to 6, over the 117 top-level tests | none above level 2 | 21,679, 1,047, 2,331, 228, 56, 32 and 3,513 (missed: 3,829 CUs above level 2, 12.2% at level 6) | `make test` |
+| CUs at each cycle guard level 0 to 6, over the 123 top-level tests | none above level 2 | 22,370, 1,177, 2,649, 202, 19, 29 and 3,238 (missed: 3,488 CUs above level 2, 10.9% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9) and in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 67.9% (57 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, twenty cell texture pans at QP 22 to 30, seeds 41 to 45, model alone | 95% | 98.7% (1,684 of 1,706), 95 of the 100 runs at 95% or more (the five others in Known issues) | `make motion-sweep` |
 | Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 98.8% (83 of 84) in pan_hevc_quarter_256x128, 100% in pan_cells_quarter_192x96, pan_cells_quarter_qp22_192x96 and pan_cells_quarter_qp30_192x96 (10 of 10, 12 of 12, 10 of 10), none counted in pan_hevc_quarter_128x64 | `make test-motion` |
-| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 52%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 544% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
-| Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 572% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
-| Largest capped-VBR picture after the first, against its peak | 100% | 35% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 117 | 98. Every one of the 117 has its stream, trace and decode equal to the model with no assertion failing. Four pans miss the motion target, five tests the rate target, five the slot target outside its conditions and two the latency check outside its conditions, bins_noise_p010_64x64 its carry run and the two SAO band tests their band position (Known issues, Failing tests) | `make test` |
+| Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 42%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 727% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
+| Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 801% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
+| Largest capped-VBR picture after the first, against its peak | 100% | 33% | `make test-rate` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 123 | 105. Every one of the 123 has its stream, trace and decode equal to the model with no assertion failing. One pan misses the motion target and two pans count no PU, five tests miss the rate target, five the slot target outside its conditions and two the latency check outside its conditions, two noise tests their carry run and one SAO band test its band position (Known issues, Failing tests) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (10,684 of 10,906), every unit at 96.1% or more | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 98.0% (4,939 of 5,039), every unit at 96.9% or more | `make coverage` |
-| Cover points of the test plan hit | all | 317 of 317, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,023 of 11,245), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,057 of 5,159), every unit at 96.8% or more | `make coverage` |
+| Cover points of the test plan hit | all | 320 of 320, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 82 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,933 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 22.8 min from a cold compiler cache, beside two equivalence checks and a full-size simulation; 132 min of CPU time in all (204 passed, 0 failed, 26 listed known failures) | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 23.7 min from a cold compiler cache, beside three full-size and long simulations; 146 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 The full-size throughput run was made on the design as it stands. The
