@@ -839,21 +839,18 @@ Targets and budgets
   (35,531), alr_ime (32,541), alr_fetch (28,894) and alr_lf (23,164, down
   from 43,063 with its work store in register files).
 - Full-size runs. Both full-size runs pass every check on the design as it
-  stands, under Verilator with the suite's build. ``make
+  stands (``make test-long LONG_BUILD=1``). ``make
   test-top-long_throughput_1080p`` (two 1920×1080 pictures of noise at QP 4,
-  every row ready) ran 10,285,743 cycles in 87 minutes. Its stream of
-  1,025,474 bytes and its 72,960 trace lines equal the model, ffmpeg's decode
-  equals the reconstruction in memory, and the longest slot is 2,653 cycles.
+  every row ready) ran 9,578,775 cycles in 36 minutes. Its stream of
+  1,295,772 bytes and its 72,960 trace lines equal the model, ffmpeg's decode
+  equals the reconstruction in memory, and the longest slot is 2,438 cycles.
   ``make test-top-long_latency_1080p`` (rows paced as a 60 frame/s camera,
-  read latency 150, 20% output backpressure) ran 13,590,503 cycles in 106
-  minutes. Every row of both pictures left within 137,535 cycles of its
+  read latency 150, 20% output backpressure) ran 13,590,539 cycles in 50
+  minutes. Every row of both pictures left within 137,522 cycles of its
   row-ready pulse against the bound of (60 + 8) × 3,200 = 217,600, the
-  first picture's rows within 121,618 to 126,854 and the second's within
-  137,176 to 137,535, with a longest slot of 2,419. Both ran beside a
-  ``make ci`` run for their first hour. A run of each on the design before
-  the cycle guard charges were raised, the frame-bit guard became a bound
-  and alr_lf's work store moved into register files passed every check
-  but ``seq_cu_within_charge``, which those charges then mended.
+  first picture's rows within 121,636 to 126,833 and the second's within
+  137,183 to 137,522, with a longest slot of 2,419. Both ran beside a
+  ``make ci`` run.
 - Simulation speed. A profile of the suite's build on the full-size
   throughput run (``perf`` on the running testbench, 45 s) put 46% of the
   samples in the design's clocked blocks, 22% in its combinational blocks,
@@ -1025,12 +1022,8 @@ Layout and gate-level runs
   read nets inside the top level that synthesis does not keep under their
   RTL names, so the gate-level build ties the probe off and leaves the
   monitor out. MAX_SLOT is still read from the netlist's register.
-- The full-size latency run (``make test-top-long_latency_1080p``) has not
-  run to a verdict on the design as it stands. It was stopped at row 2 of
-  picture 1, every row within 137,387 cycles of its pulse against
-  217,600. The full-size throughput run passes every check.
-- ``make gate-top`` codes two CTUs of one small NV12 test (15,962 cycles in
-  254 s). Main 10, pictures of several CTUs, rate control, the soft reset and
+- ``make gate-top`` codes two CTUs of one small NV12 test (15,421 cycles in
+  296 s). Main 10, pictures of several CTUs, rate control, the soft reset and
   the error paths were not run at gate level.
 
 - alr_fme keeps its two prediction band registers (5,120 bits) in flops,

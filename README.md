@@ -105,9 +105,9 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 2,004 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 3,012 in the next longest (slot_read_gaps_p010_152x96, whose memory leaves gaps between read beats). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64, ring_wrap), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,396 (121,618 to 126,854 in the first picture, 137,176 to 137,396 in the second), MAX_SLOT 2,419, every check passing, on the design before the work on the reset, the parameter sets, the ring and the memory port (see below the table) | `make test-top-long_latency_1080p` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,025,474 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
-| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 2,399 over the throughput run (9,547,039 cycles in 66 minutes) beside a fresh-clone `make ci` run and equivalence checks; 3,685 and 3,730 in earlier runs with fewer other jobs | `make test-top-long_throughput_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,522 (121,636 to 126,833 in the first picture, 137,183 to 137,522 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,295,772 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
+| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 4,411 over the throughput run (9,578,775 cycles in 36 minutes) and 4,493 over the latency run (13,590,539 cycles in 50 minutes), run together with a fresh-clone `make ci` run | `make test-long` |
 | CUs at each cycle guard level 0 to 6, over the 123 top-level tests | none above level 2 | 22,370, 1,177, 2,649, 202, 19, 29 and 3,238 (missed: 3,488 CUs above level 2, 10.9% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9) and in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 67.9% (57 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
@@ -128,13 +128,8 @@ otherwise. Misses are explained in the Known issues document.
 | `make ci` in a fresh clone on 8 cores | 30 min | 23.7 min from a cold compiler cache, beside three full-size and long simulations; 146 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
-The full-size throughput run was made on the design as it stands. The
-full-size latency run of the table was made on an earlier state of the
-design, before each unit took its own reset synchronizer and before the
-mends of the soft reset, the parameter sets, the ring and the memory port.
-It was run again on the design as it stands as far as row 2 of picture
-1, with every row within 137,387 cycles of its pulse as before, and
-stopped there, so it has not run to a verdict on this design (Known issues).
+Both full-size runs were made on the design as it stands (`make test-long
+LONG_BUILD=1`), together with long_pan_p010_256x128, and all three pass.
 
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
