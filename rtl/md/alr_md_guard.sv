@@ -99,6 +99,7 @@ module alr_md_guard
 
   // Stage 2: fit against the budget and count what is kept
   logic [WideW-1:0] used_q;
+  logic [WideW-1:0] cus_q;
   logic [WideW-1:0] after_q;
   logic             fits;
   logic             drop;
@@ -109,11 +110,13 @@ module alr_md_guard
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
+      cus_q <= '0;
       after_q <= '0;
       keep_valid_o <= 1'b0;
       keep_o <= 1'b0;
     end else if (clear_i || ctu_start_i) begin
       used_q <= '0;
+      cus_q <= '0;
       after_q <= '0;
       keep_valid_o <= 1'b0;
       keep_o <= 1'b0;
@@ -121,6 +124,7 @@ module alr_md_guard
       keep_valid_o <= stage1_q;
       if (cu_start_i) begin
         used_q  <= used_q + cu_cycles;
+        cus_q   <= cus_q + cu_cycles;
         after_q <= WideW'(cus_after_i) * cu_cycles;
       end
       if (stage1_q) begin
@@ -141,6 +145,11 @@ module alr_md_guard
   logic                                ctu_intra_q;
   logic                                dropped_q;
   logic [PressureW-1:0]                offset_next;
+  logic                                ease;
+
+  // The block charges took at most half the room that the CU charges and the
+  // reserve left
+  assign ease = ((used_q - cus_q) << 1) <= WideW'(GuardBudget) - WideW'(reserve_q) - cus_q;
 
   always_comb begin
     offset_next = ctu_offset_q;
@@ -148,7 +157,7 @@ module alr_md_guard
       if (ctu_offset_q != PressureW'(PressureMax)) begin
         offset_next = ctu_offset_q + PressureW'(1);
       end
-    end else if (ctu_offset_q != '0 && bound_o < GuardW'(PressureEaseBound)) begin
+    end else if (ctu_offset_q != '0 && ease) begin
       offset_next = ctu_offset_q - PressureW'(1);
     end
   end

@@ -23,7 +23,6 @@ package alr_md_pkg;
   localparam int unsigned ReserveW = 9;
   // Bin pressure offsets on the quantizer target
   localparam int unsigned PressureMax = 12;
-  localparam int unsigned PressureEaseBound = 2000;
   localparam int unsigned PressureW = 4;
 
   // Cycle guard of the S2 slot: charges in cycles, indexed by log2 of the CU size minus 3
