@@ -913,9 +913,11 @@ void md_ctu(enc_t *e) {
                           : e->bit_used + fixed + (e->bit_forced ? guard_sao_off(e) : guard_sao_max(e));
   e->s2_charge = used;
 
-  /* bin pressure of the picture type */
+  /* bin pressure of the picture type, eased when the blocks took at most half the room */
+  int cus = (e->slice_p ? CU_CYCLES_P : CU_CYCLES_I) * t->num_cu;
   if (e->ctu_drops)
     e->pressure[e->slice_p] = e->press < 12 ? e->press + 1 : 12;
-  else if (e->press > 0 && e->bin_used + bin_reserve(e) < 2000)
+  else if (e->press > 0 &&
+           2 * (e->bin_used - cus) <= BIN_BUDGET - bin_reserve(e) - cus)
     e->pressure[e->slice_p] = e->press - 1;
 }
