@@ -4,7 +4,12 @@ Design review
 The plan was given, with the requirements, to reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan and the requirements later added three
-cases (R-1 to R-3). Every case below either changed the plan or the
+cases (R-1 to R-3). The bin guard's charge from the levels, its Reserve by the
+CTU's place, the bin pressure offset and the refinement charge of the cycle
+guard were reviewed in the same way, against their Mode decision, Entropy
+coding, Rate control and Transform sections, with a model of HEVC's
+``residual_coding`` run against the charge on about 335,000 blocks, which
+the charge never fell below (RB-1 to RB-5). Every case below either changed the plan or the
 specification, or is still open as stated. The last column names the test or
 run that covers it, or says that it is still to be written.
 
@@ -298,3 +303,48 @@ run that covers it, or says that it is still to be written.
        ``make test-top-s2_intra_nxn_ctu_32x32`` report the guard levels and
        the cycles measured and charged of the sequencer as built (Mode
        decision document, Cycle budget).
+   * - RB-1
+     - The bin pressure offset is added to the QP targets after the clamps
+       of the Rate control page. With ``init_qp`` 30 in fixed-QP mode, one
+       CTU with a drop targets the next at 31, and with ``max_qp`` 40 in CBR
+       a drop takes QpY to 41, while that page said the clamps come last.
+     - medium
+     - Kept, because the S4 slot must hold in every mode, and stated on
+       both pages (Mode decision, Bin guard, and Rate control, QP of a CTU)
+       and in the Known issues document.
+     - The cell pans at QP 22 and the other tests whose guard drops raise
+       the offset, stream and trace equal to the model.
+   * - RB-2
+     - The offset eased only while ``bin_bound`` < 2,000. A P CTU of sixteen
+       8×8 CUs is charged 1,488 for its CUs alone, so with one small luma and
+       one chroma block per CU (charges 18 and 11) and a Reserve of 81 the
+       bound is 2,033 without any drop, and an offset raised earlier never
+       came down.
+     - medium
+     - The offset eases when the kept blocks took at most half the room
+       that the CU charges and the Reserve left (Mode decision, Bin
+       pressure).
+     - ``make motion-sweep`` and the top-level tests against the model.
+   * - RB-3
+     - The Entropy coding document kept its idle table because alr_md
+       decides with it, while the Reserve takes the recounted 17 idle
+       cycles of a CTU with SAO rather than the table's 20.
+     - low
+     - The document now says which rows the guard takes from where.
+     - None needed.
+   * - RB-4
+     - The unit test's largest 146 cycles beyond the CU and block charges
+       exceed the 137 derived for a CTU inside a row, and the document did
+       not say which CTU took them.
+     - low
+     - Both figures come from a first CTU of row 0 of a P picture in Main
+       10 with SAO, whose Reserve is 295, and the document now says so.
+     - ``make test-unit-cabac``, which fails any full-rate CTU above its
+       bound.
+   * - RB-5
+     - The Reserve's margin of 16 covers the uncounted wait behind a long
+       FF run only for runs of fewer than 56 bytes.
+     - low
+     - Listed in the Known issues document. No content that makes such a
+       run was constructed.
+     - Not covered.

@@ -731,8 +731,9 @@ its map and were not recounted.
 Where it was recounted, the table is a safe bound. It is too loose by 3
 cycles per CTU with SAO, 1 per intra CU (2N×2N or N×N), and 2 per PU with an
 MVD, so the guard's CuCycles of 93 for the largest P CU holds 4 cycles that
-its two MVD PUs never spend, and the 38 of the I CU holds 1. The table is
-kept as it is, because alr_md and the C model decide with it.
+its two MVD PUs never spend, and the 38 of the I CU holds 1. The CU, PU and
+block rows are kept as they are, because alr_md and the C model decide with
+them. The guard's Reserve takes the CTU row from the recount (17 with SAO).
 
 The unit testbench checks every CTU that it runs with both outputs at full
 rate against the guard's bound (the CU charges, the charges of the kept
@@ -747,7 +748,10 @@ these is missing. With seed 1 under Verilator (``make test-unit-cabac``) the
 longest of those CTUs took 2,479 cycles (2,477 in the simulator). None of
 the 358 full-rate CTUs took more than its bound, the least margin was 54
 cycles (49 in the simulator), and no CTU took more than 146 cycles beyond
-its CU and block charges (149 in the simulator). The bound stays well above
+its CU and block charges (149 in the simulator), both a first CTU of row 0
+of a P picture in Main 10 with SAO, whose Reserve is 295. The figures per
+kind of CTU against its Reserve were printed by that run but are not given
+here. The bound stays well above
 the cycles on dense content, because an intra CU of a P picture is charged
 the CuCycles of 93.
 

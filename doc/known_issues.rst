@@ -818,7 +818,11 @@ Targets and budgets
   releases no run of eight or more FF bytes at once. Such a run holds the
   coder for up to ceil((R − 1) / 3) − 2 cycles (R FF bytes), which the bin
   guard does not count (Entropy coding, S4 cycle bound). No test measures
-  that wait.
+  that wait. The Reserve's margin of 16 covers it only for runs of fewer
+  than 56 bytes.
+- The bin pressure offset adds to the QP targets after the clamps of the
+  Rate control page, so under sustained dense content QpY can pass
+  ``init_qp`` in fixed-QP mode and ``max_qp`` in the others, by up to 12.
 - The whole design meets 2,500 ps at the slow corner with 71 ps to spare,
   by synthesis's own layout estimate (``make synth``, README), on its third
   attempt. The first ended 47 ps late from alr_tq's inverse transform into

@@ -503,10 +503,19 @@ QG of the CTU becomes min(``qg_qp`` + O, 51) (QP derivation). The lambdas
 stay those of S1. When the CTU ends, its picture type's offset becomes:
 
 * min(O + 1, 12) when any block of the CTU was a drop;
-* O − 1 when there was none, O > 0 and ``bin_bound`` < 2,000;
+* O − 1 when there was none, O > 0 and the kept blocks took at most half
+  the room that the CU charges and the Reserve left, that is
+  2 · (``used`` − C) ≤ 2850 − Reserve − C, with C = CuCycles · (CUs of the
+  CTU);
 * O otherwise.
 
-The offset carries over from picture to picture of the same type. Content
+The CU charges stay out of the rule because a P CTU of sixteen CUs is
+charged 1,488 cycles for them alone, so a bound on ``bin_bound`` would
+hold the offset up on content that the slot carries easily. The offset
+carries over from picture to picture of the same type. It is added after
+every clamp of the Rate control page, in every rate-control mode, so QpY
+can pass ``init_qp`` in fixed-QP mode and ``max_qp`` in the others, where
+the S4 slot cannot carry the residual at those QPs. Content
 whose residual the S4 slot cannot carry at the programmed QP is thus coded
 at a coarser QP after its first CTUs, rather than losing its residual in the
 later CUs of every CTU. Such residual is the texture that the reference

@@ -66,8 +66,9 @@ is set, and 0 otherwise. The legal range wins when software programs a
 ``init_qp`` 30, ROI −40 and ``min_qp`` −10, ``ctu_qp`` is −10 and a group
 with AQ offset −3 stays at −10.
 
-These values are quantizer targets only. alr_md derives the actual QpY of
-each CU in decoding order, as the Mode decision document describes under QP
+These values are quantizer targets only. alr_md adds its bin pressure
+offset to them, after these clamps and in every mode (Mode decision, Bin
+guard), and derives the actual QpY of each CU in decoding order, as the Mode decision document describes under QP
 derivation, so a group without coded residual takes the predicted QP and a
 target that a single delta cannot reach from the predictor is clamped there.
 
