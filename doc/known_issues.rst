@@ -963,13 +963,13 @@ Layout and gate-level runs
   slew or capacitance violation, and positive setup and hold slack at both
   corners (README, Place and route). alr_md was laid out once more after
   its bin guard came to count each block's charge from its levels, and
-  meets setup at the slow corner by 26.7 ps, the least margin of the eleven
+  meets setup at the slow corner by 30.3 ps, the least margin of the eleven
   units.
 - The routed netlists of alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
   alr_fetch, alr_lf and alr_md are proved equal to their RTL (``make
   pnr-equiv-NAME``), so these eight units pass ``make pnr``. alr_md's check
   passes with the RTL's unknown values taken as any value, as for
-  alr_fetch, alr_lf and alr_intra below (6 minutes on its latest layout),
+  alr_fetch, alr_lf and alr_intra below (5 minutes on its latest layout),
   and had no answer in 45 minutes on an earlier layout with them matched
   in full. alr_intra, alr_fme and alr_tq fail
   ``make pnr`` on the check alone. alr_intra's and alr_fme's checks, with

@@ -613,7 +613,7 @@ charge and the statistics. The assertions of the pairing are:
 Synthesized alone at the slow corner (``make synth SYN_TOP=alr_md_charge``)
 the charge unit has 9,645 cells, 1,488 of them registers, and meets the
 2,500 ps clock with 251 ps of slack by the synthesis estimate. The pairing
-has 1,671 cells with 1,222 ps of slack, and the guard 505 cells with 614 ps.
+has 1,671 cells with 1,222 ps of slack, and the guard 730 cells with 578 ps.
 
 ``make test-unit-md_charge`` checks the unit and the pairing against a
 reference written from this section, on 6,000 blocks of every size and scan

@@ -167,7 +167,7 @@ as it stands, with the margin that synthesis leaves after its area recovery.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 441,894 | 83,304 | 43 | 84,652 | 65 ps |
+| alr_md | 444,385 | 83,305 | 43 | 84,898 | 48 ps |
 | alr_tq | 550,856 | 53,977 | 128 | 88,651 | 50 ps |
 | alr_fme | 340,772 | 42,616 | 30 | 55,728 | 18 ps |
 | alr_intra | 343,733 | 36,040 | 5 | 47,751 | 8 ps |
@@ -304,14 +304,14 @@ glitch on a clock or a reset is not judged (Known issues).
 | alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | not run on this layout (no answer in its hour at 14.3 GB on the previous one) | fails on the equivalence check |
-| alr_md | 607,109 | 43 | 99,329 | 26.7 | 31.8 | 857.9 | 29.7 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
+| alr_md | 607,054 | 43 | 99,373 | 30.3 | 36.9 | 879.7 | 34.5 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 
 Every layout ran to the end at the first try, two or three at a time on
 three cores each (two for alr_ctl, alr_cabac, alr_fetch and alr_lf) beside
-the simulations of the same day. alr_md was laid out again on four cores
+the simulations of the same day. alr_md was laid out again on three cores
 after its bin guard came to count each block's charge from its levels, and
-took 11 minutes from the netlist to GDS, and its equivalence check 6
-minutes. The other units' figures are from their layouts of the design
+took 12 minutes from the netlist to GDS at a peak of 7.5 GB, and its
+equivalence check 5 minutes. The other units' figures are from their layouts of the design
 before that change, which left their RTL as it was. In the earlier run, alr_tq took 16 minutes and 8.1 GB, alr_intra 12
 minutes and 6.7 GB, alr_fme 11 minutes and 6.5 GB, alr_fetch 6 minutes,
 alr_lf 5 and the others 2 or less. The intermediate databases of the eleven
