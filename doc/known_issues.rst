@@ -1016,7 +1016,7 @@ Layout and gate-level runs
   and a full disk stops the flow, the equivalence checker and the
   simulations with no verdict.
 - ``make gate-reset`` and ``make gate-top`` pass on the whole-design netlist
-  of the design as it stands (2,100,499 cells, ``make synth``, then each
+  of the design as it stands (2,100,465 cells, ``make synth``, then each
   target). Started from unknown values, the netlist leaves reset with every
   checked control output known, and it codes main_nv12_32x32 (an IDR and a
   P picture of one CTU each) to the model's stream, byte for byte, with
@@ -1027,7 +1027,7 @@ Layout and gate-level runs
   RTL names, so the gate-level build ties the probe off and leaves the
   monitor out. MAX_SLOT is still read from the netlist's register.
 - ``make gate-top`` codes two CTUs of one small NV12 test (15,421 cycles in
-  296 s). Main 10, pictures of several CTUs, rate control, the soft reset and
+  392 s). Main 10, pictures of several CTUs, rate control, the soft reset and
   the error paths were not run at gate level.
 
 - alr_fme keeps its two prediction band registers (5,120 bits) in flops,

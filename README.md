@@ -123,8 +123,8 @@ otherwise. Misses are explained in the Known issues document.
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,023 of 11,245), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,057 of 5,159), every unit at 96.8% or more | `make coverage` |
 | Cover points of the test plan hit | all | 320 of 320, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 82 ps to spare | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,933 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 81 ps to spare | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,929 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 23.7 min from a cold compiler cache, beside three full-size and long simulations; 146 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
@@ -134,27 +134,27 @@ LONG_BUILD=1`), together with long_pan_p010_256x128, and all three pass.
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
 gives the figures below for the design as it stands. Area is in µm² and
-includes the macros. It meets the 2,500 ps clock with 82 ps to spare, by
-synthesis's own layout estimate, and its latest path lies inside alr_md's
-frame-bit guard (`u_md/u_fguard.used_q` to `room_q`). Synthesis names 16
+includes the macros. It meets the 2,500 ps clock with 81 ps to spare, by
+synthesis's own layout estimate, and its latest path lies inside alr_lf's
+SAO decision (`u_lf/u_sao_decide.comp_q` to `merge_dist_q`). Synthesis names 16
 nets that drive many register pins, such as the copies of the store's bank
 rows, and leaves their buffers to layout.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 8,044 | 1,851 | 0 | 1,284 | 8,071, 1,851 |
-| alr_fetch | 132,229 | 28,896 | 58 | 92,016 | 132,972, 28,896 |
-| alr_ime | 125,510 | 32,543 | 0 | 19,790 | 126,086, 32,543 |
-| alr_intra | 316,899 | 35,673 | 5 | 44,655 | 317,777, 35,673 |
-| alr_rc | 20,958 | 3,419 | 1 | 6,303 | 20,935, 3,419 |
-| alr_fme | 335,987 | 42,577 | 30 | 54,806 | 335,629, 42,577 |
-| alr_mrg | 3,028 | 532 | 0 | 412 | 3,139, 532 |
-| alr_tq | 539,521 | 52,896 | 128 | 87,222 | 537,722, 52,896 |
-| alr_md | 437,345 | 82,522 | 43 | 84,234 | 427,014, 80,635 |
-| alr_lf | 148,856 | 23,166 | 28 | 34,036 | 149,945, 23,166 |
-| alr_cabac | 31,677 | 5,858 | 0 | 4,517 | 31,407, 5,858 |
-| Top level | 445 | 0 | 0 | 72 | 401, 0 |
-| Whole design | 2,100,499 | 309,933 | 293 | 429,347 | 2,091,098, 308,046 |
+| alr_ctl | 8,045 | 1,851 | 0 | 1,284 | 8,071, 1,851 |
+| alr_fetch | 132,267 | 28,896 | 58 | 92,000 | 132,972, 28,896 |
+| alr_ime | 125,468 | 32,543 | 0 | 19,784 | 126,086, 32,543 |
+| alr_intra | 316,678 | 35,673 | 5 | 44,637 | 317,777, 35,673 |
+| alr_rc | 20,855 | 3,419 | 1 | 6,295 | 20,935, 3,419 |
+| alr_fme | 336,453 | 42,577 | 30 | 54,861 | 335,629, 42,577 |
+| alr_mrg | 3,038 | 532 | 0 | 414 | 3,139, 532 |
+| alr_tq | 538,951 | 52,896 | 128 | 87,198 | 537,722, 52,896 |
+| alr_md | 437,754 | 82,518 | 43 | 84,307 | 427,014, 80,635 |
+| alr_lf | 148,531 | 23,166 | 28 | 33,977 | 149,945, 23,166 |
+| alr_cabac | 31,750 | 5,858 | 0 | 4,512 | 31,407, 5,858 |
+| Top level | 675 | 0 | 0 | 78 | 401, 0 |
+| Whole design | 2,100,465 | 309,929 | 293 | 429,349 | 2,091,098, 308,046 |
 
 The previous run was made before alr_md's bin guard counted each block's
 charge from its levels. The other units' RTL did not change between the
@@ -330,9 +330,9 @@ reads nets inside the top level that the netlist does not keep under their
 RTL names, so the gate-level build (`ALR_GATE_LEVEL`) ties the probe off and
 leaves out the slot monitor beside it.
 
-Both targets pass on the netlist of the design as it stands (2,100,499
-cells, 309,933 registers). `make gate-top` simulated the 15,421 cycles of
-main_nv12_32x32 in 296 s in all.
+Both targets pass on the netlist of the design as it stands (2,100,465
+cells, 309,929 registers). `make gate-top` simulated the 15,421 cycles of
+main_nv12_32x32 in 392 s in all, beside a `make ci` run.
 
 ## Repository
 
