@@ -108,7 +108,7 @@ otherwise. Misses are explained in the Known issues document.
 | Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,522 (121,636 to 126,833 in the first picture, 137,183 to 137,522 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,295,772 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
 | Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 4,411 over the throughput run (9,578,775 cycles in 36 minutes) and 4,493 over the latency run (13,590,539 cycles in 50 minutes), run together with a fresh-clone `make ci` run | `make test-long` |
-| CUs at each cycle guard level 0 to 6, over the 123 top-level tests | none above level 2 | 22,370, 1,177, 2,649, 202, 19, 29 and 3,238 (missed: 3,488 CUs above level 2, 10.9% at level 6) | `make test` |
+| CUs at each cycle guard level 0 to 6, over the 123 top-level tests | none above level 2 | 22,366, 1,177, 2,649, 203, 18, 29 and 3,239 (missed: 3,489 CUs above level 2, 10.9% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9) and in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 67.9% (57 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
 | Inter PUs with the true vector, twenty cell texture pans at QP 22 to 30, seeds 41 to 45, model alone | 95% | 98.7% (1,684 of 1,706), 95 of the 100 runs at 95% or more (the five others in Known issues) | `make motion-sweep` |
@@ -120,12 +120,12 @@ otherwise. Misses are explained in the Known issues document.
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,023 of 11,245), every unit at 96.1% or more | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,057 of 5,159), every unit at 96.8% or more | `make coverage` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,026 of 11,248), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,058 of 5,159), every unit at 96.8% or more | `make coverage` |
 | Cover points of the test plan hit | all | 320 of 320, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 81 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,929 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 23.7 min from a cold compiler cache, beside three full-size and long simulations; 146 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 25.6 min from a cold compiler cache, beside three full-size and long simulations and the gate-level runs; 148 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Both full-size runs were made on the design as it stands (`make test-long
