@@ -845,15 +845,15 @@ Targets and budgets
 - Full-size runs. Both full-size runs pass every check on the design as it
   stands (``make test-long LONG_BUILD=1``). ``make
   test-top-long_throughput_1080p`` (two 1920×1080 pictures of noise at QP 4,
-  every row ready) ran 9,578,775 cycles in 36 minutes. Its stream of
+  every row ready) ran 9,578,775 cycles in 38 minutes. Its stream of
   1,295,772 bytes and its 72,960 trace lines equal the model, ffmpeg's decode
   equals the reconstruction in memory, and the longest slot is 2,438 cycles.
   ``make test-top-long_latency_1080p`` (rows paced as a 60 frame/s camera,
-  read latency 150, 20% output backpressure) ran 13,590,539 cycles in 50
-  minutes. Every row of both pictures left within 137,522 cycles of its
+  read latency 150, 20% output backpressure) ran 13,590,517 cycles in 52
+  minutes. Every row of both pictures left within 137,574 cycles of its
   row-ready pulse against the bound of (60 + 8) × 3,200 = 217,600, the
   first picture's rows within 121,636 to 126,833 and the second's within
-  137,183 to 137,522, with a longest slot of 2,419. Both ran beside a
+  137,183 to 137,574, with a longest slot of 2,419. Both ran beside a
   ``make ci`` run.
 - Simulation speed. A profile of the suite's build on the full-size
   throughput run (``perf`` on the running testbench, 45 s) put 46% of the

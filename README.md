@@ -105,9 +105,9 @@ otherwise. Misses are explained in the Known issues document.
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 2,004 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 3,012 in the next longest (slot_read_gaps_p010_152x96, whose memory leaves gaps between read beats). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64, ring_wrap), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,522 (121,636 to 126,833 in the first picture, 137,183 to 137,522 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,574 (121,636 to 126,833 in the first picture, 137,183 to 137,574 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
 | Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,295,772 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
-| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 4,411 over the throughput run (9,578,775 cycles in 36 minutes) and 4,493 over the latency run (13,590,539 cycles in 50 minutes), run together with a fresh-clone `make ci` run | `make test-long` |
+| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 4,167 over the throughput run (9,578,775 cycles in 38 minutes) and 4,390 over the latency run (13,590,517 cycles in 52 minutes), run together with a fresh-clone `make ci` run | `make test-long` |
 | CUs at each cycle guard level 0 to 6, over the 123 top-level tests | none above level 2 | 22,366, 1,177, 2,649, 203, 18, 29 and 3,239 (missed: 3,489 CUs above level 2, 10.9% at level 6) | `make test` |
 | Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9) and in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) | `make test-motion` |
 | Inter PUs with the true vector, quarter-sample pan | 95% | 67.9% (57 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
