@@ -259,10 +259,13 @@ QP
 -----------------------------------------------------------------------------------------
 6:0     ``INIT``              Frame QP (signed)
 14:8    ``MIN``               Lowest QP rate control may use (signed)
-22:16   ``MAX``               Highest QP rate control may use (signed)
+22:16   ``MAX``               Highest QP rate control may use (signed); the bin
+                              pressure offset of the Mode decision document can
+                              raise QpY above it by up to 12, to at most 51
 RC_MODE
 -----------------------------------------------------------------------------------------
-1:0     ``MODE``              0 fixed QP, 1 CBR, 2 capped VBR, 3 treated as 0
+1:0     ``MODE``              0 fixed QP (QP.INIT, with ROI, AQ and the bin pressure
+                              offset), 1 CBR, 2 capped VBR, 3 treated as 0
 4       ``AQ_EN``             Adaptive quantization
 5       ``ROI_EN``            Per-CTU ROI offsets from memory
 9:8     ``QG_DEPTH``          ``diff_cu_qp_delta_depth`` (quantization groups of 32, 16,

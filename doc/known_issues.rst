@@ -822,7 +822,7 @@ Targets and budgets
   than 56 bytes.
 - The bin pressure offset adds to the QP targets after the clamps of the
   Rate control page, so under sustained dense content QpY can pass
-  ``init_qp`` in fixed-QP mode and ``max_qp`` in the others, by up to 12.
+  ``max_qp`` in every mode, and ``init_qp`` in fixed-QP mode, by up to 12.
 - The whole design meets 2,500 ps at the slow corner with 71 ps to spare,
   by synthesis's own layout estimate (``make synth``, README), on its third
   attempt. The first ended 47 ps late from alr_tq's inverse transform into

@@ -514,7 +514,7 @@ charged 1,488 cycles for them alone, so a bound on ``bin_bound`` would
 hold the offset up on content that the slot carries easily. The offset
 carries over from picture to picture of the same type. It is added after
 every clamp of the Rate control page, in every rate-control mode, so QpY
-can pass ``init_qp`` in fixed-QP mode and ``max_qp`` in the others, where
+can pass ``max_qp`` in every mode, and ``init_qp`` in fixed-QP mode, where
 the S4 slot cannot carry the residual at those QPs. Content
 whose residual the S4 slot cannot carry at the programmed QP is thus coded
 at a coarser QP after its first CTUs, rather than losing its residual in the

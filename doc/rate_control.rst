@@ -52,7 +52,7 @@ QP of a CTU
 Every mode first forms the rate-control QP ``Q(n)`` of the CTU. In fixed-QP
 mode ``Q(n)`` is ``init_qp``. CBR and capped VBR are given below. ROI and
 adaptive quantization are then added, and the clamps of the frame
-configuration and the legal range are applied last::
+configuration and the legal range are applied last in alr_rc::
 
     legal(x)  = clip(clip(x, min_qp, max_qp), -QpBdOffsetY, 51)
     ctu_qp    = legal(Q(n) + roi)
