@@ -195,7 +195,7 @@ test-long:
 MOTION_TESTS := pan_whole_128x64 pan_quarter_128x64 pan_quarter_256x128 pan_cells_whole_192x96 \
   pan_cells_quarter_192x96 pan_cells_whole_qp22_192x96 pan_cells_whole_qp30_192x96 \
   pan_cells_quarter_qp22_192x96 pan_cells_quarter_qp30_192x96 pan_hevc_quarter_128x64 \
-  pan_hevc_quarter_256x128
+  pan_hevc_quarter_256x128 $(filter pan_edge_%,$(ALL_TOP_TESTS))
 RATE_TESTS := $(filter rc_%,$(TOP_TESTS))
 .PHONY: test-motion test-rate
 test-motion test-rate: test-%:
@@ -204,7 +204,7 @@ test-motion test-rate: test-%:
 	  $(addprefix test-top-,$(if $(filter motion,$*),$(MOTION_TESTS),$(RATE_TESTS)))
 	@python3 dv/tests/cases/measure.py $* $(foreach test,$(if $(filter motion,$*),$(MOTION_TESTS),$(RATE_TESTS)),$(BUILD)/top/$(test) dv/tests/$(test).test)
 
-# The model alone over twenty cell texture pans at QP 22 to 30 and five seeds, outside CI
+# The model alone over 256 cell texture pans at QP 22 to 30, outside CI
 .PHONY: motion-sweep
 motion-sweep: model
 	python3 dv/tests/cases/pan_sweep.py build/model/alr_model $(BUILD)/motion-sweep

@@ -173,7 +173,7 @@ run that covers it, or says that it is still to be written.
      - The cycle guard has seven levels. After the refinement steps it drops
        the intra check of inter-allowed CUs and then the merge residual with
        the residual pass of the searched vectors, so its floor is at most
-       2,616 cycles for any CTU. The charges are the largest cycles measured
+       2,648 cycles for any CTU. The charges are the largest cycles measured
        per CU kind at the top level, with margin, raised by the cycles that
        later register stages and the one-read refinement added (Mode
        decision document, Cycle guard and Cycle budget). N×N of intra-only 8×8 CUs is the first

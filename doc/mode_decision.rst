@@ -215,9 +215,13 @@ final pass, in the syntax record and in the motion field.
 
 The cost of a point with vector v is::
 
-    C(v) = SATD(v) + bitcost(R(v))
+    C(v) = SATD(v) + ((3 * ime_lambda * R(v)) >> 4)
 
-where R(v) is the rate of the PU coded with v, taken from the table of Rate
+that is, the rate weighs three times what it weighs elsewhere. Against a
+reference picture coded at a QP in the twenties, the SATDs of points a
+quarter sample apart often differ by less than the quantization noise in
+them, and the rate against the neighbours' vectors has to carry the choice.
+R(v) is the rate of the PU coded with v, taken from the table of Rate
 estimates with the PU's own lists. When v equals merge candidate m of the
 PU's list (all five entries count, including zero fill and entries outside
 the window, and m is the lowest such index), R(v) = 1 + index bits of m.
@@ -260,8 +264,18 @@ SATDs whatever the grouping:
      - 4×4, 4, 12, 4 and 12 tiles
 
 The cycle guard (see below) can drop the quarter step, and then the half
-step. Without the quarter step the final vector is the best half point, and
-without the half step it is the IME vector.
+step. Without the quarter step the final vector is the best half point.
+Without the half step, the PU keeps its IME vector v when v is an entry of
+its merge list. Otherwise it takes the first entry m of the list, in index
+order, whose vector lies within three quarter samples of v in both
+components (\|m.x − v.x\| ≤ 3 and \|m.y − v.y\| ≤ 3), and where there is
+none it keeps v. A blocked entry counts in neither test. Such an entry is a point the two steps could have
+reached, usually the vector that a neighbour found with its own refinement,
+and the PU is then coded by merge. It needs no window check, because every
+vector within three quarter samples of an IME vector lies in the window and
+left of the refresh limit (Integer search, Search points). For example, a
+PU with IME vector (−20, 0) and the merge list (−19, −1), (0, 0), ... takes
+(−19, −1) and is coded with merge index 0.
 
 Intra refinement
 ----------------
@@ -649,7 +663,8 @@ this fixed order:
    * - 3
      - the quarter step of the fractional refinement
    * - 4
-     - the half step of the fractional refinement
+     - the half step of the fractional refinement (each PU takes a merge
+       entry near its IME vector instead)
    * - 5
      - the intra check of inter-allowed CUs (step 5)
    * - 6
@@ -690,6 +705,10 @@ they were measured is given after the formula.
      - 6
      - 6
      - 6
+   * - Snap, the choice of a merge entry near the IME vector of one PU
+     - 1
+     - 1
+     - 1
    * - InterRes, the residual pass of the searched vectors
      - 40
      - 55
@@ -740,10 +759,11 @@ CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
 * inter-allowed CU: CuBase + Skip(S) + Final(S)
   + [L < 6]·(MergeRes(S) + InterRes(S))
   + [L < 5]·(IntraRes(S) + [L < 2]·Cand3(S) + [L ≥ 2]·Cand1(S)),
-  plus, for each PU of the CU's PartMode, Lists + ([L < 4] + [L < 3])·Ref(w, h).
+  plus, for each PU of the CU's PartMode, Lists + [L ≥ 4]·Snap
+  + ([L < 4] + [L < 3])·Ref(w, h).
 
 For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 42) is charged 437, 437,
-425, 341, 257, 225 and 156 at levels 0 to 6.
+425, 341, 259, 227 and 158 at levels 0 to 6.
 
 The guard starts each CTU with U = CtuCharge. Before CU i of the CTU it
 takes F = the sum of W(j, 6) over the CUs after i, and gives CU i the lowest
@@ -753,7 +773,7 @@ level L for which::
 
 Then U grows by W(i, L), except that a CU that ends as skip at the AZB test
 (step 2) adds only CuBase + Skip(S) + FinalSkip(S). The floor, CtuCharge
-plus W(j, 6) over all CUs, is at most 2,616 for any CTU (sixteen 8×8
+plus W(j, 6) over all CUs, is at most 2,648 for any CTU (sixteen 8×8
 two-PU CUs), so level 6 always fits, and by induction so does every later CU. The
 rule gives the early CUs of a CTU their full evaluation and lets the later
 ones fall back.
@@ -1153,35 +1173,35 @@ dropped, and the floor is CtuCharge plus the sum of W(c, 6).
      - 2,836
    * - P, sixteen 8×8 N×2N CUs (4×8 PUs)
      - 7,176
-     - 2,616
+     - 2,648
      - CU 0 at 3, CUs 1 to 15 at 6
-     - 2,803
+     - 2,833
    * - P, sixteen 8×8 2N×N CUs (8×4 PUs)
      - 7,112
-     - 2,616
+     - 2,648
      - CU 0 at 3, CUs 1 to 15 at 6
-     - 2,801
+     - 2,831
    * - P, sixteen 8×8 2N×2N CUs
      - 5,704
-     - 2,520
+     - 2,536
      - CU 0 at 0, CU 1 at 4, CUs 2 to 15 at 6
-     - 2,820
+     - 2,835
    * - P, one 32×32 2N×nU or 2N×nD CU (AMP at 32×32, the largest AMP
        charge)
      - 1,453
-     - 608
+     - 610
      - 0
      - 1,453
    * - P, four 16×16 nL×2N or nR×2N CUs (AMP at 16×16)
      - 2,716
-     - 1,036
+     - 1,044
      - 0
      - 2,716
 
 For example, the first CU of the N×2N CTU would be charged 441 at level 0.
-The fifteen CUs after it have a floor of 15 × 156 = 2,340, which leaves
-2,850 − 120 − 2,340 = 390, so CU 0 takes level 3 (343). CU 1 then has
-2,850 − 463 − 14 × 156 = 203 left and takes level 6 (156), as does every
+The fifteen CUs after it have a floor of 15 × 158 = 2,370, which leaves
+2,850 − 120 − 2,370 = 360, so CU 0 takes level 3 (343). CU 1 then has
+2,850 − 463 − 14 × 158 = 175 left and takes level 6 (158), as does every
 later CU. The guard acts on I CTUs of sixteen N×N CUs too,
 because the 4×4 loop runs its candidates and the winner's transform one
 after another (Intra refinement), so the last seven CUs are coded 2N×2N.

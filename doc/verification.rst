@@ -997,6 +997,16 @@ Test                                  What it covers
 ``pan_cells_whole_qp30_192x96``       The same at QP 30
 ``pan_cells_quarter_qp22_192x96``     pan_cells_quarter_192x96 at QP 22
 ``pan_cells_quarter_qp30_192x96``     The same at QP 30
+``pan_edge_whole_qp22_192x96``        ``pan_cells`` cut from a texture 128 samples larger
+                                      than the picture, so the pan brings new content in
+                                      at the edges, moved by (4, −16) at QP 22, PUs
+                                      beside the edges counted, the same target
+``pan_edge_whole_qp26_192x96``        The same moved by (−16, −8) at QP 26
+``pan_edge_whole_qp30_192x96``        The same moved by (12, −12) at QP 30
+``pan_edge_quarter_qp22_192x96``      The same moved by the quarter-sample (15, 4) at
+                                      QP 22
+``pan_edge_quarter_qp26_192x96``      The same moved by (−19, −1) at QP 26
+``pan_edge_quarter_qp30_192x96``      The same moved by (−9, 10) at QP 30
 ``param_change_tmvp_64x64``           ``TMVP_EN`` written from 0 to 1 while a P picture
                                       runs, without ``FORCE_IDR``, so the next picture
                                       is IDR with new parameter sets

@@ -132,6 +132,9 @@ static int mode_bits(enc_t *e, int x, int y, int mode) {
 
 static long bitcost(enc_t *e, int bits) { return ((long)e->rc.ime_lambda * bits) >> 4; }
 
+/* The refinement weighs a point's rate three times */
+static long refine_bitcost(enc_t *e, int bits) { return (3L * e->rc.ime_lambda * bits) >> 4; }
+
 /* Merge and AMVP lists of one PU, with the entries that it must not use */
 typedef struct {
   mv_t merge[MAX_MERGE], amvp[2];
@@ -171,11 +174,24 @@ static int pu_rate(const pu_lists_t *l, mv_t mv, int *merge_idx, int *mvp) {
   return 2 + (second ? b1 : b0);
 }
 
+/* Without either step, the IME vector when it is a merge candidate, else the first merge candidate
+   within three quarter samples of it */
+static mv_t snap_pu(const pu_lists_t *lists, mv_t center) {
+  for (int k = 0; k < MAX_MERGE; k++)
+    if (k != lists->merge_block && lists->merge[k].x == center.x && lists->merge[k].y == center.y) return center;
+  for (int k = 0; k < MAX_MERGE; k++) {
+    mv_t c = lists->merge[k];
+    if (k != lists->merge_block && abs(c.x - center.x) <= 3 && abs(c.y - center.y) <= 3) return c;
+  }
+  return center;
+}
+
 /* Half step, then quarter step, around the IME vector of one PU */
 static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const pu_lists_t *lists,
                       int level) {
   static const int order[9] = {4, 0, 1, 2, 3, 5, 6, 7, 8};
   int pred[32 * 32];
+  if (level >= 4) return snap_pu(lists, center);
   for (int step = 2; step >= 1; step--) {
     if (level >= (step == 2 ? 4 : 3)) break;
     mv_t best_mv = center;
@@ -185,7 +201,7 @@ static mv_t refine_pu(enc_t *e, int x, int y, int w, int h, mv_t center, const p
       mv_t v = {center.x + step * (k % 3 - 1), center.y + step * (k / 3 - 1)};
       if (!luma_in_window(e, x, y, w, h, v)) continue;
       inter_predict(e, 0, x, y, w, h, v, pred);
-      long cost = satd_block(e, x, y, w, h, pred) + bitcost(e, pu_rate(lists, v, &m, &f));
+      long cost = satd_block(e, x, y, w, h, pred) + refine_bitcost(e, pu_rate(lists, v, &m, &f));
       if (best < 0 || cost < best) {
         best = cost;
         best_mv = v;
@@ -785,7 +801,7 @@ static int md_cu(enc_t *e, cu_t *cu, int node, int cus_after) {
 }
 
 /* Cycle guard charges by log2 size 3, 4, 5 */
-enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 6, LOOP4 = 49, FINAL_NXN = 25, S2_BUDGET = 2850 };
+enum { CTU_CHARGE = 120, CU_BASE = 12, LISTS = 6, SNAP = 1, LOOP4 = 49, FINAL_NXN = 25, S2_BUDGET = 2850 };
 enum { TOP_LEVEL = 6 };
 static const int skip_charge[3] = {59, 74, 163};
 static const int merge_res_charge[3] = {29, 36, 71};
@@ -816,7 +832,7 @@ static int cu_charge(enc_t *e, int node, int log2, int level) {
   for (int p = 0; p < num_parts(part); p++) {
     int px, py, pw, ph;
     part_geometry(part, n, p, &px, &py, &pw, &ph);
-    w += LISTS + ((level < 4) + (level < 3)) * refine_charge(pw, ph);
+    w += LISTS + (level >= 4) * SNAP + ((level < 4) + (level < 3)) * refine_charge(pw, ph);
   }
   return w;
 }

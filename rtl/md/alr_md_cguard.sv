@@ -48,6 +48,7 @@ module alr_md_cguard
     cycles_t cand1;
     cycles_t intra_res;
     cycles_t refine;
+    cycles_t snap;
     cycles_t azb;
   } cu_charge_t;
 
@@ -73,6 +74,7 @@ module alr_md_cguard
     c.cand1 = '0;
     c.intra_res = '0;
     c.refine = '0;
+    c.snap = '0;
     if (intra_only) begin
       c.fixed = cycles_t'(ChargeCuBase) + cycles_t'(ChargeFinal[s]);
     end else begin
@@ -82,6 +84,7 @@ module alr_md_cguard
       c.cand1 = cycles_t'(ChargeCand1[s]);
       c.intra_res = cycles_t'(ChargeIntraRes[s]);
       c.refine = refine_charge(pu0.w, pu0.h) + (two ? refine_charge(pu1.w, pu1.h) : '0);
+      c.snap = two ? cycles_t'(2 * ChargeSnap) : cycles_t'(ChargeSnap);
     end
     return c;
   endfunction
@@ -105,6 +108,9 @@ module alr_md_cguard
       end
       if (l < LevelNoQuarter) begin
         charge[l] = charge[l] + c.refine;
+      end
+      if (l >= LevelNoHalf) begin
+        charge[l] = charge[l] + c.snap;
       end
     end
     if (c.nxn) begin
@@ -212,7 +218,7 @@ module alr_md_cguard
         next_idx_q <= '0;
         level_valid_o <= 1'b0;
       end else if (sum_q && 5'(sum_idx_q) < num_cu_i) begin
-        floor_left_q <= floor_left_q + floor_part.fixed;
+        floor_left_q <= floor_left_q + floor_part.fixed + floor_part.snap;
       end
 
       next_go_q <= (sum_q && sum_idx_q == 4'(MaxCusPerCtu - 1)) || cu_start_i;
@@ -250,7 +256,7 @@ module alr_md_cguard
   logic unused_fields;
   assign unused_fields = ^{floor_part, part_q.intra_only, part_q.nxn, part_q.fixed,
                            part_q.merge_res, part_q.cand3, part_q.cand1, part_q.intra_res,
-                           part_q.refine};
+                           part_q.refine, part_q.snap};
 
   `ALR_ASSERT(cguard_floor_fits, cu_start_i |-> fits[CycleLevels-1])
   `ALR_ASSERT(cguard_charge_ahead, cu_start_i |-> charge_next_valid_q)

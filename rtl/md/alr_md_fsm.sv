@@ -249,8 +249,12 @@ module alr_md_fsm
       end
       SPuWait: begin
         if (mrg_res_valid_i) begin
-          state_d = ref_half_en_i ? SRefIssue : SPuFix;
+          state_d = ref_half_en_i ? SRefIssue : SPuSnap;
         end
+      end
+
+      SPuSnap: begin
+        state_d = SPuFix;
       end
 
       // Half step around the IME vector, then quarter step around its best point

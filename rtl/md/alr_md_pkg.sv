@@ -39,6 +39,7 @@ package alr_md_pkg;
   localparam int unsigned ChargeCtu = 120;
   localparam int unsigned ChargeCuBase = 12;
   localparam int unsigned ChargeLists = 6;
+  localparam int unsigned ChargeSnap = 1;
   localparam int unsigned ChargeLoop4 = 49;
   localparam int unsigned ChargeFinalNxN = 25;
   localparam int unsigned ChargeRefineBase = 29;
@@ -106,6 +107,7 @@ package alr_md_pkg;
     SMergeTq,
     SPuReq,
     SPuWait,
+    SPuSnap,
     SRefIssue,
     SRefWait,
     SPuFix,

@@ -1,7 +1,9 @@
 // Inter PUs of the S2 sequencer. We request the merge list of the CU for the
 // skip check and then the lists of each searched PU, take its IME vector
 // through the half and quarter refinement steps, and code the final vector
-// as a merge index or an AMVP predictor with its difference.
+// as a merge index or an AMVP predictor with its difference. When the cycle
+// guard drops both steps and the IME vector is no merge candidate, the PU
+// takes the first merge candidate within three quarter samples of it.
 `include "alr_assert.svh"
 
 module alr_md_pu
@@ -24,6 +26,7 @@ module alr_md_pu
     input logic       [          15:0]      ime_lambda_i,
     input logic       [           5:0]      q_index_i,
     input logic                             pred_idle_i,
+    input logic                             ref_half_en_i,
     input logic                             ref_quarter_en_i,
 
     // Merge lists and skip check
@@ -87,6 +90,31 @@ module alr_md_pu
 
   assign ime_mv = ime_mv_i[cu_i.node][pu_q[0]];
 
+  // Merge candidate within the reach of both steps
+  logic [NumMergeCand-1:0] near;
+  logic [NumMergeCand-1:0] same;
+  mv_t                     snap_mv;
+
+  function automatic logic within_three(input logic [15:0] a, input logic [15:0] b);
+    logic signed [16:0] diff;
+    diff = 17'($signed(a)) - 17'($signed(b));
+    return (diff >= -17'sd3) && (diff <= 17'sd3);
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < NumMergeCand; k++) begin
+      near[k] = !pu_merge_block_q[k] && within_three(pu_merge_q[k].x, pu_mv_q.x) &&
+          within_three(pu_merge_q[k].y, pu_mv_q.y);
+      same[k] = !pu_merge_block_q[k] && (pu_merge_q[k] == pu_mv_q);
+    end
+    snap_mv = pu_mv_q;
+    for (int k = NumMergeCand - 1; k >= 0; k--) begin
+      if (near[k] && same == '0) begin
+        snap_mv = pu_merge_q[k];
+      end
+    end
+  end
+
   // Coding of the final vector
   pu_code_t final_code;
   mv_t      final_pred;
@@ -136,6 +164,9 @@ module alr_md_pu
             pu_mv_q <= ime_mv;
             ref_quarter_q <= 1'b0;
           end
+        end
+        SPuSnap: begin
+          pu_mv_q <= snap_mv;
         end
         SRefWait: begin
           if (ref_best_valid_i) begin
@@ -216,6 +247,8 @@ module alr_md_pu
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i, cu_i.intra_only, cu_i.nxn};
+
+  `ALR_ASSERT(pu_snap_unrefined, state_i == SPuSnap |-> !ref_half_en_i)
 
   `ALR_ASSERT(pu_node_range, state_i == SPuWait && mrg_res_valid_i |-> cu_i.node < 5'(NumCuNodes))
 

@@ -1,6 +1,6 @@
 // Choice of one fractional refinement step. It takes the nine SATDs of an
-// FmeOpRefine result, adds the bit cost of each point against the PU's merge
-// and AMVP lists, and returns the cheapest point. The centre is ranked first
+// FmeOpRefine result, adds three times the bit cost of each point against the
+// PU's merge and AMVP lists, and returns the cheapest point. The centre is ranked first
 // and the other points follow in index order, so an earlier rank wins a tie.
 // Rates, costs and a three-level ordered minimum tree take one stage each.
 `include "alr_assert.svh"
@@ -25,6 +25,7 @@ module alr_md_refine
     output mv_t                            best_mv_o
 );
   localparam int unsigned PointRateW = 9;
+  localparam int unsigned LambdaW = 18;
   localparam int unsigned PointCostW = 26;
   localparam int unsigned Ranks = RefinePoints;
   localparam int unsigned CenterPoint = 4;
@@ -44,15 +45,17 @@ module alr_md_refine
   endfunction
 
   // Stage 1: the result
-  logic        stage1_q;
-  fme_refine_t result_q;
-  logic        quarter_q;
+  logic                      stage1_q;
+  fme_refine_t               result_q;
+  logic                      quarter_q;
+  logic        [LambdaW-1:0] lambda3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_q  <= 1'b0;
       result_q  <= '0;
       quarter_q <= 1'b0;
+      lambda3_q <= '0;
     end else if (clear_i) begin
       stage1_q <= 1'b0;
     end else begin
@@ -60,6 +63,7 @@ module alr_md_refine
       if (refine_valid_i) begin
         result_q  <= refine_i;
         quarter_q <= quarter_step_i;
+        lambda3_q <= LambdaW'(ime_lambda_i) + (LambdaW'(ime_lambda_i) << 1);
       end
     end
   end
@@ -140,7 +144,7 @@ module alr_md_refine
           point3_q[r].valid <= valid2_q[r];
           point3_q[r].mv <= mv2_q[r];
           point3_q[r].cost <= PointCostW'(satd2_q[r]) +
-              PointCostW'((32'(ime_lambda_i) * 32'(rate2_q[r])) >> 4);
+              PointCostW'((32'(lambda3_q) * 32'(rate2_q[r])) >> 4);
         end
       end
     end

@@ -337,6 +337,7 @@ module alr_md_seq
       .ime_lambda_i     (ime_lambda),
       .q_index_i        (q_index),
       .pred_idle_i      (pred_idle_i),
+      .ref_half_en_i    (ref_half_en),
       .ref_quarter_en_i (ref_quarter_en),
       .mrg_req_valid_o  (mrg_req_valid_o),
       .mrg_req_o        (mrg_req_o),

@@ -144,9 +144,10 @@ def cells(rng, height, width, largest):
 
 def pan_cells(params, width, height, frames, p010, rng):
     """A texture of cells, picture i of it moved by i times (dx, dy) quarter samples straight
-    from the texture with HEVC's luma and chroma filters."""
+    from the texture with HEVC's luma and chroma filters. The texture is `margin` samples larger
+    than the picture on every side (even)."""
     dx, dy = int(params.get("dx", 4)), int(params.get("dy", 0))
-    margin = 2 * (-(-(frames - 1) * max(abs(dx), abs(dy)) // 8)) + 16
+    margin = int(params.get("margin", 2 * (-(-(frames - 1) * max(abs(dx), abs(dy)) // 8)) + 16))
     bit_depth = 10 if p010 else 8
     peak = (1 << bit_depth) - 1
     luma = np.rint(cells(rng, height + 2 * margin, width + 2 * margin, 32) * peak)

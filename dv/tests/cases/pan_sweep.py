@@ -1,24 +1,42 @@
 #!/usr/bin/env python3
-"""Motion figure of the model alone over many cell texture pans: pan_sweep.py MODEL OUTDIR [SEED...]"""
+"""Motion figure of the model alone over many cell texture pans: pan_sweep.py MODEL OUTDIR [SEED...]
+
+For every seed we draw 16 whole-sample and 16 quarter-sample pans, each at a QP from 22 to 30,
+of a 192x96 picture cut from a texture 128 samples larger on every side."""
 import concurrent.futures
 import os
 import subprocess
 import sys
+
+import numpy as np
 
 sys.dont_write_bytecode = True
 import testfile  # noqa: E402
 import vectors  # noqa: E402
 
 CASES = os.path.dirname(os.path.abspath(__file__))
+SEEDS = list(range(1, 9))
+PANS_PER_KIND = 16
 
-# (dx, dy, qp) in quarter samples: the whole-sample pans first, then the quarter-sample ones
-PANS = [
-    (12, -12, 28), (4, -12, 22), (20, -16, 23), (-24, -4, 28), (-12, 8, 22), (-20, -8, 24),
-    (4, -8, 26), (4, 8, 24), (4, -8, 22), (4, -8, 30),
-    (15, 3, 27), (-19, -1, 25), (13, 5, 23), (15, 4, 26), (-5, 2, 26), (5, 6, 28),
-    (21, -9, 30), (-9, 10, 26), (-19, -1, 22), (-19, -1, 30),
-]
-SEEDS = [41, 42, 43, 44, 45]
+
+def draw_pans(seed):
+    """(kind, dx, dy, qp) of the pans of one seed, vectors in quarter samples."""
+    rng = np.random.default_rng(1000 + seed)
+    pans = []
+    for kind in ("whole", "quarter"):
+        for _ in range(PANS_PER_KIND):
+            qp = int(rng.integers(22, 31))
+            while True:
+                if kind == "whole":
+                    dx, dy = 4 * int(rng.integers(-6, 7)), 4 * int(rng.integers(-4, 5))
+                else:
+                    dx, dy = int(rng.integers(-24, 25)), int(rng.integers(-16, 17))
+                    if dx % 4 == 0 and dy % 4 == 0:
+                        continue
+                if (dx, dy) != (0, 0):
+                    break
+            pans.append((kind, dx, dy, qp))
+    return pans
 
 
 def run(model, outdir, dx, dy, qp, seed):
@@ -28,7 +46,8 @@ def run(model, outdir, dx, dy, qp, seed):
     test = os.path.join(folder, "pan.test")
     with open(test, "w") as handle:
         handle.write(f"width = 192\nheight = 96\nformat = nv12\nframes = 3\nqp = {qp}\n"
-                     f"source = pan_cells:dx={dx}:dy={dy}\ntrue_vector = 95\nseed = {seed}\n")
+                     f"min_qp = -12\nsource = pan_cells:dx={dx}:dy={dy}:margin=128\n"
+                     f"true_vector = 95\nseed = {seed}\n")
     source, roi, config = (os.path.join(folder, name) for name in ("source.yuv", "roi.bin", "model.test"))
     steps = [[sys.executable, os.path.join(CASES, "make_source.py"), test, source],
              [sys.executable, os.path.join(CASES, "testfile.py"), "roi-map", test, roi]]
@@ -54,25 +73,27 @@ def main():
         return 2
     model, outdir = os.path.abspath(sys.argv[1]), os.path.abspath(sys.argv[2])
     seeds = [int(seed) for seed in sys.argv[3:]] or SEEDS
-    jobs = [(dx, dy, qp, seed) for seed in seeds for dx, dy, qp in PANS]
+    jobs = [(kind, dx, dy, qp, seed) for seed in seeds for kind, dx, dy, qp in draw_pans(seed)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
-        results = list(pool.map(lambda job: run(model, outdir, *job), jobs))
-    hits = counted = met = 0
+        results = list(pool.map(lambda job: run(model, outdir, *job[1:]), jobs))
+    totals = {kind: [0, 0, 0, 0] for kind in ("whole", "quarter")}
     status = 0
-    for (dx, dy, qp, seed), result in zip(jobs, results):
+    for (kind, dx, dy, qp, seed), result in zip(jobs, results):
         if result is None:
             print(f"({dx}, {dy}) QP {qp} seed {seed}: FAILED (a step did not run)")
             status = 1
             continue
         share = 100 * result[0] / result[1] if result[1] else 0.0
         ok = result[1] > 0 and share >= 95
-        met += ok
-        hits, counted = hits + result[0], counted + result[1]
-        print(f"({dx}, {dy}) QP {qp} seed {seed}: {result[0]} of {result[1]} ({share:.1f}%)"
+        total = totals[kind]
+        total[0], total[1], total[2], total[3] = (total[0] + result[0], total[1] + result[1],
+                                                  total[2] + ok, total[3] + 1)
+        print(f"{kind} ({dx}, {dy}) QP {qp} seed {seed}: {result[0]} of {result[1]} ({share:.1f}%)"
               f"{'' if ok else ' below 95%'}")
-    share = 100 * hits / counted if counted else 0.0
-    print(f"{hits} of {counted} counted inter PUs ({share:.1f}%), {met} of {len(jobs)} pans at 95% "
-          "or more")
+    for kind, (hits, counted, met, runs) in totals.items():
+        share = 100 * hits / counted if counted else 0.0
+        print(f"{kind}-sample pans: {hits} of {counted} counted inter PUs ({share:.1f}%), {met} of "
+              f"{runs} runs at 95% or more")
     return status
 
 
