@@ -9,7 +9,10 @@ CTU's place, the bin pressure offset and the refinement charge of the cycle
 guard were reviewed in the same way, against their Mode decision, Entropy
 coding, Rate control and Transform sections, with a model of HEVC's
 ``residual_coding`` run against the charge on about 335,000 blocks, which
-the charge never fell below (RB-1 to RB-5). Every case below either changed the plan or the
+the charge never fell below (RB-1 to RB-5). The refinement's threefold rate
+weight, the merge entry that unrefined PUs take and its Snap charge were
+reviewed the same way against the Mode decision, Integer search, Search
+window and Merge pages (RB-6 to RB-9). Every case below either changed the plan or the
 specification, or is still open as stated. The last column names the test or
 run that covers it, or says that it is still to be written.
 
@@ -183,7 +186,7 @@ run that covers it, or says that it is still to be written.
        levels in the trace, and an assertion checks every CTU against its
        charge. With the tail overlap of S2 the longest is an I CTU of N×N
        CUs in each (2,437 cycles against 2,836), and the longest P CTUs take
-       2,312, 2,282 and 2,271 cycles against 2,850, 2,846 and 2,803 (2,606
+       2,294, 2,284 and 2,301 cycles against 2,808, 2,848 and 2,833 (2,606
        and 2,637 in the first and last before the overlap). The charges
        rest on measurement, not on a derivation.
    * - RR-3
@@ -348,3 +351,36 @@ run that covers it, or says that it is still to be written.
      - Listed in the Known issues document. No content that makes such a
        run was constructed.
      - Not covered.
+   * - RB-6
+     - The Cycle budget section gave the measured per-CU margins and CTU
+       cycles of the charges before Snap (226 against 229, 152 against 156,
+       a P CTU charged 2,850), which the new table contradicts (231, 158).
+     - medium
+     - Measured again with Snap (Mode decision, Cycle budget), over every
+       test of ``make test``.
+     - ``make test`` with ``seq_cu_within_charge`` and
+       ``seq_cycles_within_charge`` on, and the md_cu lines of the S2 tests.
+   * - RB-7
+     - The text called the weight "three times" the usual bit cost, while
+       (3·ime_lambda·R) >> 4 differs from 3·((ime_lambda·R) >> 4) by one
+       unit, for example 22 against 21 for ime_lambda 40 and R 3, which can
+       change a tie between two points.
+     - low
+     - The page says that the shift is applied once to the product.
+     - The top-level tests against the model.
+   * - RB-8
+     - The level table said every PU takes a merge entry at level 4, and the
+       example list left out entries that could hold the integer vector.
+     - low
+     - The row says a PU may take one, and the example gives the whole
+       list.
+     - None needed.
+   * - RB-9
+     - The window half of the claim that a snapped vector needs no window
+       check was cited to the Integer search page, which proves only the
+       refresh limit half, and one of its sentences read as if some search
+       points could fall outside the window.
+     - low
+     - Both pages are cited, and the Integer search sentence says "left of
+       the limit".
+     - None needed.

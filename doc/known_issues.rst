@@ -466,7 +466,7 @@ Features not built yet
 Targets and budgets
 -------------------
 
-- Motion target: ``make test-motion`` runs eleven pans and prints, for
+- Motion target: ``make test-motion`` runs seventeen pans and prints, for
   each, the inter PUs that carry the true vector in the RTL and in the
   model. A PU counts only when its block at the true vector, with the taps
   that the luma filter reads along a fractional component, lies inside the
@@ -495,11 +495,19 @@ Targets and budgets
      * - pan_cells_quarter_qp22_192x96, pan_cells_quarter_qp30_192x96
        - 12 of 12 and 10 of 10 (100%)
        - met
+     * - pan_edge_whole_qp22_192x96, pan_edge_whole_qp26_192x96,
+         pan_edge_whole_qp30_192x96
+       - 42 of 42, 28 of 28 and 29 of 29 (100%)
+       - met
+     * - pan_edge_quarter_qp22_192x96, pan_edge_quarter_qp26_192x96,
+         pan_edge_quarter_qp30_192x96
+       - 34 of 34, 16 of 16 and 18 of 18 (100%)
+       - met
      * - pan_hevc_quarter_256x128
-       - 83 of 84 (98.8%)
+       - 84 of 84 (100%)
        - met
      * - pan_quarter_256x128
-       - 57 of 84 (67.9%)
+       - 47 of 84 (56.0%)
        - missed
      * - pan_quarter_128x64, pan_hevc_quarter_128x64
        - 0 of 0
@@ -511,48 +519,41 @@ Targets and budgets
   ``true_vector`` check.
 
   ``pan_cells`` is a texture with detail at every scale from one sample to
-  32, moved with HEVC's filters. The model alone was also run on the twenty
-  pans of this kind below (``make motion-sweep``), at seeds 41 to 45, in 192×96 over three pictures,
-  100 runs in all: whole-sample (12, −12), (−24, −4) at QP 28, (4, −12),
-  (−12, 8), (4, −8) at QP 22, (20, −16) at 23, (−20, −8), (4, 8) at 24,
-  (4, −8) at 26 and 30, and quarter-sample (15, 3) at 27, (−19, −1) at 22,
-  25 and 30, (13, 5) at 23, (15, 4), (−5, 2), (−9, 10) at 26, (5, 6) at 28
-  and (21, −9) at 30. Of the 1,706 counted PUs, 1,684 (98.7%) carry the true
-  vector, and 95 of the runs meet 95% on their own. Five miss it:
+  32, moved with HEVC's filters. The ``pan_edge`` tests cut it from a
+  texture 128 samples larger than the picture, so the pan brings new
+  content in at the edges. ``make motion-sweep`` runs the model alone on
+  pans of that kind in 192×96 over three pictures, 16 whole-sample and 16
+  quarter-sample pans at a QP from 22 to 30 for each of the seeds 1 to 8.
+  The whole-sample pans give 4,707 of 4,809 counted PUs with the true vector
+  (97.9%) and 116 of their 128 runs at 95% or more, the quarter-sample pans
+  3,141 of 3,199 (98.2%) and 110 of 128. The target asks for every run, so
+  it is missed in 30 of the 256. On the eighteen pans of this kind at the
+  QPs that first showed the misses, at seeds 41 to 45, 75 of the 90 runs
+  meet it (2,357 of 2,425 PUs, 97.2%).
 
-  .. list-table::
-     :header-rows: 1
+  Of the 159 remaining misses, 149 are in picture 1, whose reference is the
+  IDR picture, and 150 have their true block within 16 samples of a picture
+  edge. Against a reference coded at QP 22 to 30 the SATDs of points a
+  quarter sample apart differ less than the quantization noise in them, so
+  the refinement follows the rate. In the interior the neighbours' vectors
+  make the true point the cheapest, but the PUs beside the new content take
+  their predictors from PUs of that content, whose vectors fit noise, and
+  in CTU (0, 0) of picture 1 no PU has a spatial or temporal neighbour with
+  the pan's vector. 23 of the 30 failing runs start in that CTU, with a PU a
+  quarter sample off that the next CUs then merge or skip with, because
+  merging it costs fewer bits at an equally flat SATD. The other misses are
+  CUs at cycle guard levels 4 to 6 with no merge candidate near their
+  integer vector, and a few 32×8 and 16×16 PUs of picture 2. The integer
+  search also misses the true point by a whole sample on some small PUs
+  at the top edge, whose sampled SAD reads only 4 of every 16 samples, and
+  the refinement reaches only three quarter samples from its start.
 
-     * - Pan, QP, seed
-       - Counted PUs with the true vector
-       - Misses
-     * - (−19, −1), 22, 45
-       - 13 of 19 (68.4%)
-       - picture 1 in CTUs (0, 0) and (1, 0), which read CTU 0 of the IDR
-         picture
-     * - (20, −16), 23, 45
-       - 38 of 43 (88.4%)
-       - picture 1 in CTUs (0, 0) and (0, 1), which read CTU 0 of the IDR
-         picture
-     * - (13, 5), 23, 43
-       - 14 of 17 (82.4%)
-       - three PUs of CTU (5, 1) of picture 1 at cycle guard level 6
-     * - (21, −9), 30, 45
-       - 9 of 10 (90.0%)
-       - one 32×32 merge PU that takes a neighbour's (22, −9)
-     * - (−19, −1), 30, 41
-       - 9 of 10 (90.0%)
-       - one 32×32 merge PU that takes a neighbour's (−18, −1)
-
-  Three causes remain. The first CTUs of the first IDR picture after a
-  reset have no bin pressure behind them yet, and at QP 22 and 23 their
-  residual does not fit the S4 slot, so the bin guard drops blocks of their
-  last CUs (15 and 5 blocks in CTUs 0 and 1 of the first run, 5 and 5 in
-  the second, the offset reaching 2 from CTU 2 on). The CUs of picture 1
-  that read those blocks split and take vectors far off. CUs at cycle guard level 6 keep their
-  integer search vector. A merge candidate a quarter sample off can win
-  over the true point, because it costs fewer bits and the SATD of the two
-  differ little at QP 30.
+  Tried in the model and left out: doubling the integer search's vector
+  cost (six more of the 160 runs of an earlier sweep met the target, but
+  testsrc2 content cost up to 8.8% more bits), a bias towards the integer
+  vector in both refinement steps (one more run), and costing level-6 CUs
+  by SATD against the skip candidate (fewer runs than the merge entry rule
+  at more cycles).
 
   The quarter-sample ``pan`` source of pan_quarter_256x128 builds each
   picture at four times the size from a texture that is constant over
@@ -561,9 +562,12 @@ Targets and budgets
   first picture, which HEVC's 8-tap filter does not reproduce. The true
   point still has the lowest SATD against the previous source picture in
   nearly every quarter step, but against the coded reference the coding
-  noise decides between it and its neighbours. In ``pan_hevc`` every
-  picture is HEVC's prediction of the one before at the true vector, and the
-  same encoder meets the target on the larger pan.
+  noise decides between it and its neighbours. The refinement's threefold
+  rate weight then follows the neighbours' vectors, which on this source
+  are often off the true point, so the pan fell from 57 to 47 of 84 true
+  vectors when the weight came in. In ``pan_hevc`` every picture is HEVC's
+  prediction of the one before at the true vector, and the same encoder
+  meets the target on the larger pan.
 - A whole window reload in P010 stays within the 2,400-cycle S0 budget only
   when the read channel delivers one beat per cycle (1,935 at most in
   ``make test-unit-fetch``, 2,045 in ``make
@@ -601,8 +605,9 @@ Targets and budgets
   of the searched vectors (InterRes) is measured, and at 16×16 and 32×32 it
   is an estimate that no test has checked at levels 1 to 5. The closest
   margins measured with the overlap are 3 cycles (a 16×16 nL×2N CU at level
-  6, 226 against 229, in ``s2_amp_128x64``) and 4 cycles (8×8 2N×2N CUs at
-  level 6, 146 against 150, and 8×8 two-PU CUs, 152 against 156). Without
+  6, 228 against 231) and 4 cycles (8×8 2N×2N CUs at level 6, 147 against
+  151, and 8×8 two-PU CUs, 154 against 158), over every test of ``make
+  test``. Without
   the overlap they were 2 and 3 cycles. A CU kind or engine path that no
   test has measured could still take more than its charge, which the per-CU
   assertion would then report.
@@ -625,7 +630,7 @@ Targets and budgets
   charges did not change with the overlap. The guard levels of the CUs in
   those runs (level: CUs) are as below, the same with and without the
   overlap. The longest S2 of s2_inter_8x8_64x64 is now that of its I
-  picture, 2,437 cycles, and its longest P CTU takes 2,312 with the
+  picture, 2,437 cycles, and its longest P CTU takes 2,294 with the
   refinement charge of the step's own cycles (2,606 before the overlap,
   ``make test-top-s2_inter_8x8_64x64``). Over the 72 tests of
   ``make test-top`` the levels 0 to 6 hold 16,304, 644, 1,404, 180, 33, 24
@@ -845,16 +850,16 @@ Targets and budgets
 - Full-size runs. Both full-size runs pass every check on the design as it
   stands (``make test-long LONG_BUILD=1``). ``make
   test-top-long_throughput_1080p`` (two 1920×1080 pictures of noise at QP 4,
-  every row ready) ran 9,578,775 cycles in 38 minutes. Its stream of
-  1,295,772 bytes and its 72,960 trace lines equal the model, ffmpeg's decode
+  every row ready) ran 9,633,134 cycles in 31 minutes. Its stream of
+  1,295,791 bytes and its 72,960 trace lines equal the model, ffmpeg's decode
   equals the reconstruction in memory, and the longest slot is 2,438 cycles.
   ``make test-top-long_latency_1080p`` (rows paced as a 60 frame/s camera,
-  read latency 150, 20% output backpressure) ran 13,590,517 cycles in 52
-  minutes. Every row of both pictures left within 137,574 cycles of its
+  read latency 150, 20% output backpressure) ran 13,590,509 cycles in 43
+  minutes. Every row of both pictures left within 137,573 cycles of its
   row-ready pulse against the bound of (60 + 8) × 3,200 = 217,600, the
   first picture's rows within 121,636 to 126,833 and the second's within
-  137,183 to 137,574, with a longest slot of 2,419. Both ran beside a
-  ``make ci`` run.
+  137,183 to 137,573, with a longest slot of 2,419. Both ran beside a
+  ``make test`` run and a layout.
 - Simulation speed. A profile of the suite's build on the full-size
   throughput run (``perf`` on the running testbench, 45 s) put 46% of the
   samples in the design's clocked blocks, 22% in its combinational blocks,
@@ -962,9 +967,9 @@ Layout and gate-level runs
   pnr-layout-NAME``) with every net routed, no router DRC violation, no
   slew or capacitance violation, and positive setup and hold slack at both
   corners (README, Place and route). alr_md was laid out once more after
-  its bin guard came to count each block's charge from its levels, and
-  meets setup at the slow corner by 30.3 ps, the least margin of the eleven
-  units.
+  its refinement came to weigh the rate three times, and meets setup at the
+  slow corner by 51.3 ps and hold by 5.9 ps, the least hold margin of the
+  eleven units with alr_intra's.
 - The routed netlists of alr_ctl, alr_mrg, alr_rc, alr_cabac, alr_ime,
   alr_fetch, alr_lf and alr_md are proved equal to their RTL (``make
   pnr-equiv-NAME``), so these eight units pass ``make pnr``. alr_md's check
@@ -1016,7 +1021,7 @@ Layout and gate-level runs
   and a full disk stops the flow, the equivalence checker and the
   simulations with no verdict.
 - ``make gate-reset`` and ``make gate-top`` pass on the whole-design netlist
-  of the design as it stands (2,100,465 cells, ``make synth``, then each
+  of the design as it stands (2,097,643 cells, ``make synth``, then each
   target). Started from unknown values, the netlist leaves reset with every
   checked control output known, and it codes main_nv12_32x32 (an IDR and a
   P picture of one CTU each) to the model's stream, byte for byte, with
@@ -1114,13 +1119,12 @@ Weaknesses found by probes or by reasoning
   excluded from the cover point figure with that reason (Verification,
   Coverage). This is by reasoning from the documents and the coverage data
   only. The point itself was left in the RTL.
-- At cycle guard level 6 an inter-allowed CU keeps its IME vectors and is
-  coded inter whenever they are in the window, even when the skip check of
-  step 1 found a usable merge candidate, which the CU then never compares
-  with them. In picture 1 of
-  pan_hevc_quarter_128x64 this coded five PUs with vectors other than the
-  pan's, one of them next to a merge candidate 0 that carried the true
-  vector (Targets and budgets).
+- At cycle guard level 6 an inter-allowed CU is coded inter with its
+  searched vectors whenever they are in the window, even when the skip check
+  of step 1 found a usable merge candidate, which the CU then never compares
+  with them. Since levels 4 to 6 take a merge candidate within three quarter
+  samples of the integer vector, such a CU codes a neighbour's refined
+  vector where one is near, but it does not compare costs.
 - The bin guard drops the luma residual of the last CUs of busy IDR CTUs,
   which leaves those areas of the reference picture far from the source.
   In pan_hevc_quarter_128x64 the bottom right 16×16 of CTU 0 of the IDR

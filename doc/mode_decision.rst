@@ -217,7 +217,8 @@ The cost of a point with vector v is::
 
     C(v) = SATD(v) + ((3 * ime_lambda * R(v)) >> 4)
 
-that is, the rate weighs three times what it weighs elsewhere. Against a
+so the shift is applied once to the product, and the rate weighs about three
+times what it weighs elsewhere. Against a
 reference picture coded at a QP in the twenties, the SATDs of points a
 quarter sample apart often differ by less than the quantization noise in
 them, and the rate against the neighbours' vectors has to carry the choice.
@@ -273,9 +274,10 @@ none it keeps v. A blocked entry counts in neither test. Such an entry is a poin
 reached, usually the vector that a neighbour found with its own refinement,
 and the PU is then coded by merge. It needs no window check, because every
 vector within three quarter samples of an IME vector lies in the window and
-left of the refresh limit (Integer search, Search points). For example, a
-PU with IME vector (−20, 0) and the merge list (−19, −1), (0, 0), ... takes
-(−19, −1) and is coded with merge index 0.
+left of the refresh limit (Search window, Window placement, and Integer
+search, Search points). For example, a PU with IME vector (−20, 0) and the
+merge list (−19, −1), (−16, 0), (0, 0), (0, 0), (0, 0) takes (−19, −1) and is
+coded with merge index 0.
 
 Intra refinement
 ----------------
@@ -663,8 +665,8 @@ this fixed order:
    * - 3
      - the quarter step of the fractional refinement
    * - 4
-     - the half step of the fractional refinement (each PU takes a merge
-       entry near its IME vector instead)
+     - the half step of the fractional refinement (a PU may take a merge
+       entry near its IME vector instead, see Fractional refinement)
    * - 5
      - the intra check of inter-allowed CUs (step 5)
    * - 6
@@ -781,7 +783,7 @@ ones fall back.
 The charges are not derived from the engines' latencies stage by stage.
 They began as the largest cycles measured per CU kind and level at the top
 level and in the unit test (see Cycle budget), rounded up with some margin
-and split into the parts above. Three later changes added cycles, and the
+and split into the parts above. Four later changes added cycles, and the
 table carries them as follows:
 
 .. list-table::
@@ -1220,28 +1222,28 @@ column the same test before the overlap.
      - Charged
      - Serial sequencer
    * - ``make test-unit-md``, picture 3 (I, sixteen 8×8 CUs with N×N set)
-     - 2,334
+     - 2,347
      - 2,836
      - 2,283
    * - ``make test-unit-md``, picture 4 (P, sixteen 8×8 CUs)
-     - 2,042
-     - 2,805
+     - 2,044
+     - 2,808
      - 1,789
    * - ``make test-top-s2_inter_8x8_64x64``, P
-     - 2,312
-     - 2,850
+     - 2,294
+     - 2,808
      - 2,606 (charged 2,791)
    * - ``make test-top-s2_intra_nxn_64x64``, I
      - 2,437
      - 2,836
      - 2,437
    * - ``make test-top-bins_noise_p010_64x64``, P
-     - 2,271
-     - 2,803
+     - 2,301
+     - 2,833
      - 2,637
    * - ``make test-top-s2_amp_128x64``, P
-     - 2,282
-     - 2,846
+     - 2,284
+     - 2,848
      - not recorded
 
 The unit test's interpolation model answers sooner than alr_fme. Its
@@ -1250,23 +1252,20 @@ transform model takes the short path's latencies of the Transform page for
 after the level beat, residual 5 cycles after the level beat) and returns
 a larger block's statistics in the cycle after its last level beat. Its
 rows come from its Verilator run, and its event simulator run gives up to
-2,341 cycles in picture 3 and 2,048 in picture 4. Before the transform
+2,337 cycles in picture 3 and 2,046 in picture 4. Before the transform
 model took these latencies it returned every block's statistics in the
 cycle after its levels, and the unit test measured 2,296 and 1,755 cycles.
 Its serial figures were taken on an earlier state of the design and not
 measured again on the one the overlap was built on, so the change in
 picture 3, where nothing overlaps, is not explained by the overlap. The
 top-level rows were measured under Verilator with the charges of the Cycle
-guard section, the refinement charge Ref included. Per CU, the closest
-margins in them and in ``s2_intra_nxn_ctu_32x32`` and
-``s2_intra_nxn_p010_qpmin_64x64`` are a 16×16 nL×2N CU at level 6 (226
-cycles against 229), 8×8 2N×2N CUs at level 6 (146 against 150) and 8×8
-two-PU CUs at level 6 (152 against 156). Of the CUs that run a refinement
-step (levels 0 to 3), the closest is an 8×8 N×2N CU at level 3 (310 cycles
-against 343, ``bins_noise_p010_64x64``). ``seq_cu_within_charge`` and
-``seq_cycles_within_charge`` held in every top-level test named here and in
-``main_nv12_64x64``, ``aq_nv12_64x64``, ``rc_cbr_mosaic_cut_10m``, the two
-``pan_cells`` tests and two soft-reset tests.
+guard section, Ref and Snap included. Per CU, the closest margins over
+every test of ``make test`` are a 16×16 nL×2N CU at level 6 (228 cycles
+against 231), 8×8 2N×2N CUs at level 6 (147 against 151) and 8×8 two-PU
+CUs at level 6 (154 against 158). Of the CUs that run a refinement step
+(levels 0 to 3), the closest is an 8×8 N×2N CU at level 3 (310 cycles
+against 343). ``seq_cu_within_charge`` and ``seq_cycles_within_charge``
+held in every test of ``make test``.
 
 Most of an 8×8 CU at level 6 is serial engine latency. In a P CTU of
 ``s2_inter_8x8_64x64`` that took 2,587 cycles without the overlap (picture
@@ -1274,11 +1273,11 @@ Most of an 8×8 CU at level 6 is serial engine latency. In a P CTU of
 check, 21 predicting the searched vectors, 24 predicting the final pass, 12
 issuing its transform jobs and 37 waiting for their transform and
 reconstruction. The overlap hides most of the last 37 under the next CU's
-skip check, and that CTU now takes 2,073 cycles. The worst P CTU of the
+skip check, and that CTU now takes 2,185 cycles. The worst P CTU of the
 test took 2,606 cycles (picture 2, CTU 0) before the overlap. With the
 overlap and the refinement charge of the step's own cycles, which leaves
-more CUs at low levels, the worst P CTU is CTU 3 of picture 1, 2,312 cycles
-against its charge of 2,850.
+more CUs at low levels, the worst P CTU is CTU 2 of picture 1, 2,294 cycles
+against its charge of 2,808.
 The unit test's engine models are faster, mostly in the skip
 check, whose five alr_fme commands took about 43 cycles per CU at the top
 level against 15 in the unit test. An N×N CU spends most of its 197 to 212

@@ -35,7 +35,7 @@ columns that interpolation reads to its right, reaches the refresh limit::
 The test depends on dx alone, so whole columns of points drop out, from the
 right. A left-out point changes no PU cost, whatever its SAD, and every PU
 takes its best among the remaining points. The predictor clamp of the Search
-window page keeps every point in the window in all but one case (refresh
+window page keeps every point left of the limit in all but one case (refresh
 column 1, CTU column 0), and even there the points with dx ≤ 16 remain, so
 every PU always has a vector. Because the test uses the whole CTU, a PU
 vector from alr_ime is also a valid centre for the fractional refinement of

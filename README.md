@@ -98,33 +98,33 @@ otherwise. Misses are explained in the Known issues document.
 | S0 cycles per CTU, P010 whole reloads with the memory model at its limit (0.6 beats per cycle, read latency 150), against the slot | 3,200 | 3,033 in S0, MAX_SLOT 3,034 | `make test-top-reload_jump_p010_192x96` |
 | S1 integer search cycles per CTU | 2,300 | 2,218 | `make test-unit-ime` |
 | S1 rough intra search cycles per CTU | 2,300 | 1,981 | `make test-unit-intra_rough` |
-| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,437, an I CTU of N×N CUs; the worst P CTU takes 2,312 | `make test-top-s2_inter_8x8_64x64` |
-| S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,296 | `make test-unit-md` |
+| S2 cycles per CTU, worst of the directed S2 tests | 2,850 | 2,437, an I CTU of N×N CUs; the worst P CTU takes 2,294 | `make test-top-s2_inter_8x8_64x64` |
+| S2 cycles per CTU, worst in the unit test (Verilator), against its charge of 2,836 | 2,850 | 2,347 | `make test-unit-md` |
 | S3 deblocking, SAO and write-back cycles per CTU | 2,000 | 1,580 under Verilator, 1,542 in the simulator | `make test-unit-lf` |
 | S4 cycles per CTU, longest in the unit test | 2,850 | 2,761 under Verilator, 2,477 in the simulator, and no full-rate CTU above the bin guard's bound (least margin 54 and 49 cycles) | `make test-unit-cabac` |
 | S4 cycles per CTU, noise at QP −12 in Main 10 | 2,850 | 2,004 | `make test-top-bins_noise_p010_64x64` |
 | Longest slot over the top-level tests (MAX_SLOT) | 3,200 | 3,034 in reload_jump_p010_192x96 (read channel at its limit), 3,012 in the next longest (slot_read_gaps_p010_152x96, whose memory leaves gaps between read beats). Five tests run outside the conditions of the target and exceed it: a memory below the read rate that the Search window document asks for (soft_reset_slow_reads_p010_64x64), write stalls of up to 4,000 cycles (write_stalls_64x64) and a full stream ring (ring_only_full_64x64, ring_full_backpressure_64x64, ring_wrap), listed in Known issues | `make test` |
 | Worst row latency, read latency 150, 20% output backpressure, 64×256 | 32,000 | 10,595 | `make test-top-latency_64x256` |
-| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,574 (121,636 to 126,833 in the first picture, 137,183 to 137,574 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
-| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,295,772 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
-| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 4,167 over the throughput run (9,578,775 cycles in 38 minutes) and 4,390 over the latency run (13,590,517 cycles in 52 minutes), run together with a fresh-clone `make ci` run | `make test-long` |
-| CUs at each cycle guard level 0 to 6, over the 123 top-level tests | none above level 2 | 22,366, 1,177, 2,649, 203, 18, 29 and 3,239 (missed: 3,489 CUs above level 2, 10.9% at level 6) | `make test` |
-| Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9) and in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) | `make test-motion` |
-| Inter PUs with the true vector, quarter-sample pan | 95% | 67.9% (57 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
-| Inter PUs with the true vector, twenty cell texture pans at QP 22 to 30, seeds 41 to 45, model alone | 95% | 98.7% (1,684 of 1,706), 95 of the 100 runs at 95% or more (the five others in Known issues) | `make motion-sweep` |
-| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 98.8% (83 of 84) in pan_hevc_quarter_256x128, 100% in pan_cells_quarter_192x96, pan_cells_quarter_qp22_192x96 and pan_cells_quarter_qp30_192x96 (10 of 10, 12 of 12, 10 of 10), none counted in pan_hevc_quarter_128x64 | `make test-motion` |
+| Worst row latency, 1920×1080 at camera pace, read latency 150, 20% backpressure, two pictures | 217,600 | 137,573 (121,636 to 126,833 in the first picture, 137,183 to 137,573 in the second), MAX_SLOT 2,419, every check passing | `make test-top-long_latency_1080p` |
+| Longest slot, 1920×1080 noise at QP 4, two pictures | 3,200 | 2,438, every check passing (stream of 1,295,791 bytes and trace equal to the model, decode equal to the reconstruction) | `make test-top-long_throughput_1080p` |
+| Top-level simulation speed on the full-size runs, cycles per second of wall clock | none | 5,201 over the throughput run (9,633,134 cycles in 31 minutes) and 5,211 over the latency run (13,590,509 cycles in 43 minutes), run together with `make test` and a layout | `make test-long` |
+| CUs at each cycle guard level 0 to 6, over the 129 top-level tests | none above level 2 | 23,832, 1,411, 2,945, 204, 16, 32 and 3,263 (missed: 3,515 CUs above level 2, 10.3% at level 6) | `make test` |
+| Inter PUs with the true vector, whole-sample pan (PUs whose true reference block lies inside the picture) | 95% | 100% in pan_whole_128x64 (9 of 9), in the cell texture pans pan_cells_whole_192x96, pan_cells_whole_qp22_192x96 and pan_cells_whole_qp30_192x96 (20 of 20 each) and in the pans that bring new content in at the edges, pan_edge_whole_qp22_192x96, pan_edge_whole_qp26_192x96 and pan_edge_whole_qp30_192x96 (42 of 42, 28 of 28, 29 of 29) | `make test-motion` |
+| Inter PUs with the true vector, quarter-sample pan | 95% | 56.0% (47 of 84) in pan_quarter_256x128 (missed, the source moves by bilinear interpolation), none counted in pan_quarter_128x64 (see Known issues) | `make test-motion` |
+| Inter PUs with the true vector in each of 256 cell texture pans that bring new content in at the edges, QP 22 to 30, seeds 1 to 8, model alone | 95% in every run | whole-sample 97.9% (4,707 of 4,809), 116 of 128 runs at 95% or more; quarter-sample 98.2% (3,141 of 3,199), 110 of 128 (missed in 30 runs, Known issues) | `make motion-sweep` |
+| Inter PUs with the true vector, quarter-sample pan moved by HEVC's filters | 95% | 100% (84 of 84) in pan_hevc_quarter_256x128, in pan_cells_quarter_192x96, pan_cells_quarter_qp22_192x96 and pan_cells_quarter_qp30_192x96 (10 of 10, 12 of 12, 10 of 10) and in pan_edge_quarter_qp22_192x96, pan_edge_quarter_qp26_192x96 and pan_edge_quarter_qp30_192x96 (34 of 34, 16 of 16, 18 of 18), none counted in pan_hevc_quarter_128x64 | `make test-motion` |
 | Largest CBR picture after the first, against 1.25 times its budget | 100% | up to 42%, but 127% in rc_cbr_error_idr_4m and 353% in rc_cbr_forced_idr_32x16 (missed), whose forced IDR pictures pass the cap on their parameter sets and slice header alone, and 727% in rc_cbr_reset_idr_64x32 (missed), whose picture after a soft reset the frame-bit guard leaves alone | `make test-rate` |
 | Fullest CBR virtual buffer, against one frame | 100% | 0%, but 50% in rc_cbr_error_idr_4m, 308% in rc_cbr_forced_idr_32x16 and 801% in rc_cbr_reset_idr_64x32 (missed) | `make test-rate` |
 | Largest capped-VBR picture after the first, against its peak | 100% | 33% | `make test-rate` |
-| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 123 | 105. Every one of the 123 has its stream, trace and decode equal to the model with no assertion failing. One pan misses the motion target and two pans count no PU, five tests miss the rate target, five the slot target outside its conditions and two the latency check outside its conditions, two noise tests their carry run and one SAO band test its band position (Known issues, Failing tests) | `make test` |
+| Top-level tests equal to the model and to ffmpeg's decode, within every target, with no assertion failing | all 129 | 111. Every one of the 129 has its stream, trace and decode equal to the model with no assertion failing. One pan misses the motion target and two pans count no PU, five tests miss the rate target, five the slot target outside its conditions and two the latency check outside its conditions, two noise tests their carry run and one SAO band test its band position (Known issues, Failing tests) | `make test` |
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
 | Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,026 of 11,248), every unit at 96.1% or more | `make coverage` |
 | Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,058 of 5,159), every unit at 96.8% or more | `make coverage` |
 | Cover points of the test plan hit | all | 320 of 320, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
-| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 81 ps to spare | `make synth` |
-| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,929 (missed) | `make synth` |
+| Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 63 ps to spare | `make synth` |
+| Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,975 (missed) | `make synth` |
 | `make ci` in a fresh clone on 8 cores | 30 min | 25.6 min from a cold compiler cache, beside three full-size and long simulations and the gate-level runs; 148 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
@@ -134,30 +134,30 @@ LONG_BUILD=1`), together with long_pan_p010_256x128, and all three pass.
 Synthesis of the whole design at the slow corner (`make synth`, ASAP7 RVT
 cells with the RAM macros as library cells, each unit kept as a module)
 gives the figures below for the design as it stands. Area is in µm² and
-includes the macros. It meets the 2,500 ps clock with 81 ps to spare, by
-synthesis's own layout estimate, and its latest path lies inside alr_lf's
-SAO decision (`u_lf/u_sao_decide.comp_q` to `merge_dist_q`). Synthesis names 16
+includes the macros. It meets the 2,500 ps clock with 63 ps to spare, by
+synthesis's own layout estimate, and its latest path lies inside alr_fme's
+filter (`u_fme/u_filter.vert_code_q` to `vpart_q`). Synthesis names 16
 nets that drive many register pins, such as the copies of the store's bank
 rows, and leaves their buffers to layout.
 
 | Unit | Cells | Registers | Macros | Area | Previous run: cells, registers |
 |---|---|---|---|---|---|
-| alr_ctl | 8,045 | 1,851 | 0 | 1,284 | 8,071, 1,851 |
-| alr_fetch | 132,267 | 28,896 | 58 | 92,000 | 132,972, 28,896 |
-| alr_ime | 125,468 | 32,543 | 0 | 19,784 | 126,086, 32,543 |
-| alr_intra | 316,678 | 35,673 | 5 | 44,637 | 317,777, 35,673 |
-| alr_rc | 20,855 | 3,419 | 1 | 6,295 | 20,935, 3,419 |
-| alr_fme | 336,453 | 42,577 | 30 | 54,861 | 335,629, 42,577 |
-| alr_mrg | 3,038 | 532 | 0 | 414 | 3,139, 532 |
-| alr_tq | 538,951 | 52,896 | 128 | 87,198 | 537,722, 52,896 |
-| alr_md | 437,754 | 82,518 | 43 | 84,307 | 427,014, 80,635 |
-| alr_lf | 148,531 | 23,166 | 28 | 33,977 | 149,945, 23,166 |
-| alr_cabac | 31,750 | 5,858 | 0 | 4,512 | 31,407, 5,858 |
-| Top level | 675 | 0 | 0 | 78 | 401, 0 |
-| Whole design | 2,100,465 | 309,929 | 293 | 429,349 | 2,091,098, 308,046 |
+| alr_ctl | 8,044 | 1,851 | 0 | 1,285 | 8,045, 1,851 |
+| alr_fetch | 132,213 | 28,896 | 58 | 91,995 | 132,267, 28,896 |
+| alr_ime | 125,594 | 32,543 | 0 | 19,800 | 125,468, 32,543 |
+| alr_intra | 317,048 | 35,673 | 5 | 44,630 | 316,678, 35,673 |
+| alr_rc | 21,028 | 3,420 | 1 | 6,304 | 20,855, 3,419 |
+| alr_fme | 334,942 | 42,577 | 30 | 54,720 | 336,453, 42,577 |
+| alr_mrg | 3,141 | 532 | 0 | 418 | 3,038, 532 |
+| alr_tq | 538,080 | 52,896 | 128 | 87,069 | 538,951, 52,896 |
+| alr_md | 437,674 | 82,563 | 43 | 84,323 | 437,754, 82,518 |
+| alr_lf | 147,255 | 23,166 | 28 | 33,863 | 148,531, 23,166 |
+| alr_cabac | 31,828 | 5,858 | 0 | 4,517 | 31,750, 5,858 |
+| Top level | 796 | 0 | 0 | 113 | 675, 0 |
+| Whole design | 2,097,643 | 309,975 | 293 | 429,037 | 2,100,465, 309,929 |
 
-The previous run was made before alr_md's bin guard counted each block's
-charge from its levels. The other units' RTL did not change between the
+The previous run was made before alr_md weighed the refinement's rate three
+times and gave unrefined PUs a merge entry near their integer vector. The other units' RTL did not change between the
 two runs, and their small differences come from synthesis itself.
 
 Each unit is also synthesized alone at the start of its layout (`make
@@ -167,7 +167,7 @@ as it stands, with the margin that synthesis leaves after its area recovery.
 
 | Unit alone | Cells | Registers | Macros | Area | Slack |
 |---|---|---|---|---|---|
-| alr_md | 444,385 | 83,305 | 43 | 84,898 | 48 ps |
+| alr_md | 438,263 | 83,325 | 43 | 84,456 | 66 ps |
 | alr_tq | 550,856 | 53,977 | 128 | 88,651 | 50 ps |
 | alr_fme | 340,772 | 42,616 | 30 | 55,728 | 18 ps |
 | alr_intra | 343,733 | 36,040 | 5 | 47,751 | 8 ps |
@@ -205,7 +205,7 @@ Other targets: `make test-unit-NAME` (or `make test-unit-NAME-verilator` and
 `make test-unit-NAME-sim` for one simulator), `make test-top-NAME`, `make test-long`
 (full-size runs, outside CI, with `LONG_BUILD=1` on a testbench build without coverage), `make test-random SEEDS="..."` (more seeds of the
 random top-level test, under both simulators), `make test-motion` and `make test-rate` (the motion and
-rate targets), `make motion-sweep` (the model alone over twenty cell texture pans), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
+rate targets), `make motion-sweep` (the model alone over 256 cell texture pans), `make mutants` (with `MUTANT_IDS="M13 M16"` for chosen rows),
 `make model`, `make model-check`, `make formal` (or `make formal-NAME` for one
 proof), `make coverage` (the Verilator tests and the coverage report),
 `make synth SYN_TOP=NAME`, and the layout and gate-level targets of the next
@@ -304,14 +304,15 @@ glitch on a clock or a reset is not judged (Known issues).
 | alr_intra | 409,564 | 5 | 53,111 | 340.3 | 5.9 | 1,373.6 | 19.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_fme | 420,391 | 30 | 62,106 | 257.7 | 22.8 | 964.6 | 9.3 | 0 | no answer in 30 minutes, from any power-up of the netlist, with the RTL's x as any value | fails on the equivalence check |
 | alr_tq | 611,591 | 128 | 95,554 | 153.5 | 41.6 | 1,066.4 | 9.0 | 0 | not run on this layout (no answer in its hour at 14.3 GB on the previous one) | fails on the equivalence check |
-| alr_md | 607,054 | 43 | 99,373 | 30.3 | 36.9 | 879.7 | 34.5 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
+| alr_md | 598,202 | 43 | 98,847 | 51.3 | 5.9 | 899.1 | 35.4 | 0 | yes, from any power-up of the netlist, with the RTL's x as any value | pass |
 
 Every layout ran to the end at the first try, two or three at a time on
 three cores each (two for alr_ctl, alr_cabac, alr_fetch and alr_lf) beside
 the simulations of the same day. alr_md was laid out again on three cores
-after its bin guard came to count each block's charge from its levels, and
-took 12 minutes from the netlist to GDS at a peak of 7.5 GB, and its
-equivalence check 5 minutes. The other units' figures are from their layouts of the design
+after its refinement came to weigh the rate three times and its unrefined
+PUs to take a merge entry near their integer vector, and took 13 minutes
+from the netlist to GDS at a peak of 7.6 GB, and its equivalence check 11
+minutes. The other units' figures are from their layouts of the design
 before that change, which left their RTL as it was. In the earlier run, alr_tq took 16 minutes and 8.1 GB, alr_intra 12
 minutes and 6.7 GB, alr_fme 11 minutes and 6.5 GB, alr_fetch 6 minutes,
 alr_lf 5 and the others 2 or less. The intermediate databases of the eleven
@@ -330,9 +331,9 @@ reads nets inside the top level that the netlist does not keep under their
 RTL names, so the gate-level build (`ALR_GATE_LEVEL`) ties the probe off and
 leaves out the slot monitor beside it.
 
-Both targets pass on the netlist of the design as it stands (2,100,465
-cells, 309,929 registers). `make gate-top` simulated the 15,421 cycles of
-main_nv12_32x32 in 392 s in all, beside a `make ci` run.
+Both targets pass on the netlist of the design as it stands (2,097,643
+cells, 309,975 registers). `make gate-top` simulated the 15,421 cycles of
+main_nv12_32x32 in 71 s in all.
 
 ## Repository
 
