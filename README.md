@@ -120,12 +120,12 @@ otherwise. Misses are explained in the Known issues document.
 | Model self-checks (model stream decoded by ffmpeg to the model's reconstruction) | all 36 | 36 | `make test-model` |
 | Formal proofs passing | all 16 | 16 | `make formal` |
 | Mutants killed or shown equivalent, at most two waived | 30 | 28: 23 killed, M06, M20, M23, M30 and M33 shown equivalent (M23 by the equivalence checker under the sequencer's CU start rule); M16 and M27 waived | `make mutants` |
-| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,026 of 11,248), every unit at 96.1% or more | `make coverage` |
-| Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,058 of 5,159), every unit at 96.8% or more | `make coverage` |
+| Line coverage of rtl/, less the exclusions of the Verification document | 90% | 98.0% (11,050 of 11,270), every unit at 96.1% or more | `make coverage` |
+| Branch coverage of rtl/, same exclusions | 90% | 98.0% (5,067 of 5,168), every unit at 96.8% or more | `make coverage` |
 | Cover points of the test plan hit | all | 320 of 320, with `bin_amp` excluded as unreachable (Verification document, Coverage) | `make coverage` |
 | Whole design at the slow corner, synthesis estimate | 2,500 ps | met with 63 ps to spare | `make synth` |
 | Registers in the whole design, against half of the 458,000 before the area work | 229,000 | 309,975 (missed) | `make synth` |
-| `make ci` in a fresh clone on 8 cores | 30 min | 25.6 min from a cold compiler cache, beside three full-size and long simulations and the gate-level runs; 148 min of CPU time in all (213 passed, 0 failed, 25 listed known failures) | `.ci/run` |
+| `make ci` in a fresh clone on 8 cores | 30 min | 18.8 min from a cold compiler cache on an otherwise idle machine; 145 min of CPU time in all (219 passed, 0 failed, 25 listed known failures) | `.ci/run` |
 | CPU time of the unit testbench builds with coverage, alr_intra_rough, alr_lf and alr_cabac | none | 1.6, 3.6 and 3.5 min, against 32 (in the `make ci` run above), 8.4 and 6.4 before their stimulus went into tables or their model loops were kept rolled | `make test-unit-NAME` |
 
 Both full-size runs were made on the design as it stands (`make test-long
