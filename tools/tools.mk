@@ -24,13 +24,17 @@ SYN_STD_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 SYN_MACRO_LIBS = $(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(wildcard rtl/macros/*.sv))
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Units built without the rewrites that the equivalence checker finds hardest to prove. The
+# check of alr_intra's routed netlist had no answer in its hour with them.
+SYN_PROVABLE_UNITS = alr_intra
+
 # $(call syn_run,TOP,OUT_DIR[,STAGES_DIR]): netlist, log, cells and area by module and timing
 # summary of one block. The modules of SYN_KEEP that lie inside the block stay modules, so the
 # cell report gives each its own figures. With a third argument the inner stages are kept there
 # as hints for the equivalence checker.
 syn_run = $(SYN_BIN) --top $(1) $(addprefix --lib ,$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)) \
           $(addprefix --dont-use ,$(SYN_DONT_USE)) --sdc syn/alr_venc.sdc --same-polarity \
-          $(addprefix --keep ,$(SYN_KEEP)) $(if $(3),--stages $(3)) --stat $(2)/$(1).stat \
+          $(if $(filter $(1),$(SYN_PROVABLE_UNITS)),--provable) $(addprefix --keep ,$(SYN_KEEP)) $(if $(3),--stages $(3)) --stat $(2)/$(1).stat \
           --threads $(JOBS) -F rtl/alr_venc.f -o $(2)/$(1).v > $(2)/$(1).log 2>&1; \
           grep -E "FLOW-040|FLOW-046|ERROR" $(2)/$(1).log
 
