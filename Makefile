@@ -368,7 +368,8 @@ formal-list:
 # pnr-alr_ctl for one unit. Each unit is synthesized with its stages kept, laid out from
 # flow/config.mk on PNR_CORES cores, its routed netlist checked against its RTL, and its
 # reports read by flow/check_layout.py. make pnr lays out every unit, one after another, before
-# the first equivalence check, which can take up to an hour for a large unit.
+# the first equivalence check, which can take up to an hour for a large unit, and ends with the
+# gate-level runs of the whole design's netlist from make synth.
 PNR_UNITS ?= alr_ctl alr_mrg alr_rc alr_ime alr_intra alr_cabac alr_fetch alr_lf alr_fme alr_tq alr_md
 PNR_CORES ?= 3
 PNR_DIR := $(abspath $(BUILD))/pnr
@@ -382,7 +383,10 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 pnr:
 	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-layout-$$unit; done
 	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-equiv-$$unit; done
-	@python3 flow/check_layout.py $(PNR_DIR) $(PNR_UNITS)
+	@status=0; python3 flow/check_layout.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	$(MAKE) --no-print-directory gate-top || status=1; \
+	exit $$status
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
 	-@$(MAKE) --no-print-directory pnr-layout-$*
