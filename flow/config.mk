@@ -39,10 +39,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a margin so that the fast corner keeps it after routing
 export HOLD_SLACK_MARGIN ?= 10
 
-# alr_intra's RAM macros hang on short branches of the clock tree, about 290 ps ahead of the
-# registers that take their read data at the slow corner. With the 10 ps margin, one such path
-# still missed hold there by 5.4 ps after detailed routing, so this unit is repaired with 25 ps.
+# alr_intra's RAM macros hang on short branches of the clock tree, about 300 ps ahead of the
+# registers that take their read data, because the tree builder spends skew on setup unless
+# a limit bounds it. Routing then moved the hold slack of such a path by about 55 ps from the
+# estimate that the repair sees, and the path from the source RAM into src5_q missed hold at
+# the slow corner by 27.3 ps with a repair margin of 25 ps. The tree of this unit is built
+# with its skew limited to 100 ps.
 ifeq ($(PNR_UNIT),alr_intra)
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 100
   export HOLD_SLACK_MARGIN = 25
 endif
 
