@@ -81,15 +81,32 @@ module alr_intra_pred_gen
     logic [4:0]      weight;
     logic [PixW-1:0] left;
     logic [PixW-1:0] top;
-    logic [4:0]      x;
-    logic [4:0]      y;
   } lane_op_t;
+
+  // Size code of the context. The command's block is 4x4 to 32x32; the generator takes any
+  // other code as 4x4, as last_beat does, so that no read leaves the context's vectors.
+  function automatic logic [2:0] log2_of(input logic [2:0] log2_size);
+    return (log2_size inside {3'd3, 3'd4, 3'd5}) ? log2_size : 3'd2;
+  endfunction
+
+  // Column and row of lane l of a beat, in raster order inside the block
+  function automatic logic [9:0] lane_xy(input logic [4:0] beat, input logic [4:0] lane,
+                                         input logic [2:0] log2);
+    logic [9:0] index;
+    logic [4:0] mask;
+    logic [9:0] row;
+    index = {beat, lane};
+    mask = 5'((6'd1 << log2) - 6'd1);
+    row = index >> log2;
+    return {index[4:0] & mask, (row > 10'(mask)) ? mask : row[4:0]};
+  endfunction
 
   lane_op_t [Lanes-1:0] op_q;
   logic op_valid_q;
   logic op_last_q;
   kind_e kind_q;
   logic [2:0] log2_q;
+  logic [4:0] beat_op_q;
   logic [5:0] mode_q;
   logic edge_q;
   logic [3:0] bit_depth_q;
@@ -108,47 +125,60 @@ module alr_intra_pred_gen
 
   always_ff @(posedge clk_i) begin
     if (active_q) begin
-      int size;
+      logic [2:0] log2;
       logic signed [6:0] angle;
-      size  = 1 << ctx_q.log2_size;
+      logic [127:0][PixW-1:0] main_pad;
+      log2  = log2_of(ctx_q.log2_size);
+      // Lanes read main[1] to main[96]; the entries past the end read 0
+      main_pad = (128 * PixW)'(ctx_q.main);
       angle = pred_angle(ctx_q.mode);
       op_last_q <= final_beat;
       kind_q <= (ctx_q.mode == 6'd0) ? KindPlanar : (ctx_q.mode == 6'd1) ? KindDc : KindAngular;
-      log2_q <= ctx_q.log2_size;
+      log2_q <= log2;
+      beat_op_q <= beat_q;
       mode_q <= ctx_q.mode;
-      edge_q <= ctx_q.comp_luma && (ctx_q.log2_size != 3'd5);
+      edge_q <= ctx_q.comp_luma && (log2 != 3'd5);
       bit_depth_q <= ctx_q.bit_depth;
       dc_q <= ctx_q.dc;
-      corner_q <= ctx_q.side[NbrCorner];
-      top0_q <= ctx_q.side[NbrCorner+1];
-      left0_q <= ctx_q.side[NbrCorner-1];
-      top_right_q <= ctx_q.side[int'(NbrCorner)+1+size];
-      bottom_left_q <= ctx_q.side[int'(NbrCorner)-1-size];
+      corner_q <= ctx_q.side[SideCorner];
+      top0_q <= ctx_q.side[SideCorner+1];
+      left0_q <= ctx_q.side[SideCorner-1];
+      // Planar's p[N][-1] and p[-1][N], one pair of fixed places per size
+      case (log2)
+        3'd5: begin
+          top_right_q <= ctx_q.side[SideCorner+33];
+          bottom_left_q <= ctx_q.side[SideCorner-33];
+        end
+        3'd4: begin
+          top_right_q <= ctx_q.side[SideCorner+17];
+          bottom_left_q <= ctx_q.side[SideCorner-17];
+        end
+        3'd3: begin
+          top_right_q <= ctx_q.side[SideCorner+9];
+          bottom_left_q <= ctx_q.side[SideCorner-9];
+        end
+        default: begin
+          top_right_q <= ctx_q.side[SideCorner+5];
+          bottom_left_q <= ctx_q.side[SideCorner-5];
+        end
+      endcase
       for (int l = 0; l < Lanes; l++) begin
-        int index;
-        int x;
-        int y;
+        logic [4:0] x;
+        logic [4:0] y;
         int along;
         int across;
         int position;
-        int ref_index;
-        index = int'(beat_q) * Lanes + l;
-        x = index & (size - 1);
-        y = index >> ctx_q.log2_size;
-        if (y >= size) begin
-          y = size - 1;
-        end
-        along = (ctx_q.mode >= 6'd18) ? x : y;
-        across = (ctx_q.mode >= 6'd18) ? y : x;
+        logic [6:0] ref_index;
+        {x, y} = lane_xy(beat_q, 5'(l), log2);
+        along = (ctx_q.mode >= 6'd18) ? int'(x) : int'(y);
+        across = (ctx_q.mode >= 6'd18) ? int'(y) : int'(x);
         position = (across + 1) * int'(angle);
-        ref_index = along + (position >>> 5) + 1 + int'(RefLow);
-        op_q[l].ref_a  <= ctx_q.main[ref_index];
-        op_q[l].ref_b  <= (ref_index + 1 < int'(RefLen)) ? ctx_q.main[ref_index+1] : '0;
+        ref_index = 7'(along + (position >>> 5) + 1 + int'(RefLow));
+        op_q[l].ref_a  <= main_pad[ref_index];
+        op_q[l].ref_b  <= main_pad[ref_index+7'd1];
         op_q[l].weight <= 5'(position & 31);
-        op_q[l].left   <= ctx_q.side[int'(NbrCorner)-1-y];
-        op_q[l].top    <= ctx_q.side[int'(NbrCorner)+1+x];
-        op_q[l].x      <= 5'(x);
-        op_q[l].y      <= 5'(y);
+        op_q[l].left   <= ctx_q.side[6'(SideCorner-1)-6'(y)];
+        op_q[l].top    <= ctx_q.side[7'(SideCorner+1)+7'(x)];
       end
     end
   end
@@ -190,25 +220,28 @@ module alr_intra_pred_gen
         logic [WideW-1:0] wide;
         logic signed [WideW-1:0] signed_value;
         lane_op_t op;
+        logic [4:0] x;
+        logic [4:0] y;
         op = op_q[l];
+        {x, y} = lane_xy(beat_op_q, 5'(l), log2_q);
         case (kind_q)
           KindPlanar: begin
-            wide = WideW'(size - 1 - int'(op.x)) * WideW'(op.left)
-                + WideW'(int'(op.x) + 1) * WideW'(top_right_q)
-                + WideW'(size - 1 - int'(op.y)) * WideW'(op.top)
-                + WideW'(int'(op.y) + 1) * WideW'(bottom_left_q) + WideW'(size);
+            wide = WideW'(size - 1 - int'(x)) * WideW'(op.left)
+                + WideW'(int'(x) + 1) * WideW'(top_right_q)
+                + WideW'(size - 1 - int'(y)) * WideW'(op.top)
+                + WideW'(int'(y) + 1) * WideW'(bottom_left_q) + WideW'(size);
             value = PixW'(wide >> (log2_q + 3'd1));
           end
           KindDc: begin
             value = dc_q;
             if (edge_q) begin
-              if (op.x == '0 && op.y == '0) begin
+              if (x == '0 && y == '0) begin
                 wide  = WideW'(left0_q) + (WideW'(dc_q) << 1) + WideW'(top0_q) + WideW'(2);
                 value = PixW'(wide >> 2);
-              end else if (op.y == '0) begin
+              end else if (y == '0) begin
                 wide  = WideW'(op.top) + WideW'(3) * WideW'(dc_q) + WideW'(2);
                 value = PixW'(wide >> 2);
-              end else if (op.x == '0) begin
+              end else if (x == '0) begin
                 wide  = WideW'(op.left) + WideW'(3) * WideW'(dc_q) + WideW'(2);
                 value = PixW'(wide >> 2);
               end
@@ -219,11 +252,11 @@ module alr_intra_pred_gen
                 + WideW'(op.weight) * WideW'(op.ref_b) + WideW'(16);
             value = PixW'(wide >> 5);
             // Gradient correction on the first column or row of pure vertical and horizontal
-            if (edge_q && mode_q == 6'd26 && op.x == '0) begin
+            if (edge_q && mode_q == 6'd26 && x == '0) begin
               signed_value = $signed(WideW'(top0_q)) +
                   ($signed(WideW'(op.left) - WideW'(corner_q)) >>> 1);
               value = clip_pixel(signed_value, bit_depth_q);
-            end else if (edge_q && mode_q == 6'd10 && op.y == '0) begin
+            end else if (edge_q && mode_q == 6'd10 && y == '0) begin
               signed_value = $signed(WideW'(left0_q)) +
                   ($signed(WideW'(op.top) - WideW'(corner_q)) >>> 1);
               value = clip_pixel(signed_value, bit_depth_q);

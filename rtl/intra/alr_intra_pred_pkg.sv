@@ -5,7 +5,13 @@ package alr_intra_pred_pkg;
 
   localparam int unsigned NbrCorner = 64;
   localparam int unsigned RefLow = 32;
-  localparam int unsigned RefLen = 98;
+  localparam int unsigned RefLen = 97;
+
+  // The beat generator reads the neighbours from bottom_left (NbrCorner - 33) to top_right
+  // (NbrCorner + 33) of a 32x32 block, and the context holds only these
+  localparam int unsigned SideLow = NbrCorner - CtuSize - 1;
+  localparam int unsigned SideLen = 2 * CtuSize + 3;
+  localparam int unsigned SideCorner = NbrCorner - SideLow;
 
   // intraPredAngle of modes 2 to 34, typed in from HEVC
   localparam logic signed [32:0][6:0] PredAngle = {
@@ -64,6 +70,7 @@ package alr_intra_pred_pkg;
   endfunction
 
   typedef logic [IntraNbrLen-1:0][PixW-1:0] nbr_vec_t;
+  typedef logic [SideLen-1:0][PixW-1:0] side_vec_t;
   typedef logic [RefLen-1:0][PixW-1:0] ref_vec_t;
 
   // Everything the beat generator needs of one command
@@ -73,7 +80,7 @@ package alr_intra_pred_pkg;
     logic [5:0]      mode;
     logic [3:0]      bit_depth;
     logic [PixW-1:0] dc;
-    nbr_vec_t        side;
+    side_vec_t       side;
     ref_vec_t        main;
   } ipred_ctx_t;
 

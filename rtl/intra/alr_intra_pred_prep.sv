@@ -23,6 +23,7 @@ module alr_intra_pred_prep
   localparam int unsigned Stages = 4;
   localparam int unsigned Levels = 8;
   localparam int unsigned SumW = PixW + 6;
+  localparam int unsigned PartW = PixW + 3;
 
   typedef struct packed {
     logic       comp_luma;
@@ -148,7 +149,7 @@ module alr_intra_pred_prep
 
   // Stage 2: smoothing and partial DC sums
   nbr_vec_t filt_d, filt_q;
-  logic [7:0][SumW-1:0] dc_part_d, dc_part_q;
+  logic [7:0][PartW-1:0] dc_part_d, dc_part_q;
 
   always_comb begin
     info_t info;
@@ -221,8 +222,8 @@ module alr_intra_pred_prep
         int offset;
         offset = 8 * (g % 4) + k;
         if (offset < size) begin
-          dc_part_d[g] = dc_part_d[g] + SumW'(g < 4 ? sub_q[NbrCorner+1+offset]
-                                               : sub_q[NbrCorner-1-offset]);
+          dc_part_d[g] = dc_part_d[g] + PartW'(g < 4 ? sub_q[NbrCorner+1+offset]
+                                                : sub_q[NbrCorner-1-offset]);
         end
       end
     end
@@ -251,6 +252,7 @@ module alr_intra_pred_prep
       int r;
       int projected;
       int index;
+      logic [6:0] pick;
       r = k - int'(RefLow);
       projected = (r * int'(inverse) + 128) >>> 8;
       if (r >= 0) begin
@@ -258,8 +260,10 @@ module alr_intra_pred_prep
       end else begin
         index = vertical ? int'(NbrCorner) - projected : int'(NbrCorner) + projected;
       end
-      index = (index < 0) ? 0 : (index >= int'(IntraNbrLen)) ? int'(IntraNbrLen) - 1 : index;
-      main_d[k] = filt_q[index];
+      // Past either end the last neighbour stands in; the 7-bit pick cannot leave filt_q
+      pick = 7'(index);
+      main_d[k] = (index < 0) ? filt_q[0] :
+                  (index >= int'(IntraNbrLen) - 1) ? filt_q[IntraNbrLen-1] : filt_q[pick];
     end
 
     dc_sum = (SumW + 1)'(1) << log2_size;
@@ -270,13 +274,13 @@ module alr_intra_pred_prep
   end
 
   ref_vec_t main_q;
-  nbr_vec_t side_q;
+  side_vec_t side_q;
   logic [PixW-1:0] dc_q;
 
   always_ff @(posedge clk_i) begin
     if (move[2]) begin
       main_q <= main_d;
-      side_q <= filt_q;
+      side_q <= filt_q[SideLow+:SideLen];
       dc_q   <= dc_d;
     end
   end
