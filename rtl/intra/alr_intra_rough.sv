@@ -100,9 +100,13 @@ module alr_intra_rough
   logic left_avail_q, top_avail_q;
   logic [6:0] width_left_q;
   logic [5:0] height_left_q;
-  logic [PixW-1:0] default_q;
+  logic main10_q;
+  logic [PixW-1:0] default_value;
   logic [CtuColW-1:0] last_x_q;
   logic [CtuRowW-1:0] last_y_q;
+
+  // Mid-grey, 1 << (bit depth - 1), for neighbours of the picture's first CTU
+  assign default_value = main10_q ? PixW'(512) : PixW'(128);
 
   always_ff @(posedge clk_i) begin
     if (slot_start_i && token.valid) begin
@@ -113,7 +117,7 @@ module alr_intra_rough
       height_left_q <= (left_y >= 32) ? 6'd32 : (left_y <= 0) ? 6'd0 : 6'(left_y);
       left_avail_q <= (token.ctu_x != '0);
       top_avail_q <= (token.ctu_y != '0);
-      default_q <= (cfg_i.bit_depth == 4'd10) ? PixW'(512) : PixW'(128);
+      main10_q <= (cfg_i.bit_depth == 4'd10);
       last_x_q <= token.ctu_x;
       last_y_q <= token.ctu_y;
     end
@@ -157,7 +161,7 @@ module alr_intra_rough
       .top_avail_i  (top_avail_q),
       .width_left_i (width_left_q),
       .height_left_i(height_left_q),
-      .default_i    (default_q),
+      .default_i    (default_value),
       .done_o       (engine_done),
       .cand32_o     (cand32),
       .cand16_o     (cand16),

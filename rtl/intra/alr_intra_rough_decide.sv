@@ -170,16 +170,22 @@ module alr_intra_rough_decide
     end
   end
 
-  // Bit costs of 1, 4 and 13 bits, ahead of the sums
-  logic [JW-1:0] bits1_q, bits4_q, bits13_q;
+  // Bit costs of 4 and 13 bits, ahead of the sums, in the bits they can take. The cost of one
+  // bit, lambda >> 4, is the 4-bit cost, lambda >> 2, shifted by two.
+  logic [13:0] bits4_q;
+  logic [15:0] bits13_q;
+  logic [JW-1:0] bits1, bits4, bits13;
 
   always_ff @(posedge clk_i) begin
     if (busy_q && step_q == 4'd0) begin
-      bits1_q  <= bit_cost(lambda_i, 4'd1);
-      bits4_q  <= bit_cost(lambda_i, 4'd4);
-      bits13_q <= bit_cost(lambda_i, 4'd13);
+      bits4_q  <= 14'(bit_cost(lambda_i, 4'd4));
+      bits13_q <= 16'(bit_cost(lambda_i, 4'd13));
     end
   end
+
+  assign bits1  = JW'(bits4_q >> 2);
+  assign bits4  = JW'(bits4_q);
+  assign bits13 = JW'(bits13_q);
 
   // 8x8 CUs: 2Nx2N against NxN
   logic [15:0][JW-1:0] whole8_q, quarter8_q, cost8_q;
@@ -191,10 +197,10 @@ module alr_intra_rough_decide
         int x4, y4;
         x4 = 2 * (p % 4);
         y4 = 2 * (p / 4);
-        whole8_q[p] <= JW'(sad8[p]) + bits4_q;
+        whole8_q[p] <= JW'(sad8[p]) + bits4;
         quarter8_q[p] <= JW'(sad4[8*y4+x4]) + JW'(sad4[8*y4+x4+1]) +
                          JW'(sad4[8*y4+x4+8]) + JW'(sad4[8*y4+x4+9]) +
-                         bits13_q;
+                         bits13;
       end
     end
     if (busy_q && step_q == 4'd2) begin
@@ -222,8 +228,8 @@ module alr_intra_rough_decide
     end
     if (busy_q && step_q == 4'd4) begin
       for (int q = 0; q < 4; q++) begin
-        split16_cost_q[q] <= pair16_q[q][0] + pair16_q[q][1] + (crossing16[q] ? '0 : bits1_q);
-        whole16_q[q] <= JW'(sad16[q]) + bits4_q;
+        split16_cost_q[q] <= pair16_q[q][0] + pair16_q[q][1] + (crossing16[q] ? '0 : bits1);
+        whole16_q[q] <= JW'(sad16[q]) + bits4;
       end
     end
     if (busy_q && step_q == 4'd5) begin
@@ -253,10 +259,10 @@ module alr_intra_rough_decide
       pair32_q[1] <= cost16_q[2] + cost16_q[3];
     end
     if (busy_q && step_q == 4'd7) begin
-      split32_cost_q <= pair32_q[0] + pair32_q[1] + (crossing32 ? '0 : bits1_q);
+      split32_cost_q <= pair32_q[0] + pair32_q[1] + (crossing32 ? '0 : bits1);
     end
     if (busy_q && step_q == 4'd8) begin
-      split32_q <= crossing32 || (split32_cost_q < JW'(sad32) + bits4_q);
+      split32_q <= crossing32 || (split32_cost_q < JW'(sad32) + bits4);
     end
   end
 

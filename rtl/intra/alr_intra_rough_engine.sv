@@ -130,7 +130,7 @@ module alr_intra_rough_engine
   logic [Lanes-1:0][MainIndexW-1:0] project_index_a[NumSizes];
   logic [Lanes-1:0][MainIndexW-1:0] project_index_b[NumSizes];
   logic [Lanes-1:0][4:0] project_fraction[NumSizes];
-  logic [Lanes-1:0][1:0] project_kind[NumSizes];
+  logic [MaxSlots-1:0][1:0] project_kind[NumSizes];
   logic [Lanes-1:0][PixW-1:0] project_plane_top[NumSizes];
   logic [MaxSlots-1:0][PixW-1:0] project_plane_left[NumSizes];
   logic [MaxSlots-1:0][PixW-1:0] project_plane_right[NumSizes];
@@ -156,7 +156,7 @@ module alr_intra_rough_engine
   logic [MainLen-1:0][PixW-1:0] main3_q;
   logic [Lanes-1:0][MainIndexW-1:0] index_a3_q, index_b3_q;
   logic [Lanes-1:0][4:0] fraction3_q;
-  logic [Lanes-1:0][1:0] kind3_q;
+  logic [MaxSlots-1:0][1:0] kind3_q;
   logic [Lanes-1:0][PixW-1:0] plane_top3_q;
   logic [MaxSlots-1:0][PixW-1:0] plane_left3_q, plane_right3_q, plane_below3_q;
   logic [MaxSlots-1:0][PixW+3:0] dc_part3_q;
@@ -305,7 +305,7 @@ module alr_intra_rough_engine
   logic [Lanes-1:0][PixW-1:0] ang_a4_q, ang_b4_q;
   logic [Lanes-1:0][PixW+5:0] planar_h4_q, planar_v4_q;
   logic [Lanes-1:0][4:0] fraction4_q;
-  logic [Lanes-1:0][1:0] kind4_q;
+  logic [MaxSlots-1:0][1:0] kind4_q;
   logic [MaxSlots-1:0][PixW-1:0] dc4_q;
 
   always_ff @(posedge clk_i) begin
@@ -336,7 +336,7 @@ module alr_intra_rough_engine
   // Predictions
   logic [Lanes-1:0][PixW-1:0] angular5_q, planar5_q, src5_q;
   logic [MaxSlots-1:0][PixW-1:0] dc5_q;
-  logic [Lanes-1:0][1:0] kind5_q;
+  logic [MaxSlots-1:0][1:0] kind5_q;
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
@@ -362,7 +362,7 @@ module alr_intra_rough_engine
       logic [ PixW-1:0] pred;
       logic [StepW-1:0] lane;
       lane = StepW'(l);
-      unique case (kind5_q[l])
+      unique case (kind5_q[l/4])
         KindPlanar: pred = planar5_q[l];
         KindDc: pred = dc5_q[3'(lane>>log2_size(ctl5_q.size))];
         default: pred = angular5_q[l];

@@ -15,7 +15,7 @@ module alr_intra_rough_project
     output logic [   Lanes-1:0][MainIndexW-1:0] index_a_o,
     output logic [   Lanes-1:0][MainIndexW-1:0] index_b_o,
     output logic [   Lanes-1:0][           4:0] fraction_o,
-    output logic [   Lanes-1:0][           1:0] kind_o,
+    output logic [MaxSlots-1:0][           1:0] kind_o,
     output logic [   Lanes-1:0][      PixW-1:0] plane_top_o,
     output logic [MaxSlots-1:0][      PixW-1:0] plane_left_o,
     output logic [MaxSlots-1:0][      PixW-1:0] plane_right_o,
@@ -116,8 +116,12 @@ module alr_intra_rough_project
         index_a_o[N*j+i] = MainIndexW'(base + index);
         index_b_o[N*j+i] = MainIndexW'(base + ((index == 3 * N) ? index : index + 1));
         fraction_o[N*j+i] = position[4:0];
-        kind_o[N*j+i] = kind;
         plane_top_o[N*j+i] = top_i[2*N*j+i];
+      end
+
+      // Every lane of a slot predicts with the slot's mode: one kind per group of four lanes
+      for (int q = 0; q < N / 4; q++) begin
+        kind_o[N/4*j+q] = kind;
       end
 
       // Planar and DC operands
