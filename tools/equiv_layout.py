@@ -30,14 +30,15 @@ UNIT_SETTINGS = {unit: REPLACE for unit in ("alr_fetch", "alr_ime", "alr_intra",
                                             "alr_cabac")}
 
 # gatesyn ref writes an x where the RTL reads past the end of an array, and golden_x: free
-# asks the netlist to match every value of it. alr_fetch_pmv's flop RAM, alr_lf_sao_decide
-# and alr_intra's prediction have such reads, which synthesis warns about, and the checks of
-# these units ran for 17 to 60 minutes with no answer. With golden_x: dont_care such an x is
-# taken as any value, as the netlist takes it, and the pass line says so.
+# asks the netlist to match every value of it. alr_fetch_pmv's flop RAM and alr_lf_sao_decide
+# have such reads, which synthesis warns about, and the checks of these units ran for 17 to
+# 60 minutes with no answer. With golden_x: dont_care such an x is taken as any value, as the
+# netlist takes it, and the pass line says so.
 # alr_md's reference holds x values too (gatesyn ref finds an index past an array, an x
 # constant and the outputs of the search result store u_sres), and its check had no answer
-# in 45 minutes with golden_x: free, and passed in 8 with dont_care.
-for unit in ("alr_fetch", "alr_lf", "alr_intra", "alr_md"):
+# in 45 minutes with golden_x: free, and passed in 8 with dont_care. alr_intra's RTL has no
+# such read, and its check keeps golden_x: free.
+for unit in ("alr_fetch", "alr_lf", "alr_md"):
     UNIT_SETTINGS[unit] = {**REPLACE, "golden_x": "dont_care"}
 
 

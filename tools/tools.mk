@@ -25,7 +25,9 @@ SYN_MACRO_LIBS = $(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(wildcard rt
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Units built without the rewrites that the equivalence checker finds hardest to prove. The
-# check of alr_intra's routed netlist had no answer in its hour with them.
+# check of alr_intra's routed netlist had no answer in its hour with them, on its RTL before
+# the registers that synthesis removed were taken out of it; the RTL as it stands was checked
+# without them only.
 SYN_PROVABLE_UNITS = alr_intra
 
 # $(call syn_run,TOP,OUT_DIR[,STAGES_DIR]): netlist, log, cells and area by module and timing
