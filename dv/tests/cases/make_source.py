@@ -96,6 +96,23 @@ def hevc_shift(plane, vx, vy, taps, precision, bit_depth):
     return np.clip((vertical + (1 << (shift - 1))) >> shift, 0, (1 << bit_depth) - 1)
 
 
+def bilinear_shift(plane, vx, vy, precision, bit_depth):
+    """A whole integer plane at vector (vx, vy) by bilinear interpolation, edges repeated, as a
+    camera pan filtered by other means than HEVC's would be."""
+    ix, fx = vx // precision, vx % precision
+    iy, fy = vy // precision, vy % precision
+    pad = 2 + max(abs(ix), abs(iy))
+    padded = np.pad(plane, pad, mode="edge")
+    rows, cols = plane.shape
+    top, left = pad + iy, pad + ix
+    corner = [[padded[top + r:top + r + rows, left + c:left + c + cols] for c in (0, 1)]
+              for r in (0, 1)]
+    weight_x, weight_y = (precision - fx, fx), (precision - fy, fy)
+    total = sum(weight_y[r] * weight_x[c] * corner[r][c] for r in (0, 1) for c in (0, 1))
+    scale = precision * precision
+    return np.clip((total + scale // 2) // scale, 0, (1 << bit_depth) - 1)
+
+
 def pan_hevc(params, width, height, frames, p010, rng):
     """The first picture of pan with the same keys, then each picture predicted from the one
     before at (dx, dy) with HEVC's luma and chroma filters, so the vector predicts it exactly."""
@@ -144,9 +161,11 @@ def cells(rng, height, width, largest):
 
 def pan_cells(params, width, height, frames, p010, rng):
     """A texture of cells, picture i of it moved by i times (dx, dy) quarter samples straight
-    from the texture with HEVC's luma and chroma filters. The texture is `margin` samples larger
-    than the picture on every side (even)."""
+    from the texture with HEVC's luma and chroma filters, or by bilinear interpolation with
+    interp=bilinear. The texture is `margin` samples larger than the picture on every side
+    (even)."""
     dx, dy = int(params.get("dx", 4)), int(params.get("dy", 0))
+    bilinear = params.get("interp", "hevc") == "bilinear"
     margin = int(params.get("margin", 2 * (-(-(frames - 1) * max(abs(dx), abs(dy)) // 8)) + 16))
     bit_depth = 10 if p010 else 8
     peak = (1 << bit_depth) - 1
@@ -158,10 +177,16 @@ def pan_cells(params, width, height, frames, p010, rng):
 
     out = bytearray()
     for frame in range(frames):
-        moved = hevc_shift(luma, frame * dx, frame * dy, LUMA_TAPS, 4, bit_depth)
+        if bilinear:
+            moved = bilinear_shift(luma, frame * dx, frame * dy, 4, bit_depth)
+        else:
+            moved = hevc_shift(luma, frame * dx, frame * dy, LUMA_TAPS, 4, bit_depth)
         crop = [moved[margin:margin + height, margin:margin + width]]
         for plane in chroma:
-            moved = hevc_shift(plane, frame * dx, frame * dy, CHROMA_TAPS, 8, bit_depth)
+            if bilinear:
+                moved = bilinear_shift(plane, frame * dx, frame * dy, 8, bit_depth)
+            else:
+                moved = hevc_shift(plane, frame * dx, frame * dy, CHROMA_TAPS, 8, bit_depth)
             crop.append(moved[margin // 2:margin // 2 + height // 2,
                               margin // 2:margin // 2 + width // 2])
         out += pack(*(plane / peak for plane in crop), p010)

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Motion figure of the model alone over many cell texture pans: pan_sweep.py MODEL OUTDIR [SEED...]
 
-For every seed we draw 16 whole-sample and 16 quarter-sample pans, each at a QP from 22 to 30,
-of a 192x96 picture cut from a texture 128 samples larger on every side."""
+For every seed we draw 16 whole-sample pans and 16 quarter-sample pans of each kind (made with
+HEVC's filters and by bilinear interpolation), each at a QP from 22 to 30, of a 192x96 picture
+cut from a texture 128 samples larger on every side. With MISSES=1 in the environment every PU
+without the true vector is listed."""
 import concurrent.futures
 import os
 import subprocess
@@ -17,13 +19,14 @@ import vectors  # noqa: E402
 CASES = os.path.dirname(os.path.abspath(__file__))
 SEEDS = list(range(1, 9))
 PANS_PER_KIND = 16
+KINDS = ("whole", "quarter", "bilinear")
 
 
 def draw_pans(seed):
     """(kind, dx, dy, qp) of the pans of one seed, vectors in quarter samples."""
     rng = np.random.default_rng(1000 + seed)
     pans = []
-    for kind in ("whole", "quarter"):
+    for kind in KINDS:
         for _ in range(PANS_PER_KIND):
             qp = int(rng.integers(22, 31))
             while True:
@@ -39,14 +42,16 @@ def draw_pans(seed):
     return pans
 
 
-def run(model, outdir, dx, dy, qp, seed):
-    """(hits, counted) of one pan, or None when a step fails."""
-    folder = os.path.join(outdir, f"pan_{dx}_{dy}_qp{qp}_seed{seed}")
+def run(model, outdir, number, kind, dx, dy, qp, seed):
+    """(hits, counted, misses) of one pan, or None when a step fails. A seed can draw the same
+    pan twice, so the folder carries the job's number."""
+    folder = os.path.join(outdir, f"pan{number}_{kind}_{dx}_{dy}_qp{qp}_seed{seed}")
+    interp = ":interp=bilinear" if kind == "bilinear" else ""
     os.makedirs(folder, exist_ok=True)
     test = os.path.join(folder, "pan.test")
     with open(test, "w") as handle:
         handle.write(f"width = 192\nheight = 96\nformat = nv12\nframes = 3\nqp = {qp}\n"
-                     f"min_qp = -12\nsource = pan_cells:dx={dx}:dy={dy}:margin=128\n"
+                     f"min_qp = -12\nsource = pan_cells:dx={dx}:dy={dy}:margin=128{interp}\n"
                      f"true_vector = 95\nseed = {seed}\n")
     source, roi, config = (os.path.join(folder, name) for name in ("source.yuv", "roi.bin", "model.test"))
     steps = [[sys.executable, os.path.join(CASES, "make_source.py"), test, source],
@@ -64,7 +69,7 @@ def run(model, outdir, dx, dy, qp, seed):
                           stderr=log).returncode != 0:
             return None
     with open(os.path.join(folder, "model.trace")) as trace:
-        return vectors.motion(trace.read().splitlines(), testfile.load(test))
+        return vectors.motion(trace.read().splitlines(), testfile.load(test), misses=True)
 
 
 def main():
@@ -75,14 +80,19 @@ def main():
     seeds = [int(seed) for seed in sys.argv[3:]] or SEEDS
     jobs = [(kind, dx, dy, qp, seed) for seed in seeds for kind, dx, dy, qp in draw_pans(seed)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
-        results = list(pool.map(lambda job: run(model, outdir, *job[1:]), jobs))
-    totals = {kind: [0, 0, 0, 0] for kind in ("whole", "quarter")}
+        results = list(pool.map(lambda item: run(model, outdir, item[0], *item[1]),
+                                enumerate(jobs)))
+    totals = {kind: [0, 0, 0, 0] for kind in KINDS}
+    listing = os.environ.get("MISSES") == "1"
     status = 0
     for (kind, dx, dy, qp, seed), result in zip(jobs, results):
         if result is None:
             print(f"({dx}, {dy}) QP {qp} seed {seed}: FAILED (a step did not run)")
             status = 1
             continue
+        if listing:
+            for miss in result[2]:
+                print(f"  miss {kind} ({dx}, {dy}) QP {qp} seed {seed}: {miss}")
         share = 100 * result[0] / result[1] if result[1] else 0.0
         ok = result[1] > 0 and share >= 95
         total = totals[kind]
@@ -92,7 +102,7 @@ def main():
               f"{'' if ok else ' below 95%'}")
     for kind, (hits, counted, met, runs) in totals.items():
         share = 100 * hits / counted if counted else 0.0
-        print(f"{kind}-sample pans: {hits} of {counted} counted inter PUs ({share:.1f}%), {met} of "
+        print(f"{kind} pans: {hits} of {counted} counted inter PUs ({share:.1f}%), {met} of "
               f"{runs} runs at 95% or more")
     return status
 

@@ -123,13 +123,15 @@ def true_reference_inside(x, y, width, height, vector, picture_width, picture_he
     return True
 
 
-def motion(lines, keys):
+def motion(lines, keys, misses=False):
     """(inter PUs carrying the pan's true vector, inter PUs counted) over every picture of a
-    trace. A PU counts only when its true reference block lies inside the picture."""
+    trace, and with misses the PUs without it. A PU counts only when its true reference block
+    lies inside the picture."""
     vector = measure.pan_vector(keys)
     picture_width, picture_height = int(keys["width"]), int(keys["height"])
     hits = total = 0
-    for ctus in pictures(lines):
+    missed = []
+    for frame, ctus in enumerate(pictures(lines)):
         for ctu_x, ctu_y, cus in ctus:
             for cu in cus:
                 for x, y, width, height, mv in prediction_units(ctu_x, ctu_y, cu):
@@ -138,7 +140,11 @@ def motion(lines, keys):
                         continue
                     total += 1
                     hits += mv == vector
-    return hits, total
+                    if mv != vector:
+                        missed.append(f"picture {frame} PU ({x}, {y}) {width}x{height} pred "
+                                      f"{cu['pred'][0]} guard {cu.get('guard', ['?'])[0]} mv "
+                                      f"({mv[0]}, {mv[1]})")
+    return (hits, total, missed) if misses else (hits, total)
 
 
 def check(lines, keys):
