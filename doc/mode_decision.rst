@@ -215,10 +215,12 @@ final pass, in the syntax record and in the motion field.
 
 The cost of a point with vector v is::
 
-    C(v) = SATD(v) + ((3 * ime_lambda * R(v)) >> 4)
+    C(v) = SATD(v) + ((3 * ime_lambda * min(R(v), Ra(v))) >> 4)
 
 so the shift is applied once to the product, and the rate weighs about three
-times what it weighs elsewhere. Against a
+times what it weighs elsewhere. Ra(v) is the rate against the CTU's anchor
+(see CTU anchor below), and in a CTU without an anchor the minimum is R(v)
+alone. Against a
 reference picture coded at a QP in the twenties, the SATDs of points a
 quarter sample apart often differ by less than the quantization noise in
 them, and the rate against the neighbours' vectors has to carry the choice.
@@ -236,6 +238,33 @@ compared in the order 4, 0, 1, 2, 3, 5, 6, 7, 8, and a point replaces the best
 so far only when its cost is strictly smaller, so the centre wins a tie and
 otherwise the lower index does. When no point of a step is in the window, the
 step's result is its centre.
+
+**CTU anchor.** In the first P picture after an IDR picture no PU has a
+temporal candidate, and beside the picture edges and in CTU row 0 its
+spatial neighbours are missing or carry vectors fitted to content that the
+pan has just brought in. The rate then pulls a PU towards the zero vector or
+towards such a neighbour, and against a reference coded at a QP in the
+twenties a point a quarter sample off the true one often has the lower SATD,
+because its interpolation smooths the coding noise and the deblocked block
+edges of the reference. Merged neighbours then copy the wrong vector. We
+therefore give each CTU a vector found on a larger block, which the PUs of
+the CTU can follow as cheaply as a neighbour.
+
+A CTU has an anchor A when it is in a P picture, is not in the refresh band
+and lies wholly inside the picture (32·ctu_x + 32 ≤ W and 32·ctu_y + 32 ≤ H).
+Before CU 0, alr_md refines the 16×16 block at (8, 8) of the CTU from
+``ctu_mv`` of alr_ime's record, in a half step and a quarter step exactly as
+for a PU, with the same points, order, tie rule and window rule, but with
+the cost C(v) = SATD(v) alone. A is the best point of the quarter step. The
+cycle guard never drops these two steps. For every refinement point of the
+CTU's PUs::
+
+    Ra(v) = 2                                    when v = A
+    Ra(v) = 2 + bits(v.x − A.x) + bits(v.y − A.y)  otherwise
+
+with bits() the vector difference bits of Rate estimates. Ra only weighs
+points. The coding of the final vector, by merge index or by the AMVP
+predictor, and its rate in the RD path follow the PU's own lists as before.
 
 For example, a PU with IME vector (32, 0) costs (30, −2) to (34, 2) in the half
 step. If point 5, (34, 0), costs 410 against 415 at the centre and no point
@@ -269,10 +298,11 @@ step. Without the quarter step the final vector is the best half point.
 Without the half step, the PU keeps its IME vector v when v is an entry of
 its merge list. Otherwise it takes the first entry m of the list, in index
 order, whose vector lies within three quarter samples of v in both
-components (\|m.x − v.x\| ≤ 3 and \|m.y − v.y\| ≤ 3), and where there is
-none it keeps v. A blocked entry counts in neither test. Such an entry is a point the two steps could have
+components (\|m.x − v.x\| ≤ 3 and \|m.y − v.y\| ≤ 3). Where there is
+none, it takes the CTU's anchor A when A lies within three quarter samples
+of v in the same way, and otherwise it keeps v. A blocked entry counts in neither test. Such an entry is a point the two steps could have
 reached, usually the vector that a neighbour found with its own refinement,
-and the PU is then coded by merge. It needs no window check, because every
+and the PU is then coded by merge. Neither the entry nor the anchor needs a window check, because every
 vector within three quarter samples of an IME vector lies in the window and
 left of the refresh limit (Search window, Window placement, and Integer
 search, Search points). For example, a PU with IME vector (−20, 0) and the
@@ -767,16 +797,17 @@ CU c at level L is then, with [x] = 1 when x holds and 0 otherwise:
 For example, an 8×8 2N×N CU (two 8×4 PUs, Ref = 42) is charged 437, 437,
 425, 341, 259, 227 and 158 at levels 0 to 6.
 
-The guard starts each CTU with U = CtuCharge. Before CU i of the CTU it
+The guard starts each CTU with U = CtuCharge, plus 2·Ref(16, 16) = 140 in a
+CTU with an anchor (Fractional refinement, CTU anchor). Before CU i of the CTU it
 takes F = the sum of W(j, 6) over the CUs after i, and gives CU i the lowest
 level L for which::
 
     U + W(i, L) + F <= 2850
 
 Then U grows by W(i, L), except that a CU that ends as skip at the AZB test
-(step 2) adds only CuBase + Skip(S) + FinalSkip(S). The floor, CtuCharge
-plus W(j, 6) over all CUs, is at most 2,648 for any CTU (sixteen 8×8
-two-PU CUs), so level 6 always fits, and by induction so does every later CU. The
+(step 2) adds only CuBase + Skip(S) + FinalSkip(S). The floor, the starting U
+plus W(j, 6) over all CUs, is at most 2,788 for any CTU (sixteen 8×8
+two-PU CUs with an anchor), so level 6 always fits, and by induction so does every later CU. The
 rule gives the early CUs of a CTU their full evaluation and lets the later
 ones fall back.
 
